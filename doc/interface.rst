@@ -1,0 +1,940 @@
+Interface specification
+=======================
+
+Wildspitze-LDPC decodes 5G NR PUSCH transport blocks. Software places 64-byte
+descriptors in a ring in system memory and writes a doorbell register. The block
+fetches each descriptor, validates it, takes the job's LLRs from the stream port,
+descrambles and rate-recovers them, combines them with the HARQ soft buffer in
+memory, decodes every code block and writes the transport block's hard bits, one
+report per code block and a 32-byte completion record back to memory. Every
+fetched descriptor, accepted or rejected, gets exactly one completion, in ring
+order.
+
+This page defines everything observable at the ports. A reference model and a
+testbench can be built from it alone. Numbers are decimal unless written with a
+``0x`` prefix. Bit 0 is the least significant bit of a field. Memory is
+little-endian.
+
+Ports
+-----
+
+All ports are synchronous to ``clk``. ``rst_n`` is asserted asynchronously and
+released through a two-flop synchronizer inside the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Protocol
+     - Use
+   * - ``clk``
+     - in
+     -
+     - Single clock, 384 MHz in the reference flow
+   * - ``rst_n``
+     - in
+     -
+     - Active-low reset, asynchronous assert
+   * - ``s_llr_req_i`` / ``s_llr_rsp_o``
+     - in / out
+     - AXI4-Stream slave, TDATA 128 bits, TUSER 16 bits, TLAST
+     - LLR stream, 16 LLRs per beat, TUSER is the job tag, no TKEEP
+   * - ``m_axi_sys_req_o`` / ``m_axi_sys_rsp_i``
+     - out / in
+     - AXI4 master, 128-bit data, 48-bit address, 4-bit ID
+     - Descriptor reads, hard-bit, report and completion writes
+   * - ``m_axi_harq_req_o`` / ``m_axi_harq_rsp_i``
+     - out / in
+     - AXI4 master, 256-bit data, 48-bit address, 4-bit ID
+     - HARQ soft-buffer reads and writes
+   * - ``s_apb_req_i`` / ``s_apb_rsp_o``
+     - in / out
+     - APB4 slave, 32-bit data, 12-bit address
+     - Registers
+   * - ``irq_o``
+     - out
+     - Level, active high
+     - Completions pending or an enabled error cause
+
+The bus ports are packed structs (``axi_sys_req_t``, ``axi_sys_rsp_t``,
+``axi_harq_req_t``, ``axi_harq_rsp_t``, ``apb_req_t``, ``apb_rsp_t``,
+``llr_req_t``, ``llr_rsp_t``) defined in ``wz_pkg`` and passed to ``wz_top`` as
+type parameters. The top has one configuration parameter of type ``wz_cfg_t``.
+Only its ``lanes`` field may differ from ``WZ_CFG_DEFAULT``, and only to place a
+reduced engine in layout. With fewer lanes the largest lifting size is the lane
+count.
+
+AXI usage
+~~~~~~~~~
+
+Both masters issue INCR bursts of full-width beats (AxSIZE equal to the bus
+width), AxLOCK, AxCACHE, AxPROT and AxQOS zero. No burst crosses a 4 KB
+boundary. Write data is never issued ahead of its address by more than the
+burst in flight. The system master uses ID 0 for descriptor reads and ID 1 for
+all writes. The HARQ master uses ID 0 for reads and ID 1 for writes, and
+every read of one ID returns in order. The block keeps RREADY and BREADY high
+whenever it has a transaction of that channel outstanding, except the system
+port's RREADY while a descriptor is being stored, which is at most one cycle.
+
+Write strobes are all ones except on the last beat of a hard-bit write, where
+only the bytes of the transport block are enabled.
+
+Reset
+~~~~~
+
+While ``rst_n`` is low and for the two cycles of the synchronizer after its
+release, ``s_llr_rsp_o.tready``, ``s_apb_rsp_o.pready``, every AXI VALID and
+READY output and ``irq_o`` are low. After release, every register holds its
+reset value, the rings are disabled, the job table is empty and an APB access
+in the first cycle is accepted normally. The AXI slaves and the stream source
+are expected to be reset together with the block, so no transaction survives a
+reset. The block has one clock domain and one reset.
+
+Register map
+------------
+
+Registers are 32 bits wide at word-aligned offsets. An APB access completes in
+two cycles (PREADY high in the access phase). PSTRB is ignored and whole words
+are written. A read of an unmapped offset returns 0 with PSLVERR low. A write to
+a read-only register is ignored. The C header ``include/wz_regs.h`` carries the
+same map.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x575A0100
+     - Block identifier 0x575A, major version 1, minor version 0
+   * - 0x004
+     - CTRL
+     - RW
+     - 0
+     - [0] RING_EN, [1] CMPL_IE (completion interrupt enable)
+   * - 0x008
+     - STATUS
+     - RO
+     - 0
+     - [0] RUNNING (RING_EN and not HALTED), [1] HALTED, [2] IDLE (job table empty),
+       [7:4] number of busy job slots
+   * - 0x00C
+     - RESTART
+     - WO
+     -
+     - Writing 1 to bit 0 clears HALTED and resumes the rings
+   * - 0x010
+     - DESC_BASE_LO
+     - RW
+     - 0
+     - Descriptor ring base [31:0], bits [5:0] ignored (64-byte aligned)
+   * - 0x014
+     - DESC_BASE_HI
+     - RW
+     - 0
+     - Descriptor ring base [47:32] in [15:0]
+   * - 0x018
+     - RING_LOG2
+     - RW
+     - 0
+     - [3:0] log2 of the ring size, 1 to 12. Both rings have 2^RING_LOG2 entries.
+       A value of 0 or above 12 is treated as 1.
+   * - 0x01C
+     - DESC_TAIL
+     - RW
+     - 0
+     - [15:0] software producer index (doorbell). Free-running modulo 2^16.
+   * - 0x020
+     - DESC_HEAD
+     - RO
+     - 0
+     - [15:0] index of the next descriptor the block will fetch
+   * - 0x024
+     - CMPL_BASE_LO
+     - RW
+     - 0
+     - Completion ring base [31:0], bits [4:0] ignored (32-byte aligned)
+   * - 0x028
+     - CMPL_BASE_HI
+     - RW
+     - 0
+     - Completion ring base [47:32] in [15:0]
+   * - 0x02C
+     - CMPL_HEAD
+     - RO
+     - 0
+     - [15:0] block producer index, one past the last completion written with OKAY
+   * - 0x030
+     - CMPL_TAIL
+     - RW
+     - 0
+     - [15:0] software consumer index
+   * - 0x040
+     - IRQ_STATUS
+     - RW1C
+     - 0
+     - Error causes, see below. Bit 0 is read-only.
+   * - 0x044
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Enable per error cause, same bit positions
+   * - 0x048
+     - FATAL_INDEX
+     - RO
+     - 0
+     - [15:0] ring index of the completion whose write failed
+   * - 0x050
+     - ABORT
+     - WO
+     -
+     - [15:0] tag, [31] go. Requests an abort of the job holding the tag.
+   * - 0x054
+     - ABORT_STATUS
+     - RO
+     - 0
+     - [0] last abort request found its job, [1] it was ignored
+   * - 0x060
+     - DTX_THRESH
+     - RW
+     - 0
+     - [6:0] mean LLR magnitude below which a block is DTX, 0 disables
+   * - 0x064
+     - TIMEOUT
+     - RW
+     - 0
+     - [23:0] stream inactivity timeout in cycles, 0 disables
+   * - 0x070
+     - CNT_DONE
+     - RO
+     - 0
+     - Completions written with OKAY
+   * - 0x074
+     - CNT_REJECTED
+     - RO
+     - 0
+     - Jobs rejected by validation or descriptor error
+   * - 0x078
+     - CNT_DROPPED
+     - RO
+     - 0
+     - Stream beats dropped because their tag matched no job
+   * - 0x07C
+     - CNT_BLK_FAIL
+     - RO
+     - 0
+     - Code blocks reported without a CRC pass (or, for CRC type none, without
+       syndrome convergence)
+   * - 0x080
+     - CNT_HARQ_ERR
+     - RO
+     - 0
+     - Code blocks with a HARQ integrity or write error
+
+Counters are 32 bits and wrap.
+
+IRQ_STATUS bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+     - Set when
+   * - 0
+     - CMPL
+     - Read-only level: CMPL_HEAD differs from CMPL_TAIL
+   * - 1
+     - DESC_ERR
+     - A descriptor read returned SLVERR or DECERR
+   * - 2
+     - FATAL
+     - A completion write returned an error response, the rings are halted
+   * - 3
+     - STRAY
+     - A stream beat was dropped
+   * - 4
+     - HARQ_ERR
+     - A HARQ read or write error response or integrity failure
+   * - 5
+     - OUT_ERR
+     - A hard-bit or report write returned an error response
+   * - 6
+     - REJECT
+     - A job was rejected by validation
+
+``irq_o`` is high while (CMPL and CTRL.CMPL_IE) or (IRQ_STATUS[6:1] and
+IRQ_ENABLE[6:1]) is nonzero. Error causes are set regardless of IRQ_ENABLE.
+
+Rings
+-----
+
+Both rings have 2^RING_LOG2 entries. Descriptor *i* (a free-running 16-bit index)
+is at DESC_BASE + 64 * (i mod size), and its completion is written at
+CMPL_BASE + 32 * (i mod size). While RUNNING, the block fetches descriptor
+DESC_HEAD when DESC_HEAD differs from DESC_TAIL, a job slot is free, and
+DESC_HEAD minus CMPL_TAIL (modulo 2^16) is below the ring size, so a completion
+never overwrites one that software has not consumed. Software must not write
+DESC_TAIL more than the ring size ahead of CMPL_TAIL. The job table has eight
+slots, and job *i* occupies slot *i* mod 8 from fetch until its completion is
+written with OKAY. Indices, slots and the job table are reset only by
+``rst_n``. Clearing RING_EN stops new fetches. Jobs already fetched run to
+completion.
+
+A completion write that returns SLVERR or DECERR does not advance CMPL_HEAD.
+It sets HALTED and IRQ_STATUS.FATAL and records the index in FATAL_INDEX.
+While HALTED, no descriptor is fetched and no completion is written, while
+decoding, hard-bit and report writes continue. Writing RESTART clears HALTED and
+the same completion is written again. CMPL_HEAD advances by one for each
+completion written with OKAY, in index order.
+
+Descriptor
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Bits
+     - Field
+     - Meaning
+   * - 0x00
+     - [15:0]
+     - TAG
+     - Job tag, matched against TUSER
+   * -
+     - [17:16]
+     - CRC_TYPE
+     - 0 CRC24A, 1 CRC16, 2 none, 3 reserved
+   * -
+     - [18]
+     - BG
+     - 0 base graph 1, 1 base graph 2
+   * -
+     - [19]
+     - LBRM
+     - Limited-buffer rate matching
+   * -
+     - [20]
+     - COMBINE
+     - 1 combine with the HARQ soft buffer, 0 flush
+   * -
+     - [22:21]
+     - RV
+     - Redundancy version 0 to 3
+   * -
+     - [27:24]
+     - QM
+     - Modulation order, 1, 2, 4, 6 or 8
+   * -
+     - [30:28]
+     - LAYERS
+     - 1 to 4
+   * - 0x04
+     - [8:0]
+     - ZC
+     - Lifting size
+   * -
+     - [21:16]
+     - MAX_ITER
+     - 1 to 32
+   * -
+     - [23:22]
+     - ET
+     - Early termination, 0 off, 1 syndrome, 2 CRC, 3 reserved
+   * -
+     - [28:24]
+     - OFFSET
+     - Min-sum offset, 0 to 15
+   * - 0x08
+     - [31:0]
+     - TBS
+     - Transport block size in bits
+   * - 0x0C
+     - [31:0]
+     - G
+     - Number of LLRs of the job, all layers
+   * - 0x10
+     - [31:0]
+     - NREF
+     - Limited-buffer length, used when LBRM is 1
+   * - 0x14
+     - [30:0]
+     - C_INIT
+     - Scrambling sequence initialisation
+   * - 0x18
+     - [15:0]
+     - HARQ_ID
+     - HARQ identifier stored in the soft-buffer image
+   * - 0x20
+     - [47:0]
+     - HARQ_BASE
+     - Soft-buffer base of code block 0, 4096-byte aligned
+   * - 0x28
+     - [47:0]
+     - OUT_ADDR
+     - Hard-bit buffer, 16-byte aligned
+   * - 0x30
+     - [47:0]
+     - RPT_ADDR
+     - Per-block report buffer, 16-byte aligned
+   * - 0x38
+     - [63:0]
+     - COOKIE
+     - Copied to the completion record
+
+Unused bits are ignored. Address bits [63:48] are ignored.
+
+Segmentation
+------------
+
+Segmentation follows TS 38.212 clause 5.2.2 and rate matching clause 5.4.2,
+with these definitions.
+
+* L_TB is 24 for CRC24A, 16 for CRC16, 0 for none. B = TBS + L_TB.
+* K_cb is 8448 for BG1 and 3840 for BG2. When B <= K_cb, C = 1 and the block
+  carries no code-block CRC (L_CB = 0). Otherwise L_CB = 24,
+  C = ceil(B / (K_cb - 24)) and K' = (B + 24 C) / C.
+* K_b is 22 for BG1. For BG2 it is 10 when B > 640, 9 when B > 560, 8 when
+  B > 192, and 6 otherwise.
+* Zc is the smallest lifting size of TS 38.212 table 5.3.2-1 with K_b Zc >= K'.
+  i_LS is its set index. K = 22 Zc for BG1 and 10 Zc for BG2, F = K - K'.
+* N = 66 Zc for BG1 and 50 Zc for BG2. Ncb = min(N, NREF) when LBRM is 1,
+  otherwise N.
+* G' = G / (LAYERS QM). Block r has E_r = LAYERS QM floor(G'/C) for
+  r < C - (G' mod C), and LAYERS QM ceil(G'/C) otherwise.
+* k0 is 0 for RV0. For RV1, RV2 and RV3 it is floor(a Ncb / N) Zc with
+  a = 17, 33, 56 for BG1 and a = 13, 25, 43 for BG2.
+
+The circular buffer of a block holds positions 0 to Ncb - 1. Position p is
+codeword column 2 + floor(p / Zc), lane p mod Zc (codeword columns 0 and 1 are
+punctured). Positions K' - 2 Zc to K - 2 Zc - 1 are filler.
+
+Validation
+----------
+
+Every fetched descriptor is checked in the order below. The first failing
+check gives the job's status. A rejected job produces no hard bits, reports,
+HARQ access or decoding, but it keeps its place in the job order and its stream
+is discarded (see Stream).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Code
+     - Rejected when
+   * - BAD_BG
+     - 0x10
+     - never (both values are legal), kept for order
+   * - BAD_CRC_TYPE
+     - 0x11
+     - CRC_TYPE is 3, or CRC24A with TBS <= 3824, or CRC16 with TBS > 3824
+   * - BAD_TBS
+     - 0x12
+     - TBS is 0, not a multiple of 8, above 1,277,992, or CRC type none with
+       TBS above K_cb
+   * - BAD_ZC
+     - 0x13
+     - ZC differs from the Zc of segmentation, or Zc is above the lane count
+   * - BAD_SEG_ALIGN
+     - 0x14
+     - C > 1 and TBS + 24 is not a multiple of 8 C
+   * - TOO_MANY_CB
+     - 0x15
+     - C > 152
+   * - BAD_QM
+     - 0x16
+     - QM not in {1, 2, 4, 6, 8}
+   * - BAD_LAYERS
+     - 0x17
+     - LAYERS not in 1 to 4
+   * - BAD_RV
+     - 0x18
+     - never (two bits), kept for order
+   * - BAD_G
+     - 0x19
+     - G is 0, above 16,777,215, not a multiple of QM LAYERS, or G' < C
+   * - BAD_NCB
+     - 0x1A
+     - LBRM is 1 and Ncb < K
+   * - BAD_ITER
+     - 0x1B
+     - MAX_ITER is 0 or above 32
+   * - BAD_ET
+     - 0x1C
+     - ET is 3, or ET is CRC with CRC type none
+   * - BAD_OFFSET
+     - 0x1D
+     - OFFSET above 15
+   * - BAD_ALIGN
+     - 0x1E
+     - HARQ_BASE not 4096-byte aligned, or OUT_ADDR or RPT_ADDR not 16-byte
+       aligned
+   * - DUP_TAG
+     - 0x1F
+     - another job in the job table holds the same tag
+
+The BAD_SEG_ALIGN rule keeps every code block's payload a whole number of
+bytes. Transport block sizes from the TS 38.214 procedure always pass it.
+
+Job status and flags
+--------------------
+
+Each completion carries one status from this precedence list (highest first)
+and a flags word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Code
+     - Meaning
+   * - DESC_ERR
+     - 0x01
+     - The descriptor read returned an error response. Nothing else is done for
+       the job, it takes no beats, and its completion carries TAG 0.
+   * - validation codes
+     - 0x10 to 0x1F
+     - See Validation
+   * - ABORTED
+     - 0x20
+     - The job was aborted
+   * - OUTPUT_ERR
+     - 0x21
+     - A hard-bit or report write returned an error response
+   * - DECODE_FAIL
+     - 0x22
+     - The transport block did not pass (see Output)
+   * - OK
+     - 0x00
+     - The transport block passed
+
+Job flags, completion word 1 bits [15:0]:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Flag
+     - Set when
+   * - 0
+     - TRUNCATED
+     - The job's stream ended early (TLAST, foreign tag or abort) and was
+       zero-filled
+   * - 1
+     - OVERRUN
+     - Beats of the job arrived after its G LLRs without TLAST
+   * - 2
+     - TIMEOUT
+     - The inactivity timeout closed the job
+   * - 3
+     - DTX
+     - At least one block was flagged DTX
+   * - 4
+     - PRIOR_ABSENT
+     - At least one combine block found no usable prior header
+   * - 5
+     - HARQ_INTEGRITY
+     - At least one block had a HARQ read error or CRC failure
+   * - 6
+     - HARQ_WR_ERR
+     - At least one block had a HARQ write error
+   * - 7
+     - NO_DATA
+     - At least one block's soft buffer held no nonzero LLR
+   * - 8
+     - TB_CRC_OK
+     - The transport block passed
+   * - 9
+     - ABORT_SEEN
+     - An abort request found the job
+
+Stream
+------
+
+Beats are taken in job order. The job that is current at the stream expects
+ceil(G / 16) beats whose TUSER equals its TAG, with TLAST on the last. Lane *i*
+of TDATA (bits 8i + 7 to 8i) is LLR *i* of the beat, lane 0 first in stream
+order. The last beat carries G mod 16 LLRs in its low lanes when G is not a
+multiple of 16, and the other lanes are ignored. LLRs are 8-bit two's
+complement, positive meaning bit 0.
+
+TREADY is low until the current job is in the job table and has been
+validated. A rejected or descriptor-error job takes no LLRs (see below).
+
+Policing rules, applied per beat in this order:
+
+#. A beat whose TUSER equals the current job's tag is consumed by it.
+#. A beat whose TUSER equals the tag of a later job in the job table (one
+   fetched after the current job) closes every job before that one as
+   truncated, and is then consumed by that job. Closed accepted jobs are
+   zero-filled.
+#. A beat whose TUSER equals the tag of one of the last 8 jobs closed at the
+   stream (the jobs whose stream ended most recently, including by this rule)
+   is dropped and counted, without setting STRAY.
+#. Any other beat is dropped, counted in CNT_DROPPED and sets IRQ_STATUS.STRAY.
+
+Within the current accepted job:
+
+* TLAST before G LLRs (early TLAST): the remaining LLRs are zero, the job is
+  flagged TRUNCATED and closed.
+* G LLRs received and no TLAST: the job is complete for decoding. Later beats
+  with its tag are discarded until one with TLAST, and the job is flagged
+  OVERRUN. A beat with another tag ends the discard and is judged by the rules
+  above.
+* The inactivity timeout: while the current job (accepted or rejected) still
+  expects beats and TIMEOUT is nonzero, a counter advances in every cycle in
+  which TREADY is high and the current job consumes no beat (no beat is
+  presented, or the beat is dropped by rule 3 or 4). It restarts when the
+  current job consumes a beat and when a job becomes current. When it reaches
+  TIMEOUT the job is zero-filled, flagged TIMEOUT and TRUNCATED, and closed.
+  Cycles with TREADY low never advance it, so the block's own back-pressure
+  cannot fire it.
+
+A beat that rules 1 to 3 do not match waits with TREADY low while a job in the
+job table has been fetched but not yet validated, and is judged once that job
+is validated.
+
+A rejected job consumes beats with its tag until one with TLAST, or until a
+beat with another tag or the timeout closes it. A job rejected with DUP_TAG or
+DESC_ERR takes no beats and is closed at the stream as soon as it is current. An aborted job is closed as
+for an early TLAST. The block in progress is completed with zeros, and every
+remaining block is passed on as an empty block marked ABORTED. Later beats
+with its tag are dropped by rule 3.
+
+When no job is current (the job table holds no job that has not closed at the
+stream), a beat waits with TREADY low, except that rule 3 drops beats of
+recently closed jobs at once.
+
+Tags must be unique among the jobs in the job table (DUP_TAG). Software should
+use a running sequence number.
+
+Descrambling and LLR conditioning
+---------------------------------
+
+Input -128 becomes -127 before descrambling. The scrambling sequence c(n) of
+TS 38.211 clause 5.2.1 starts from C_INIT (x1 initialised to 1, x2 to C_INIT,
+Nc = 1600) and n counts the job's LLRs from 0. LLR n is negated when c(n) is 1.
+Zero-filled LLRs are 0 and are not descrambled. The stream positions run
+across all layers in stream order.
+
+Block r takes the next E_r LLRs of the job. For each block the block counts the
+LLRs with magnitude 127 after the clamp (SAT_CNT) and sums the magnitudes
+(MAG_SUM), over received LLRs only (zero-filled LLRs count as magnitude 0). A
+block is DTX when DTX_THRESH is nonzero and MAG_SUM < DTX_THRESH E_r.
+
+Rate recovery
+-------------
+
+Within block r, stream LLR n (0 to E_r - 1) belongs to interleaver row
+i = n mod QM and is element j = i E_r / QM + floor(n / QM) of the rate-matched
+sequence e (the inverse of TS 38.212 clause 5.4.2.2). Element j of e is the
+circular-buffer position reached by starting at k0 and stepping j times over
+positions that are not filler, wrapping from Ncb - 1 to 0.
+
+Each circular-buffer position holds an 8-bit soft value in -127 to 127. A block
+starts from its prior (zero, or the HARQ prior in combine mode, see HARQ). Each
+LLR of the block is then added to its position in stream order (increasing n),
+saturating to -127 to 127 after every addition. Saturating addition is not
+associative, so this order is part of the specification.
+
+A codeword column is *touched* when at least one LLR of the block was added to
+it. A column *holds data* when it is touched or was loaded from a valid prior.
+
+LDPC decoding
+-------------
+
+Decoding is layered offset min-sum in fixed point with the widths below. It is
+defined bit-exactly.
+
+Loading. For codeword columns 0 and 1 the posterior P is 0. For columns 2 to
+N/Zc + 1, lane l < Zc takes the soft value at circular-buffer position
+(column - 2) Zc + l, sign-extended to 10 bits, or 0 when the position is at or
+above Ncb or was never written. Filler lanes (codeword positions K' to K - 1)
+take +511. The check message of every edge starts at 0.
+
+Active rows. Rows 0 to 3 are always active. Row r >= 4 is active when its
+parity column (22 + r for BG1, 10 + r for BG2) holds data. Layers are processed
+in increasing row order over the active rows only. An iteration is one pass
+over all active rows.
+
+Row update. For active row m with edges to columns n (shift V_mn), the
+posterior of column n is used cyclically shifted: for lane l the value is
+P_n[(l + s) mod Zc] with s = V_mn mod Zc, where V_mn is the shift of TS 38.212
+table 5.3.2-2 (BG1) or 5.3.2-3 (BG2) for set i_LS. For each edge and lane:
+
+* Q = P - R_old, an 11-bit signed value (no saturation is needed).
+* The magnitude |Q| saturated to 63 is the edge's input to the check node.
+* min1 is the smallest input magnitude of the row's edges, min2 the second
+  smallest (equal to min1 when two edges share it). The sign of each edge is
+  1 when Q < 0. S is the XOR of all edge signs.
+* R_new for an edge is max(M - OFFSET, 0) with M = min2 for the edge that
+  holds min1 (the first in edge order when several do) and min1 for the others,
+  with sign S XOR the edge's sign. A zero magnitude carries no sign.
+* P_new = Q + R_new, saturated to -511 to 511.
+
+The hard decision of a posterior is 1 when P < 0.
+
+Convergence. During an iteration, the parity of row m for lane l is the XOR of
+the hard decisions of the values P read by the row (before the update).
+An iteration converges when every active row's parity is zero for every lane
+l < Zc, and no row in that iteration changed a hard decision (sign of P_new
+differs from the sign of the P it read, with 0 counting as positive).
+
+Termination.
+
+* ET off: MAX_ITER iterations are run.
+* ET syndrome: decoding stops after the first converging iteration.
+* ET CRC: at the end of each iteration the hard decisions of the systematic
+  columns 0 to K/Zc - 1 (K bits, filler included as 0) are checked with the
+  block's CRC (see Output). Decoding stops after the first iteration whose
+  check passes.
+
+ITERATIONS reported is the number of iterations run. The output hard bits are
+those at the end of the last iteration. SYN_OK is 1 when the last iteration
+converged, otherwise it is the result of a check-only pass at the end: every
+active row's parity over the final hard decisions is zero for every lane.
+
+CRC check. CB_CRC is CRC24B when C > 1, and the transport block's CRC type
+(CRC24A or CRC16) when C = 1. The check computes the CRC polynomial remainder
+of the K systematic hard bits of the block, bit 0 first, with zero initial
+value, and passes when it is zero. Since filler bits are 0 at the end, this is
+the check of the K' bits. A passing check whose K bits are all 0 counts as a
+pass only if that iteration also converged. A block whose soft values were all
+zero at load (NO_DATA) never passes, CRC_OK and SYN_OK are reported as 0 and
+decoding still runs normally. For CRC type none CRC_OK is 0.
+
+A block passes when CRC_OK is 1, or for CRC type none when SYN_OK is 1 and the
+block is not NO_DATA.
+
+Blocks flagged DTX or ABORTED are not decoded. They report 0 iterations, CRC_OK
+and SYN_OK 0, NOT_DECODED, and their hard bits are written as zeros.
+
+An abort request stops an engine at its next row boundary. The block reports
+the iterations completed, NOT_DECODED and ABORTED, and zero hard bits.
+
+HARQ
+----
+
+Code block r of a job owns the soft-buffer image at HARQ_BASE + 36864 r. Its
+first 32 bytes are the header. Circular-buffer column j (codeword column j + 2,
+0 to 65) is a line at offset 512 (j + 1): ceil(Zc / 32) data beats of 32 bytes
+and one meta beat. Byte b of data beat k is the soft value of lane 32 k + b of
+the column (0 for lanes at or above Zc).
+
+Header, one 32-byte beat, as 32-bit words:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Content
+   * - 0
+     - [31:0]
+     - Magic 0x5148_5A57
+   * - 1
+     - [15:0]
+     - HARQ_ID
+   * -
+     - [16]
+     - BG
+   * -
+     - [17]
+     - VALID
+   * - 2
+     - [8:0]
+     - Zc
+   * -
+     - [31:16]
+     - Ncb
+   * - 3
+     - [13:0]
+     - K'
+   * -
+     - [23:16]
+     - Block index r
+   * - 4 to 6
+     - [65:0] over words 4, 5, 6
+     - Bitmap of columns j holding data
+   * - 7
+     - [31:0]
+     - CRC-32 of bytes 0 to 27 of the header
+
+Meta beat: word 0 is the CRC-32 of the line's data beats followed by the 4
+bytes HARQ_ID (2 bytes, little-endian), r (1 byte) and j (1 byte). Word 1 holds
+HARQ_ID in [15:0], r in [23:16] and j in [31:24]. Words 2 to 7 are 0. CRC-32 is
+the IEEE 802.3 CRC (reflected, initial value and final XOR 0xFFFFFFFF), as
+Python's ``zlib.crc32``.
+
+Every beat of a header or line write has all strobes set.
+
+Flush mode. The block's prior is zero. After rate recovery the block writes the
+header with VALID 0, then after its response every touched line, then after
+all their responses the header with VALID 1 and the bitmap of touched columns.
+A flush block that touches no column (DTX or ABORTED included) writes only the
+header with VALID 0.
+
+Combine mode. The block reads the header. The prior is usable when the magic,
+the CRC-32 and VALID hold and HARQ_ID, BG, Zc, Ncb, K' and r equal the job's.
+Otherwise the block is flagged PRIOR_ABSENT and proceeds as in flush mode.
+With a usable prior the block reads every line of the bitmap. When every
+response is OKAY and every line's CRC-32 and meta word match, the lines form
+the prior and columns outside the bitmap are zero. On any read error response,
+or a header or line CRC failure, the block is flagged HARQ_INTEGRITY, the prior
+is zero, the block is decoded from its new LLRs alone, and write-back is the
+header with VALID 0 only. Otherwise write-back is as in flush mode over the
+touched lines, and the final header's bitmap is the prior bitmap OR the
+touched columns. A combine block flagged DTX or ABORTED writes nothing and
+keeps its image.
+
+Write errors. When any HARQ write of a block returns an error response, the
+remaining writes of the block are still issued, the final header is written
+with VALID 0, and the block is flagged HARQ_WR_ERR.
+
+Ordering. No HARQ read or write of a job's block is issued while an earlier job
+with the same HARQ_BASE is still in the job table. Jobs whose images overlap
+without sharing HARQ_BASE are a software error, and the order of their
+accesses is then free. Reads and writes of different blocks of the block's own
+job and of other HARQ bases may be in flight together in any order.
+
+A block's report, and its job's completion, are written only after the block's
+last HARQ write response.
+
+Output
+------
+
+Hard bits. The transport block's hard bits are the concatenation, over blocks
+0 to C - 1, of each block's first K' - L_CB hard bits, B bits in all (the TB and
+its CRC, TBS bits for CRC type none). Bit *t* of this sequence is written to
+byte OUT_ADDR + floor(t / 8), bit 7 - (t mod 8), so the first bit is the MSB of
+the first byte. B / 8 bytes are written. Blocks that were not decoded
+contribute zeros.
+
+TB check. For C = 1 the transport block passes when its block passes. For C > 1
+it passes when every block passes and the CRC24A remainder of the B bits,
+bit 0 first, is zero.
+
+Report of block r, 16 bytes at RPT_ADDR + 16 r:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Content
+   * - 0
+     - [5:0]
+     - ITERATIONS
+   * -
+     - [6]
+     - SYN_OK
+   * -
+     - [7]
+     - CRC_OK
+   * -
+     - [15:8]
+     - Block flags: [0] DTX, [1] ABORTED, [2] PRIOR_ABSENT, [3] HARQ_INTEGRITY,
+       [4] HARQ_WR_ERR, [5] NO_DATA, [6] TRUNCATED (the block holds zero fill),
+       [7] NOT_DECODED
+   * -
+     - [23:16]
+     - Block index r
+   * - 1
+     - [23:0]
+     - SAT_CNT
+   * - 2
+     - [31:0]
+     - MAG_SUM
+   * - 3
+     - [23:0]
+     - E_r
+
+Completion record, 32 bytes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Content
+   * - 0
+     - [15:0]
+     - TAG
+   * -
+     - [23:16]
+     - Status
+   * -
+     - [31:24]
+     - C (0 for DESC_ERR and for a job rejected before C is known, which is
+       BAD_CRC_TYPE and BAD_TBS; otherwise the low 8 bits of C)
+   * - 1
+     - [15:0]
+     - Job flags
+   * -
+     - [21:16]
+     - Largest ITERATIONS of the job's blocks
+   * - 2
+     - [7:0]
+     - Number of blocks that did not pass
+   * -
+     - [31:16]
+     - Ring index
+   * - 3
+     - [31:0]
+     - 0
+   * - 4, 5
+     - [63:0]
+     - COOKIE
+   * - 6, 7
+     - [63:0]
+     - 0
+
+Rejected jobs have flags, iterations and block count 0 (ABORT_SEEN may be set).
+
+Order of writes. For an accepted job, the hard-bit writes, then the reports,
+are issued in block order, and the completion is written after every hard-bit,
+report and HARQ write response of the job. Hard bits of block r may be written
+before or after reports of earlier blocks; software must read neither until the
+completion is seen.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - DESC_TAIL written in the cycle the fetch logic compares it
+     - The fetch sees the old value and the new descriptors are fetched in later
+       cycles. No descriptor is lost or fetched twice.
+   * - ABORT naming a job whose completion is being written, or a tag not in the
+       job table
+     - Ignored. ABORT_STATUS bit 1 is set, bit 0 cleared.
+   * - ABORT naming a job that is in the job table
+     - The job completes with ABORTED unless its status is already a rejection
+       or descriptor error, which keep precedence. ABORT_SEEN is set. Blocks
+       already decoded keep their results but the status is ABORTED.
+   * - Two ABORT writes for one job
+     - The second has the same effect as the first.
+   * - Completion ring full
+     - Cannot happen: fetch is gated on DESC_HEAD - CMPL_TAIL < size.
+   * - CMPL_TAIL written in the cycle a completion advances CMPL_HEAD
+     - Both take effect. IRQ_STATUS.CMPL follows the new values in the next
+       cycle.
+   * - HARQ header read of a combine job against a write-back of an earlier job
+       with the same HARQ_BASE
+     - The read waits until the earlier job has completed.
+   * - HARQ write of a job against a write-back of an earlier job with the same
+       HARQ_BASE
+     - The write waits until the earlier job has completed.
+   * - IRQ_STATUS write-one-to-clear in the cycle the same cause is set again
+     - The cause stays set.

@@ -1,0 +1,5 @@
+rtl/common/wz_pkg.sv
+rtl/common/wz_rst_sync.sv
+rtl/common/wz_ram_1r1w.sv
+rtl/common/wz_ram_1rw.sv
+rtl/common/wz_fifo.sv

@@ -1,0 +1,512 @@
+// Shared constants, configuration, bus structs and job types of the decode subsystem.
+package wz_pkg;
+
+  // BUS WIDTHS
+  localparam int unsigned ADDR_W = 48;
+  localparam int unsigned SYS_DATA_W = 128;
+  localparam int unsigned SYS_STRB_W = SYS_DATA_W / 8;
+  localparam int unsigned HARQ_DATA_W = 256;
+  localparam int unsigned HARQ_STRB_W = HARQ_DATA_W / 8;
+  localparam int unsigned SYS_ID_W = 4;
+  localparam int unsigned HARQ_ID_W = 4;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned TAG_W = 16;
+
+  // LLR AND SOFT BUFFER GEOMETRY
+  localparam int unsigned LLR_W = 8;
+  localparam int unsigned BEAT_LLRS = 16;
+  localparam int unsigned BEAT_W = BEAT_LLRS * LLR_W;
+  localparam int unsigned MAX_LANES = 384;
+  localparam int unsigned ZC_W = 9;
+  localparam int unsigned BANK_LANES = 32;
+  localparam int unsigned BANK_W = BANK_LANES * LLR_W;  // one HARQ beat
+  localparam int unsigned MAX_BANKS = MAX_LANES / BANK_LANES;
+  localparam int unsigned BANK_IDX_W = 4;
+  localparam int unsigned CW_COLS = 68;  // codeword columns of BG1
+  localparam int unsigned SB_COLS = 66;  // circular-buffer columns, codeword 2 to 67
+  localparam int unsigned COL_W = 7;
+  localparam int unsigned SB_RD_LAT = 2;  // soft-buffer read request to data
+  localparam int unsigned BUF_IDX_W = 2;  // global soft-buffer index, engine * 2 + half
+
+  // CODE LIMITS
+  localparam int unsigned BG1_SYS_COLS = 22;
+  localparam int unsigned BG2_SYS_COLS = 10;
+  localparam int unsigned BG1_ROWS = 46;
+  localparam int unsigned BG2_ROWS = 42;
+  localparam int unsigned MAX_ROWS = 46;
+  localparam int unsigned ROW_W = 6;
+  localparam int unsigned MAX_DEGREE = 19;  // largest row degree of BG1
+  localparam int unsigned EDGE_W = 5;
+  localparam int unsigned POST_W = 10;
+  localparam int unsigned MSG_MAG_W = 6;
+  localparam int unsigned Q_W = 11;
+  localparam int unsigned MAX_ITER = 32;
+  localparam int unsigned ITER_W = 6;
+  localparam int unsigned OFFSET_W = 4;
+  localparam int unsigned MAX_CB = 152;
+  localparam int unsigned CB_W = 8;
+  localparam int unsigned KCB_BG1 = 8448;
+  localparam int unsigned KCB_BG2 = 3840;
+  localparam int unsigned KP_W = 14;  // K' up to 8448
+  localparam int unsigned K_W = 14;  // K up to 8448
+  localparam int unsigned NCB_W = 15;  // N up to 25344
+  localparam int unsigned TBS_W = 21;  // TBS up to 1,277,992
+  localparam int unsigned TBS_MAX = 1277992;
+  localparam int unsigned G_W = 24;
+  localparam int unsigned E_W = 24;
+  localparam int unsigned QM_W = 4;
+  localparam int unsigned LAYERS_W = 3;
+  localparam int unsigned ROW_STREAMS = 8;  // one per interleaver row, Qm up to 8
+
+  // JOB BOOKKEEPING
+  localparam int unsigned NUM_SLOTS = 8;
+  localparam int unsigned SLOT_W = 3;
+  localparam int unsigned ROB_ENTRIES = 8;
+  localparam int unsigned ROB_W = 3;
+  localparam int unsigned RING_IDX_W = 16;
+  localparam int unsigned RING_LOG2_MAX = 12;
+  localparam int unsigned HARQ_STRIDE = 36864;
+  localparam int unsigned HARQ_LINE_BYTES = 512;
+  localparam int unsigned DESC_BYTES = 64;
+  localparam int unsigned CMPL_BYTES = 32;
+  localparam int unsigned REPORT_BYTES = 16;
+  localparam int unsigned SAT_CNT_W = 24;
+  localparam int unsigned MAG_SUM_W = 32;
+  localparam int unsigned TIMEOUT_W = 24;
+  localparam int unsigned DTX_THR_W = 7;
+
+  // CONFIGURATION
+  typedef struct packed {
+    int unsigned lanes;
+    int unsigned engines;
+    int unsigned job_slots;
+    int unsigned rob_entries;
+    int unsigned max_cb;
+    int unsigned tag_w;
+    int unsigned sys_id_w;
+    int unsigned harq_id_w;
+    int unsigned harq_stride;
+  } wz_cfg_t;
+
+  localparam wz_cfg_t WZ_CFG_DEFAULT = '{
+      lanes: MAX_LANES,
+      engines: 2,
+      job_slots: NUM_SLOTS,
+      rob_entries: ROB_ENTRIES,
+      max_cb: MAX_CB,
+      tag_w: TAG_W,
+      sys_id_w: SYS_ID_W,
+      harq_id_w: HARQ_ID_W,
+      harq_stride: HARQ_STRIDE
+  };
+
+  // AXI4 CHANNELS
+  typedef logic [ADDR_W-1:0] addr_t;
+
+  typedef enum logic [1:0] {
+    RESP_OKAY   = 2'b00,
+    RESP_EXOKAY = 2'b01,
+    RESP_SLVERR = 2'b10,
+    RESP_DECERR = 2'b11
+  } axi_resp_e;
+
+  localparam logic [1:0] BURST_INCR = 2'b01;
+
+  typedef struct packed {
+    logic [SYS_ID_W-1:0] id;
+    addr_t               addr;
+    logic [7:0]          len;
+    logic [2:0]          size;
+    logic [1:0]          burst;
+    logic                lock;
+    logic [3:0]          cache;
+    logic [2:0]          prot;
+    logic [3:0]          qos;
+  } sys_ax_t;
+
+  typedef struct packed {
+    logic [SYS_DATA_W-1:0] data;
+    logic [SYS_STRB_W-1:0] strb;
+    logic                  last;
+  } sys_w_t;
+
+  typedef struct packed {
+    logic [SYS_ID_W-1:0] id;
+    logic [1:0]          resp;
+  } sys_b_t;
+
+  typedef struct packed {
+    logic [SYS_ID_W-1:0]   id;
+    logic [SYS_DATA_W-1:0] data;
+    logic [1:0]            resp;
+    logic                  last;
+  } sys_r_t;
+
+  typedef struct packed {
+    sys_ax_t aw;
+    logic    aw_valid;
+    sys_w_t  w;
+    logic    w_valid;
+    logic    b_ready;
+    sys_ax_t ar;
+    logic    ar_valid;
+    logic    r_ready;
+  } axi_sys_req_t;
+
+  typedef struct packed {
+    logic   aw_ready;
+    logic   w_ready;
+    sys_b_t b;
+    logic   b_valid;
+    logic   ar_ready;
+    sys_r_t r;
+    logic   r_valid;
+  } axi_sys_rsp_t;
+
+  typedef struct packed {
+    logic [HARQ_ID_W-1:0] id;
+    addr_t                addr;
+    logic [7:0]           len;
+    logic [2:0]           size;
+    logic [1:0]           burst;
+    logic                 lock;
+    logic [3:0]           cache;
+    logic [2:0]           prot;
+    logic [3:0]           qos;
+  } harq_ax_t;
+
+  typedef struct packed {
+    logic [HARQ_DATA_W-1:0] data;
+    logic [HARQ_STRB_W-1:0] strb;
+    logic                   last;
+  } harq_w_t;
+
+  typedef struct packed {
+    logic [HARQ_ID_W-1:0] id;
+    logic [1:0]           resp;
+  } harq_b_t;
+
+  typedef struct packed {
+    logic [HARQ_ID_W-1:0]   id;
+    logic [HARQ_DATA_W-1:0] data;
+    logic [1:0]             resp;
+    logic                   last;
+  } harq_r_t;
+
+  typedef struct packed {
+    harq_ax_t aw;
+    logic     aw_valid;
+    harq_w_t  w;
+    logic     w_valid;
+    logic     b_ready;
+    harq_ax_t ar;
+    logic     ar_valid;
+    logic     r_ready;
+  } axi_harq_req_t;
+
+  typedef struct packed {
+    logic    aw_ready;
+    logic    w_ready;
+    harq_b_t b;
+    logic    b_valid;
+    logic    ar_ready;
+    harq_r_t r;
+    logic    r_valid;
+  } axi_harq_rsp_t;
+
+  // AXI4-STREAM AND APB4
+  typedef struct packed {
+    logic [BEAT_W-1:0] tdata;
+    logic [TAG_W-1:0]  tuser;
+    logic              tlast;
+    logic              tvalid;
+  } llr_req_t;
+
+  typedef struct packed {logic tready;} llr_rsp_t;
+
+  typedef struct packed {
+    logic [APB_ADDR_W-1:0] paddr;
+    logic [2:0]            pprot;
+    logic                  psel;
+    logic                  penable;
+    logic                  pwrite;
+    logic [APB_DATA_W-1:0] pwdata;
+    logic [3:0]            pstrb;
+  } apb_req_t;
+
+  typedef struct packed {
+    logic                  pready;
+    logic [APB_DATA_W-1:0] prdata;
+    logic                  pslverr;
+  } apb_rsp_t;
+
+  // DESCRIPTOR CODES
+  typedef enum logic [1:0] {
+    CRC_TYPE_24A  = 2'd0,
+    CRC_TYPE_16   = 2'd1,
+    CRC_TYPE_NONE = 2'd2
+  } crc_type_e;
+
+  typedef enum logic [1:0] {
+    ET_OFF      = 2'd0,
+    ET_SYNDROME = 2'd1,
+    ET_CRC      = 2'd2
+  } et_mode_e;
+
+  typedef enum logic [1:0] {
+    CRC_SEL_24A = 2'd0,
+    CRC_SEL_24B = 2'd1,
+    CRC_SEL_16  = 2'd2
+  } crc_sel_e;
+
+  // JOB STATUS, in precedence order within each group
+  typedef enum logic [7:0] {
+    ST_OK            = 8'h00,
+    ST_DESC_ERR      = 8'h01,
+    ST_BAD_BG        = 8'h10,
+    ST_BAD_CRC_TYPE  = 8'h11,
+    ST_BAD_TBS       = 8'h12,
+    ST_BAD_ZC        = 8'h13,
+    ST_BAD_SEG_ALIGN = 8'h14,
+    ST_TOO_MANY_CB   = 8'h15,
+    ST_BAD_QM        = 8'h16,
+    ST_BAD_LAYERS    = 8'h17,
+    ST_BAD_RV        = 8'h18,
+    ST_BAD_G         = 8'h19,
+    ST_BAD_NCB       = 8'h1A,
+    ST_BAD_ITER      = 8'h1B,
+    ST_BAD_ET        = 8'h1C,
+    ST_BAD_OFFSET    = 8'h1D,
+    ST_BAD_ALIGN     = 8'h1E,
+    ST_DUP_TAG       = 8'h1F,
+    ST_ABORTED       = 8'h20,
+    ST_OUTPUT_ERR    = 8'h21,
+    ST_DECODE_FAIL   = 8'h22
+  } status_e;
+
+  // Job flags, completion record word 1
+  localparam int unsigned JF_TRUNCATED = 0;
+  localparam int unsigned JF_OVERRUN = 1;
+  localparam int unsigned JF_TIMEOUT = 2;
+  localparam int unsigned JF_DTX = 3;
+  localparam int unsigned JF_PRIOR_ABSENT = 4;
+  localparam int unsigned JF_HARQ_INTEGRITY = 5;
+  localparam int unsigned JF_HARQ_WR_ERR = 6;
+  localparam int unsigned JF_NO_DATA = 7;
+  localparam int unsigned JF_TB_CRC_OK = 8;
+  localparam int unsigned JF_ABORT_SEEN = 9;
+  localparam int unsigned JOB_FLAGS_W = 16;
+
+  // Block flags, report word 0
+  localparam int unsigned BF_DTX = 0;
+  localparam int unsigned BF_ABORTED = 1;
+  localparam int unsigned BF_PRIOR_ABSENT = 2;
+  localparam int unsigned BF_HARQ_INTEGRITY = 3;
+  localparam int unsigned BF_HARQ_WR_ERR = 4;
+  localparam int unsigned BF_NO_DATA = 5;
+  localparam int unsigned BF_TRUNCATED = 6;
+  localparam int unsigned BF_NOT_DECODED = 7;
+  localparam int unsigned BLK_FLAGS_W = 8;
+
+  // DESCRIPTOR, as decoded from the 64-byte ring entry
+  typedef struct packed {
+    logic [TAG_W-1:0]   tag;
+    crc_type_e          crc_type;
+    logic [1:0]         crc_type_raw;
+    logic               bg2;  // 0 BG1, 1 BG2
+    logic               lbrm;
+    logic               combine;
+    logic [1:0]         rv;
+    logic [QM_W-1:0]    qm;
+    logic [LAYERS_W-1:0] layers;
+    logic [ZC_W-1:0]    zc;
+    logic [ITER_W-1:0]  max_iter;
+    logic [1:0]         et_mode_raw;
+    logic [4:0]         offset_raw;
+    logic [31:0]        tbs_raw;
+    logic [31:0]        g_raw;
+    logic [31:0]        n_ref;
+    logic [30:0]        c_init;
+    logic [15:0]        harq_id;
+    logic [63:0]        harq_base;
+    logic [63:0]        out_addr;
+    logic [63:0]        rpt_addr;
+    logic [63:0]        cookie;
+  } wz_desc_t;
+
+  // SEGMENTATION REQUEST AND RESPONSE
+  typedef struct packed {
+    logic [SLOT_W-1:0]   slot;
+    logic                bg2;
+    crc_type_e           crc_type;
+    logic [TBS_W-1:0]    tbs;
+    logic [G_W-1:0]      g;
+    logic [QM_W-1:0]     qm;
+    logic [LAYERS_W-1:0] layers;
+    logic [1:0]          rv;
+    logic                lbrm;
+    logic [31:0]         n_ref;
+  } wz_seg_req_t;
+
+  typedef struct packed {
+    logic [COL_W-1:0] col;  // codeword column, 2 to 67
+    logic [ZC_W-1:0]  lane;
+  } wz_cb_pos_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0]    slot;
+    logic                 seg_ok;  // C, K' and Zc were derivable
+    logic [CB_W+2-1:0]    c;  // wide enough to report C above 152
+    logic [TBS_W+5-1:0]   b_bits;  // B, TB plus its CRC
+    logic [KP_W-1:0]      kp;
+    logic [K_W-1:0]       k;
+    logic [4:0]           kb;
+    logic [ZC_W-1:0]      zc;
+    logic [2:0]           ils;
+    logic [KP_W-1:0]      f;
+    logic [4:0]           l_cb;  // 24 when C > 1, else 0
+    logic [NCB_W-1:0]     n;
+    logic [NCB_W-1:0]     ncb;
+    logic [NCB_W-1:0]     k0;
+    logic [E_W-1:0]       e0;  // floor value
+    logic [E_W-1:0]       e1;  // ceiling value
+    logic [CB_W-1:0]      n_e0;  // blocks 0 to n_e0 - 1 use e0
+    logic                 seg_align_ok;  // (TBS + 24) divisible by 8C
+    wz_cb_pos_t           fill_pos;  // first filler position
+    wz_cb_pos_t [1:0][ROW_STREAMS-1:0] row_start;  // per E value and row
+  } wz_seg_rsp_t;
+
+  // JOB TABLE ENTRY
+  typedef struct packed {
+    logic                  busy;  // slot holds a job
+    logic                  ready;  // fetched, segmented and validated
+    logic                  accepted;  // ready and status is OK
+    logic [RING_IDX_W-1:0] idx;  // descriptor ring index, also the job sequence number
+    status_e               status;
+    logic                  abort;
+    wz_desc_t              desc;
+    wz_seg_rsp_t           seg;
+    crc_sel_e              cb_crc_sel;  // CRC used on each code block
+    logic [OFFSET_W-1:0]   offset;
+    et_mode_e              et_mode;
+  } wz_job_t;
+
+  // BLOCK TAG AND BLOCK STATE
+  typedef struct packed {
+    logic [SLOT_W-1:0]     slot;
+    logic [RING_IDX_W-1:0] idx;
+    logic [CB_W-1:0]       blk;
+    logic                  last;  // last block of its job
+  } wz_blk_tag_t;
+
+  typedef struct packed {
+    wz_blk_tag_t           tag;
+    logic [E_W-1:0]        e;
+    logic [BLK_FLAGS_W-1:0] flags;  // BF_DTX, BF_ABORTED, BF_TRUNCATED set by ingress
+    logic [SAT_CNT_W-1:0]  sat_cnt;
+    logic [MAG_SUM_W-1:0]  mag_sum;
+  } wz_blk_info_t;
+
+  // INGRESS TO RATE RECOVERY
+  typedef struct packed {
+    wz_blk_tag_t             tag;
+    logic [BEAT_W-1:0]       data;  // lane 0 first in time
+    logic [4:0]              count;  // valid lanes, 0 for an empty block marker
+    logic                    first;  // first beat of the block
+    logic                    last;  // last beat of the block, info is valid
+    wz_blk_info_t            info;
+  } wz_beat_t;
+
+  // SOFT BUFFER ACCESS
+  typedef struct packed {
+    logic [BANK_IDX_W-1:0] bank;
+    logic [COL_W-1:0]      col;  // circular-buffer column, codeword column minus 2
+  } wz_sb_addr_t;
+
+  typedef struct packed {
+    logic [BUF_IDX_W-1:0] buf_idx;
+    wz_sb_addr_t          addr;
+  } wz_sb_gaddr_t;
+
+  // Block handed from dispatch to rate recovery, HARQ and an engine
+  typedef struct packed {
+    wz_blk_tag_t          tag;
+    logic [ROB_W-1:0]     rob;
+    logic [BUF_IDX_W-1:0] buf_idx;
+  } wz_blk_alloc_t;
+
+  typedef struct packed {
+    wz_blk_alloc_t       alloc;
+    wz_blk_info_t        info;
+    logic [SB_COLS-1:0]  touched;  // columns written by rate recovery
+    logic [SB_COLS-1:0]  has_data;  // columns with any valid bank word
+  } wz_blk_ready_t;
+
+  // HARQ outcome per block
+  typedef struct packed {
+    logic                   prior_absent;
+    logic                   integrity;
+    logic                   wr_err;
+  } wz_harq_flags_t;
+
+  typedef struct packed {
+    logic [ROB_W-1:0]       rob;
+    wz_harq_flags_t         flags;
+  } wz_harq_done_t;
+
+  // Prefill finished, clear asks dispatch to invalidate the whole buffer
+  typedef struct packed {
+    logic [BUF_IDX_W-1:0] buf_idx;
+    logic                 clear;
+  } wz_pf_done_t;
+
+  // ENGINE RESULTS
+  typedef struct packed {
+    logic [ROB_W-1:0] rob;
+    logic [4:0]       col;  // systematic column 0 to 21
+    logic [MAX_LANES-1:0] bits;  // natural lane order, lane 0 in bit 0
+  } wz_hd_word_t;
+
+  typedef struct packed {
+    logic [ROB_W-1:0]  rob;
+    wz_blk_info_t      info;
+    logic [ITER_W-1:0] iterations;
+    logic              syn_ok;
+    logic              crc_ok;
+    logic              decoded;  // hard bits were written to the reorder entry
+    logic              no_data;
+  } wz_eng_result_t;
+
+  // REGISTER OUTPUTS SEEN BY UNITS
+  typedef struct packed {
+    logic [DTX_THR_W-1:0]  dtx_thresh;
+    logic [TIMEOUT_W-1:0]  timeout;
+    addr_t                 cmpl_base;
+    logic [RING_IDX_W-1:0] ring_mask;
+    logic                  rings_running;
+  } wz_regs_t;
+
+  // EVENTS COUNTED BY THE REGISTER BLOCK
+  typedef struct packed {
+    logic stray_beat;
+    logic harq_err;
+    logic out_err;
+    logic blk_fail;
+  } wz_events_t;
+
+  // Job flags set by ingress while the job streams
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic              truncated;
+    logic              overrun;
+    logic              timeout;
+  } wz_ing_flags_t;
+
+  // Completion written, reported to the register block
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic              ok;  // write response was OKAY
+  } wz_cmpl_done_t;
+
+endpackage

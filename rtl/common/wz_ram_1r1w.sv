@@ -1,0 +1,41 @@
+// One-read one-write RAM wrapper with registered read data and whole-word writes.
+module wz_ram_1r1w #(
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 64,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk_i,
+    input  logic              rd_en_i,
+    input  logic [ADDR_W-1:0] rd_addr_i,
+    output logic [ WIDTH-1:0] rd_data_o,
+    input  logic              wr_en_i,
+    input  logic [ADDR_W-1:0] wr_addr_i,
+    input  logic [ WIDTH-1:0] wr_data_i
+);
+
+  // BEHAVIOURAL MODEL
+  // Read and write of one address in one cycle return the old word, as the
+  // register-file macros of the reference PDK do.
+  logic [WIDTH-1:0] mem_q[DEPTH];
+
+  always_ff @(posedge clk_i) begin
+    if (wr_en_i) begin
+      mem_q[wr_addr_i] <= wr_data_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_en_i) begin
+      rd_data_o <= mem_q[rd_addr_i];
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  assert property (@(posedge clk_i) rd_en_i |-> rd_addr_i < ADDR_W'(DEPTH))
+  else $error("wz_ram_1r1w: read address out of range");
+  assert property (@(posedge clk_i) wr_en_i |-> wr_addr_i < ADDR_W'(DEPTH))
+  else $error("wz_ram_1r1w: write address out of range");
+`endif
+
+endmodule

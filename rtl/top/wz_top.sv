@@ -1,0 +1,396 @@
+// Top level of the PUSCH decode subsystem.
+module wz_top
+  import wz_pkg::*;
+#(
+    parameter wz_cfg_t CFG = WZ_CFG_DEFAULT,
+    parameter type llr_req_t = wz_pkg::llr_req_t,
+    parameter type llr_rsp_t = wz_pkg::llr_rsp_t,
+    parameter type sys_req_t = wz_pkg::axi_sys_req_t,
+    parameter type sys_rsp_t = wz_pkg::axi_sys_rsp_t,
+    parameter type harq_req_t = wz_pkg::axi_harq_req_t,
+    parameter type harq_rsp_t = wz_pkg::axi_harq_rsp_t,
+    parameter type apb_req_t = wz_pkg::apb_req_t,
+    parameter type apb_rsp_t = wz_pkg::apb_rsp_t
+) (
+    input  logic      clk,
+    input  logic      rst_n,
+    input  llr_req_t  s_llr_req_i,
+    output llr_rsp_t  s_llr_rsp_o,
+    output sys_req_t  m_axi_sys_req_o,
+    input  sys_rsp_t  m_axi_sys_rsp_i,
+    output harq_req_t m_axi_harq_req_o,
+    input  harq_rsp_t m_axi_harq_rsp_i,
+    input  apb_req_t  s_apb_req_i,
+    output apb_rsp_t  s_apb_rsp_o,
+    output logic      irq_o
+);
+
+  localparam int unsigned ENGINES = CFG.engines;
+  localparam int unsigned LANES = CFG.lanes;
+
+  // RESET
+  logic rst_sync_n;
+
+  wz_rst_sync u_rst_sync (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .rst_no(rst_sync_n)
+  );
+
+  // SHARED STATE
+  wz_job_t  [NUM_SLOTS-1:0] job_table;
+  wz_regs_t                 regs;
+  wz_events_t               events;
+
+  // JOB QUEUE AND SEGMENTATION
+  wz_seg_req_t              seg_req;
+  logic                     seg_req_valid;
+  logic                     seg_req_ready;
+  wz_seg_rsp_t              seg_rsp;
+  logic                     seg_rsp_valid;
+  logic                     seg_rsp_ready;
+  sys_req_t                 jobq_axi_req;
+  sys_req_t                 out_axi_req;
+  wz_ing_flags_t            ing_flags;
+  logic                     ing_flags_valid;
+  wz_cmpl_done_t            cmpl_done;
+  logic                     cmpl_done_valid;
+  logic [SLOT_W-1:0]        cmpl_start_slot;
+  logic                     cmpl_start_valid;
+  logic                     ev_stray;
+  logic                     ev_harq_err;
+  logic                     ev_out_err;
+  logic                     ev_blk_fail;
+
+  assign events = '{
+          stray_beat: ev_stray,
+          harq_err: ev_harq_err,
+          out_err: ev_out_err,
+          blk_fail: ev_blk_fail
+      };
+
+  wz_jobq #(
+      .CFG      (CFG),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t),
+      .axi_req_t(sys_req_t),
+      .axi_rsp_t(sys_rsp_t),
+      .seg_req_t(wz_seg_req_t),
+      .seg_rsp_t(wz_seg_rsp_t)
+  ) u_jobq (
+      .clk_i             (clk),
+      .rst_ni            (rst_sync_n),
+      .apb_req_i         (s_apb_req_i),
+      .apb_rsp_o         (s_apb_rsp_o),
+      .axi_req_o         (jobq_axi_req),
+      .axi_rsp_i         (m_axi_sys_rsp_i),
+      .seg_req_o         (seg_req),
+      .seg_req_valid_o   (seg_req_valid),
+      .seg_req_ready_i   (seg_req_ready),
+      .seg_rsp_i         (seg_rsp),
+      .seg_rsp_valid_i   (seg_rsp_valid),
+      .seg_rsp_ready_o   (seg_rsp_ready),
+      .job_table_o       (job_table),
+      .regs_o            (regs),
+      .ing_flags_i       (ing_flags),
+      .ing_flags_valid_i (ing_flags_valid),
+      .events_i          (events),
+      .cmpl_start_slot_i (cmpl_start_slot),
+      .cmpl_start_valid_i(cmpl_start_valid),
+      .cmpl_done_i       (cmpl_done),
+      .cmpl_done_valid_i (cmpl_done_valid),
+      .irq_o             (irq_o)
+  );
+
+  wz_seg #(
+      .CFG  (CFG),
+      .req_t(wz_seg_req_t),
+      .rsp_t(wz_seg_rsp_t)
+  ) u_seg (
+      .clk_i      (clk),
+      .rst_ni     (rst_sync_n),
+      .req_i      (seg_req),
+      .req_valid_i(seg_req_valid),
+      .req_ready_o(seg_req_ready),
+      .rsp_o      (seg_rsp),
+      .rsp_valid_o(seg_rsp_valid),
+      .rsp_ready_i(seg_rsp_ready)
+  );
+
+  // The system port is split by channel: jobq owns AR and R, wz_out owns AW, W and B.
+  always_comb begin
+    m_axi_sys_req_o          = out_axi_req;
+    m_axi_sys_req_o.ar       = jobq_axi_req.ar;
+    m_axi_sys_req_o.ar_valid = jobq_axi_req.ar_valid;
+    m_axi_sys_req_o.r_ready  = jobq_axi_req.r_ready;
+  end
+
+  // STREAM FRONT END
+  wz_beat_t beat;
+  logic     beat_valid;
+  logic     beat_ready;
+
+  wz_ingress #(
+      .CFG      (CFG),
+      .llr_req_t(llr_req_t),
+      .llr_rsp_t(llr_rsp_t)
+  ) u_ingress (
+      .clk_i           (clk),
+      .rst_ni          (rst_sync_n),
+      .llr_req_i       (s_llr_req_i),
+      .llr_rsp_o       (s_llr_rsp_o),
+      .job_table_i     (job_table),
+      .regs_i          (regs),
+      .beat_o          (beat),
+      .beat_valid_o    (beat_valid),
+      .beat_ready_i    (beat_ready),
+      .ing_flags_o     (ing_flags),
+      .ing_flags_valid_o(ing_flags_valid),
+      .stray_o         (ev_stray)
+  );
+
+  // RATE RECOVERY
+  wz_blk_alloc_t rr_blk;
+  logic          rr_blk_valid;
+  logic          rr_blk_ready;
+  logic          rr_sb_rd_valid;
+  wz_sb_addr_t   rr_sb_rd_addr;
+  logic [BANK_W-1:0] rr_sb_rd_data;
+  logic          rr_sb_wr_valid;
+  wz_sb_addr_t   rr_sb_wr_addr;
+  logic [BANK_W-1:0] rr_sb_wr_data;
+  wz_blk_info_t  rr_done;
+  logic          rr_done_valid;
+  logic          rr_done_ready;
+
+  wz_rr #(
+      .CFG(CFG)
+  ) u_rr (
+      .clk_i         (clk),
+      .rst_ni        (rst_sync_n),
+      .job_table_i   (job_table),
+      .beat_i        (beat),
+      .beat_valid_i  (beat_valid),
+      .beat_ready_o  (beat_ready),
+      .blk_i         (rr_blk),
+      .blk_valid_i   (rr_blk_valid),
+      .blk_ready_o   (rr_blk_ready),
+      .sb_rd_valid_o (rr_sb_rd_valid),
+      .sb_rd_addr_o  (rr_sb_rd_addr),
+      .sb_rd_data_i  (rr_sb_rd_data),
+      .sb_wr_valid_o (rr_sb_wr_valid),
+      .sb_wr_addr_o  (rr_sb_wr_addr),
+      .sb_wr_data_o  (rr_sb_wr_data),
+      .done_o        (rr_done),
+      .done_valid_o  (rr_done_valid),
+      .done_ready_i  (rr_done_ready)
+  );
+
+  // DISPATCH AND SOFT BUFFERS
+  wz_blk_alloc_t  rob_alloc;
+  logic           rob_alloc_valid;
+  logic           rob_release;
+  wz_blk_alloc_t  pf_req;
+  logic           pf_req_valid;
+  logic           pf_req_ready;
+  logic           pf_wr_valid;
+  wz_sb_gaddr_t   pf_wr_addr;
+  logic [BANK_W-1:0] pf_wr_data;
+  wz_pf_done_t    pf_done;
+  logic           pf_done_valid;
+  logic           pf_done_ready;
+  wz_blk_ready_t  wb_req;
+  logic           wb_req_valid;
+  logic           wb_req_ready;
+  logic           wb_rd_valid;
+  wz_sb_gaddr_t   wb_rd_addr;
+  logic           wb_rd_ready;
+  logic [BANK_W-1:0] wb_rd_data;
+  logic           wb_rd_data_valid;
+  logic [BUF_IDX_W-1:0] wb_rd_done;
+  logic           wb_rd_done_valid;
+
+  wz_blk_ready_t  [ENGINES-1:0]               eng_start;
+  logic           [ENGINES-1:0]               eng_start_valid;
+  logic           [ENGINES-1:0]               eng_start_ready;
+  logic           [ENGINES-1:0]               eng_rd_valid;
+  logic           [ENGINES-1:0][COL_W-1:0]    eng_rd_col;
+  logic           [ENGINES-1:0][LANES*LLR_W-1:0] eng_rd_data;
+  logic           [ENGINES-1:0]               eng_load_done;
+  logic           [ENGINES-1:0]               eng_blk_done;
+
+  wz_dispatch #(
+      .CFG(CFG)
+  ) u_dispatch (
+      .clk_i             (clk),
+      .rst_ni            (rst_sync_n),
+      .job_table_i       (job_table),
+      .rob_alloc_o       (rob_alloc),
+      .rob_alloc_valid_o (rob_alloc_valid),
+      .rob_release_i     (rob_release),
+      .rr_blk_o          (rr_blk),
+      .rr_blk_valid_o    (rr_blk_valid),
+      .rr_blk_ready_i    (rr_blk_ready),
+      .rr_sb_rd_valid_i  (rr_sb_rd_valid),
+      .rr_sb_rd_addr_i   (rr_sb_rd_addr),
+      .rr_sb_rd_data_o   (rr_sb_rd_data),
+      .rr_sb_wr_valid_i  (rr_sb_wr_valid),
+      .rr_sb_wr_addr_i   (rr_sb_wr_addr),
+      .rr_sb_wr_data_i   (rr_sb_wr_data),
+      .rr_done_i         (rr_done),
+      .rr_done_valid_i   (rr_done_valid),
+      .rr_done_ready_o   (rr_done_ready),
+      .pf_req_o          (pf_req),
+      .pf_req_valid_o    (pf_req_valid),
+      .pf_req_ready_i    (pf_req_ready),
+      .pf_wr_valid_i     (pf_wr_valid),
+      .pf_wr_addr_i      (pf_wr_addr),
+      .pf_wr_data_i      (pf_wr_data),
+      .pf_done_i         (pf_done),
+      .pf_done_valid_i   (pf_done_valid),
+      .pf_done_ready_o   (pf_done_ready),
+      .wb_req_o          (wb_req),
+      .wb_req_valid_o    (wb_req_valid),
+      .wb_req_ready_i    (wb_req_ready),
+      .wb_rd_valid_i     (wb_rd_valid),
+      .wb_rd_addr_i      (wb_rd_addr),
+      .wb_rd_ready_o     (wb_rd_ready),
+      .wb_rd_data_o      (wb_rd_data),
+      .wb_rd_data_valid_o(wb_rd_data_valid),
+      .wb_rd_done_i      (wb_rd_done),
+      .wb_rd_done_valid_i(wb_rd_done_valid),
+      .eng_start_o       (eng_start),
+      .eng_start_valid_o (eng_start_valid),
+      .eng_start_ready_i (eng_start_ready),
+      .eng_rd_valid_i    (eng_rd_valid),
+      .eng_rd_col_i      (eng_rd_col),
+      .eng_rd_data_o     (eng_rd_data),
+      .eng_load_done_i   (eng_load_done),
+      .eng_blk_done_i    (eng_blk_done)
+  );
+
+  // HARQ
+  wz_harq_done_t harq_done;
+  logic          harq_done_valid;
+  logic          harq_done_ready;
+
+  wz_harq #(
+      .CFG      (CFG),
+      .axi_req_t(harq_req_t),
+      .axi_rsp_t(harq_rsp_t)
+  ) u_harq (
+      .clk_i             (clk),
+      .rst_ni            (rst_sync_n),
+      .job_table_i       (job_table),
+      .axi_req_o         (m_axi_harq_req_o),
+      .axi_rsp_i         (m_axi_harq_rsp_i),
+      .pf_req_i          (pf_req),
+      .pf_req_valid_i    (pf_req_valid),
+      .pf_req_ready_o    (pf_req_ready),
+      .pf_wr_valid_o     (pf_wr_valid),
+      .pf_wr_addr_o      (pf_wr_addr),
+      .pf_wr_data_o      (pf_wr_data),
+      .pf_done_o         (pf_done),
+      .pf_done_valid_o   (pf_done_valid),
+      .pf_done_ready_i   (pf_done_ready),
+      .wb_req_i          (wb_req),
+      .wb_req_valid_i    (wb_req_valid),
+      .wb_req_ready_o    (wb_req_ready),
+      .wb_rd_valid_o     (wb_rd_valid),
+      .wb_rd_addr_o      (wb_rd_addr),
+      .wb_rd_ready_i     (wb_rd_ready),
+      .wb_rd_data_i      (wb_rd_data),
+      .wb_rd_data_valid_i(wb_rd_data_valid),
+      .wb_rd_done_o      (wb_rd_done),
+      .wb_rd_done_valid_o(wb_rd_done_valid),
+      .done_o            (harq_done),
+      .done_valid_o      (harq_done_valid),
+      .done_ready_i      (harq_done_ready),
+      .harq_err_o        (ev_harq_err)
+  );
+
+  // ENGINES
+  wz_hd_word_t    [ENGINES-1:0] hd;
+  logic           [ENGINES-1:0] hd_valid;
+  logic           [ENGINES-1:0] hd_ready;
+  wz_eng_result_t [ENGINES-1:0] res;
+  logic           [ENGINES-1:0] res_valid;
+  logic           [ENGINES-1:0] res_ready;
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine
+    wz_engine #(
+        .CFG(CFG)
+    ) u_engine (
+        .clk_i        (clk),
+        .rst_ni       (rst_sync_n),
+        .job_table_i  (job_table),
+        .start_i      (eng_start[e]),
+        .start_valid_i(eng_start_valid[e]),
+        .start_ready_o(eng_start_ready[e]),
+        .rd_valid_o   (eng_rd_valid[e]),
+        .rd_col_o     (eng_rd_col[e]),
+        .rd_data_i    (eng_rd_data[e]),
+        .load_done_o  (eng_load_done[e]),
+        .hd_o         (hd[e]),
+        .hd_valid_o   (hd_valid[e]),
+        .hd_ready_i   (hd_ready[e]),
+        .res_o        (res[e]),
+        .res_valid_o  (res_valid[e]),
+        .res_ready_i  (res_ready[e]),
+        .blk_done_o   (eng_blk_done[e])
+    );
+  end
+
+  // OUTPUT
+  wz_out #(
+      .CFG      (CFG),
+      .axi_req_t(sys_req_t),
+      .axi_rsp_t(sys_rsp_t)
+  ) u_out (
+      .clk_i             (clk),
+      .rst_ni            (rst_sync_n),
+      .job_table_i       (job_table),
+      .regs_i            (regs),
+      .rob_alloc_i       (rob_alloc),
+      .rob_alloc_valid_i (rob_alloc_valid),
+      .rob_release_o     (rob_release),
+      .hd_i              (hd),
+      .hd_valid_i        (hd_valid),
+      .hd_ready_o        (hd_ready),
+      .res_i             (res),
+      .res_valid_i       (res_valid),
+      .res_ready_o       (res_ready),
+      .harq_done_i       (harq_done),
+      .harq_done_valid_i (harq_done_valid),
+      .harq_done_ready_o (harq_done_ready),
+      .axi_req_o         (out_axi_req),
+      .axi_rsp_i         (m_axi_sys_rsp_i),
+      .cmpl_start_slot_o (cmpl_start_slot),
+      .cmpl_start_valid_o(cmpl_start_valid),
+      .cmpl_done_o       (cmpl_done),
+      .cmpl_done_valid_o (cmpl_done_valid),
+      .out_err_o         (ev_out_err),
+      .blk_fail_o        (ev_blk_fail)
+  );
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  initial begin
+    assert (CFG.job_slots == NUM_SLOTS && CFG.rob_entries == ROB_ENTRIES)
+    else $fatal(1, "wz_top: job slots and reorder entries are fixed by wz_pkg");
+    assert (CFG.lanes % BANK_LANES == 0 && CFG.lanes <= MAX_LANES && CFG.lanes >= BANK_LANES)
+    else $fatal(1, "wz_top: lane count must be a multiple of 32 up to 384");
+    assert (CFG.engines >= 1 && CFG.engines <= 2)
+    else $fatal(1, "wz_top: one or two engines");
+  end
+
+  assert property (@(posedge clk) !rst_sync_n |-> !s_llr_rsp_o.tready && !irq_o)
+  else $error("wz_top: stream ready or irq during reset");
+  assert property (@(posedge clk) !rst_sync_n |-> !m_axi_sys_req_o.ar_valid &&
+                   !m_axi_sys_req_o.aw_valid && !m_axi_sys_req_o.w_valid &&
+                   !m_axi_harq_req_o.ar_valid && !m_axi_harq_req_o.aw_valid &&
+                   !m_axi_harq_req_o.w_valid)
+  else $error("wz_top: AXI valid during reset");
+`endif
+
+endmodule
