@@ -385,6 +385,10 @@ package wz_pkg;
     logic [RING_IDX_W-1:0] idx;  // descriptor ring index, also the job sequence number
     status_e               status;
     logic                  abort;
+    logic                  closing;  // completion write started, aborts are ignored
+    logic                  ing_truncated;  // job flags reported by ingress
+    logic                  ing_overrun;
+    logic                  ing_timeout;
     wz_desc_t              desc;
     wz_seg_rsp_t           seg;
     crc_sel_e              cb_crc_sel;  // CRC used on each code block
@@ -484,7 +488,7 @@ package wz_pkg;
     logic [TIMEOUT_W-1:0]  timeout;
     addr_t                 cmpl_base;
     logic [RING_IDX_W-1:0] ring_mask;
-    logic                  rings_running;
+    logic                  rings_running;  // not halted, completions may be written
   } wz_regs_t;
 
   // EVENTS COUNTED BY THE REGISTER BLOCK
