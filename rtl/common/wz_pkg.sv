@@ -28,6 +28,7 @@ package wz_pkg;
   localparam int unsigned COL_W = 7;
   localparam int unsigned SB_RD_LAT = 2;  // soft-buffer read request to data
   localparam int unsigned BUF_IDX_W = 2;  // global soft-buffer index, engine * 2 + half
+  localparam int unsigned CRC_LAT = 2;  // wz_crc word to remainder
 
   // CODE LIMITS
   localparam int unsigned BG1_SYS_COLS = 22;
