@@ -1,0 +1,56 @@
+# Wildspitze-LDPC build and verification targets
+
+SHELL       := /bin/bash
+BUILD       ?= build
+SEED        ?= 1
+JOBS        ?= $(shell nproc)
+FILELIST    := rtl/wz.f
+TOP         := wz_top
+PYTHON      ?= python3
+export PYTHONDONTWRITEBYTECODE := 1
+
+.PHONY: ci all lint elab test test-unit test-model test-top slot fxp faults mutants synth pnr clean
+
+all: lint elab test
+
+# LINT
+lint:
+	verilator --lint-only -Wall --timing -f $(FILELIST) --top-module $(TOP) lint/waivers.vlt
+	slang -f $(FILELIST) --top $(TOP) -Weverything --ignore-unknown-modules=false -Wno-unused-but-set-variable
+
+# ELABORATION CHECK
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+# TESTS
+test: test-model test-unit test-top
+
+test-model:
+	$(PYTHON) dv/model/tests/run_all.py
+
+test-unit:
+	scripts/run_units.sh
+
+test-top:
+	dv/tb/run_suite.sh
+
+# TARGET MEASUREMENTS
+slot:
+	dv/tb/run_slot.sh
+
+mutants:
+	scripts/run_mutants.sh
+
+synth:
+	mkdir -p $(BUILD)/synth
+	yosys -l $(BUILD)/synth/yosys.log -c syn/synth.tcl
+
+pnr:
+	syn/run_pnr.sh
+
+clean:
+	rm -rf $(BUILD)
+
+# Continuous integration: the README's test command
+ci: lint elab test

@@ -1,0 +1,154 @@
+Design review
+=============
+
+The plan was reviewed against the requirements before design work, by
+reviewers who worked concrete cases through it. A second review of the plan
+added cases R2-1 to R2-5. Each row gives the failing case, its severity, the
+fix now in the design, and the test or run that covers it. "Not yet written"
+means the covering test does not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Combine job with five or more blocks and all buffers busy. The engine
+       finishes loading block r, the buffer is reused for block r+4, and the
+       write-back of block r, still waiting on a response, reads block r+4's
+       data into block r's lines.
+     - critical
+     - A soft buffer is released only after both the engine load and the
+       write-back's last line read.
+     - Top test ``dr1_combine_load``, dispatch assertion on release
+   * - DR-2
+     - One-block flush job finishing early while its header-valid write is
+       still pending. The slot is reused and the late write uses the new job's
+       HARQ base, and a queued retransmission reads the old header.
+     - critical
+     - The reorder entry, report, completion and slot are held until the
+       block's last HARQ write response. Per-block HARQ parameters are latched.
+       HARQ accesses wait while an earlier job with the same base is in the job
+       table.
+     - Top test ``dr2_flush_then_retx``
+   * - DR-3
+     - One valid bit per column. A reused buffer with a row starting
+       mid-column merges new LLRs onto the previous block's values in the
+       column's other banks.
+     - critical
+     - One valid bit per 32-lane bank word, cleared at allocation and honoured
+       by every reader.
+     - Top test ``multi_block`` (Qm 8, C above 4)
+   * - DR-4
+     - Abort in the middle of a block. The block never completes, later blocks
+       never reach the output, and the next job's LLRs fill the half block or
+       the pipeline hangs.
+     - critical
+     - Abort closes the job as for an early TLAST and passes every remaining
+       block as an empty marker, so every unit still sees all C blocks.
+     - Ingress unit test (abort mid-block). Top-level abort at each stage is
+       not yet written.
+   * - DR-5
+     - Tags A, B, A, B. A late beat of a timed-out job is taken by the next job
+       with the same tag.
+     - critical
+     - Tags are unique in the job table (DUP_TAG). A beat for neither the
+       current nor a later job is dropped and counted.
+     - Top tests ``reject`` (DUP_TAG) and ``foreign_tag``
+   * - DR-6
+     - A flush transport block whose blocks are all DTX writes nothing, so the
+       previous transport block's valid image is merged by the next combine
+       retransmission.
+     - critical
+     - A flush block that writes no lines still writes its header invalid.
+     - Top test ``dr6_dtx_flush``, HARQ unit test
+   * - DR-7
+     - A completion write gets SLVERR, the producer index still advances, and
+       software reads a stale record.
+     - major
+     - The producer index advances only on OKAY. An error halts the rings,
+       latches a fatal cause with the index, and the completion is written
+       again after restart.
+     - jobq unit test (completion error, HALTED, FATAL_INDEX, RESTART)
+   * - DR-8
+     - BG2 with Zc 2 is a required corner case but the TBS rules never reach
+       it.
+     - major
+     - CRC type none: one block without CRC and B equal to TBS, so an 8-bit
+       payload on BG2 gives Zc 2 with 12 filler bits.
+     - seg unit test, top test ``small_zc``
+   * - DR-9
+     - Repetition with Qm 2. Contributions to one position arrive from two
+       rows in a different order than rate matching, and saturation makes the
+       result order-dependent.
+     - major
+     - Accumulation order is stream order with saturation after each addition,
+       and the model follows the same rule.
+     - rr unit test (saturating repetition cases), top test ``repetition``
+   * - DR-10
+     - Timeout of 1,024 cycles with 32 iterations. Back-pressure holds TREADY
+       low for longer than the timeout and a healthy stream times out.
+     - critical
+     - The timeout counts only cycles with TREADY high and no beat consumed.
+     - Ingress unit test (timeout under back-pressure)
+   * - DR-11
+     - Two-block job where both blocks go to engine 0 while engine 1 idles.
+     - major
+     - Blocks go to the engine with the fewest assigned and unfinished blocks,
+       ties to engine 0.
+     - Top test ``back_to_back`` (engine use is not checked by a test yet)
+   * - DR-12
+     - The slot as an RV2 retransmission activates 28 rows and misses the slot
+       time with write-backs in read order.
+     - critical
+     - Addressed Q buffer and a schedule ROM that orders write-backs, and the
+       target is the worst of RV0 to RV3.
+     - ``make slot`` (see the known issues for the measured figure)
+   * - DR-13
+     - Serial HARQ write-back takes longer than the block period and stalls the
+       stream.
+     - major
+     - wz_harq keeps two blocks of prefill and two of write-back in flight.
+     - HARQ unit test (two blocks in flight), ``make slot``
+   * - R2-1
+     - RV2 combine with every prior absent. Systematic columns stay at zero,
+       the all-zero hard bits pass CRC24B and CRC24A, and software gets a false
+       good block. A fully zero-filled stream does the same.
+     - critical
+     - A CRC pass on all-zero hard bits counts only if that iteration also
+       converged. A block whose soft values are all zero (NO_DATA) never
+       passes.
+     - Engine unit test (NO_DATA and all-zero cases from the model)
+   * - R2-2
+     - A spurious TLAST closes job A, the rest of A's beats arrive and wait
+       with TREADY low for a job that never comes, and job B behind them never
+       completes.
+     - major
+     - Beats of the last eight jobs closed at the stream are dropped at once.
+     - Ingress unit test (late beats), top test ``late_beats``
+   * - R2-3
+     - Two consecutive job streams are lost. Every later job's beats match
+       neither the current nor the next job and are discarded.
+     - critical
+     - A beat that matches any later job in the job table closes the jobs
+       before it as truncated and is kept for its own job.
+     - Ingress unit test (lost streams), top test ``lost_streams``
+   * - R2-4
+     - Two flush jobs on one HARQ base. The second, DTX, writes its header
+       invalid before the first job's late header-valid write, and a later
+       retransmission combines with the first job's data.
+     - major
+     - Every HARQ access, read or write, waits while an earlier job with the
+       same base is in the job table.
+     - HARQ unit test (same-base wait on writes)
+   * - R2-5
+     - TBS 8,432 on BG1 gives C = 2 and 528.5 payload bytes per block, and the
+       output packs the second block at the wrong bit position.
+     - major
+     - Validation rejects C > 1 unless TBS + 24 is a multiple of 8C, with its
+       own status code (BAD_SEG_ALIGN).
+     - seg and jobq unit tests, top test ``reject``
