@@ -1,3 +1,5 @@
 `verilator_config
 // The package carries constants for every unit, so a single unit build leaves some unused.
-lint_off -rule UNUSEDPARAM -file "*/rtl/common/wz_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*wz_pkg.sv"
+// Assertions use the asynchronous reset in disable iff, which is the intended use.
+lint_off -rule SYNCASYNCNET

@@ -1,0 +1,6 @@
+rtl/harq/wz_harq_pkg.sv
+rtl/harq/wz_harq_crc32.sv
+rtl/harq/wz_harq_order.sv
+rtl/harq/wz_harq_pf.sv
+rtl/harq/wz_harq_wb.sv
+rtl/harq/wz_harq.sv

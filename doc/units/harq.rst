@@ -1,0 +1,198 @@
+wz_harq
+=======
+
+wz_harq moves code-block soft buffers between the HARQ memory on the 256-bit
+AXI4 master and the soft buffers held by wz_dispatch. It has two halves that
+share nothing but a record per reorder entry. The prefill half
+(``wz_harq_pf``) reads a block's header and lines into its buffer before rate
+recovery. The write-back half (``wz_harq_wb``) writes the header and the
+touched lines back after rate recovery. The record is written when prefill
+finishes and is read when write-back accepts the block, so the block's HARQ
+base, identifier and code parameters are latched once, at prefill start, and
+never read from the job table again.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``job_table_i``
+     - in
+     - Parameters at prefill start, and the same-base wait
+   * - ``axi_req_o`` / ``axi_rsp_i``
+     - out / in
+     - HARQ master, reads on ID 0, writes on ID 1
+   * - ``pf_req_*``
+     - in
+     - Block with its reorder entry and buffer, valid/ready, in block order
+   * - ``pf_wr_*``
+     - out
+     - Prior data beats into the buffer (bank k is beat k, column j is line j), no ready
+   * - ``pf_done_*``
+     - out
+     - Prefill finished, ``clear`` asks dispatch to invalidate the buffer
+   * - ``wb_req_*``
+     - in
+     - Block after rate recovery with its touched columns and flags
+   * - ``wb_rd_*``
+     - out / in
+     - Buffer reads, data returns ``SB_RD_LAT`` cycles after acceptance
+   * - ``wb_rd_done_*``
+     - out
+     - Buffer index whose write-back reads are over, one per block
+   * - ``done_*``
+     - out
+     - Reorder entry and HARQ flags once the last write response is in
+   * - ``harq_err_o``
+     - out
+     - One-cycle pulse per block with an integrity or write error
+
+Every VALID and READY output is low in reset. RREADY and BREADY are high
+from the first cycle after reset.
+
+Prefill
+-------
+
+Four prefill contexts form a ring, so several blocks can be accepted while
+earlier ones still read. One issuer walks the ring in order. A flush block, or
+a block of a rejected job, finishes at once with ``clear`` 0. A combine block
+first waits for the same-base rule (see Ordering), then reads its header. If
+the header is usable the issuer reads every line of the bitmap, one burst per
+line of ``ceil(Zc/32) + 1`` beats, and then moves on to the next block's header
+while the lines return.
+
+Each burst is recorded in a 32-entry tracking FIFO when it is issued. The FIFO
+is the outstanding-read limit, and because reads on one ID return in order its
+head names every returning beat. Data beats go straight to ``pf_wr`` without
+any storage, so nothing can hold off the R channel.
+
+The header verdict is taken in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Header read
+     - Outcome
+   * - SLVERR or DECERR
+     - Integrity failure
+   * - Magic differs
+     - Prior absent
+   * - Magic holds, CRC-32 differs
+     - Integrity failure
+   * - VALID 0, or HARQ_ID, BG, Zc, Ncb, K' or r differs
+     - Prior absent
+   * - Otherwise
+     - Usable, lines are read
+
+A wrong magic is treated as absent because a never-written image must not
+raise an error. A line fails on any error response in its burst, a CRC-32
+mismatch, or a meta beat whose word 1 differs from HARQ_ID, r and j or whose
+words 2 to 7 are not zero. After a failure no further line of the block is
+issued, and reads already in flight are drained and discarded.
+
+``pf_done`` is sent in block order once every burst of the block has been
+checked. ``clear`` is 1 for every combine block whose prior is not used, that
+is absent or failed, so the buffer is invalidated before rate recovery even if
+some lines already landed in it.
+
+Write-back
+----------
+
+Four write-back contexts form a second ring. The case is fixed when a block is
+accepted:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Writes
+   * - Rejected job, or combine with DTX or ABORTED
+     - Nothing
+   * - Combine with an integrity failure, flush with DTX or ABORTED, or no touched column
+     - Header with VALID 0
+   * - Otherwise
+     - Header VALID 0, after its response the touched lines, after all their
+       responses the header VALID 1 with the touched columns OR the usable prior bitmap
+
+A combine block flagged DTX or ABORTED writes nothing even after an integrity
+failure. Every header written with VALID 0 carries a zero bitmap. On a write
+error response the remaining writes are still issued, the final header is
+written with VALID 0 and the block is flagged ``wr_err``. If the final header
+itself fails there is nothing left to write and only the flag is set.
+
+Headers are built by a small generator (words, then the CRC a cycle later) and
+queued with their address. Lines are issued by one line issuer that walks the
+ring in order, so AW bursts, buffer reads and W beats of lines all follow one
+order. Headers take priority on AW. Buffer data goes through an 8-beat FIFO,
+and a read is issued only when that FIFO and an 8-entry meta FIFO have room,
+because returned buffer data cannot be held off. Lanes at or above Zc in the
+last data beat are written as zero. The line CRC-32 runs on the data as it
+returns, and the meta beat is queued behind the line's data beats.
+
+``wb_rd_done`` is sent when the data of a block's last buffer read has
+returned, or as soon as the line issuer reaches a block that reads nothing.
+``done_o`` follows in block order after the block's last write response, with
+``prior_absent``, ``integrity`` and ``wr_err``.
+
+With four contexts, the header responses of one block overlap the line beats
+of the next, so at least two blocks are always in flight.
+
+Ordering
+--------
+
+No read or write of a block is issued while the job table holds a busy job
+that is earlier than the block's job and has the same HARQ base. Earlier means
+that the ring index difference modulo 2^16 is between 1 and 2^15 - 1. The check
+is registered, and a block must have been at the head of the wait for one cycle
+before its flag is trusted. Prefill and write-back each have one checker for the
+oldest waiting block, so a waiting block holds the blocks behind it.
+
+CRC-32
+------
+
+``wz_harq_crc32`` updates the reflected zlib register over one whole word, with
+bit 0 of the little-endian word entering first. The matrices come from a
+constant function, and each output bit is one reduction XOR. Callers tie the
+state or the data input to a constant to split the update across two pipeline
+stages. A line CRC covers the data beats followed by the 4-byte tail (HARQ_ID,
+r, j), which is the same 32-bit word as meta word 1.
+
+Verification
+------------
+
+``dv/unit/harq/run.sh`` generates the cases with ``gen_cases.py``, which builds
+prior images and the expected final images from the interface specification
+with ``zlib.crc32``. The testbench drives a hand-built job table, an AXI4
+memory with random latency, random ready and SLVERR on chosen addresses, and a
+behavioural soft buffer. It checks ``pf_done``, the buffer after prefill,
+``done`` flags, ``harq_err`` pulses, buffer release, that no line is written
+before the invalid header is answered, that no valid header is written with
+line responses outstanding, and the whole memory image at the end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Checks
+   * - flush_zc384, flush_zc36
+     - Flush of a few columns, partial last beat at Zc 36
+   * - combine_valid
+     - Prefill into the buffer, bitmap extended
+   * - combine_other_id, combine_other_block
+     - Prior absent, ``clear`` 1
+   * - line_slverr, line_crc_bad, header_crc_bad
+     - Integrity failure, header VALID 0 only
+   * - write_error
+     - SLVERR on a line write, final header VALID 0
+   * - dtx_flush, dtx_combine
+     - Header invalidated, image kept
+   * - two_blocks
+     - Overlapping write-backs, 32 reads outstanding
+   * - same_base_read, same_base_write
+     - Read and write held until the earlier job leaves, ring index wrap
+
+All 14 cases pass at seed 1.

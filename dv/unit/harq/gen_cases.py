@@ -1,0 +1,326 @@
+#!/usr/bin/env python3
+"""Builds the wz_harq bench script and its expected HARQ images.
+
+Images follow the HARQ section of the interface specification. CRCs come from
+zlib.crc32, and nothing here is derived from the RTL.
+"""
+import random
+import struct
+import sys
+import zlib
+
+STRIDE = 36864
+LINE_BYTES = 512
+MAGIC = 0x5148_5A57
+BF_DTX = 0
+BF_ABORTED = 1
+
+
+def crc32(data):
+    return zlib.crc32(data) & 0xFFFF_FFFF
+
+
+def data_beats(zc):
+    return (zc + 31) // 32
+
+
+def header_bytes(harq_id, bg2, valid, zc, ncb, kp, blk, bitmap):
+    words = [
+        MAGIC,
+        harq_id | (bg2 << 16) | (valid << 17),
+        zc | (ncb << 16),
+        kp | (blk << 16),
+        bitmap & 0xFFFF_FFFF,
+        (bitmap >> 32) & 0xFFFF_FFFF,
+        (bitmap >> 64) & 0xFFFF_FFFF,
+    ]
+    body = b"".join(struct.pack("<I", w) for w in words)
+    return body + struct.pack("<I", crc32(body))
+
+
+def line_beats(harq_id, blk, col, beats):
+    tail = struct.pack("<HBB", harq_id, blk, col)
+    meta = struct.pack("<I", crc32(b"".join(beats) + tail)) + tail + bytes(24)
+    return beats + [meta]
+
+
+def mask_lanes(beats, zc):
+    out = []
+    for k, beat in enumerate(beats):
+        out.append(bytes(b if 32 * k + i < zc else 0 for i, b in enumerate(beat)))
+    return out
+
+
+def hexbeat(beat):
+    return beat[::-1].hex()
+
+
+class Job:
+    def __init__(self, slot, idx, base, combine, harq_id, bg2, zc, ncb, kp,
+                 busy=1, accepted=1):
+        self.slot, self.idx, self.base = slot, idx, base
+        self.combine, self.harq_id, self.bg2 = combine, harq_id, bg2
+        self.zc, self.ncb, self.kp = zc, ncb, kp
+        self.busy, self.accepted = busy, accepted
+
+    def image(self, blk):
+        return self.base + STRIDE * blk
+
+
+class Case:
+    def __init__(self, name, rng):
+        self.rng = rng
+        self.cmds = [f"case {name}"]
+        self.mem = {}
+        self.werr = set()
+
+    def put(self, addr, beat):
+        self.mem[addr] = beat
+        self.cmds.append(f"mem {addr:012x} {hexbeat(beat)}")
+
+    def job(self, job):
+        self.cmds.append(
+            f"job {job.slot} {job.idx:x} {job.busy} {job.accepted} {job.combine} "
+            f"{job.bg2} {job.harq_id:x} {job.base:012x} {job.zc:x} {job.ncb:x} {job.kp:x}")
+
+    def rand_beats(self, zc, garbage=False):
+        beats = [bytes(self.rng.randrange(256) for _ in range(32))
+                 for _ in range(data_beats(zc))]
+        return beats if garbage else mask_lanes(beats, zc)
+
+    def write_image(self, job, blk, valid, bitmap, harq_id=None, lines=None, header_blk=None):
+        """Places a prior image in memory and returns its line contents."""
+        hid = job.harq_id if harq_id is None else harq_id
+        hblk = blk if header_blk is None else header_blk
+        self.put(job.image(blk), header_bytes(hid, job.bg2, valid, job.zc, job.ncb,
+                                              job.kp, hblk, bitmap))
+        contents = {}
+        for col in range(66):
+            if bitmap >> col & 1:
+                beats = lines[col] if lines and col in lines else self.rand_beats(job.zc)
+                contents[col] = beats
+                for k, beat in enumerate(line_beats(hid, blk, col, beats)):
+                    self.put(job.image(blk) + LINE_BYTES * (col + 1) + 32 * k, beat)
+        return contents
+
+    def prefill(self, rob, buf, job, blk, clear, prior=None):
+        self.cmds.append(f"pf {rob} {buf} {job.slot} {job.idx:x} {blk:x} {clear}")
+        if prior is not None:
+            for col, beats in prior.items():
+                for k, beat in enumerate(beats):
+                    self.cmds.append(f"sb_expect {buf} {col:x} {k:x} {hexbeat(beat)}")
+
+    def writeback(self, rob, buf, job, blk, touched, flags, prior_state, prior_map,
+                  done_flags):
+        """Fills the touched columns, then computes the expected write-back."""
+        new = {}
+        for col in touched:
+            beats = self.rand_beats(job.zc, garbage=True)
+            new[col] = mask_lanes(beats, job.zc)
+            for k, beat in enumerate(beats):
+                self.cmds.append(f"sb_write {buf} {col:x} {k:x} {hexbeat(beat)}")
+        touched_map = sum(1 << c for c in touched)
+        self.cmds.append(f"wb {rob} {buf} {job.slot} {job.idx:x} {blk:x} {flags:x} "
+                         f"{touched_map:x}")
+        self.cmds.append("done {} {} {} {}".format(rob, *done_flags))
+
+        image = job.image(blk)
+        dtx_abort = flags & ((1 << BF_DTX) | (1 << BF_ABORTED))
+        invalid = header_bytes(job.harq_id, job.bg2, 0, job.zc, job.ncb, job.kp, blk, 0)
+        wr_err = False
+
+        def write(addr, *beats):
+            nonlocal wr_err
+            if addr in self.werr:
+                wr_err = True
+                return
+            for k, beat in enumerate(beats):
+                self.mem[addr + 32 * k] = beat
+
+        if job.combine and dtx_abort:
+            pass
+        elif (job.combine and prior_state == "integrity") or dtx_abort or not touched:
+            write(image, invalid)
+        else:
+            write(image, invalid)
+            for col in touched:
+                write(image + LINE_BYTES * (col + 1),
+                      *line_beats(job.harq_id, blk, col, new[col]))
+            if wr_err:
+                write(image, invalid)
+            else:
+                write(image, header_bytes(job.harq_id, job.bg2, 1, job.zc, job.ncb,
+                                          job.kp, blk, touched_map | prior_map))
+        assert done_flags[2] == int(wr_err), "case table disagrees with the write errors"
+
+    def finish(self):
+        self.cmds.append("wait_done")
+        for addr in sorted(self.mem):
+            self.cmds.append(f"final {addr:012x} {hexbeat(self.mem[addr])}")
+        self.cmds.append("endcase")
+        return self.cmds
+
+
+def build(rng):
+    cases = []
+
+    # Flush of a few columns at the largest and a small lifting size
+    c = Case("flush_zc384", rng)
+    job = Job(0, 0x20, 0x1_0000_0000, 0, 0x1234, 0, 384, 25344, 8448)
+    c.job(job)
+    c.write_image(job, 0, 1, 0b111)  # stale image from an earlier TB
+    c.prefill(0, 0, job, 0, 0)
+    c.writeback(0, 0, job, 0, [0, 5, 23, 65], 0, "none", 0, (0, 0, 0))
+    cases.append(c.finish())
+
+    c = Case("flush_zc36", rng)
+    job = Job(3, 0x21, 0x2_0040_0000, 0, 0x0BEE, 1, 36, 1800, 352)
+    c.job(job)
+    c.prefill(2, 1, job, 2, 0)
+    c.writeback(2, 1, job, 2, [1, 2, 40], 0, "none", 0, (0, 0, 0))
+    cases.append(c.finish())
+
+    # Combine onto a usable prior
+    c = Case("combine_valid", rng)
+    job = Job(1, 0x30, 0x3_0000_0000, 1, 0x0042, 0, 208, 13728, 4520)
+    c.job(job)
+    prior_map = (1 << 2) | (1 << 3) | (1 << 10)
+    prior = c.write_image(job, 1, 1, prior_map)
+    c.prefill(5, 2, job, 1, 0, prior)
+    c.writeback(5, 2, job, 1, [3, 11], 0, "usable", prior_map, (0, 0, 0))
+    cases.append(c.finish())
+
+    # Header written for another HARQ_ID
+    c = Case("combine_other_id", rng)
+    job = Job(2, 0x31, 0x3_1000_0000, 1, 0x0043, 0, 64, 4224, 1400)
+    c.job(job)
+    c.write_image(job, 0, 1, 0b1100, harq_id=0x0099)
+    c.prefill(1, 3, job, 0, 1)
+    c.writeback(1, 3, job, 0, [0, 1], 0, "absent", 0, (1, 0, 0))
+    cases.append(c.finish())
+
+    # Header of another code block at this block's image
+    c = Case("combine_other_block", rng)
+    job = Job(2, 0x32, 0x3_2000_0000, 1, 0x0044, 1, 15, 750, 140)
+    c.job(job)
+    c.write_image(job, 2, 1, 0b1, header_blk=3)
+    c.prefill(6, 0, job, 2, 1)
+    c.writeback(6, 0, job, 2, [0, 1, 2], 0, "absent", 0, (1, 0, 0))
+    cases.append(c.finish())
+
+    # SLVERR on one line read
+    c = Case("line_slverr", rng)
+    job = Job(4, 0x40, 0x4_0000_0000, 1, 0x0777, 0, 96, 6336, 2000)
+    c.job(job)
+    c.write_image(job, 0, 1, (1 << 1) | (1 << 4) | (1 << 7))
+    c.cmds.append(f"rerr {job.image(0) + LINE_BYTES * 5:012x}")
+    c.prefill(3, 0, job, 0, 1)
+    c.writeback(3, 0, job, 0, [1, 2], 0, "integrity", 0, (0, 1, 0))
+    cases.append(c.finish())
+
+    # Corrupted line data under an unchanged CRC
+    c = Case("line_crc_bad", rng)
+    job = Job(5, 0x41, 0x4_1000_0000, 1, 0x0778, 1, 52, 2600, 500)
+    c.job(job)
+    c.write_image(job, 3, 1, (1 << 0) | (1 << 9))
+    addr = job.image(3) + LINE_BYTES * 10 + 32
+    beat = bytearray(c.mem[addr])
+    beat[3] ^= 0x10
+    c.put(addr, bytes(beat))
+    c.prefill(4, 1, job, 3, 1)
+    c.writeback(4, 1, job, 3, [0, 4], 0, "integrity", 0, (0, 1, 0))
+    cases.append(c.finish())
+
+    # Corrupted header CRC
+    c = Case("header_crc_bad", rng)
+    job = Job(6, 0x42, 0x4_2000_0000, 1, 0x0779, 0, 32, 2112, 600)
+    c.job(job)
+    c.write_image(job, 0, 1, 0b1)
+    beat = bytearray(c.mem[job.image(0)])
+    beat[28] ^= 0x01
+    c.put(job.image(0), bytes(beat))
+    c.prefill(6, 2, job, 0, 1)
+    c.writeback(6, 2, job, 0, [0], 0, "integrity", 0, (0, 1, 0))
+    cases.append(c.finish())
+
+    # Write error on a line, the header ends invalid
+    c = Case("write_error", rng)
+    job = Job(7, 0x50, 0x5_0000_0000, 0, 0x0555, 0, 128, 8448, 2800)
+    c.job(job)
+    c.werr.add(job.image(0) + LINE_BYTES * 7)
+    c.cmds.append(f"werr {job.image(0) + LINE_BYTES * 7:012x}")
+    c.prefill(7, 3, job, 0, 0)
+    c.writeback(7, 3, job, 0, [2, 6, 8], 0, "none", 0, (0, 0, 1))
+    cases.append(c.finish())
+
+    # DTX in flush mode invalidates a stale image
+    c = Case("dtx_flush", rng)
+    job = Job(0, 0x60, 0x6_0000_0000, 0, 0x0666, 0, 384, 25344, 8448)
+    c.job(job)
+    c.write_image(job, 0, 1, 0b11)
+    c.prefill(0, 0, job, 0, 0)
+    c.writeback(0, 0, job, 0, [], 1 << BF_DTX, "none", 0, (0, 0, 0))
+    cases.append(c.finish())
+
+    # DTX in combine mode keeps the image
+    c = Case("dtx_combine", rng)
+    job = Job(1, 0x61, 0x6_1000_0000, 1, 0x0667, 0, 160, 10560, 3300)
+    c.job(job)
+    prior_map = 0b101
+    prior = c.write_image(job, 0, 1, prior_map)
+    c.prefill(1, 1, job, 0, 0, prior)
+    c.writeback(1, 1, job, 0, [], 1 << BF_DTX, "usable", prior_map, (0, 0, 0))
+    cases.append(c.finish())
+
+    # Two blocks of one job with their write-backs overlapping
+    c = Case("two_blocks", rng)
+    job = Job(2, 0x70, 0x7_0000_0000, 1, 0x0700, 0, 384, 25344, 8448)
+    c.job(job)
+    prior0_map = (1 << 40) - 1
+    prior0 = c.write_image(job, 0, 1, prior0_map)
+    c.write_image(job, 1, 0, 0)
+    c.cmds.append("latency 60 120")
+    c.prefill(2, 0, job, 0, 0, prior0)
+    c.prefill(3, 1, job, 1, 1)
+    c.writeback(2, 0, job, 0, list(range(0, 24)), 0, "usable", prior0_map, (0, 0, 0))
+    c.writeback(3, 1, job, 1, list(range(10, 30)), 0, "absent", 0, (1, 0, 0))
+    cases.append(c.finish())
+
+    # An earlier busy job with the same base holds the read
+    c = Case("same_base_read", rng)
+    earlier = Job(0, 0x80, 0x8_0000_0000, 0, 0x0800, 0, 64, 4224, 1400)
+    job = Job(1, 0x81, 0x8_0000_0000, 1, 0x0800, 0, 64, 4224, 1400)
+    other = Job(2, 0x7F, 0x9_0000_0000, 0, 0x0801, 0, 64, 4224, 1400)
+    c.job(earlier)
+    c.job(job)
+    c.job(other)
+    prior = c.write_image(job, 0, 1, 0b110)
+    c.cmds.append(f"release 0 400 {job.image(0):012x}")
+    c.prefill(0, 0, job, 0, 0, prior)
+    c.writeback(0, 0, job, 0, [1, 5], 0, "usable", 0b110, (0, 0, 0))
+    cases.append(c.finish())
+
+    # The same wait holds the write of a flush job
+    c = Case("same_base_write", rng)
+    earlier = Job(6, 0xFFFF, 0xA_0000_0000, 1, 0x0900, 1, 20, 1000, 176)
+    job = Job(7, 0x0000, 0xA_0000_0000, 0, 0x0900, 1, 20, 1000, 176)
+    c.job(earlier)
+    c.job(job)
+    c.cmds.append(f"release 6 300 {job.image(0):012x}")
+    c.prefill(4, 3, job, 0, 0)
+    c.writeback(4, 3, job, 0, [0, 3], 0, "none", 0, (0, 0, 0))
+    cases.append(c.finish())
+
+    return cases
+
+
+def main():
+    rng = random.Random(int(sys.argv[2]) if len(sys.argv) > 2 else 1)
+    with open(sys.argv[1], "w", encoding="ascii") as out:
+        for case in build(rng):
+            out.write("\n".join(case) + "\n")
+        out.write("end\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,40 @@
+#!/usr/bin/env bash
+# Builds and runs the wz_harq unit testbench.
+set -u
+cd "$(dirname "$0")/../../.."
+out=build/harq
+mkdir -p "$out"
+
+finish() {
+  echo "$1 passed, $2 failed"
+  [[ "$2" == 0 ]]
+  exit $?
+}
+
+if ! python3 dv/unit/harq/gen_cases.py "$out/cases.txt" "${SEED:-1}" > "$out/gen.log" 2>&1; then
+  cat "$out/gen.log"
+  finish 0 1
+fi
+
+if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
+  -j "$(nproc)" -Mdir "$out/obj" --top-module tb_harq \
+  -f rtl/common/common.f -f rtl/harq/harq.f dv/unit/harq/tb_harq.sv \
+  > "$out/build.log" 2>&1; then
+  tail -n 30 "$out/build.log"
+  finish 0 1
+fi
+
+timeout 600 "$out/obj/Vtb_harq" +cases="$out/cases.txt" > "$out/sim.log" 2>&1
+status=$?
+cat "$out/sim.log"
+line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$out/sim.log" | tail -n 1)
+if [[ -z "$line" ]]; then
+  echo "simulation ended without a result (exit ${status})"
+  finish 0 1
+fi
+passed=${line%% *}
+failed=$(echo "$line" | awk '{print $3}')
+if [[ $status -ne 0 && $failed == 0 ]]; then
+  failed=1
+fi
+finish "$passed" "$failed"
