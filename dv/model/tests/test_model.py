@@ -1,0 +1,211 @@
+import os
+import struct
+import sys
+import tempfile
+
+import numpy as np
+
+sys.path.insert(0, os.path.abspath(os.path.join(os.path.dirname(__file__), "..")))
+
+from wz_model import gen_engine, gen_rr, gen_top, harq, ldpc, rm, seg, top  # noqa: E402
+
+
+def _good(**changes):
+    desc = seg.Descriptor(tbs=1000, crc_type=seg.CRC_16, zc=48, qm=2, layers=1, g=4000, max_iter=8)
+    for key, value in changes.items():
+        setattr(desc, key, value)
+    return desc
+
+
+def test_validation_codes():
+    cases = [
+        (dict(), seg.ST_OK),
+        (dict(crc_type=3), seg.ST_BAD_CRC_TYPE),
+        (dict(crc_type=seg.CRC_24A), seg.ST_BAD_CRC_TYPE),
+        (dict(tbs=4000, zc=192), seg.ST_BAD_CRC_TYPE),
+        (dict(tbs=1004), seg.ST_BAD_TBS),
+        (dict(tbs=0), seg.ST_BAD_TBS),
+        (dict(tbs=8456, crc_type=seg.CRC_NONE, zc=384), seg.ST_BAD_TBS),
+        (dict(tbs=1277992 + 8, crc_type=seg.CRC_24A), seg.ST_BAD_TBS),
+        (dict(zc=52), seg.ST_BAD_ZC),
+        (dict(tbs=10000, crc_type=seg.CRC_24A, zc=240), seg.ST_BAD_SEG_ALIGN),
+        (dict(tbs=600376, crc_type=seg.CRC_24A, bg2=1, zc=384, g=600000), seg.ST_TOO_MANY_CB),
+        (dict(qm=3), seg.ST_BAD_QM),
+        (dict(layers=0), seg.ST_BAD_LAYERS),
+        (dict(layers=5), seg.ST_BAD_LAYERS),
+        (dict(g=4001), seg.ST_BAD_G),
+        (dict(g=0), seg.ST_BAD_G),
+        (dict(g=1 << 24), seg.ST_BAD_G),
+        (dict(lbrm=1, nref=1000), seg.ST_BAD_NCB),
+        (dict(max_iter=0), seg.ST_BAD_ITER),
+        (dict(max_iter=33), seg.ST_BAD_ITER),
+        (dict(et_mode=3), seg.ST_BAD_ET),
+        (dict(et_mode=seg.ET_CRC, crc_type=seg.CRC_NONE, tbs=1000, zc=48), seg.ST_BAD_ET),
+        (dict(offset=16), seg.ST_BAD_OFFSET),
+        (dict(harq_base=0x800), seg.ST_BAD_ALIGN),
+        (dict(rpt_addr=0x4), seg.ST_BAD_ALIGN),
+    ]
+    for changes, expected in cases:
+        status, _, _ = seg.validate(_good(**changes))
+        assert status == expected, (changes, hex(status))
+    status, _, _ = seg.validate(_good(tag=7), tags_in_table=(7,))
+    assert status == seg.ST_DUP_TAG
+
+
+def test_validation_order_and_c_field():
+    status, _, c_field = seg.validate(_good(qm=3, max_iter=0, offset=20))
+    assert status == seg.ST_BAD_QM and c_field == 1
+    status, _, c_field = seg.validate(_good(tbs=1004, qm=3))
+    assert status == seg.ST_BAD_TBS and c_field == 0
+    status, _, c_field = seg.validate(_good(tbs=600376, crc_type=seg.CRC_24A, bg2=1, zc=384, g=600000))
+    assert c_field == 158
+
+
+def test_block_sizes():
+    sizes = seg.block_sizes(6 * 1003, 6, 1, 4)
+    assert sum(sizes) == 6 * 1003 and sizes == [1500, 1506, 1506, 1506]
+    assert seg.block_sizes(48, 4, 3, 1) == [48]
+
+
+def test_descriptor_layout():
+    raw = seg.Descriptor(tag=0xBEEF, crc_type=1, bg2=1, lbrm=1, combine=1, rv=3, qm=8, layers=4,
+                         zc=384, max_iter=32, et_mode=2, offset=15, tbs=1, g=2, nref=3, c_init=4,
+                         harq_id=5, harq_base=0x1000, out_addr=0x20, rpt_addr=0x30, cookie=0x99).pack()
+    words = struct.unpack("<16I", raw)
+    assert words[0] == 0xBEEF | 1 << 16 | 1 << 18 | 1 << 19 | 1 << 20 | 3 << 21 | 8 << 24 | 4 << 28
+    assert words[1] == 384 | 32 << 16 | 2 << 22 | 15 << 24
+    assert words[2:7] == (1, 2, 3, 4, 5) and words[8] == 0x1000 and words[14] == 0x99
+
+
+def test_rate_recovery_adds_in_stream_order():
+    # BG2 Zc 2, K' 8: filler is buffer positions 4 to 15, 88 positions remain,
+    # so LLR 88 lands on the position of LLR 0.
+    llrs = np.zeros(89, dtype=np.int32)
+    llrs[0], llrs[88] = 100, -100
+    prior = np.zeros(100, dtype=np.int32)
+    prior[0] = 100
+    soft, touched = rm.recover(llrs, prior, 1, 0, 100, 4, 16, 2)
+    assert soft[0] == 27
+    soft, _ = rm.recover(-llrs, -prior, 1, 0, 100, 4, 16, 2)
+    assert soft[0] == -27
+    assert touched == (1 << 50) - 1 - sum(1 << j for j in range(2, 8))
+
+
+def test_rate_recovery_skips_filler_and_wraps():
+    pos = rm.buffer_positions(10, 96, 100, 4, 16)
+    assert pos.tolist() == [96, 97, 98, 99, 0, 1, 2, 3, 16, 17]
+    assert rm.stream_to_element(8, 4).tolist() == [0, 2, 4, 6, 1, 3, 5, 7]
+
+
+def test_decoder_no_data_and_all_zero_rules():
+    zc, k, n = 8, 176, 528
+    res = ldpc.decode(np.zeros(n), (1 << 66) - 1, 0, zc, 150, k, n, 5, seg.ET_CRC, 1, seg.CRC_SEL_16)
+    assert (res.no_data, res.syn_ok, res.crc_ok, res.iterations) == (1, 0, 0, 5)
+    soft = np.full(n, 20)
+    res = ldpc.decode(soft, (1 << 66) - 1, 0, zc, 150, k, n, 5, seg.ET_SYNDROME, 1, seg.CRC_SEL_16)
+    assert (res.no_data, res.syn_ok, res.crc_ok, res.iterations) == (0, 1, 1, 1)
+    assert not res.hard.any()
+
+    # all-zero systematic bits pass the CRC but count only with convergence
+    soft = np.full(n, 100)
+    soft[30 * zc : 30 * zc + 3] = -127
+    res = ldpc.decode(soft, (1 << 66) - 1, 0, zc, 150, k, n, 1, seg.ET_OFF, 1, seg.CRC_SEL_16)
+    assert not res.hard.any() and (res.syn_ok, res.crc_ok) == (0, 0)
+
+
+def test_harq_layouts():
+    raw = harq.pack_header(0x1234, 1, 1, 384, 25344, 8448, 7, (1 << 65) | 5)
+    head = harq.unpack_header(raw)
+    assert head["crc_ok"] and head["valid"] and head["bitmap"] == (1 << 65) | 5
+    assert (head["zc"], head["ncb"], head["kp"], head["r"], head["harq_id"]) == (384, 25344, 8448, 7, 0x1234)
+    line = harq.pack_line(np.arange(-20, 20), 40, 0x1234, 7, 65)
+    assert len(line) == 3 * 32
+    assert harq.unpack_line(line, 40, 0x1234, 7, 65).tolist() == list(range(-20, 20))
+    assert harq.unpack_line(line, 40, 0x1234, 7, 64) is None
+    assert line[64 + 4 : 64 + 8] == bytes([0x34, 0x12, 7, 65])
+
+
+def _beats(run, tag, count, tlast=True):
+    return run.beats(tag, np.full(16 * count, 5), tlast)
+
+
+def test_policing_rules():
+    run = gen_top.TopRun(1)
+    jobs = [(1, "accepted", 64), (2, "rejected", 0), (3, "accepted", 40), (4, "silent", 0), (5, "accepted", 32)]
+    beats = _beats(run, 1, 2, tlast=True)  # early TLAST
+    beats += _beats(run, 9, 1)  # stray
+    beats += _beats(run, 1, 1)  # late beat of a closed job
+    beats += _beats(run, 3, 3, tlast=False)  # closes the rejected job 2, then job 3 takes 40 LLRs
+    beats += _beats(run, 3, 2)  # overrun, discarded up to TLAST
+    beats += _beats(run, 5, 1, tlast=False)  # job 4 takes no beats
+    beats += _beats(run, 5, 1)
+    states, dropped = top.police(jobs, beats, timeout=0)
+    assert states[0].truncated and states[0].count == 32
+    assert not states[2].truncated and states[2].overrun and states[2].count == 40
+    assert states[4].count == 32 and not states[4].overrun and not states[4].truncated
+    assert dropped == {"recent": 1, "stray": 1}
+
+
+def test_policing_lost_streams_and_timeout():
+    run = gen_top.TopRun(1)
+    jobs = [(1, "accepted", 32), (2, "accepted", 32), (3, "accepted", 32)]
+    states, _ = top.police(jobs, _beats(run, 2, 2) + _beats(run, 3, 2), timeout=0)
+    assert states[0].truncated and states[0].count == 0 and states[1].count == 32
+    try:
+        top.police(jobs, _beats(run, 1, 2), timeout=0)
+    except ValueError:
+        pass
+    else:
+        raise AssertionError("a job that never closes must not pass silently")
+    states, _ = top.police(jobs, _beats(run, 1, 2), timeout=100)
+    assert states[1].timed_out and states[2].timed_out and not states[0].timed_out
+
+
+def test_top_flush_then_combine():
+    run = gen_top.build("combine", 3)
+    mem, results, _, _ = run.evaluate()
+    flush, retx = results
+    assert retx.status == seg.ST_OK and retx.flags & top.JF_TB_CRC_OK
+    head = harq.unpack_header(mem.read(run.descriptors[0].harq_base, 32))
+    assert head["valid"] and head["crc_ok"] and head["bitmap"] & 1 and (head["bitmap"] >> 40) & 1
+    assert flush.reports[0]["flags"] == 0 and not retx.reports[0]["flags"] & top.BF_PRIOR_ABSENT
+
+
+def test_top_generators_write_files():
+    with tempfile.TemporaryDirectory() as out:
+        for name in ("smoke", "reject", "dr6_dtx_flush", "slverr_harq", "lost_streams"):
+            results = gen_top.build(name, 1).write(os.path.join(out, name))
+            for fname in ("config.txt", "mem_init.txt", "stream.txt", "expect.txt", "harq_allowed.txt"):
+                assert os.path.getsize(os.path.join(out, name, fname)) > 0
+            statuses = [r.status for r in results]
+            if name == "smoke":
+                assert statuses == [seg.ST_OK]
+            if name == "reject":
+                assert set(range(0x11, 0x20)) - {0x18} <= set(statuses)
+            if name == "dr6_dtx_flush":
+                assert results[1].flags & top.JF_DTX and results[2].flags & top.JF_PRIOR_ABSENT
+            if name == "slverr_harq":
+                assert results[0].flags & top.JF_HARQ_INTEGRITY
+            if name == "lost_streams":
+                assert all(results[i].flags & top.JF_TRUNCATED for i in (1, 2))
+                assert results[3].status == seg.ST_OK
+
+
+def test_engine_and_rr_generators():
+    with tempfile.TemporaryDirectory() as out:
+        summary = gen_engine.write_vectors(5, 40, out)
+        assert len(summary["zc"]) >= 8 and summary["passed"] > 10
+        with open(os.path.join(out, "engine_sb.txt")) as handle:
+            assert sum(1 for _ in handle) == 40 * 67
+        with open(os.path.join(out, "engine_exp.txt")) as handle:
+            assert sum(1 for _ in handle) == 40 * 23
+        gen_rr.write_vectors(5, 16, out)
+        with open(os.path.join(out, "rr_exp.txt")) as handle:
+            assert sum(1 for _ in handle) == 16 * 67
+
+
+def test_every_top_test_builds():
+    for name in gen_top.TESTS:
+        run = gen_top.build(name, 4)
+        _, results, _, _ = run.evaluate()
+        assert len(results) == len(run.descriptors) <= 1 << run.cfg.ring_log2

@@ -1,0 +1,175 @@
+import argparse
+import functools
+
+import numpy as np
+
+from . import ldpc, rm, seg, tables, tx, vecio
+
+ZC_PREFERRED = (2, 3, 5, 7, 9, 11, 13, 15, 16, 36, 64, 104, 144, 208, 240, 288, 352, 384)
+
+
+@functools.lru_cache(maxsize=None)
+def tbs_by_zc(bg2, mode):
+    """Transport block sizes grouped by the Zc segmentation gives them."""
+    k_cb = seg.kcb(bg2)
+    if mode == "none":
+        crc_type, sizes = seg.CRC_NONE, range(8, k_cb + 1, 8)
+    elif mode == "16":
+        crc_type, sizes = seg.CRC_16, range(8, 3825, 8)
+    elif mode == "24a":
+        crc_type, sizes = seg.CRC_24A, range(3832, k_cb - 24 + 1, 8)
+    else:
+        crc_type, sizes = seg.CRC_24A, range(max(3832, k_cb - 16), 4 * k_cb, 8)
+    table = {}
+    for tbs in sizes:
+        _, c, _, _, _, _, zc = seg.code_block_geometry(tbs, crc_type, bg2)
+        if zc is None or (mode == "24b") != (c > 1):
+            continue
+        if c > 1 and (tbs + 24) % (8 * c):
+            continue
+        table.setdefault(zc, []).append(tbs)
+    return crc_type, table
+
+
+def draw_block(rng, index):
+    """Segmentation of a random job whose blocks go to the engine."""
+    while True:
+        bg2 = int(rng.integers(2))
+        mode = ("none", "16", "24a", "24b")[int(rng.integers(4))]
+        crc_type, table = tbs_by_zc(bg2, mode)
+        if not table:
+            continue
+        wanted = ZC_PREFERRED[index % len(ZC_PREFERRED)]
+        zc = wanted if wanted in table and rng.random() < 0.7 else int(rng.choice(sorted(table)))
+        tbs = int(rng.choice(table[zc]))
+        break
+
+    desc = seg.Descriptor(crc_type=crc_type, bg2=bg2, tbs=tbs, zc=zc, qm=1, layers=1, g=1 << 20)
+    status, sg, _ = seg.validate(desc)
+    assert status == seg.ST_OK
+    return bg2, crc_type, tbs, sg
+
+
+def fill_block(rng, bg2, sg, block, qm, rv, e, ncb, soft, amplitude, ebn0_db):
+    n = sg.n
+    k0 = seg.k0_of(bg2, rv, ncb, n, sg.zc)
+    fs, fe = sg.filler_range()
+    bits = rm.rate_match(tx.buffer_bits(block, bg2, sg.zc), e, qm, k0, ncb, fs, fe)
+    sigma = tx.sigma_for(amplitude, sg.kp / e, ebn0_db)
+    llrs = np.maximum(tx.noisy_llrs(bits, amplitude, sigma, rng), -127)
+    return rm.recover(llrs, soft, qm, k0, ncb, fs, fe, sg.zc)
+
+
+def make_case(rng, index):
+    bg2, crc_type, tbs, sg = draw_block(rng, index)
+    tb_bits = np.zeros(tbs, dtype=np.uint8) if rng.random() < 0.1 else rng.integers(0, 2, tbs).astype(np.uint8)
+    r = int(rng.integers(sg.c))
+    block = tx.code_blocks(tb_bits, crc_type, sg)[r]
+
+    ncb = sg.n
+    if rng.random() < 0.15:
+        ncb = int(rng.integers(sg.k, sg.n + 1))
+
+    # RV1 and RV2 alone carry little systematic data, so they get a low rate or
+    # ride on top of an RV0 transmission.
+    combined = rng.random() < 0.2
+    rv = int(rng.choice(4, p=[0.55, 0.1, 0.1, 0.25]))
+    rate = rng.uniform(0.3, 0.67 if bg2 else 0.92)
+    if rv in (1, 2) and not combined:
+        rate = rng.uniform(0.2, 0.45)
+    qm = int(rng.choice([1, 2, 4, 6, 8]))
+    e = int(ncb * rng.uniform(1.05, 2.5)) if rng.random() < 0.1 else int(sg.kp / rate)
+    e = max(qm, e // qm * qm)
+
+    # Check messages saturate at 63, so large LLR scales converge slowly, and
+    # an offset above a quarter of the scale starves them.
+    offset = int(rng.integers(4)) if rng.random() < 0.8 else int(rng.integers(4, 16))
+    amplitude = float(rng.uniform(4, 16)) if rng.random() < 0.8 else float(rng.uniform(16, 40))
+    if rng.random() < 0.9:
+        amplitude = max(amplitude, 4.0 * offset)
+    ebn0_db = float(rng.uniform(-1.0, 1.5)) if rng.random() < 0.15 else float(rng.uniform(2.5, 6.0))
+
+    soft = np.zeros(ncb, dtype=np.int32)
+    first_rv = 0 if combined else rv
+    soft, has_data = fill_block(rng, bg2, sg, block, qm, first_rv, e, ncb, soft, amplitude, ebn0_db)
+    if combined:
+        soft, more = fill_block(rng, bg2, sg, block, qm, int(rng.integers(1, 4)), e, ncb, soft, amplitude, ebn0_db)
+        has_data |= more
+    if rng.random() < 0.08:
+        soft[:] = 0
+
+    cfg = {
+        "bg2": bg2,
+        "zc": sg.zc,
+        "ils": sg.ils,
+        "kp": sg.kp,
+        "k": sg.k,
+        "f": sg.f,
+        "c": sg.c,
+        "cb_crc_sel": sg.cb_crc_sel,
+        "max_iter": int(rng.integers(4, 13)) if rng.random() < 0.85 else int(rng.integers(1, 4)),
+        "et_mode": int(rng.integers(3)) if crc_type != seg.CRC_NONE else int(rng.integers(2)),
+        "offset": offset,
+    }
+    result = ldpc.decode(
+        soft,
+        has_data,
+        bg2,
+        sg.zc,
+        sg.kp,
+        sg.k,
+        ncb,
+        cfg["max_iter"],
+        cfg["et_mode"],
+        cfg["offset"],
+        sg.cb_crc_sel,
+    )
+    return cfg, soft, has_data, result
+
+
+FIELDS = ("bg2", "zc", "ils", "kp", "k", "f", "c", "cb_crc_sel", "max_iter", "et_mode", "offset")
+
+
+def write_vectors(seed, count, out):
+    rng = np.random.default_rng(seed)
+    summary = {"converged": 0, "passed": 0, "no_data": 0, "zc": set()}
+    with vecio.open_out(out, "engine_cases.txt") as cases, vecio.open_out(
+        out, "engine_sb.txt"
+    ) as sb_file, vecio.open_out(out, "engine_exp.txt") as exp_file:
+        cases.write("# case " + " ".join(FIELDS) + "\n")
+        for index in range(count):
+            cfg, soft, has_data, res = make_case(rng, index)
+            cases.write(" ".join(str(v) for v in [index] + [cfg[f] for f in FIELDS]) + "\n")
+
+            sb_file.write(f"{has_data:017x}\n")
+            for column in vecio.buffer_columns(soft, cfg["zc"]):
+                sb_file.write(vecio.lanes_hex(column) + "\n")
+
+            exp_file.write(f"{res.iterations} {res.syn_ok} {res.crc_ok} {res.no_data}\n")
+            zc = cfg["zc"]
+            for col in range(tables.SYS_COLS):
+                bits = res.hard[col * zc : (col + 1) * zc] if col * zc < cfg["k"] else []
+                exp_file.write(vecio.bits_hex(bits) + "\n")
+
+            summary["converged"] += res.syn_ok
+            summary["passed"] += res.crc_ok if cfg["cb_crc_sel"] != 3 else res.syn_ok
+            summary["no_data"] += res.no_data
+            summary["zc"].add(zc)
+    return summary
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Engine vectors")
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    summary = write_vectors(args.seed, args.count, args.out)
+    print(
+        f"{args.count} cases, {summary['passed']} pass, {summary['converged']} syn_ok, "
+        f"{summary['no_data']} no_data, {len(summary['zc'])} lifting sizes"
+    )
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,542 @@
+import argparse
+import copy
+import os
+import sys
+
+import numpy as np
+
+from . import harq, seg, top, tx
+
+OUT_BASE = 0x2000_0000
+OUT_STRIDE = 0x4_0000
+RPT_BASE = 0x3000_0000
+RPT_STRIDE = 0x1000
+HARQ_BASE = 0x4000_0000
+HARQ_PROCESS_STRIDE = 0x60_0000
+
+
+class TopRun:
+    def __init__(self, seed, ring_log2=4):
+        self.rng = np.random.default_rng(seed)
+        self.cfg = top.Config(ring_log2=ring_log2)
+        self.descriptors = []
+        self.streams = []  # beat list per job, in job order
+        self.preload = top.Memory()
+        self.faults = []
+        self.latency = {"sys": (10, 40), "harq": (20, 100)}
+        self.gap_pct = 10
+        self.notes = []
+
+    # JOBS
+
+    def add_job(
+        self,
+        tbs,
+        crc_type=None,
+        bg2=0,
+        qm=2,
+        layers=1,
+        rv=0,
+        combine=0,
+        rate=0.6,
+        g=None,
+        max_iter=8,
+        et=seg.ET_OFF,
+        offset=1,
+        process=None,
+        lbrm=0,
+        nref=0,
+        ebn0=4.0,
+        amplitude=10.0,
+        tb_bits=None,
+        tag=None,
+        override=None,
+        expect_ok=True,
+    ):
+        index = len(self.descriptors)
+        if crc_type is None:
+            crc_type = seg.CRC_24A if tbs > 3824 else seg.CRC_16
+        geometry = seg.code_block_geometry(tbs, crc_type, bg2)
+        c, kp = geometry[1], geometry[4]
+        unit = qm * layers
+        if g is None:
+            g = max(unit * c, int(c * kp / rate) // unit * unit)
+        process = index if process is None else process
+        desc = seg.Descriptor(
+            tag=0x100 + index if tag is None else tag,
+            crc_type=crc_type,
+            bg2=bg2,
+            lbrm=lbrm,
+            combine=combine,
+            rv=rv,
+            qm=qm,
+            layers=layers,
+            zc=geometry[6] or 0,
+            max_iter=max_iter,
+            et_mode=et,
+            offset=offset,
+            tbs=tbs,
+            g=g,
+            nref=nref,
+            c_init=int(self.rng.integers(1 << 31)),
+            harq_id=0x40 + process,
+            harq_base=HARQ_BASE + HARQ_PROCESS_STRIDE * process,
+            out_addr=OUT_BASE + OUT_STRIDE * index,
+            rpt_addr=RPT_BASE + RPT_STRIDE * index,
+            cookie=int(self.rng.integers(1 << 63)) | 1 << 63,
+        )
+        for key, value in (override or {}).items():
+            setattr(desc, key, value)
+        self.descriptors.append(desc)
+
+        status, sg, _ = seg.validate(desc, self.cfg.lanes)
+        assert (status == seg.ST_OK) == expect_ok, f"job {index} status {status:02x}"
+        if status != seg.ST_OK:
+            self.streams.append(self.beats(desc.tag, self.rng.integers(-128, 128, 40)))
+            return desc, None, None
+        if tb_bits is None:
+            tb_bits = self.rng.integers(0, 2, tbs).astype(np.uint8)
+        llrs = self.transmit(desc, sg, tb_bits, amplitude, ebn0)
+        self.streams.append(self.beats(desc.tag, llrs))
+        return desc, tb_bits, llrs
+
+    def transmit(self, desc, sg, tb_bits, amplitude, ebn0):
+        blocks = tx.code_blocks(tb_bits, desc.crc_type, sg)
+        bits = np.concatenate([tx.transmit_block(b, desc.bg2, sg, e, desc.qm) for b, e in zip(blocks, sg.e)])
+        bits = tx.scramble_bits(bits, desc.c_init)
+        sigma = tx.sigma_for(amplitude, sg.b / desc.g, ebn0)
+        return tx.noisy_llrs(bits, amplitude, sigma, self.rng)
+
+    def beats(self, tag, llrs, tlast=True):
+        llrs = np.asarray(llrs, dtype=np.int64)
+        out = []
+        for start in range(0, len(llrs), top.BEAT_LLRS):
+            lanes = llrs[start : start + top.BEAT_LLRS]
+            # lanes past G on the last beat carry junk, which must be ignored
+            junk = self.rng.integers(-128, 128, top.BEAT_LLRS - len(lanes))
+            data = (np.concatenate([lanes, junk]) & 0xFF).astype(np.uint8).tobytes()
+            out.append(top.Beat(tag, 0, data))
+        if out and tlast:
+            out[-1].tlast = 1
+        return out
+
+    def reprocess(self, desc, tb_bits, llr_scale=None, **changes):
+        """Retransmission of a transport block with some descriptor fields changed."""
+        new = copy.copy(desc)
+        index = len(self.descriptors)
+        new.tag = 0x100 + index
+        new.out_addr = OUT_BASE + OUT_STRIDE * index
+        new.rpt_addr = RPT_BASE + RPT_STRIDE * index
+        new.c_init = int(self.rng.integers(1 << 31))
+        amplitude = changes.pop("amplitude", 10.0)
+        ebn0 = changes.pop("ebn0", 4.0)
+        for key, value in changes.items():
+            setattr(new, key, value)
+        status, sg, _ = seg.validate(new, self.cfg.lanes)
+        assert status == seg.ST_OK
+        self.descriptors.append(new)
+        llrs = self.transmit(new, sg, tb_bits, amplitude, ebn0)
+        self.streams.append(self.beats(new.tag, llrs))
+        return new, llrs
+
+    def preload_prior(self, desc, tb_bits, amplitude=10.0, ebn0=3.0):
+        """Place the HARQ images a flush transmission of desc would leave behind."""
+        scratch = TopRun(int(self.rng.integers(1 << 31)))
+        flush = copy.copy(desc)
+        flush.combine = 0
+        flush.rv = 0
+        _, sg, _ = seg.validate(flush, self.cfg.lanes)
+        scratch.descriptors.append(flush)
+        llrs = scratch.transmit(flush, sg, tb_bits, amplitude, ebn0)
+        scratch.streams.append(scratch.beats(flush.tag, llrs))
+        mem = top.Memory()
+        results, _ = top.run(scratch.cfg, scratch.descriptors, sum(scratch.streams, []), mem)
+        for addr, length in results[0].harq_writes:
+            self.preload.write(addr, mem.read(addr, length), record=False)
+
+    # MODEL AND FILES
+
+    def evaluate(self):
+        mem = top.Memory()
+        mem.data.update(self.preload.data)
+        faults = [("sys" if kind == "slverr_sys" else "harq", addr) for kind, addr in self.faults]
+        beats = [beat for stream in self.streams for beat in stream]
+        results, dropped = top.run(self.cfg, self.descriptors, beats, mem, faults)
+        return mem, results, dropped, beats
+
+    def max_cycles(self):
+        cycles = 20000
+        lat = max(self.latency["sys"][1], self.latency["harq"][1])
+        for desc in self.descriptors:
+            status, sg, _ = seg.validate(desc, self.cfg.lanes)
+            cycles += 200 + 2 * lat
+            if status == seg.ST_OK:
+                cycles += 2 * desc.g // top.BEAT_LLRS
+                cycles += sg.c * (desc.max_iter * 2500 + 40 * lat + 2000)
+        return cycles
+
+    def write(self, out):
+        mem, results, dropped, beats = self.evaluate()
+        size = 1 << self.cfg.ring_log2
+        assert len(self.descriptors) <= size
+
+        files = {}
+
+        def emit(name, line):
+            files.setdefault(name, []).append(line)
+
+        cfg = self.cfg
+        emit("config.txt", f"desc_base {cfg.desc_base:x}")
+        emit("config.txt", f"cmpl_base {cfg.cmpl_base:x}")
+        for key, value in (
+            ("ring_log2", cfg.ring_log2),
+            ("dtx_thresh", cfg.dtx_thresh),
+            ("timeout", cfg.timeout),
+            ("jobs", len(self.descriptors)),
+            ("max_cycles", self.max_cycles()),
+            ("sys_lat_min", self.latency["sys"][0]),
+            ("sys_lat_max", self.latency["sys"][1]),
+            ("harq_lat_min", self.latency["harq"][0]),
+            ("harq_lat_max", self.latency["harq"][1]),
+            ("gap_pct", self.gap_pct),
+        ):
+            emit("config.txt", f"{key} {value}")
+
+        files["mem_init.txt"] = []
+        for index, desc in enumerate(self.descriptors):
+            emit("mem_init.txt", f"{cfg.desc_base + 64 * index:x} {desc.pack().hex()}")
+        for addr, payload in chunks(self.preload.data, sorted(self.preload.data)):
+            emit("mem_init.txt", f"{addr:x} {payload.hex()}")
+
+        files["stream.txt"] = []
+        for beat in beats:
+            emit("stream.txt", f"{beat.tuser:04x} {beat.tlast} {beat.data[::-1].hex()}")
+
+        for note in self.notes:
+            emit("expect.txt", f"# {note}")
+        emit("expect.txt", f"# dropped beats: {dropped['recent']} of closed jobs, {dropped['stray']} stray")
+        for res, desc in zip(results, self.descriptors):
+            fails = sum(1 for b in res.reports if not b["passed"])
+            emit(
+                "expect.txt",
+                f"# job {res.index} tag {desc.tag:04x} status {res.status:02x} flags {res.flags:03x} "
+                f"blocks {len(res.reports)} failed {fails} iterations {res.max_iterations}",
+            )
+        skip = set(mem.unchecked)
+        for addr in sorted(mem.written):
+            length = mem.written[addr]
+            if (addr, length) in skip:
+                continue
+            if addr in mem.headers:
+                if not harq.unpack_header(mem.read(addr, harq.HEADER_BYTES))["valid"]:
+                    # only magic, HARQ_ID, BG and VALID of an invalid header are checked
+                    length = 8
+            length = min(length, mem.checked_length.get(addr, length))
+            payload = mem.read(addr, length)
+            for offset in range(0, length, 64):
+                emit("expect.txt", f"{addr + offset:x} {payload[offset:offset + 64].hex()}")
+
+        allowed = sorted({(a, a + n) for res in results for a, n in res.harq_writes})
+        files["harq_allowed.txt"] = [f"{a:x} {b:x}" for a, b in allowed]
+        if self.faults:
+            files["faults.txt"] = [f"{kind} {addr:x}" for kind, addr in self.faults]
+
+        os.makedirs(out, exist_ok=True)
+        for name, lines in files.items():
+            with open(os.path.join(out, name), "w", encoding="ascii") as handle:
+                handle.write("".join(line + "\n" for line in lines))
+        return results
+
+
+def chunks(data, addresses, width=32):
+    """Group a sparse byte map into runs of at most width bytes."""
+    run_start = None
+    run = bytearray()
+    for addr in addresses:
+        if run_start is not None and addr == run_start + len(run) and len(run) < width:
+            run.append(data[addr])
+            continue
+        if run_start is not None:
+            yield run_start, bytes(run)
+        run_start, run = addr, bytearray([data[addr]])
+    if run_start is not None:
+        yield run_start, bytes(run)
+
+
+# TESTS
+
+
+def t_smoke(run):
+    run.add_job(8192, rate=0.75, ebn0=4.5)
+
+
+def t_qm_layers_rv(run):
+    for qm, layers, rv, rate in ((1, 1, 0, 0.8), (2, 2, 3, 0.7), (4, 3, 1, 0.4), (6, 4, 2, 0.4), (8, 2, 0, 0.8)):
+        run.add_job(8192, qm=qm, layers=layers, rv=rv, rate=rate, ebn0=4.5)
+
+
+def t_multi_block(run):
+    run.add_job(40016, qm=8, rate=0.8, ebn0=4.5, et=seg.ET_CRC)
+
+
+def t_back_to_back(run):
+    run.add_job(1000, bg2=1, rate=0.4, qm=4)
+    run.add_job(5000, rate=0.7, qm=6, et=seg.ET_SYNDROME)
+    run.add_job(3000, bg2=1, rate=0.5, qm=2, layers=2)
+    run.add_job(504, rate=0.5, qm=2)
+    run.add_job(5000, bg2=1, rate=0.5, qm=8, et=seg.ET_CRC)
+    run.add_job(208, bg2=1, rate=0.3, qm=1)
+
+
+def t_small_zc(run):
+    run.add_job(8, crc_type=seg.CRC_NONE, bg2=1, g=40, qm=2, et=seg.ET_SYNDROME, ebn0=6.0)
+    run.add_job(16, crc_type=seg.CRC_NONE, bg2=0, g=64, qm=1, ebn0=6.0)
+    run.add_job(40, crc_type=seg.CRC_NONE, bg2=1, g=96, qm=4, ebn0=6.0)
+
+
+def t_repetition(run):
+    run.add_job(200, bg2=1, g=3000, qm=2, amplitude=4.0, ebn0=3.0)
+    run.add_job(1000, g=8000, qm=4, rv=2, amplitude=30.0, ebn0=3.0)
+
+
+def t_lbrm_rv3(run):
+    desc, bits, _ = run.add_job(8192, lbrm=1, nref=12000, g=10400, qm=2)
+    run.reprocess(desc, bits, rv=3, combine=1, g=10400)
+    run.add_job(3000, bg2=1, lbrm=1, nref=4000, rv=3, g=6000, qm=2)
+
+
+def t_crc16_single(run):
+    run.add_job(3824, rate=0.6, et=seg.ET_CRC)
+    run.add_job(2000, bg2=1, rate=0.5, et=seg.ET_CRC, qm=4)
+
+
+def t_reject(run):
+    run.cfg.ring_log2 = 5
+    bad = [
+        dict(tbs=1000, override={"crc_type": 3}),
+        dict(tbs=1000, override={"crc_type": seg.CRC_24A}),
+        dict(tbs=1004),
+        dict(tbs=1000, override={"zc": 384}),
+        dict(tbs=10000),
+        dict(tbs=600376, bg2=1, g=600000),
+        dict(tbs=1000, override={"qm": 3}),
+        dict(tbs=1000, override={"layers": 5}),
+        dict(tbs=1000, g=1001),
+        dict(tbs=1000, lbrm=1, nref=100),
+        dict(tbs=1000, override={"max_iter": 33}),
+        dict(tbs=1000, override={"et_mode": 3}),
+        dict(tbs=1000, override={"offset": 16}),
+        dict(tbs=1000, override={"out_addr": OUT_BASE + 8}),
+    ]
+    for number, params in enumerate(bad):
+        if number % 2 == 0:
+            run.add_job(1000 + 8 * number, rate=0.5, qm=2)
+        run.add_job(**params, expect_ok=False)
+    twin, _, _ = run.add_job(6000, rate=0.5, qm=2)
+    run.descriptors.append(copy.copy(twin))
+    run.descriptors[-1].cookie ^= 0xFFFF
+    run.streams.append([])
+    run.add_job(800, rate=0.5)
+    run.notes.append("DUP_TAG relies on its twin (the job before it) still being in the job table")
+
+
+def t_combine(run):
+    desc, bits, _ = run.add_job(8192, rate=0.85, ebn0=1.0, process=0)
+    run.reprocess(desc, bits, rv=2, combine=1, ebn0=3.0)
+
+
+def t_dr1_combine_load(run):
+    run.latency = {"sys": (5, 10), "harq": (300, 500)}
+    desc, bits, _ = run.add_job(24984, rate=0.8, qm=6, process=0, ebn0=2.0)
+    run.reprocess(desc, bits, rv=2, combine=1, ebn0=3.0)
+
+
+def t_dr2_flush_then_retx(run):
+    run.latency = {"sys": (20, 20), "harq": (400, 400)}
+    desc, bits, _ = run.add_job(6000, rate=0.8, et=seg.ET_SYNDROME, process=0, ebn0=1.5)
+    run.reprocess(desc, bits, rv=2, combine=1, ebn0=3.0)
+    run.add_job(2000, bg2=1, rate=0.5, process=1)
+
+
+def t_dr6_dtx_flush(run):
+    run.cfg.dtx_thresh = 20
+    run.add_job(4000, rate=0.6, amplitude=30.0, process=0)
+    desc, bits, _ = run.add_job(3000, bg2=1, rate=0.6, amplitude=3.0, process=1)
+    run.reprocess(desc, bits, rv=0, combine=1, amplitude=30.0)
+
+
+def t_qm_change_retx(run):
+    desc, bits, _ = run.add_job(8192, qm=4, rate=0.8, ebn0=1.5, process=0)
+    run.reprocess(desc, bits, rv=2, combine=1, qm=6, g=desc.g * 3 // 2 // 6 * 6)
+
+
+def t_trunc(run):
+    run.add_job(4000, rate=0.6)
+    stream = run.streams[-1]
+    del stream[len(stream) * 6 // 10 :]
+    stream[-1].tlast = 1
+    run.add_job(2000, bg2=1, rate=0.5)
+
+
+def t_overrun(run):
+    run.add_job(4000, rate=0.6)
+    stream = run.streams[-1]
+    stream[-1].tlast = 0
+    extra = run.beats(stream[-1].tuser, run.rng.integers(-128, 128, 48))
+    stream.extend(extra)
+    run.add_job(2000, bg2=1, rate=0.5)
+
+
+def t_foreign_tag(run):
+    run.add_job(4000, rate=0.6)
+    stream = run.streams[-1]
+    del stream[len(stream) // 2 :]
+    stream.extend(run.beats(0x7777, run.rng.integers(-128, 128, 32)))
+    run.add_job(2000, bg2=1, rate=0.5)
+
+
+def t_late_beats(run):
+    run.add_job(4000, rate=0.6)
+    stream = run.streams[-1]
+    tag = stream[0].tuser
+    del stream[len(stream) // 2 :]
+    stream[-1].tlast = 1
+    run.add_job(2000, bg2=1, rate=0.5)
+    late = run.beats(tag, run.rng.integers(-128, 128, 64))
+    run.streams[-1][4:4] = late[:2]
+    run.streams[-1][0:0] = late[2:]
+    run.add_job(1200, rate=0.5)
+
+
+def t_lost_streams(run):
+    run.add_job(2000, rate=0.6)
+    run.add_job(3000, bg2=1, rate=0.6)
+    run.add_job(1504, rate=0.6)
+    run.streams[1] = []
+    run.streams[2] = []
+    run.add_job(4000, rate=0.6)
+    run.add_job(1000, bg2=1, rate=0.5)
+
+
+def t_dtx(run):
+    run.cfg.dtx_thresh = 12
+    desc, _, llrs = run.add_job(20496, rate=0.8, qm=2, amplitude=24.0)
+    _, sg, _ = seg.validate(desc)
+    start = sg.e[0]
+    scaled = llrs.copy()
+    scaled[start : start + sg.e[1]] = np.round(scaled[start : start + sg.e[1]] / 8)
+    run.streams[-1] = run.beats(desc.tag, scaled)
+    run.add_job(2000, bg2=1, rate=0.5, amplitude=24.0)
+
+
+def t_slverr_harq(run):
+    bits = run.rng.integers(0, 2, 20496).astype(np.uint8)
+    desc, _, _ = run.add_job(20496, rate=0.8, rv=2, combine=1, tb_bits=bits, process=0)
+    run.preload_prior(desc, bits)
+    run.faults.append(("slverr_harq", desc.harq_base))
+    run.faults.append(("slverr_harq", harq.image_base(desc.harq_base, 1) + harq.line_offset(3) + 40))
+    run.add_job(2000, bg2=1, rate=0.5, process=1)
+
+
+def t_slverr_out(run):
+    desc, _, _ = run.add_job(4000, rate=0.6)
+    run.faults.append(("slverr_sys", desc.out_addr))
+    run.add_job(2000, bg2=1, rate=0.5)
+
+
+def t_timeout(run):
+    run.cfg.timeout = 3000
+    run.add_job(2000, bg2=1, rate=0.5)
+    run.add_job(4000, rate=0.6)
+    stream = run.streams[-1]
+    del stream[len(stream) // 3 :]
+    run.add_job(1000, bg2=1, rate=0.5)
+    run.streams[-1] = []
+    run.notes.append("the last two jobs are closed by the timeout after the stream ends")
+
+
+def t_desc_err(run):
+    run.add_job(2000, bg2=1, rate=0.5)
+    desc, _, _ = run.add_job(4000, rate=0.6)
+    run.streams[-1] = []
+    run.faults.append(("slverr_sys", run.cfg.desc_base + 64 * 1 + 16))
+    run.add_job(1000, bg2=1, rate=0.5)
+
+
+def t_random(run):
+    choices = (
+        dict(tbs=8192, rate=0.8),
+        dict(tbs=40016, rate=0.85, qm=8),
+        dict(tbs=1000, bg2=1, rate=0.3, qm=4),
+        dict(tbs=304, bg2=1, rate=0.2, qm=2, layers=2),
+        dict(tbs=5000, bg2=1, rate=0.5, qm=6),
+        dict(tbs=24, crc_type=seg.CRC_NONE, bg2=1, g=80),
+        dict(tbs=12008, rate=0.7, qm=6, layers=3),
+    )
+    jobs = int(run.rng.integers(4, 8))
+    for _ in range(jobs):
+        params = dict(choices[int(run.rng.integers(len(choices)))])
+        params["et"] = int(run.rng.integers(2 if params.get("crc_type") == seg.CRC_NONE else 3))
+        params["max_iter"] = int(run.rng.integers(2, 13))
+        params["offset"] = int(run.rng.integers(0, 4))
+        params["rv"] = int(run.rng.choice([0, 0, 3]))
+        params["ebn0"] = float(run.rng.uniform(1.0, 5.0))
+        desc, bits, _ = run.add_job(**params)
+        if run.rng.random() < 0.3:
+            run.reprocess(desc, bits, rv=2, combine=1, ebn0=float(run.rng.uniform(1.0, 5.0)))
+
+
+TESTS = {
+    "smoke": t_smoke,
+    "qm_layers_rv": t_qm_layers_rv,
+    "multi_block": t_multi_block,
+    "back_to_back": t_back_to_back,
+    "small_zc": t_small_zc,
+    "repetition": t_repetition,
+    "lbrm_rv3": t_lbrm_rv3,
+    "crc16_single": t_crc16_single,
+    "reject": t_reject,
+    "combine": t_combine,
+    "dr1_combine_load": t_dr1_combine_load,
+    "dr2_flush_then_retx": t_dr2_flush_then_retx,
+    "dr6_dtx_flush": t_dr6_dtx_flush,
+    "qm_change_retx": t_qm_change_retx,
+    "trunc": t_trunc,
+    "overrun": t_overrun,
+    "foreign_tag": t_foreign_tag,
+    "late_beats": t_late_beats,
+    "lost_streams": t_lost_streams,
+    "dtx": t_dtx,
+    "slverr_harq": t_slverr_harq,
+    "slverr_out": t_slverr_out,
+    "timeout": t_timeout,
+    "desc_err": t_desc_err,
+    "random": t_random,
+}
+
+
+def build(name, seed):
+    run = TopRun(seed)
+    TESTS[name](run)
+    return run
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Top-level vectors")
+    parser.add_argument("--test")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out")
+    parser.add_argument("--list", action="store_true")
+    args = parser.parse_args()
+    if args.list:
+        print("\n".join(TESTS))
+        return
+    if args.test not in TESTS or not args.out:
+        parser.error("--test NAME and --out DIR are required, see --list")
+    results = build(args.test, args.seed).write(args.out)
+    for res in results:
+        print(f"job {res.index} status {res.status:02x} flags {res.flags:03x} blocks {len(res.reports)}")
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,443 @@
+import collections
+import dataclasses
+import struct
+
+import numpy as np
+
+from . import crc, harq, ldpc, rm, scramble, seg
+
+# Job flags
+JF_TRUNCATED = 1 << 0
+JF_OVERRUN = 1 << 1
+JF_TIMEOUT = 1 << 2
+JF_DTX = 1 << 3
+JF_PRIOR_ABSENT = 1 << 4
+JF_HARQ_INTEGRITY = 1 << 5
+JF_HARQ_WR_ERR = 1 << 6
+JF_NO_DATA = 1 << 7
+JF_TB_CRC_OK = 1 << 8
+
+# Block flags
+BF_DTX = 1 << 0
+BF_PRIOR_ABSENT = 1 << 2
+BF_HARQ_INTEGRITY = 1 << 3
+BF_HARQ_WR_ERR = 1 << 4
+BF_NO_DATA = 1 << 5
+BF_TRUNCATED = 1 << 6
+BF_NOT_DECODED = 1 << 7
+
+BEAT_LLRS = 16
+JOB_SLOTS = 8
+RECENT_TAGS = 8
+
+
+@dataclasses.dataclass
+class Beat:
+    tuser: int
+    tlast: int
+    data: bytes  # 16 bytes, lane 0 first
+
+
+@dataclasses.dataclass
+class Config:
+    desc_base: int = 0x1000_0000
+    cmpl_base: int = 0x1100_0000
+    ring_log2: int = 4
+    dtx_thresh: int = 0
+    timeout: int = 0
+    lanes: int = 384
+
+
+class Memory:
+    """Sparse byte memory with a record of the ranges the block writes."""
+
+    def __init__(self):
+        self.data = {}
+        self.written = {}  # address -> length, per write
+        self.headers = set()  # HARQ header addresses
+        self.unchecked = []  # (addr, length) written through a faulted burst
+        self.checked_length = {}  # address -> bytes to compare, when fewer than written
+
+    def write(self, addr, payload, record=True):
+        for offset, value in enumerate(payload):
+            self.data[addr + offset] = value
+        if record:
+            self.written[addr] = max(self.written.get(addr, 0), len(payload))
+
+    def read(self, addr, length):
+        return bytes(self.data.get(addr + offset, 0) for offset in range(length))
+
+
+class FaultSet:
+    """Error responses armed for the first access of a burst holding an address."""
+
+    def __init__(self, faults):
+        self.pending = list(faults)
+
+    def hit(self, port, addr, length):
+        for fault in self.pending:
+            kind, where = fault
+            if kind == port and addr <= where < addr + length:
+                self.pending.remove(fault)
+                return True
+        return False
+
+
+@dataclasses.dataclass
+class JobResult:
+    index: int
+    status: int = seg.ST_OK
+    c_field: int = 0
+    flags: int = 0
+    max_iterations: int = 0
+    failed_blocks: int = 0
+    reports: list = dataclasses.field(default_factory=list)
+    hard_bytes: bytes = b""
+    harq_writes: list = dataclasses.field(default_factory=list)  # (addr, length)
+    out_error: bool = False
+
+
+# STREAM POLICING
+
+
+@dataclasses.dataclass
+class StreamState:
+    llrs: np.ndarray
+    received: np.ndarray
+    count: int = 0
+    closed: bool = False
+    truncated: bool = False
+    overrun: bool = False
+    timed_out: bool = False
+
+
+def police(jobs, beats, timeout):
+    """Split the stream into per-job LLRs following the policing rules.
+
+    jobs holds (tag, kind, g) with kind 'accepted', 'rejected' or 'silent' (DUP_TAG
+    and descriptor errors, which take no beats).
+    """
+    states = []
+    for _, kind, g in jobs:
+        length = g if kind == "accepted" else 0
+        states.append(StreamState(np.zeros(length, dtype=np.int32), np.zeros(length, dtype=bool)))
+    recent = collections.deque(maxlen=RECENT_TAGS)
+    current = 0
+    discard = None  # job that got its G LLRs without TLAST
+    dropped = {"recent": 0, "stray": 0}
+
+    def close(index, truncated):
+        st = states[index]
+        st.closed = True
+        if truncated and jobs[index][1] == "accepted" and st.count < len(st.llrs):
+            st.truncated = True
+        recent.append(jobs[index][0])
+
+    def skip_silent():
+        nonlocal current
+        while current < len(jobs) and jobs[current][1] == "silent":
+            close(current, False)
+            current += 1
+
+    def consume(index, beat):
+        nonlocal current, discard
+        tag, kind, g = jobs[index]
+        st = states[index]
+        if kind == "accepted":
+            take = min(BEAT_LLRS, g - st.count)
+            lanes = np.frombuffer(beat.data, dtype=np.int8)[:take].astype(np.int32)
+            st.llrs[st.count : st.count + take] = lanes
+            st.received[st.count : st.count + take] = True
+            st.count += take
+            if st.count == g:
+                current = index + 1
+                st.closed = True
+                if not beat.tlast:
+                    discard = index
+                recent.append(tag)
+                return
+        if beat.tlast:
+            close(index, True)
+            current = index + 1
+
+    for beat in beats:
+        skip_silent()
+        if discard is not None:
+            if beat.tuser == jobs[discard][0]:
+                states[discard].overrun = True
+                if beat.tlast:
+                    discard = None
+                continue
+            discard = None
+
+        if current < len(jobs) and beat.tuser == jobs[current][0]:
+            consume(current, beat)
+            continue
+        later = [j for j in range(current + 1, min(current + JOB_SLOTS, len(jobs))) if jobs[j][0] == beat.tuser]
+        if later:
+            for j in range(current, later[0]):
+                close(j, True)
+            current = later[0]
+            consume(current, beat)
+            continue
+        if beat.tuser in recent:
+            dropped["recent"] += 1
+            continue
+        if current >= len(jobs):
+            raise ValueError("beat offered with no job current, the stream would stall")
+        dropped["stray"] += 1
+
+    skip_silent()
+    while current < len(jobs):
+        if not timeout:
+            raise ValueError(f"job {current} never closes at the stream and TIMEOUT is 0")
+        states[current].timed_out = jobs[current][1] == "accepted"
+        close(current, True)
+        current += 1
+        skip_silent()
+    return states, dropped
+
+
+# DATA PATH
+
+
+def decode_job(desc, sg, stream, cfg, mem, faults, result):
+    llrs = scramble.condition(stream.llrs, desc.c_init, stream.received)
+    fs, fe = sg.filler_range()
+    blocks_hard = []
+    start = 0
+    passed_all = True
+    for r, e in enumerate(sg.e):
+        block_llrs = llrs[start : start + e]
+        received = stream.received[start : start + e]
+        start += e
+        flags = 0
+        mags = np.abs(block_llrs)
+        sat_cnt = int(np.count_nonzero(mags == 127))
+        mag_sum = int(mags.sum())
+        if not received.all():
+            flags |= BF_TRUNCATED
+        dtx = cfg.dtx_thresh != 0 and mag_sum < cfg.dtx_thresh * e
+        if dtx:
+            flags |= BF_DTX
+
+        image = harq.image_base(desc.harq_base, r)
+        prior = np.zeros(sg.ncb, dtype=np.int32)
+        prior_bitmap = 0
+        integrity = False
+        if desc.combine:
+            usable, integrity, prior, prior_bitmap = read_prior(desc, sg, r, mem, faults)
+            if not usable and not integrity:
+                flags |= BF_PRIOR_ABSENT
+            if integrity:
+                flags |= BF_HARQ_INTEGRITY
+
+        if dtx:
+            if not desc.combine:
+                write_header(desc, sg, r, 0, 0, mem, faults, result)
+            blocks_hard.append(np.zeros(sg.kp - sg.l_cb, dtype=np.uint8))
+            result.reports.append(report(0, 0, 0, flags | BF_NOT_DECODED, r, sat_cnt, mag_sum, e, False))
+            passed_all = False
+            continue
+
+        soft, touched = rm.recover(block_llrs, prior, desc.qm, sg.k0, sg.ncb, fs, fe, sg.zc)
+        has_data = touched | prior_bitmap
+
+        if integrity:
+            write_header(desc, sg, r, 0, 0, mem, faults, result)
+        else:
+            wr_err = write_header(desc, sg, r, 0, 0, mem, faults, result)
+            for j in range(66):
+                if (touched >> j) & 1:
+                    values = soft[j * sg.zc : (j + 1) * sg.zc]
+                    values = np.pad(values, (0, sg.zc - len(values)))
+                    line = harq.pack_line(values, sg.zc, desc.harq_id, r, j)
+                    wr_err |= write_harq(image + harq.line_offset(j), line, mem, faults, result)
+            if wr_err:
+                write_header(desc, sg, r, 0, 0, mem, faults, result)
+                flags |= BF_HARQ_WR_ERR
+            else:
+                wr_err = write_header(desc, sg, r, 1, prior_bitmap | touched, mem, faults, result)
+                if wr_err:
+                    flags |= BF_HARQ_WR_ERR
+
+        res = ldpc.decode(
+            soft,
+            has_data,
+            desc.bg2,
+            sg.zc,
+            sg.kp,
+            sg.k,
+            sg.ncb,
+            desc.max_iter,
+            desc.et_mode,
+            desc.offset,
+            sg.cb_crc_sel,
+        )
+        if res.no_data:
+            flags |= BF_NO_DATA
+        if sg.cb_crc_sel == seg.CRC_SEL_NONE:
+            passed = res.syn_ok and not res.no_data
+        else:
+            passed = res.crc_ok
+        passed_all &= bool(passed)
+        result.reports.append(report(res.iterations, res.syn_ok, res.crc_ok, flags, r, sat_cnt, mag_sum, e, passed))
+        blocks_hard.append(res.hard[: sg.kp - sg.l_cb])
+
+    tb_bits = np.concatenate(blocks_hard)
+    assert len(tb_bits) == sg.b
+    if sg.c > 1:
+        tb_pass = passed_all and crc.remainder(tb_bits, "24A") == 0
+    else:
+        tb_pass = passed_all
+    result.hard_bytes = np.packbits(tb_bits).tobytes()
+    return tb_pass
+
+
+def report(iterations, syn_ok, crc_ok, flags, r, sat_cnt, mag_sum, e, passed):
+    word0 = (iterations & 0x3F) | syn_ok << 6 | crc_ok << 7 | (flags & 0xFF) << 8 | (r & 0xFF) << 16
+    return {
+        "iterations": iterations,
+        "syn_ok": syn_ok,
+        "crc_ok": crc_ok,
+        "flags": flags,
+        "passed": bool(passed),
+        "bytes": struct.pack("<4I", word0, sat_cnt & 0xFFFFFF, mag_sum & 0xFFFFFFFF, e & 0xFFFFFF),
+    }
+
+
+def read_prior(desc, sg, r, mem, faults):
+    """Returns (usable, integrity failure, prior soft values, bitmap)."""
+    empty = np.zeros(sg.ncb, dtype=np.int32)
+    image = harq.image_base(desc.harq_base, r)
+    if faults.hit("harq", image, harq.HEADER_BYTES):
+        return False, True, empty, 0
+    head = harq.unpack_header(mem.read(image, harq.HEADER_BYTES))
+    if head["magic"] != harq.MAGIC:
+        return False, False, empty, 0
+    if not head["crc_ok"]:
+        return False, True, empty, 0
+    expected = (desc.harq_id, desc.bg2, 1, sg.zc, sg.ncb, sg.kp, r)
+    found = (head["harq_id"], head["bg2"], head["valid"], head["zc"], head["ncb"], head["kp"], head["r"])
+    if found != expected:
+        return False, False, empty, 0
+
+    prior = np.zeros(66 * sg.zc, dtype=np.int32)
+    integrity = False
+    size = harq.line_bytes(sg.zc)
+    for j in range(66):
+        if not (head["bitmap"] >> j) & 1:
+            continue
+        addr = image + harq.line_offset(j)
+        if faults.hit("harq", addr, size):
+            integrity = True
+            continue
+        values = harq.unpack_line(mem.read(addr, size), sg.zc, desc.harq_id, r, j)
+        if values is None:
+            integrity = True
+            continue
+        prior[j * sg.zc : (j + 1) * sg.zc] = values
+    if integrity:
+        return True, True, empty, 0
+    return True, False, prior[: sg.ncb], head["bitmap"]
+
+
+def write_harq(addr, payload, mem, faults, result):
+    error = faults.hit("harq", addr, len(payload))
+    mem.write(addr, payload)
+    result.harq_writes.append((addr, len(payload)))
+    return error
+
+
+def write_header(desc, sg, r, valid, bitmap, mem, faults, result):
+    raw = harq.pack_header(desc.harq_id, desc.bg2, valid, sg.zc, sg.ncb, sg.kp, r, bitmap)
+    addr = harq.image_base(desc.harq_base, r)
+    mem.headers.add(addr)
+    return write_harq(addr, raw, mem, faults, result)
+
+
+# JOB LEVEL
+
+
+def completion(desc_tag, res, ring_index, cookie):
+    word0 = (desc_tag & 0xFFFF) | (res.status & 0xFF) << 16 | (res.c_field & 0xFF) << 24
+    word1 = (res.flags & 0xFFFF) | (res.max_iterations & 0x3F) << 16
+    word2 = (res.failed_blocks & 0xFF) | (ring_index & 0xFFFF) << 16
+    return struct.pack("<4IQ2I", word0, word1, word2, 0, cookie & ((1 << 64) - 1), 0, 0)
+
+
+def run(cfg, descriptors, beats, mem, faults=()):
+    """Model a whole run. Returns the per-job results and the policing counts.
+
+    descriptors is the list of Descriptor objects in ring order, mem holds the
+    preloaded memory and receives every write of the block.
+    """
+    faults = FaultSet(faults)
+    size = 1 << cfg.ring_log2
+    checked = []
+    for index, desc in enumerate(descriptors):
+        addr = cfg.desc_base + 64 * (index % size)
+        if faults.hit("sys", addr, 64):
+            checked.append((seg.ST_DESC_ERR, None, 0))
+            continue
+        in_table = [descriptors[j].tag for j in range(max(0, index - JOB_SLOTS + 1), index)]
+        checked.append(seg.validate(desc, cfg.lanes, in_table))
+
+    jobs = []
+    for desc, (status, sg, _) in zip(descriptors, checked):
+        if status == seg.ST_OK:
+            jobs.append((desc.tag, "accepted", desc.g))
+        elif status in (seg.ST_DESC_ERR, seg.ST_DUP_TAG):
+            jobs.append((desc.tag, "silent", 0))
+        else:
+            jobs.append((desc.tag, "rejected", 0))
+    streams, dropped = police(jobs, beats, cfg.timeout)
+
+    results = []
+    for index, (desc, (status, sg, c_field), stream) in enumerate(zip(descriptors, checked, streams)):
+        res = JobResult(index=index, status=status, c_field=c_field)
+        results.append(res)
+        tag = 0 if status == seg.ST_DESC_ERR else desc.tag
+        if status == seg.ST_OK:
+            tb_pass = decode_job(desc, sg, stream, cfg, mem, faults, res)
+            flags = 0
+            flags |= JF_TRUNCATED if stream.truncated else 0
+            flags |= JF_OVERRUN if stream.overrun else 0
+            flags |= JF_TIMEOUT if stream.timed_out else 0
+            for block_bit, job_bit in (
+                (BF_DTX, JF_DTX),
+                (BF_PRIOR_ABSENT, JF_PRIOR_ABSENT),
+                (BF_HARQ_INTEGRITY, JF_HARQ_INTEGRITY),
+                (BF_HARQ_WR_ERR, JF_HARQ_WR_ERR),
+                (BF_NO_DATA, JF_NO_DATA),
+            ):
+                if any(b["flags"] & block_bit for b in res.reports):
+                    flags |= job_bit
+            if tb_pass:
+                flags |= JF_TB_CRC_OK
+            res.flags = flags
+            res.max_iterations = max(b["iterations"] for b in res.reports)
+            res.failed_blocks = sum(1 for b in res.reports if not b["passed"])
+
+            out_error = faults.hit("sys", desc.out_addr, len(res.hard_bytes))
+            mem.write(desc.out_addr, res.hard_bytes)
+            if out_error:
+                mem.unchecked.append((desc.out_addr, len(res.hard_bytes)))
+            for r, b in enumerate(res.reports):
+                addr = desc.rpt_addr + 16 * r
+                if faults.hit("sys", addr, 16):
+                    out_error = True
+                    mem.unchecked.append((addr, 16))
+                mem.write(addr, b["bytes"])
+            res.out_error = out_error
+            if out_error:
+                res.status = seg.ST_OUTPUT_ERR
+            elif not tb_pass:
+                res.status = seg.ST_DECODE_FAIL
+        cmpl_addr = cfg.cmpl_base + 32 * (index % size)
+        cookie = 0 if status == seg.ST_DESC_ERR else desc.cookie
+        mem.write(cmpl_addr, completion(tag, res, index, cookie))
+        if status == seg.ST_DESC_ERR:
+            # the descriptor, and with it the cookie, was never received
+            mem.checked_length[cmpl_addr] = 16
+    return results, dropped
