@@ -499,7 +499,8 @@ and a flags word.
    * - DESC_ERR
      - 0x01
      - The descriptor read returned an error response. Nothing else is done for
-       the job, it takes no beats, and its completion carries TAG 0.
+       the job, it takes no beats, and its completion carries TAG 0, C 0 and
+       COOKIE 0.
    * - validation codes
      - 0x10 to 0x1F
      - See Validation
@@ -774,7 +775,9 @@ HARQ_ID in [15:0], r in [23:16] and j in [31:24]. Words 2 to 7 are 0. CRC-32 is
 the IEEE 802.3 CRC (reflected, initial value and final XOR 0xFFFFFFFF), as
 Python's ``zlib.crc32``.
 
-Every beat of a header or line write has all strobes set.
+A header written with VALID 0 carries the same fields as a valid one, with a
+zero bitmap and its own CRC-32. Every beat of a header or line write has all
+strobes set.
 
 Flush mode. The block's prior is zero. After rate recovery the block writes the
 header with VALID 0, then after its response every touched line, then after

@@ -227,10 +227,6 @@ class TopRun:
             length = mem.written[addr]
             if (addr, length) in skip:
                 continue
-            if addr in mem.headers:
-                if not harq.unpack_header(mem.read(addr, harq.HEADER_BYTES))["valid"]:
-                    # only magic, HARQ_ID, BG and VALID of an invalid header are checked
-                    length = 8
             length = min(length, mem.checked_length.get(addr, length))
             payload = mem.read(addr, length)
             for offset in range(0, length, 64):

@@ -437,7 +437,4 @@ def run(cfg, descriptors, beats, mem, faults=()):
         cmpl_addr = cfg.cmpl_base + 32 * (index % size)
         cookie = 0 if status == seg.ST_DESC_ERR else desc.cookie
         mem.write(cmpl_addr, completion(tag, res, index, cookie))
-        if status == seg.ST_DESC_ERR:
-            # the descriptor, and with it the cookie, was never received
-            mem.checked_length[cmpl_addr] = 16
     return results, dropped
