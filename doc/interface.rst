@@ -224,7 +224,7 @@ same map.
      - CNT_DROPPED
      - RO
      - 0
-     - Stream beats dropped because their tag matched no job
+     - Stream beats dropped by policing rule 4 (tag matches no job)
    * - 0x07C
      - CNT_BLK_FAIL
      - RO
@@ -579,7 +579,8 @@ Policing rules, applied per beat in this order:
    zero-filled.
 #. A beat whose TUSER equals the tag of one of the last 8 jobs closed at the
    stream (the jobs whose stream ended most recently, including by this rule)
-   is dropped and counted, without setting STRAY.
+   is dropped silently. It is neither counted nor sets STRAY, because late
+   beats of a truncated job are expected.
 #. Any other beat is dropped, counted in CNT_DROPPED and sets IRQ_STATUS.STRAY.
 
 Within the current accepted job:

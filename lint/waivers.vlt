@@ -3,3 +3,5 @@
 lint_off -rule UNUSEDPARAM -file "*wz_pkg.sv"
 // Assertions use the asynchronous reset in disable iff, which is the intended use.
 lint_off -rule SYNCASYNCNET
+// The job table field name is a C++ word only in Verilator's generated model, which renames it.
+lint_off -rule SYMRSVDWORD -file "*wz_pkg.sv" -match "*abort*"

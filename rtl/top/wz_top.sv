@@ -49,7 +49,10 @@ module wz_top
   wz_seg_rsp_t              seg_rsp;
   logic                     seg_rsp_valid;
   logic                     seg_rsp_ready;
+  // Only the AR and R fields of the job queue's request are used.
+  /* verilator lint_off UNUSEDSIGNAL */
   sys_req_t                 jobq_axi_req;
+  /* verilator lint_on UNUSEDSIGNAL */
   sys_req_t                 out_axi_req;
   wz_ing_flags_t            ing_flags;
   logic                     ing_flags_valid;

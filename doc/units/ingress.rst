@@ -1,0 +1,255 @@
+wz_ingress
+==========
+
+wz_ingress takes the LLR stream, decides for every beat which job it belongs
+to, descrambles the LLRs and hands rate recovery one block at a time as
+block-aligned ``wz_beat_t`` beats. It follows the jobs with its own 16-bit
+sequence counter. Job *seq* is current once its slot (*seq* mod 8) is busy,
+validated and holds ring index *seq*, and it stays current until it closes at
+the stream.
+
+The unit has four modules.
+
+* ``wz_ingress`` polices the stream, runs the job state machine, the
+  inactivity timeout and the tag history, and issues one chunk of 16
+  job-aligned LLRs per cycle.
+* ``wz_ingress_gold`` produces 16 bits of the scrambling sequence per cycle.
+* ``wz_ingress_pack`` cuts the chunks into blocks with a carry register and a
+  16-lane rotator.
+* ``wz_ingress_stats`` adds the saturation count, magnitude sum and DTX
+  decision and holds the output queue.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``llr_req_i`` / ``llr_rsp_o``
+     - in / out
+     - AXI4-Stream, TUSER is the tag
+   * - ``job_table_i``
+     - in
+     - Tag, status, G, C_INIT, abort and the segmentation fields C, E0, E1, N_E0
+   * - ``regs_i``
+     - in
+     - DTX_THRESH and TIMEOUT
+   * - ``beat_o`` / ``beat_valid_o`` / ``beat_ready_i``
+     - out / out / in
+     - Block-aligned beats to wz_rr, block info on the last beat
+   * - ``ing_flags_o`` / ``ing_flags_valid_o``
+     - out
+     - One pulse per TRUNCATED, OVERRUN or TIMEOUT event of an accepted job
+   * - ``stray_o``
+     - out
+     - One pulse per beat dropped because its tag matched nothing
+
+TREADY, ``beat_valid_o`` and both pulses are low in reset.
+
+Pipeline
+--------
+
+.. code-block:: text
+
+   stream --> policing --> issue reg --> clamp, descramble --> chunk FIFO (4)
+          --> pack reg --> magnitudes --> beat sums --> block sums --> DTX
+          --> output FIFO (8) --> wz_rr
+
+Policing is combinational from the stream to TREADY. It compares TUSER with
+the current tag, the tags of up to seven later jobs and the eight history
+tags, all held in registers, so the path is one 16-bit compare and a small OR
+tree. The snapshot of the job table is registered relative to the sequence
+counter. After the counter moves we wait one cycle for a fresh snapshot, and
+a job then spends one cycle in ``JOB_LOAD``. Between the last beat of one job
+and the first beat of the next, TREADY is low for three cycles.
+
+The issue register holds the raw beat and its 16 sequence bits. The next
+stage clamps -128 to -127, negates the lanes whose bit is 1 and writes the
+chunk FIFO. Fill chunks carry zeros and bypass the descrambler.
+
+The stages after the pack register never stall. The output FIFO gives credit
+for everything in flight, and the packer emits only while
+occupancy plus the beat in its own register is below the FIFO depth. So
+``beat_ready_i`` reaches no further back than the FIFO, and back-pressure
+reaches the stream through the chunk FIFO count, which gates TREADY.
+
+Throughput is one stream beat per cycle. The packer emits one output beat per
+cycle, and a block costs ceil(E_r / 16) beats, so a job needs at most one
+extra cycle per block over its ceil(G / 16) input beats. The chunk FIFO
+absorbs most of these cycles.
+
+Scrambling sequence
+-------------------
+
+The generator keeps the x1 and x2 windows x(m) to x(m + 30) of TS 38.211
+clause 5.2.1, with x(m) in bit 0. At job load x1 takes a constant (the window
+after 1600 steps from 1) and x2 takes M times C_INIT, where column j of the
+31 x 31 GF(2) matrix M is the window after 1600 steps from 2^j. Both
+constants come from elaboration-time functions, and the run-time load is an
+XOR of up to 31 columns. A 16-step advance needs only bits 0 to 18 of the old
+window, so each new bit is an XOR of two (x1) or four (x2) old bits. The
+sequence advances only on beats the current job consumes, so n counts the
+job's received LLRs and beats are always job-aligned.
+
+Block alignment
+---------------
+
+Chunks arrive aligned to the job, and block r starts at job position S_r.
+The packer keeps the last chunk in a carry register with a pointer to its
+first pending lane. An output beat takes the pending carry lanes followed by
+the low lanes of the chunk at the head of the FIFO, which is a rotation of the
+32-lane pair by the pointer. The head chunk is popped only when the beat
+needs lanes from it, and lanes past the block end are zero. When a block ends
+inside the carry, the next block starts from the same carry at the new
+pointer, so blocks shorter than 16 LLRs cost one cycle each.
+
+At the first chunk of a job the packer spends one cycle reading C, E0, E1 and
+N_E0 from the job table by the chunk's slot. The job unloads with its last
+block, and the carry is dropped there because the last chunk of a job holds
+G mod 16 valid lanes.
+
+Block statistics
+----------------
+
+Four stages follow the pack register. The first forms lane magnitudes, the
+saturation flags (magnitude 127) and pair sums, and multiplies DTX_THRESH by
+E_r. The second adds the beat, the third accumulates the block and the fourth
+compares MAG_SUM with the product. Fill lanes are zero, so they add nothing.
+An abort marker is never flagged DTX.
+
+Policing state machine
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Job
+     - Beats
+   * - ``JOB_IDLE``
+     - None current, or the snapshot is stale
+     - Beats of history tags are dropped, others wait
+   * - ``JOB_LOAD``
+     - Job *seq* becomes current, sequence and counters load
+     - Wait
+   * - ``JOB_STREAM``
+     - Accepted, still expects LLRs
+     - Rules 1 to 4, timeout
+   * - ``JOB_REJECT``
+     - Rejected, until TLAST, another job's tag or the timeout
+     - Rules 1 to 4, timeout, no output
+   * - ``JOB_DISCARD``
+     - Accepted, G LLRs taken without TLAST
+     - Own tag discarded until TLAST, any other tag closes the job
+   * - ``JOB_FILL``
+     - Closing with zero fill, one chunk per cycle
+     - History tags dropped, others wait
+   * - ``JOB_ABORT``
+     - Closing by abort, one abort chunk
+     - History tags dropped, others wait
+
+DUP_TAG and DESC_ERR jobs close in ``JOB_LOAD`` without taking a beat. Every
+job that closes pushes its tag into the 8-entry history, these two included,
+because they also close at the stream. A job skipped because it has left the
+table has no known tag and is not pushed.
+
+A beat that matches a later job while the current job still expects LLRs
+takes TREADY low for that cycle and closes the current job (truncated and
+zero-filled if accepted). The beat is judged again once the next job is
+current, so a run of lost streams closes one job after another until the
+beat's own job takes it. Beats with no match wait while any job in the table
+is fetched but not validated, and are dropped with ``stray_o`` otherwise.
+
+The timeout counter runs in ``JOB_STREAM`` and ``JOB_REJECT`` in every cycle
+with TREADY high and no beat consumed by the current job. With TVALID low,
+TREADY in ``JOB_STREAM`` is the chunk FIFO credit, so back-pressure alone
+cannot advance it. It clears at job load and at every consumed beat.
+
+An abort of the current accepted job sends one abort chunk. The packer treats
+it as zeros up to the end of the block in progress (a block is in progress
+once any of its LLRs has been received) and then emits an empty marker for
+every remaining block (count 0, first and last set, BF_ABORTED). A job
+aborted before it becomes current gets markers for all C blocks.
+
+Settled points
+--------------
+
+The interface specification leaves a few cases open. We settled them as
+follows, and the testbench model follows the same choices.
+
+* OVERRUN is flagged at the first beat with the job's tag after its G LLRs,
+  not when the G-th LLR arrives without TLAST.
+* A rejected job is closed by a beat of a later job (rule 2), by TLAST, by
+  the timeout or by an abort. A foreign beat is dropped by rule 4 and does not
+  close it.
+* An abort of an accepted job that has not received G LLRs reports TRUNCATED,
+  even when no zero fill was needed. The zero-filled block in progress gets
+  BF_TRUNCATED, not BF_ABORTED.
+* An abort that arrives after the job closed at the stream (including during
+  its zero fill) changes nothing at the stream.
+* Rule-3 drops are not signalled. ``wz_events_t`` has one stream event, which
+  is used for STRAY, so CNT_DROPPED sees only rule-4 drops.
+* A job in ``JOB_REJECT`` whose slot no longer holds it is closed, and in
+  ``JOB_IDLE`` a missing job *seq* is skipped when a later job is already in
+  the table. This covers a rejected job completed by wz_out before its stream
+  ends.
+
+The unit expects every fetched job, DESC_ERR included, to reach ``ready``,
+and ``accepted`` to stay set after an abort.
+
+Verification
+------------
+
+The testbench in ``dv/unit/ingress`` drives a hand-built job table and the
+stream from a case file, with random source gaps and random
+``beat_ready_i`` back-pressure, and checks every output beat, every block
+info, every flag pulse and the stray count. ``gen_cases.py`` writes the cases
+and their expected results from a model written against the specification,
+with the scrambling sequence taken from py3gpp's ``nrPRBS``. ``run.sh``
+builds into ``build/ingress`` and runs every case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Checks
+   * - back_to_back
+     - Five jobs, E not a multiple of 16, blocks of 1 to 251 LLRs
+   * - g_not_multiple
+     - G mod 16 nonzero, no gaps and no back-pressure
+   * - saturation
+     - -128, -127 and 127 inputs, SAT_CNT
+   * - early_tlast
+     - TLAST before G, zero fill, later beats of the job dropped silently
+   * - overrun
+     - Extra beats ended by TLAST, and by another job's tag
+   * - foreign_tag
+     - Unknown tags inside and between jobs, STRAY count
+   * - late_beats
+     - Beats of a closed job with no job current and inside the next job
+   * - lost_streams
+     - Two lost streams closed by a later job's beats
+   * - timeout
+     - Gaps shorter than TIMEOUT, then a timeout of an accepted and a rejected job
+   * - backpressure
+     - TIMEOUT 8 with the sink held for 300 cycles, no timeout
+   * - abort
+     - Abort mid-block, at a block boundary, before the job is current, of a rejected job
+   * - dtx
+     - MAG_SUM exactly at and one below DTX_THRESH times E_r
+   * - rejected
+     - Rejected job's beats discarded, DUP_TAG and DESC_ERR take no beats
+   * - wait_validation
+     - A later job's beat waits until that job is validated
+   * - recycle
+     - 14 jobs through 8 slots
+   * - throughput
+     - No gaps, one beat per cycle plus at most one cycle per block
+   * - random_*
+     - Three random job sets
+
+The seed is set with ``SEED``. The bench stops with a failure after 200,000
+cycles.

@@ -1,0 +1,394 @@
+// Directed testbench of the stream front end, driven by one generated case file.
+module tb_ingress;
+  import wz_pkg::*;
+
+  localparam int unsigned WATCHDOG = 200000;
+  localparam int unsigned DRAIN = 400;
+  localparam int unsigned ABORT_HOLD = 20;
+
+  logic                          clk;
+  logic                          rst_n;
+  llr_req_t                      llr_req;
+  llr_rsp_t                      llr_rsp;
+  wz_job_t       [NUM_SLOTS-1:0] job_table;
+  wz_regs_t                      regs;
+  wz_beat_t                      beat;
+  logic                          beat_valid;
+  logic                          beat_ready;
+  wz_ing_flags_t                 flags;
+  logic                          flags_valid;
+  logic                          stray;
+
+  wz_ingress u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .llr_req_i        (llr_req),
+      .llr_rsp_o        (llr_rsp),
+      .job_table_i      (job_table),
+      .regs_i           (regs),
+      .beat_o           (beat),
+      .beat_valid_o     (beat_valid),
+      .beat_ready_i     (beat_ready),
+      .ing_flags_o      (flags),
+      .ing_flags_valid_o(flags_valid),
+      .stray_o          (stray)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // EXPECTED RESULTS
+  typedef struct {
+    int unsigned slot;
+    int unsigned idx;
+    int unsigned blk;
+    int unsigned tag_last;
+    int unsigned count;
+    int unsigned first;
+    int unsigned last;
+    logic [BEAT_W-1:0] data;
+    int unsigned e;
+    int unsigned flags;
+    int unsigned sat;
+    int unsigned mag;
+  } exp_beat_t;
+
+  typedef struct {
+    int unsigned slot;
+    int unsigned truncated;
+    int unsigned overrun;
+    int unsigned timeout;
+  } exp_flag_t;
+
+  exp_beat_t   exp_beats  [$];
+  exp_flag_t   exp_flags  [$];
+  int unsigned exp_stray;
+  int unsigned beats_seen;
+  int unsigned flags_seen;
+  int unsigned stray_seen;
+  int unsigned errors;
+  int unsigned cycle;
+  int unsigned stall_pct;
+  int unsigned sink_hold;
+  int unsigned max_gap;
+  int          jobs_done  [int unsigned];
+  int unsigned handshakes [$];
+  string       case_name;
+
+  task automatic fail(string msg);
+    errors++;
+    if (errors <= 10) $display("ERROR cycle %0d: %s", cycle, msg);
+  endtask
+
+  task automatic read_expected(string path);
+    int fd;
+    int unsigned n_beats, n_flags;
+    string kind;
+    exp_beat_t b;
+    exp_flag_t f;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    void'($fscanf(fd, "%s %d %d %d", kind, n_beats, n_flags, exp_stray));
+    for (int unsigned n = 0; n < n_beats; n++) begin
+      void'($fscanf(
+          fd,
+          "%s %d %d %d %d %d %d %d %h %d %d %d %d",
+          kind,
+          b.slot,
+          b.idx,
+          b.blk,
+          b.tag_last,
+          b.count,
+          b.first,
+          b.last,
+          b.data,
+          b.e,
+          b.flags,
+          b.sat,
+          b.mag
+      ));
+      exp_beats.push_back(b);
+    end
+    for (int unsigned n = 0; n < n_flags; n++) begin
+      void'($fscanf(fd, "%s %d %d %d %d", kind, f.slot, f.truncated, f.overrun, f.timeout));
+      exp_flags.push_back(f);
+    end
+    $fclose(fd);
+  endtask
+
+  // OUTPUT CHECKS
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle <= cycle + 1;
+      if (beat_valid && beat_ready) begin
+        beats_seen++;
+        if (exp_beats.size() == 0) begin
+          fail($sformatf(
+               "unexpected beat slot %0d idx %0d blk %0d", beat.tag.slot, beat.tag.idx, beat.tag.blk
+               ));
+        end else begin
+          exp_beat_t b;
+          b = exp_beats.pop_front();
+          if (beat.tag.slot != b.slot || beat.tag.idx != RING_IDX_W'(b.idx) ||
+              beat.tag.blk != CB_W'(b.blk) || beat.tag.last != b.tag_last[0] ||
+              beat.count != 5'(b.count) || beat.first != b.first[0] || beat.last != b.last[0]) begin
+            fail($sformatf(
+                 "beat %0d tag %0d/%0d/%0d/%0d count %0d first %0d last %0d, expected %0d/%0d/%0d/%0d count %0d first %0d last %0d",
+                 beats_seen - 1,
+                 beat.tag.slot,
+                 beat.tag.idx,
+                 beat.tag.blk,
+                 beat.tag.last,
+                 beat.count,
+                 beat.first,
+                 beat.last,
+                 b.slot,
+                 b.idx,
+                 b.blk,
+                 b.tag_last,
+                 b.count,
+                 b.first,
+                 b.last
+                 ));
+          end
+          if (beat.data != b.data) begin
+            fail($sformatf("beat %0d data %h, expected %h", beats_seen - 1, beat.data, b.data));
+          end
+          if (b.last != 0) begin
+            if (beat.info.tag != beat.tag || beat.info.e != E_W'(b.e) ||
+                beat.info.flags != BLK_FLAGS_W'(b.flags) || beat.info.sat_cnt != SAT_CNT_W'(b.sat) ||
+                beat.info.mag_sum != MAG_SUM_W'(b.mag)) begin
+              fail($sformatf(
+                   "block %0d/%0d info e %0d flags %h sat %0d mag %0d, expected e %0d flags %h sat %0d mag %0d",
+                   b.idx,
+                   b.blk,
+                   beat.info.e,
+                   beat.info.flags,
+                   beat.info.sat_cnt,
+                   beat.info.mag_sum,
+                   b.e,
+                   b.flags,
+                   b.sat,
+                   b.mag
+                   ));
+            end
+            if (b.tag_last != 0) jobs_done[b.idx] = 1;
+          end
+        end
+      end
+      if (flags_valid) begin
+        flags_seen++;
+        if (exp_flags.size() == 0) begin
+          fail($sformatf("unexpected flags slot %0d", flags.slot));
+        end else begin
+          exp_flag_t f;
+          f = exp_flags.pop_front();
+          if (flags.slot != SLOT_W'(f.slot) || flags.truncated != f.truncated[0] ||
+              flags.overrun != f.overrun[0] || flags.timeout != f.timeout[0]) begin
+            fail($sformatf(
+                 "flags slot %0d t/o/to %0d%0d%0d, expected slot %0d t/o/to %0d%0d%0d",
+                 flags.slot,
+                 flags.truncated,
+                 flags.overrun,
+                 flags.timeout,
+                 f.slot,
+                 f.truncated,
+                 f.overrun,
+                 f.timeout
+                 ));
+          end
+        end
+      end
+      if (stray) stray_seen++;
+      if (llr_req.tvalid && llr_rsp.tready) handshakes.push_back(cycle);
+      if (cycle > WATCHDOG) begin
+        fail("watchdog expired");
+        finish_case();
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n && (llr_rsp.tready || beat_valid || flags_valid || stray)) begin
+      fail("output active in reset");
+    end
+  end
+
+  // SINK
+  always @(negedge clk) begin
+    if (sink_hold != 0) begin
+      sink_hold  <= sink_hold - 1;
+      beat_ready <= 1'b0;
+    end else begin
+      beat_ready <= $urandom_range(99) >= stall_pct;
+    end
+  end
+
+  // SOURCE
+  function automatic wz_job_t make_job(int unsigned idx, int unsigned tag, int unsigned accepted,
+                                       int unsigned status, int unsigned c, int unsigned e0,
+                                       int unsigned e1, int unsigned n_e0, int unsigned g,
+                                       int unsigned c_init, int unsigned ready);
+    wz_job_t job;
+    job             = '0;
+    job.busy        = 1'b1;
+    job.ready       = ready[0];
+    job.accepted    = ready[0] && accepted[0];
+    job.idx         = RING_IDX_W'(idx);
+    job.status      = status_e'(status);
+    job.desc.tag    = TAG_W'(tag);
+    job.desc.g_raw  = g;
+    job.desc.c_init = 31'(c_init);
+    job.seg.c       = (CB_W + 2)'(c);
+    job.seg.e0      = E_W'(e0);
+    job.seg.e1      = E_W'(e1);
+    job.seg.n_e0    = CB_W'(n_e0);
+    return job;
+  endfunction
+
+  task automatic idle_source(int unsigned cycles);
+    llr_req.tvalid = 1'b0;
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic send_beat(int unsigned tag, int unsigned tlast, logic [BEAT_W-1:0] data);
+    llr_req.tvalid = 1'b1;
+    llr_req.tuser  = TAG_W'(tag);
+    llr_req.tlast  = tlast[0];
+    llr_req.tdata  = data;
+    do @(posedge clk); while (!llr_rsp.tready);
+    @(negedge clk);
+    llr_req.tvalid = 1'b0;
+    idle_source($urandom_range(max_gap));
+  endtask
+
+  task automatic validate_later(int unsigned slot, int unsigned delay);
+    fork
+      begin
+        repeat (delay) @(negedge clk);
+        job_table[slot].ready = 1'b1;
+        job_table[slot].accepted = job_table[slot].status == ST_OK;
+      end
+    join_none
+  endtask
+
+  // The last n beats taken at the stream must span at most max_cycles cycles.
+  task automatic check_rate(int unsigned n, int unsigned max_cycles);
+    int unsigned span;
+    if (handshakes.size() < n) begin
+      fail($sformatf("rate check over %0d beats, only %0d taken", n, handshakes.size()));
+      return;
+    end
+    span = handshakes[handshakes.size()-1] - handshakes[handshakes.size()-n] + 1;
+    $display("rate: %0d beats in %0d cycles", n, span);
+    if (span > max_cycles)
+      fail($sformatf("%0d beats took %0d cycles, limit %0d", n, span, max_cycles));
+  endtask
+
+  task automatic run_stimulus(string path);
+    int fd;
+    string kind;
+    int unsigned a, b, c, d, e, f, g, h, i, j, k, l;
+    logic [BEAT_W-1:0] data;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fscanf(
+        fd, "%s", kind
+    ) == 1) begin
+      case (kind)
+        "C": begin
+          void'($fscanf(fd, "%d %d %d %d %d", a, b, c, d, e));
+          regs.timeout    = TIMEOUT_W'(a);
+          regs.dtx_thresh = DTX_THR_W'(b);
+          max_gap         = c;
+          stall_pct       = d;
+          void'($urandom(e));
+        end
+        "J": begin
+          void'($fscanf(
+              fd, "%d %d %d %d %d %d %d %d %d %d %d %d", a, b, c, d, e, f, g, h, i, j, k, l
+          ));
+          @(negedge clk);
+          job_table[a] = make_job(b, c, d, e, f, g, h, i, j, k, l);
+        end
+        "B": begin
+          void'($fscanf(fd, "%d %d %h", a, b, data));
+          send_beat(a, b, data);
+        end
+        "P": begin
+          void'($fscanf(fd, "%d", a));
+          idle_source(a);
+        end
+        "S": begin
+          void'($fscanf(fd, "%d", a));
+          sink_hold = a;
+        end
+        "A": begin
+          void'($fscanf(fd, "%d", a));
+          job_table[a].abort = 1'b1;
+          idle_source(ABORT_HOLD);
+        end
+        "V": begin
+          void'($fscanf(fd, "%d %d", a, b));
+          validate_later(a, b);
+        end
+        "W": begin
+          void'($fscanf(fd, "%d", a));
+          while (!jobs_done.exists(a)) @(negedge clk);
+        end
+        "X": begin
+          void'($fscanf(fd, "%d", a));
+          @(negedge clk);
+          job_table[a] = '0;
+        end
+        "R": begin
+          void'($fscanf(fd, "%d %d", a, b));
+          check_rate(a, b);
+        end
+        "E": break;
+        default: $fatal(1, "unknown command %s", kind);
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic finish_case();
+    if (exp_beats.size() != 0) fail($sformatf("%0d expected beats missing", exp_beats.size()));
+    if (exp_flags.size() != 0)
+      fail($sformatf("%0d expected flag pulses missing", exp_flags.size()));
+    if (stray_seen != exp_stray) fail($sformatf("stray %0d, expected %0d", stray_seen, exp_stray));
+    $display("beats %0d flags %0d stray %0d cycles %0d", beats_seen, flags_seen, stray_seen, cycle);
+    if (errors == 0) $display("CASE %s PASS", case_name);
+    else $display("CASE %s FAIL (%0d errors)", case_name, errors);
+    $finish;
+  endtask
+
+  initial begin
+    string dir;
+    if (!$value$plusargs("case=%s", case_name)) $fatal(1, "no +case given");
+    if (!$value$plusargs("dir=%s", dir)) dir = ".";
+    errors         = 0;
+    cycle          = 0;
+    beats_seen     = 0;
+    flags_seen     = 0;
+    stray_seen     = 0;
+    sink_hold      = 0;
+    stall_pct      = 0;
+    max_gap        = 0;
+    job_table      = '0;
+    regs           = '0;
+    llr_req        = '0;
+    beat_ready     = 1'b0;
+    rst_n          = 1'b0;
+    llr_req.tvalid = 1'b1;
+    read_expected({dir, "/", case_name, ".exp"});
+    repeat (5) @(negedge clk);
+    llr_req.tvalid = 1'b0;
+    rst_n = 1'b1;
+    run_stimulus({dir, "/", case_name, ".stim"});
+    while (exp_beats.size() != 0) @(negedge clk);
+    idle_source(DRAIN);
+    finish_case();
+  end
+
+endmodule

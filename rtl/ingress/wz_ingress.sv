@@ -1,0 +1,585 @@
+// Stream front end: tag policing, descrambling and block-aligned beats for rate recovery.
+module wz_ingress
+  import wz_pkg::*;
+  import wz_ingress_pkg::*;
+#(
+    parameter wz_cfg_t CFG = WZ_CFG_DEFAULT,
+    parameter type llr_req_t = wz_pkg::llr_req_t,
+    parameter type llr_rsp_t = wz_pkg::llr_rsp_t
+) (
+    input  logic                          clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions sample rst_ni in their disable condition.
+    input  logic                          rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  llr_req_t                      llr_req_i,
+    output llr_rsp_t                      llr_rsp_o,
+    input  wz_job_t       [NUM_SLOTS-1:0] job_table_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only DTX_THRESH and TIMEOUT are read here.
+    input  wz_regs_t                      regs_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output wz_beat_t                      beat_o,
+    output logic                          beat_valid_o,
+    input  logic                          beat_ready_i,
+    output wz_ing_flags_t                 ing_flags_o,
+    output logic                          ing_flags_valid_o,
+    output logic                          stray_o
+);
+
+  localparam int unsigned HISTORY = 8;
+  localparam int unsigned CHUNK_DEPTH = 4;
+  localparam int unsigned CHUNK_CNT_W = $clog2(CHUNK_DEPTH + 1);
+  localparam int unsigned OUT_DEPTH = 8;
+
+  typedef logic [RING_IDX_W-1:0] seq_t;
+  typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [LLR_W-1:0] llr_t;
+  typedef llr_t [BEAT_LLRS-1:0] lanes_t;
+  typedef tag_t [HISTORY-1:0] history_t;
+
+  // The job sequence maps to slots as seq mod 8.
+  if (CFG.job_slots != NUM_SLOTS) begin : g_slot_check
+    $error("wz_ingress: job_slots must equal NUM_SLOTS");
+  end
+
+  typedef enum logic [2:0] {
+    JOB_IDLE,
+    JOB_LOAD,
+    JOB_STREAM,
+    JOB_REJECT,
+    JOB_DISCARD,
+    JOB_FILL,
+    JOB_ABORT
+  } state_e;
+
+  // JOB TABLE SNAPSHOT
+  // Registered relative to seq_q, so it is one cycle stale after seq_q moves
+  // and JOB_IDLE waits for snap_stale_q to clear.
+  seq_t                 seq_q;
+  logic                 snap_stale_q;
+  logic                 ready_q;  // job seq is in the table and validated
+  logic [NUM_SLOTS-1:0] later_q;  // job seq + k may claim a beat from the current job
+  tag_t [NUM_SLOTS-1:0] tag_q;  // tag of job seq + k
+  logic                 unvalidated_q;
+  logic                 vanished_q;  // a job after seq is in the table
+  logic                 present_q;  // the slot of seq holds job seq
+
+  logic [NUM_SLOTS-1:0] ready_d;  // job seq + k is in the table and validated
+  logic [NUM_SLOTS-1:0] later_d;
+  tag_t [NUM_SLOTS-1:0] tag_d;
+  logic                 unvalidated_d;
+  logic                 vanished_d;
+
+  always_comb begin
+    logic [SLOT_W-1:0] slot;
+    seq_t              distance;
+    logic              chain;
+    chain         = 1'b1;
+    unvalidated_d = 1'b0;
+    vanished_d    = 1'b0;
+    for (int unsigned k = 0; k < NUM_SLOTS; k++) begin
+      slot = seq_q[SLOT_W-1:0] + SLOT_W'(k);
+      ready_d[k] = job_table_i[slot].busy && job_table_i[slot].ready &&
+          (job_table_i[slot].idx == seq_q + seq_t'(k));
+      tag_d[k] = job_table_i[slot].desc.tag;
+      if (k != 0) begin
+        chain = chain && ready_d[k];
+      end
+      later_d[k] = (k != 0) && chain && (job_table_i[slot].status != ST_DUP_TAG) &&
+          (job_table_i[slot].status != ST_DESC_ERR);
+    end
+    // A rejected job can complete before its stream closes. When job seq has
+    // left the table while a later job is already in it, seq is skipped.
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      distance = job_table_i[s].idx - seq_q;
+      if (job_table_i[s].busy && !job_table_i[s].ready) begin
+        unvalidated_d = 1'b1;
+      end
+      if (job_table_i[s].busy && (distance != '0) && (distance <= seq_t'(NUM_SLOTS))) begin
+        vanished_d = 1'b1;
+      end
+    end
+  end
+
+  // CURRENT JOB FIELDS
+  logic [    SLOT_W-1:0] cur_slot;
+  logic                  cur_busy;
+  logic [RING_IDX_W-1:0] cur_idx;
+  logic                  cur_accepted;
+  tag_t                  cur_tag;
+  logic [       G_W-1:0] cur_g;
+  logic [          30:0] cur_c_init;
+  logic                  cur_takes_beats;
+  logic                  cur_abort;
+
+  assign cur_slot = seq_q[SLOT_W-1:0];
+  assign cur_busy = job_table_i[cur_slot].busy;
+  assign cur_idx = job_table_i[cur_slot].idx;
+  assign cur_accepted = job_table_i[cur_slot].accepted;
+  assign cur_tag = job_table_i[cur_slot].desc.tag;
+  assign cur_g = job_table_i[cur_slot].desc.g_raw[G_W-1:0];
+  assign cur_c_init = job_table_i[cur_slot].desc.c_init;
+  assign cur_takes_beats = (job_table_i[cur_slot].status != ST_DUP_TAG) &&
+      (job_table_i[cur_slot].status != ST_DESC_ERR);
+  assign cur_abort = job_table_i[cur_slot].abort && !job_table_i[cur_slot].closing;
+
+  // CONTROL STATE
+  state_e                 state_q;
+  state_e                 state_d;
+  tag_t                   cur_tag_q;
+  logic   [      G_W-1:0] rem_q;  // LLRs the job still expects
+  logic                   rem_short_q;  // rem_q <= 16
+  logic                   abort_q;
+  logic                   overrun_seen_q;
+  logic   [TIMEOUT_W-1:0] idle_cnt_q;
+  logic   [TIMEOUT_W-1:0] idle_limit_q;
+  logic                   idle_en_q;
+  tag_t   [  HISTORY-1:0] hist_tag_q;
+  logic   [  HISTORY-1:0] hist_valid_q;
+
+  // STREAM SIDE
+  logic                   tvalid;
+  logic                   tlast;
+  tag_t                   tuser;
+  logic                   issue_ok;
+  logic                   match_cur;
+  logic                   match_later;
+  logic                   match_next;
+  logic                   match_hist;
+  logic                   tready;
+
+  assign tvalid = llr_req_i.tvalid;
+  assign tlast  = llr_req_i.tlast;
+  assign tuser  = llr_req_i.tuser;
+
+  always_comb begin
+    match_later = 1'b0;
+    match_hist  = 1'b0;
+    for (int unsigned k = 1; k < NUM_SLOTS; k++) begin
+      if (later_q[k] && (tuser == tag_q[k])) begin
+        match_later = 1'b1;
+      end
+    end
+    for (int unsigned h = 0; h < HISTORY; h++) begin
+      if (hist_valid_q[h] && (tuser == hist_tag_q[h])) begin
+        match_hist = 1'b1;
+      end
+    end
+  end
+
+  assign match_cur  = tuser == cur_tag_q;
+  assign match_next = ready_q && (tuser == tag_q[0]);
+
+  // POLICING
+  logic          consume;  // beat taken by the current job
+  logic          drop;
+  logic          stray;
+  logic          close;
+  logic          skip;  // job left the table before it closed here
+  logic          idle_count;
+  logic          idle_fire;
+  logic          issue;
+  chunk_kind_e   issue_kind;
+  logic          flag_valid;
+  wz_ing_flags_t flag;
+  logic          load;
+  logic          rem_step;
+
+  always_comb begin
+    state_d    = state_q;
+    tready     = 1'b0;
+    consume    = 1'b0;
+    drop       = 1'b0;
+    stray      = 1'b0;
+    close      = 1'b0;
+    skip       = 1'b0;
+    idle_count = 1'b0;
+    issue      = 1'b0;
+    issue_kind = CHUNK_DATA;
+    flag_valid = 1'b0;
+    flag       = '{slot: cur_slot, default: 1'b0};
+    load       = 1'b0;
+    rem_step   = 1'b0;
+
+    case (state_q)
+      JOB_IDLE: begin
+        if (tvalid && match_hist && !match_later && !match_next) begin
+          tready = 1'b1;
+          drop   = 1'b1;
+        end
+        if (!snap_stale_q) begin
+          if (ready_q) begin
+            state_d = JOB_LOAD;
+          end else if (!present_q && vanished_q) begin
+            skip = 1'b1;
+          end
+        end
+      end
+
+      JOB_LOAD: begin
+        load = 1'b1;
+        if (!cur_takes_beats) begin
+          close = 1'b1;
+        end else if (cur_abort) begin
+          if (cur_accepted) begin
+            flag_valid     = 1'b1;
+            flag.truncated = 1'b1;
+            state_d        = JOB_ABORT;
+          end else begin
+            close = 1'b1;
+          end
+        end else begin
+          state_d = cur_accepted ? JOB_STREAM : JOB_REJECT;
+        end
+      end
+
+      JOB_STREAM: begin
+        if (abort_q) begin
+          flag_valid     = 1'b1;
+          flag.truncated = 1'b1;
+          state_d        = JOB_ABORT;
+        end else if (!tvalid) begin
+          tready = issue_ok;
+        end else if (match_cur) begin
+          if (issue_ok) begin
+            tready     = 1'b1;
+            consume    = 1'b1;
+            issue      = 1'b1;
+            issue_kind = CHUNK_DATA;
+            rem_step   = 1'b1;
+            if (rem_short_q) begin
+              if (tlast) begin
+                close = 1'b1;
+              end else begin
+                state_d = JOB_DISCARD;
+              end
+            end else if (tlast) begin
+              flag_valid     = 1'b1;
+              flag.truncated = 1'b1;
+              state_d        = JOB_FILL;
+            end
+          end
+        end else if (match_later) begin
+          flag_valid     = 1'b1;
+          flag.truncated = 1'b1;
+          state_d        = JOB_FILL;
+        end else if (match_hist) begin
+          tready = 1'b1;
+          drop   = 1'b1;
+        end else if (!unvalidated_q) begin
+          tready = 1'b1;
+          drop   = 1'b1;
+          stray  = 1'b1;
+        end
+        idle_count = tready && !consume;
+        if (idle_count && idle_fire && state_d == JOB_STREAM) begin
+          flag_valid     = 1'b1;
+          flag.truncated = 1'b1;
+          flag.timeout   = 1'b1;
+          state_d        = JOB_FILL;
+        end
+      end
+
+      JOB_REJECT: begin
+        if (abort_q || !present_q) begin
+          close = 1'b1;
+        end else if (!tvalid) begin
+          tready = 1'b1;
+        end else if (match_cur) begin
+          tready  = 1'b1;
+          consume = 1'b1;
+          close   = tlast;
+        end else if (match_later) begin
+          close = 1'b1;
+        end else if (match_hist) begin
+          tready = 1'b1;
+          drop   = 1'b1;
+        end else if (!unvalidated_q) begin
+          tready = 1'b1;
+          drop   = 1'b1;
+          stray  = 1'b1;
+        end
+        idle_count = tready && !consume;
+        if (idle_count && idle_fire) begin
+          close = 1'b1;
+        end
+      end
+
+      JOB_DISCARD: begin
+        if (abort_q) begin
+          close = 1'b1;
+        end else if (!tvalid) begin
+          tready = 1'b1;
+        end else if (match_cur) begin
+          tready = 1'b1;
+          close  = tlast;
+          if (!overrun_seen_q) begin
+            flag_valid   = 1'b1;
+            flag.overrun = 1'b1;
+          end
+        end else begin
+          close = 1'b1;
+        end
+      end
+
+      JOB_FILL: begin
+        if (tvalid && match_hist && !match_later && !match_next) begin
+          tready = 1'b1;
+          drop   = 1'b1;
+        end
+        // The job has already closed at the stream, so an abort no longer changes its blocks.
+        if (issue_ok) begin
+          issue      = 1'b1;
+          issue_kind = CHUNK_FILL;
+          rem_step   = 1'b1;
+          close      = rem_short_q;
+        end
+      end
+
+      JOB_ABORT: begin
+        if (tvalid && match_hist && !match_later && !match_next) begin
+          tready = 1'b1;
+          drop   = 1'b1;
+        end
+        if (issue_ok) begin
+          issue      = 1'b1;
+          issue_kind = CHUNK_ABORT;
+          close      = 1'b1;
+        end
+      end
+
+      default: state_d = JOB_IDLE;
+    endcase
+
+    if (close || skip) begin
+      state_d = JOB_IDLE;
+    end
+  end
+
+  assign idle_fire = idle_en_q && (idle_cnt_q >= idle_limit_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= JOB_IDLE;
+      seq_q          <= '0;
+      snap_stale_q   <= 1'b1;
+      ready_q        <= '0;
+      later_q        <= '0;
+      tag_q          <= '0;
+      unvalidated_q  <= 1'b0;
+      vanished_q     <= 1'b0;
+      present_q      <= 1'b0;
+      cur_tag_q      <= '0;
+      rem_q          <= '0;
+      rem_short_q    <= 1'b0;
+      abort_q        <= 1'b0;
+      overrun_seen_q <= 1'b0;
+      idle_cnt_q     <= '0;
+      idle_limit_q   <= '0;
+      idle_en_q      <= 1'b0;
+      hist_tag_q     <= '0;
+      hist_valid_q   <= '0;
+    end else begin
+      state_q       <= state_d;
+      snap_stale_q  <= close || skip;
+      ready_q       <= ready_d[0];
+      later_q       <= later_d;
+      tag_q         <= tag_d;
+      unvalidated_q <= unvalidated_d;
+      vanished_q    <= vanished_d;
+      present_q     <= cur_busy && (cur_idx == seq_q);
+      abort_q       <= cur_abort && !load;
+      idle_limit_q  <= regs_i.timeout - 1'b1;
+      idle_en_q     <= regs_i.timeout != '0;
+
+      // JOB SEQUENCE AND HISTORY
+      if (close || skip) begin
+        seq_q <= seq_q + 1'b1;
+      end
+      if (close) begin
+        hist_tag_q   <= history_t'({hist_tag_q[HISTORY-2:0], load ? cur_tag : cur_tag_q});
+        hist_valid_q <= {hist_valid_q[HISTORY-2:0], 1'b1};
+      end
+
+      // POSITION IN THE JOB
+      if (load) begin
+        cur_tag_q      <= cur_tag;
+        rem_q          <= cur_g;
+        rem_short_q    <= cur_g <= G_W'(BEAT_LLRS);
+        overrun_seen_q <= 1'b0;
+      end else if (rem_step) begin
+        rem_q       <= rem_q - G_W'(BEAT_LLRS);
+        rem_short_q <= rem_q <= G_W'(2 * BEAT_LLRS);
+      end
+      if (flag_valid && flag.overrun) begin
+        overrun_seen_q <= 1'b1;
+      end
+
+      // INACTIVITY TIMEOUT
+      if (load || consume) begin
+        idle_cnt_q <= '0;
+      end else if (idle_count && idle_en_q && !idle_fire) begin
+        idle_cnt_q <= idle_cnt_q + 1'b1;
+      end
+    end
+  end
+
+  // SCRAMBLING SEQUENCE
+  logic [BEAT_LLRS-1:0] gold_bits;
+
+  wz_ingress_gold u_gold (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .load_i  (load),
+      .c_init_i(cur_c_init),
+      .step_i  (consume && (state_q == JOB_STREAM)),
+      .bits_o  (gold_bits)
+  );
+
+  // ISSUE REGISTER
+  logic                        issue_valid_q;
+  chunk_kind_e                 issue_kind_q;
+  logic        [   SLOT_W-1:0] issue_slot_q;
+  llr_t        [BEAT_LLRS-1:0] issue_data_q;
+  logic        [BEAT_LLRS-1:0] issue_bits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_valid_q <= 1'b0;
+      issue_kind_q  <= CHUNK_DATA;
+      issue_slot_q  <= '0;
+    end else begin
+      issue_valid_q <= issue;
+      if (issue) begin
+        issue_kind_q <= issue_kind;
+        issue_slot_q <= cur_slot;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      issue_data_q <= lanes_t'((issue_kind == CHUNK_DATA) ? llr_req_i.tdata : '0);
+      issue_bits_q <= gold_bits;
+    end
+  end
+
+  // CLAMP AND DESCRAMBLE
+  wz_chunk_t                 chunk_in;
+  llr_t      [BEAT_LLRS-1:0] clean;
+
+  always_comb begin
+    for (int unsigned i = 0; i < BEAT_LLRS; i++) begin
+      clean[i] = (issue_data_q[i] == 8'h80) ? 8'h81 : issue_data_q[i];
+      if (issue_bits_q[i] && (issue_kind_q == CHUNK_DATA)) begin
+        clean[i] = -clean[i];
+      end
+    end
+    chunk_in.kind = issue_kind_q;
+    chunk_in.slot = issue_slot_q;
+    chunk_in.data = (issue_kind_q == CHUNK_DATA) ? clean : '0;
+  end
+
+  // CHUNK QUEUE
+  wz_chunk_t                   chunk;
+  logic                        chunk_valid;
+  logic                        chunk_ready;
+  logic                        chunk_in_ready;
+  logic      [CHUNK_CNT_W-1:0] chunk_count;
+
+  assign issue_ok = (chunk_count + CHUNK_CNT_W'(issue_valid_q)) < CHUNK_CNT_W'(CHUNK_DEPTH);
+
+  wz_fifo #(
+      .data_t(wz_chunk_t),
+      .DEPTH (CHUNK_DEPTH)
+  ) u_chunk_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_data_i  (chunk_in),
+      .in_valid_i (issue_valid_q),
+      .in_ready_o (chunk_in_ready),
+      .out_data_o (chunk),
+      .out_valid_o(chunk_valid),
+      .out_ready_i(chunk_ready),
+      .count_o    (chunk_count)
+  );
+
+  // BLOCK ALIGNMENT AND STATISTICS
+  wz_beat_t packed_beat;
+  logic     packed_valid;
+  logic     credit;
+
+  wz_ingress_pack u_pack (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .job_table_i  (job_table_i),
+      .chunk_i      (chunk),
+      .chunk_valid_i(chunk_valid),
+      .chunk_ready_o(chunk_ready),
+      .credit_i     (credit),
+      .beat_o       (packed_beat),
+      .beat_valid_o (packed_valid)
+  );
+
+  wz_ingress_stats #(
+      .OUT_DEPTH(OUT_DEPTH)
+  ) u_stats (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .dtx_thresh_i(regs_i.dtx_thresh),
+      .beat_i      (packed_beat),
+      .beat_valid_i(packed_valid),
+      .credit_o    (credit),
+      .beat_o      (beat_o),
+      .beat_valid_o(beat_valid_o),
+      .beat_ready_i(beat_ready_i)
+  );
+
+  // EVENTS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ing_flags_o       <= '0;
+      ing_flags_valid_o <= 1'b0;
+      stray_o           <= 1'b0;
+    end else begin
+      ing_flags_valid_o <= flag_valid;
+      stray_o           <= stray;
+      if (flag_valid) begin
+        ing_flags_o <= flag;
+      end
+    end
+  end
+
+  always_comb begin
+    llr_rsp_o        = '0;
+    llr_rsp_o.tready = tready;
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  logic handshake;
+  assign handshake = tvalid && tready;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) consume |-> handshake)
+  else $error("wz_ingress: beat consumed while TREADY low");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop |-> handshake)
+  else $error("wz_ingress: beat dropped while TREADY low");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) handshake |-> consume || drop || (state_q == JOB_DISCARD))
+  else $error("wz_ingress: beat accepted without a decision");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_q |-> chunk_in_ready)
+  else $error("wz_ingress: chunk queue overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable(
+      beat_o
+  ))
+  else $error("wz_ingress: output beat changed while stalled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_o |-> beat_o.count <= 5'(BEAT_LLRS))
+  else $error("wz_ingress: count above a beat");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_valid_o && (beat_o.count == '0) |-> beat_o.first && beat_o.last && beat_o.info.flags[BF_ABORTED])
+  else $error("wz_ingress: empty beat that is not an abort marker");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ing_flags_valid_o |-> |{ing_flags_o.truncated, ing_flags_o.overrun, ing_flags_o.timeout})
+  else $error("wz_ingress: flag pulse without a flag");
+`endif
+
+endmodule
