@@ -1,0 +1,3 @@
+rtl/rr/wz_rr_row.sv
+rtl/rr/wz_rr_rmw.sv
+rtl/rr/wz_rr.sv

@@ -1,0 +1,191 @@
+wz_rr
+=====
+
+wz_rr takes the block-aligned beats of wz_ingress and merges every LLR into the
+soft buffer that wz_dispatch assigned to the block. Each LLR is added to its
+circular-buffer position with saturation to -127..127 after every addition,
+starting from the value already in the buffer (zero, or the prior that wz_harq
+loaded). The unit works on one block at a time and has three modules.
+
+* ``wz_rr`` holds the block state machine, spreads each beat over the row
+  streams, picks the next bank word and reports the finished block.
+* ``wz_rr_row`` is one interleaver row: a 64-entry LLR queue and the row's
+  pointer (position, column, lane) into the circular buffer.
+* ``wz_rr_rmw`` is the read-add-write pipeline on the soft-buffer port, with
+  forwarding of the words still in flight.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``job_table_i``
+     - in
+     - Zc, Qm, Ncb, K', K, F, E0, E1, N_E0 and the row start points, by ``tag.slot``
+   * - ``beat_i`` / ``beat_valid_i`` / ``beat_ready_o``
+     - in / out
+     - Block-aligned beats, ``count`` valid lanes, ``info`` valid on the last beat
+   * - ``blk_i`` / ``blk_valid_i`` / ``blk_ready_o``
+     - in / out
+     - Next block from wz_dispatch, taken only while the unit is idle
+   * - ``sb_rd_valid_o`` / ``sb_rd_addr_o`` / ``sb_rd_data_i``
+     - out / in
+     - One bank word read per cycle, data SB_RD_LAT (2) cycles later
+   * - ``sb_wr_valid_o`` / ``sb_wr_addr_o`` / ``sb_wr_data_o``
+     - out
+     - One whole bank word written per cycle
+   * - ``done_o`` / ``done_valid_o`` / ``done_ready_i``
+     - out / in
+     - ``info`` of the block's last beat, after the block's last write
+
+The soft-buffer address is the bank and the circular-buffer column (codeword
+column minus 2). wz_dispatch routes the port to the buffer of the block that
+was last accepted on ``blk_i``, so ``done`` must be accepted before the next
+block is offered.
+
+Block flow
+----------
+
+A block is accepted on ``blk_i`` first. The next cycle reads the job table
+entry and chooses E0 or E1 (block index below N_E0 or not). A second setup
+cycle converts each row's start point to a linear position and loads the row
+pointers, and then beats are taken. The tag of every beat must equal the tag
+of the block (assertion). After the beat with ``last``, the rows drain their
+queues, the pipeline empties and ``done_valid_o`` is raised. An empty marker
+(one beat with ``count`` 0) therefore goes straight to ``done`` without any
+soft-buffer access.
+
+The row start points are those of wz_seg, the position of element
+i E_r / Qm for row i. A start point inside the filler is moved to the first
+position after it.
+
+Row streams
+-----------
+
+Beat lane k holds stream LLR n = n0 + k, which belongs to row n mod Qm. The
+unit keeps n0 mod Qm as a phase, so row i takes lanes (i - phase) mod Qm,
+Qm lanes apart, and appends them to its queue in one cycle. A beat is taken
+only when every row has room for 16 more LLRs after the beat that is still
+being spread and the word leaving in the same cycle.
+
+Each row walks its own pointer. The run of a row is the number of LLRs that
+fit in the current bank word before the next bank boundary, the column end
+(Zc), the filler start or Ncb. After a run the pointer advances, jumps from
+the filler start to the first column after the filler, and wraps from Ncb to
+column 0, lane 0. The run is recomputed in the cycle after each move, so a row
+is served at most every second cycle.
+
+Word selection
+--------------
+
+We use two modes, chosen per block.
+
+* Without repetition (E <= Ncb - F), or with Qm 1, a position receives its
+  LLRs in stream order from one row or receives one LLR only. The rows are then
+  served round robin, and a row is served once its queue holds a whole run (or
+  at the end of the block). One bank word of up to 32 LLRs leaves per cycle.
+* With repetition and Qm above 1, two rows can reach one position, and the
+  order of the additions decides the result. The unit then applies one LLR per
+  cycle in stream order, taking rows 0, 1, .., Qm - 1 in turn.
+
+Read-add-write
+--------------
+
+A word is read at stage 0, its data returns at stage 2, and the sum is written
+one cycle later. A read can miss up to three writes that are newer than the
+RAM word (the write in flight and the two before it), so the pipeline compares
+addresses and takes the newest of those words in place of the RAM data. The
+port is never stalled, and consecutive words to one address are handled at
+full rate. Lanes outside the run keep the value read, so the whole-word write
+leaves them unchanged.
+
+Measured rate
+-------------
+
+Rates are LLRs accepted per cycle with a gap-free stream and no back-pressure
+on ``done``, from the unit testbench run ``full_rate`` (seed 1). The block
+overhead is the time from the last beat to ``done``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Blocks
+     - LLRs per cycle
+     - Block overhead (cycles)
+   * - Zc 384, no repetition, Qm 1 to 8
+     - 30
+     - 15.74 to 16.00, 15.98 over all
+     - 8 to 19
+   * - Repetition with Qm above 1, E >= 1000
+     - 24
+     - 1.01 to 1.44, 1.03 over all
+     - 106 to 406
+   * - Zc 36, no repetition, Qm above 1
+     - 9
+     - 14.69 to 16.00
+     - 10 to 16
+   * - Zc 15, no repetition, Qm above 1
+     - 8
+     - 8.00 to 16.00
+     - 12 to 17
+   * - Zc 2 and 3, Qm 1
+     - 6
+     - 1.36 to 13.33
+     - 37 to 62
+
+With Qm 1 and small Zc the single row is limited to one run of at most Zc
+LLRs every two cycles (Zc / 2 LLRs per cycle, 16 at most). Short blocks run
+faster than these limits because the queues absorb them.
+
+The repetition mode is the slow path of the unit. It is used whenever E
+exceeds Ncb - F with Qm above 1, which happens at code rates below about 1/3
+(BG1) or 1/5 (BG2) and with limited-buffer rate matching. Such a block takes
+about 16 times as long to recover as to stream, and wz_ingress is held off
+meanwhile.
+
+Verification
+------------
+
+The testbench (``dv/unit/rr``) runs wz_rr against a behavioural soft buffer
+with valid bits and a read latency of 2, and compares the whole image, the
+touched columns and ``done`` after every block. Invalid words are filled with
+noise that must never be read back. ``run.sh`` builds into ``build/rr`` and
+prints ``N passed, N failed``.
+
+* ``gen_rr_cases.py`` writes 120 cases in the rate-recovery vector format.
+  Expected images come from a per-LLR loop written from the interface
+  specification. py3gpp cross-checks the positions of every one-layer case
+  with Ncb = N (``nrRateMatchLDPC``) and the values of those without saturation
+  or prior (its ``_rateRecover`` routine, skipped when E is an exact multiple
+  of the buffer length).
+* The cases cover Qm 1 to 8, layers 1 to 4, RV 0 to 3, BG1 and BG2, Zc 384, 64,
+  36, 15, 5, 3 and 2, filler, repetition with saturating values, rows that walk
+  the same positions side by side, limited-buffer RV3 wrapping across the
+  filler, and nonzero priors.
+* The bench puts E in E0 or E1 at random and fills the other entry with values
+  that would misplace every LLR. Empty block markers are mixed in.
+* The ``gaps`` run uses 30 % input gaps and 70 % ready on ``done``. The
+  ``full_rate`` run has neither and fails a Zc 384 block without repetition
+  below 15.5 LLRs per cycle.
+* When the reference model provides ``wz_model.gen_rr``, its vectors run too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``gaps``
+     - 128 passed, 0 failed
+   * - ``full_rate``
+     - 128 passed, 0 failed
+   * - ``model`` (40 cases of ``wz_model.gen_rr``, seed 1)
+     - 43 passed, 0 failed
+   * - ``dispatch`` (see the wz_dispatch note)
+     - 1 passed, 0 failed
+
+The pass counts include the empty block markers.

@@ -1,0 +1,455 @@
+// Rate recovery: row deinterleaving and saturating accumulation into the soft buffer.
+module wz_rr
+  import wz_pkg::*;
+#(
+    parameter wz_cfg_t CFG = WZ_CFG_DEFAULT
+) (
+    input logic clk_i,
+    // Assertions also use the reset in their disable condition.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input wz_job_t [NUM_SLOTS-1:0] job_table_i,
+
+    input  wz_beat_t beat_i,
+    input  logic     beat_valid_i,
+    output logic     beat_ready_o,
+
+    // The reorder entry and buffer index are used by dispatch only.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wz_blk_alloc_t blk_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          blk_valid_i,
+    output logic          blk_ready_o,
+
+    output logic                     sb_rd_valid_o,
+    output wz_sb_addr_t              sb_rd_addr_o,
+    input  logic        [BANK_W-1:0] sb_rd_data_i,
+    output logic                     sb_wr_valid_o,
+    output wz_sb_addr_t              sb_wr_addr_o,
+    output logic        [BANK_W-1:0] sb_wr_data_o,
+
+    output wz_blk_info_t done_o,
+    output logic         done_valid_o,
+    input  logic         done_ready_i
+);
+
+  localparam int unsigned QUEUE_DEPTH = 64;
+  localparam int unsigned QPTR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned QCNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned RUN_W = $clog2(BANK_LANES + 1);
+  localparam int unsigned PUSH_W = $clog2(BEAT_LLRS + 1);
+  localparam int unsigned ROW_IDX_W = $clog2(ROW_STREAMS);
+  localparam int unsigned LANE_IN_BANK_W = $clog2(BANK_LANES);
+  localparam int unsigned SPREAD_W = 7;  // beat lane index before the row stride wraps
+  // A beat is taken only while every row has room for a whole beat besides the
+  // one being distributed, counting the word leaving in the same cycle.
+  localparam int unsigned ROOM_LIMIT = QUEUE_DEPTH - BEAT_LLRS;
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StSetup,
+    StStart,
+    StStream,
+    StDrain,
+    StDone
+  } state_e;
+
+  // Row index of a stream position, for the small sums seen here (below 24).
+  function automatic logic [ROW_IDX_W-1:0] row_wrap(input logic [4:0] value,
+                                                    input logic [QM_W-1:0] qm);
+    unique case (qm)
+      4'd2: return ROW_IDX_W'(value[0]);
+      4'd4: return ROW_IDX_W'(value[1:0]);
+      4'd6: begin
+        if (value >= 5'd18) return ROW_IDX_W'(value - 5'd18);
+        else if (value >= 5'd12) return ROW_IDX_W'(value - 5'd12);
+        else if (value >= 5'd6) return ROW_IDX_W'(value - 5'd6);
+        else return ROW_IDX_W'(value);
+      end
+      4'd8: return value[ROW_IDX_W-1:0];
+      default: return '0;
+    endcase
+  endfunction
+
+  // BLOCK CONTROL
+  state_e state_q;
+  state_e state_d;
+  wz_blk_tag_t tag_q;
+  logic blk_ready_q;
+  wz_blk_info_t info_q;
+  // Only a few fields of the job table entry are used here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wz_job_t job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic e_sel;
+
+  logic [ZC_W-1:0] zc_q;
+  logic [QM_W-1:0] qm_q;
+  logic [NCB_W-1:0] ncb_q;
+  logic [NCB_W-1:0] fill_start_q;
+  logic [NCB_W-1:0] fill_end_q;
+  logic [COL_W-1:0] fill_end_col_q;
+  logic repeat_q;  // E above Ncb - F with several rows, stream-order mode
+  logic [ROW_STREAMS-1:0][COL_W-1:0] start_col_q;
+  logic [ROW_STREAMS-1:0][ZC_W-1:0] start_lane_q;
+  logic [ROW_STREAMS-1:0][NCB_W-1:0] start_pos;
+
+  logic beat_fire;
+  logic blk_fire;
+  logic drained;
+
+  assign job = job_table_i[tag_q.slot];
+  assign e_sel = (tag_q.blk >= job.seg.n_e0);
+  assign blk_fire = blk_valid_i && blk_ready_o;
+  assign blk_ready_o = blk_ready_q;
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      StIdle:   if (blk_fire) state_d = StSetup;
+      StSetup:  state_d = StStart;
+      StStart:  state_d = StStream;
+      StStream: if (beat_fire && beat_i.last) state_d = StDrain;
+      StDrain:  if (drained) state_d = StDone;
+      StDone:   if (done_ready_i) state_d = StIdle;
+      default:  state_d = StIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= StIdle;
+      blk_ready_q <= 1'b0;
+    end else begin
+      state_q     <= state_d;
+      blk_ready_q <= (state_d == StIdle) && !blk_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (blk_fire) begin
+      tag_q <= blk_i.tag;
+    end
+    if (beat_fire && beat_i.last) begin
+      info_q <= beat_i.info;
+    end
+  end
+
+  // JOB PARAMETERS
+  always_ff @(posedge clk_i) begin
+    if (state_q == StSetup) begin
+      logic [  E_W-1:0] e_len;
+      logic [NCB_W-1:0] kept;
+      e_len = e_sel ? job.seg.e1 : job.seg.e0;
+      kept  = job.seg.ncb - NCB_W'(job.seg.f);
+      zc_q           <= job.seg.zc;
+      qm_q           <= job.desc.qm;
+      ncb_q          <= job.seg.ncb;
+      fill_start_q   <= NCB_W'(job.seg.kp) - NCB_W'({job.seg.zc, 1'b0});
+      fill_end_q     <= NCB_W'(job.seg.k) - NCB_W'({job.seg.zc, 1'b0});
+      fill_end_col_q <= job.desc.bg2 ? COL_W'(BG2_SYS_COLS - 2) : COL_W'(BG1_SYS_COLS - 2);
+      repeat_q       <= (job.desc.qm != QM_W'(1)) && (e_len > E_W'(kept));
+      for (int unsigned row = 0; row < ROW_STREAMS; row++) begin
+        if (QM_W'(row) < job.desc.qm) begin
+          start_col_q[row]  <= job.seg.row_start[e_sel][row].col - COL_W'(2);
+          start_lane_q[row] <= job.seg.row_start[e_sel][row].lane;
+        end else begin
+          start_col_q[row]  <= '0;
+          start_lane_q[row] <= '0;
+        end
+      end
+    end
+  end
+
+  for (genvar row = 0; row < ROW_STREAMS; row++) begin : g_start_pos
+    assign start_pos[row] = NCB_W'(start_col_q[row] * zc_q) + NCB_W'(start_lane_q[row]);
+  end
+
+  // DISTRIBUTION
+  // Beat lane k carries stream position phase + k, which belongs to row
+  // (phase + k) mod Qm. Each row takes its lanes in order, Qm lanes apart.
+  logic [ROW_IDX_W-1:0] phase_q;
+  logic dist_valid_q;
+  logic [ROW_STREAMS-1:0][BEAT_LLRS-1:0][LLR_W-1:0] dist_data_q;
+  logic [ROW_STREAMS-1:0][PUSH_W-1:0] dist_count_q;
+  logic [BEAT_LLRS-1:0][LLR_W-1:0] beat_llr;
+  logic [ROW_STREAMS-1:0][QCNT_W-1:0] row_count;
+  logic [ROW_STREAMS-1:0] row_pop;
+  logic [RUN_W-1:0] pop_count;
+  logic room;
+
+  assign beat_llr = beat_i.data;
+
+  always_comb begin
+    room = 1'b1;
+    for (int unsigned row = 0; row < ROW_STREAMS; row++) begin
+      logic [QCNT_W-1:0] pending;
+      pending = row_count[row] + (dist_valid_q ? QCNT_W'(dist_count_q[row]) : '0) -
+                (row_pop[row] ? QCNT_W'(pop_count) : '0);
+      if (pending > QCNT_W'(ROOM_LIMIT)) begin
+        room = 1'b0;
+      end
+    end
+  end
+
+  assign beat_ready_o = (state_q == StStream) && room;
+  assign beat_fire = beat_valid_i && beat_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q      <= '0;
+      dist_valid_q <= 1'b0;
+      dist_count_q <= '0;
+    end else begin
+      dist_valid_q <= beat_fire && (beat_i.count != '0);
+      if (state_q == StStart) begin
+        phase_q <= '0;
+      end else if (beat_fire) begin
+        phase_q <= row_wrap(5'(phase_q) + beat_i.count, qm_q);
+      end
+      for (int unsigned row = 0; row < ROW_STREAMS; row++) begin
+        logic [ROW_IDX_W-1:0] offset;
+        logic [PUSH_W-1:0] taken;
+        offset = (ROW_IDX_W'(row) >= phase_q) ? ROW_IDX_W'(row) - phase_q :
+                 ROW_IDX_W'(row) + ROW_IDX_W'(qm_q) - phase_q;
+        taken = '0;
+        for (int unsigned slot = 0; slot < BEAT_LLRS; slot++) begin
+          logic [SPREAD_W-1:0] lane;
+          lane = SPREAD_W'(offset) + SPREAD_W'(slot) * SPREAD_W'(qm_q);
+          if (QM_W'(row) < qm_q && lane < SPREAD_W'(beat_i.count)) begin
+            taken = taken + 1'b1;
+          end
+        end
+        dist_count_q[row] <= taken;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned row = 0; row < ROW_STREAMS; row++) begin
+      logic [ROW_IDX_W-1:0] offset;
+      offset = (ROW_IDX_W'(row) >= phase_q) ? ROW_IDX_W'(row) - phase_q :
+               ROW_IDX_W'(row) + ROW_IDX_W'(qm_q) - phase_q;
+      for (int unsigned slot = 0; slot < BEAT_LLRS; slot++) begin
+        logic [SPREAD_W-1:0] lane;
+        lane = SPREAD_W'(offset) + SPREAD_W'(slot) * SPREAD_W'(qm_q);
+        dist_data_q[row][slot] <= (lane < SPREAD_W'(BEAT_LLRS)) ? beat_llr[lane[3:0]] : '0;
+      end
+    end
+  end
+
+  // ROW STREAMS
+  logic [ROW_STREAMS-1:0][QUEUE_DEPTH-1:0][LLR_W-1:0] row_queue;
+  logic [ROW_STREAMS-1:0][QPTR_W-1:0] row_head;
+  logic [ROW_STREAMS-1:0][RUN_W-1:0] row_run;
+  logic [ROW_STREAMS-1:0] row_run_valid;
+  logic [ROW_STREAMS-1:0][COL_W-1:0] row_col;
+  logic [ROW_STREAMS-1:0][ZC_W-1:0] row_lane;
+  logic row_load;
+  logic [ROW_STREAMS-1:0][NCB_W-1:0] load_pos;
+  logic [ROW_STREAMS-1:0][COL_W-1:0] load_col;
+  logic [ROW_STREAMS-1:0][ZC_W-1:0] load_lane;
+
+  assign row_load = (state_q == StStart);
+
+  // A start point inside the filler moves to the first position after it.
+  always_comb begin
+    for (int unsigned row = 0; row < ROW_STREAMS; row++) begin
+      load_pos[row]  = start_pos[row];
+      load_col[row]  = start_col_q[row];
+      load_lane[row] = start_lane_q[row];
+      if (start_pos[row] >= fill_start_q && start_pos[row] < fill_end_q) begin
+        load_pos[row]  = fill_end_q;
+        load_col[row]  = fill_end_col_q;
+        load_lane[row] = '0;
+      end
+    end
+  end
+
+  for (genvar row = 0; row < ROW_STREAMS; row++) begin : g_row
+    wz_rr_row #(
+        .QUEUE_DEPTH(QUEUE_DEPTH)
+    ) u_row (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .load_i        (row_load),
+        .start_pos_i   (load_pos[row]),
+        .start_col_i   (load_col[row]),
+        .start_lane_i  (load_lane[row]),
+        .zc_i          (zc_q),
+        .ncb_i         (ncb_q),
+        .fill_start_i  (fill_start_q),
+        .fill_end_i    (fill_end_q),
+        .fill_end_col_i(fill_end_col_q),
+        .push_i        (dist_valid_q),
+        .push_data_i   (dist_data_q[row]),
+        .push_count_i  (dist_count_q[row]),
+        .pop_i         (row_pop[row]),
+        .pop_count_i   (pop_count),
+        .queue_o       (row_queue[row]),
+        .head_o        (row_head[row]),
+        .count_o       (row_count[row]),
+        .run_o         (row_run[row]),
+        .run_valid_o   (row_run_valid[row]),
+        .col_o         (row_col[row]),
+        .lane_o        (row_lane[row])
+    );
+  end
+
+  // WORD SELECTION
+  // Without repetition, or with a single row, no two rows add to one position,
+  // so rows are served in any order, one bank word per cycle. With repetition
+  // and several rows, LLRs are applied one per cycle in stream order.
+  logic flush;
+  logic [ROW_STREAMS-1:0] eligible;
+  logic [ROW_IDX_W-1:0] rr_ptr_q;
+  logic [ROW_IDX_W-1:0] order_q;  // row of the next LLR in repetition mode
+  logic [ROW_IDX_W-1:0] pick;
+  logic pick_valid;
+
+  assign flush = (state_q == StDrain) && !dist_valid_q;
+
+  always_comb begin
+    for (int unsigned row = 0; row < ROW_STREAMS; row++) begin
+      logic has_run;
+      has_run = row_count[row] >= QCNT_W'(row_run[row]);
+      if (repeat_q) begin
+        eligible[row] = (ROW_IDX_W'(row) == order_q) && row_run_valid[row] &&
+                        (row_count[row] != '0);
+      end else begin
+        eligible[row] = row_run_valid[row] && (has_run || (flush && row_count[row] != '0));
+      end
+    end
+    pick = rr_ptr_q;
+    pick_valid = 1'b0;
+    for (int unsigned step = 0; step < ROW_STREAMS; step++) begin
+      logic [ROW_IDX_W-1:0] candidate;
+      candidate = rr_ptr_q + ROW_IDX_W'(step);
+      if (!pick_valid && eligible[candidate]) begin
+        pick = candidate;
+        pick_valid = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    pop_count = row_run[pick];
+    if (repeat_q) begin
+      pop_count = RUN_W'(1);
+    end else if (row_count[pick] < QCNT_W'(row_run[pick])) begin
+      pop_count = RUN_W'(row_count[pick]);
+    end
+    row_pop = '0;
+    row_pop[pick] = pick_valid && (state_q inside {StStream, StDrain});
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_ptr_q <= '0;
+      order_q  <= '0;
+    end else if (state_q == StStart) begin
+      rr_ptr_q <= '0;
+      order_q  <= '0;
+    end else if (row_pop != '0) begin
+      rr_ptr_q <= pick + 1'b1;
+      order_q  <= row_wrap(5'(order_q) + 5'd1, qm_q);
+    end
+  end
+
+  // Word lane L of the picked row takes queue entry head + L - offset, for the
+  // lanes its run covers.
+  logic [LANE_IN_BANK_W-1:0] word_offset;
+  logic [BANK_LANES-1:0][LLR_W-1:0] word_llr;
+  logic [BANK_LANES-1:0] word_mask;
+  wz_sb_addr_t word_addr;
+
+  assign word_offset = row_lane[pick][LANE_IN_BANK_W-1:0];
+  assign word_addr.col = row_col[pick];
+  assign word_addr.bank = BANK_IDX_W'(row_lane[pick] >> LANE_IN_BANK_W);
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < BANK_LANES; lane++) begin
+      logic [QPTR_W-1:0] entry;
+      logic [LANE_IN_BANK_W:0] rel;
+      entry = row_head[pick] + QPTR_W'(lane) - QPTR_W'(word_offset);
+      rel = (LANE_IN_BANK_W + 1)'(lane) - (LANE_IN_BANK_W + 1)'(word_offset);
+      word_llr[lane] = row_queue[pick][entry];
+      word_mask[lane] = (QPTR_W'(lane) >= QPTR_W'(word_offset)) && (rel < (LANE_IN_BANK_W + 1)'(pop_count));
+    end
+  end
+
+  // READ-ADD-WRITE
+  logic rmw_busy;
+
+  wz_rr_rmw u_rmw (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .in_valid_i   (row_pop != '0),
+      .in_addr_i    (word_addr),
+      .in_llr_i     (word_llr),
+      .in_mask_i    (word_mask),
+      .sb_rd_valid_o(sb_rd_valid_o),
+      .sb_rd_addr_o (sb_rd_addr_o),
+      .sb_rd_data_i (sb_rd_data_i),
+      .sb_wr_valid_o(sb_wr_valid_o),
+      .sb_wr_addr_o (sb_wr_addr_o),
+      .sb_wr_data_o (sb_wr_data_o),
+      .busy_o       (rmw_busy)
+  );
+
+  // COMPLETION
+  always_comb begin
+    drained = !dist_valid_q && !rmw_busy && (row_pop == '0);
+    for (int unsigned row = 0; row < ROW_STREAMS; row++) begin
+      if (row_count[row] != '0) begin
+        drained = 1'b0;
+      end
+    end
+  end
+
+  assign done_o = info_q;
+  assign done_valid_o = (state_q == StDone);
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  logic first_expected_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_expected_q <= 1'b0;
+    end else if (state_q == StStart) begin
+      first_expected_q <= 1'b1;
+    end else if (beat_fire) begin
+      first_expected_q <= 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_fire |-> beat_i.tag == tag_q)
+  else $error("wz_rr: beat tag differs from the assigned block");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   beat_fire |-> beat_i.first == first_expected_q)
+  else $error("wz_rr: first flag out of place");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   beat_fire |-> beat_i.count <= 5'(BEAT_LLRS))
+  else $error("wz_rr: beat count above 16");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   state_q == StSetup |-> job.busy && job.accepted && job.idx == tag_q.idx)
+  else $error("wz_rr: block of a job that is not in the job table");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   state_q == StStream |-> zc_q <= ZC_W'(CFG.lanes) && zc_q != '0)
+  else $error("wz_rr: lifting size outside the lane count");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   done_valid_o && !done_ready_i |=> done_valid_o && $stable(
+      done_o
+  ))
+  else $error("wz_rr: done dropped or changed while stalled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) blk_fire |-> state_q == StIdle)
+  else $error("wz_rr: block accepted while busy");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   done_valid_o |-> !sb_wr_valid_o && !sb_rd_valid_o)
+  else $error("wz_rr: done before the last write");
+`endif
+
+endmodule
