@@ -32,9 +32,9 @@ module wz_ram_1r1w #(
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  assert property (@(posedge clk_i) rd_en_i |-> rd_addr_i < ADDR_W'(DEPTH))
+  assert property (@(posedge clk_i) rd_en_i |-> 32'(rd_addr_i) < DEPTH)
   else $error("wz_ram_1r1w: read address out of range");
-  assert property (@(posedge clk_i) wr_en_i |-> wr_addr_i < ADDR_W'(DEPTH))
+  assert property (@(posedge clk_i) wr_en_i |-> 32'(wr_addr_i) < DEPTH)
   else $error("wz_ram_1r1w: write address out of range");
 `endif
 

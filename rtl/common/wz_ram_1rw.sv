@@ -27,7 +27,7 @@ module wz_ram_1rw #(
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  assert property (@(posedge clk_i) en_i |-> addr_i < ADDR_W'(DEPTH))
+  assert property (@(posedge clk_i) en_i |-> 32'(addr_i) < DEPTH)
   else $error("wz_ram_1rw: address out of range");
 `endif
 

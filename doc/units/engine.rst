@@ -1,0 +1,269 @@
+Decoder engine
+==============
+
+An engine decodes one code block at a time with layered offset min-sum, as
+defined in the interface specification, section "LDPC decoding". ``wz_engine``
+holds four parts:
+
+* ``wz_ldpc_ctl`` sequences the block. It reads the job parameters, sequences
+  the load, runs the layer schedule with its write-back scoreboard, counts
+  iterations, decides termination and drives the readout.
+* ``wz_ldpc_shift``, inside the control, reads the edge ROM and reduces the
+  shift to V mod Zc.
+* ``wz_ldpc_dp`` is the lane-parallel datapath with the posterior, check-message
+  and Q memories, the cyclic shifter, the check-node unit and the load masks.
+* ``wz_bitpack`` and ``wz_crc`` (from ``rtl/crc``) check the systematic hard
+  bits against the code-block CRC.
+* A readout FIFO of eight words feeds both ``hd_o`` and the packer.
+
+The base-graph tables are the constant package ``wz_ldpc_rom_pkg``, generated
+by ``scripts/gen_bg_rom.py``. The lane count is ``CFG.lanes`` and every Zc up to
+it is supported.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``job_table_i``
+     - in
+     - BG, Zc, iLS, K', K, Ncb, CRC type, CB CRC selection, MAX_ITER, ET mode,
+       OFFSET and abort of the block's slot
+   * - ``start_i`` / ``start_valid_i`` / ``start_ready_o``
+     - in / in / out
+     - Block hand-off (tag, reorder entry, info, ``has_data``)
+   * - ``rd_valid_o`` / ``rd_col_o``
+     - out
+     - Soft-buffer read of circular-buffer column 0 to N/Zc - 1
+   * - ``rd_data_i``
+     - in
+     - Column data, exactly two cycles after the request
+   * - ``load_done_o``
+     - out
+     - One pulse when the soft buffer is no longer needed
+   * - ``hd_o`` / ``hd_valid_o`` / ``hd_ready_i``
+     - out / out / in
+     - Hard bits of one systematic column in natural lane order
+   * - ``res_o`` / ``res_valid_o`` / ``res_ready_i``
+     - out / out / in
+     - Block result, after the last hard-bit word
+   * - ``blk_done_o``
+     - out
+     - One pulse when the result is taken
+
+``start_ready_o``, ``rd_valid_o``, ``hd_valid_o``, ``res_valid_o`` and both
+pulses are low in reset.
+
+Block sequence
+--------------
+
+A block goes through these steps.
+
+#. Setup. The job entry of the block's slot is latched. The control finds the
+   trailing zeros and the odd factor of Zc and marks the active rows (rows 0
+   to 3, and row r when its parity column holds data).
+#. Load. One column per cycle, N/Zc + 2 cycles in all. Codeword column t is
+   written while the soft buffer returns the column requested two cycles
+   earlier, so request and write share one counter. Filler lanes get +511,
+   columns 0 and 1 and lanes at or above Ncb get 0. ``load_done_o`` follows
+   the last column.
+#. Iterations. Every iteration is a pass over the active rows in increasing
+   order. The first iteration uses zero check messages. At the end of an
+   iteration the control applies the termination rule. With ET off no
+   decision is needed until the last iteration, so the next iteration's first
+   row is read right behind the previous iteration's last row and the
+   pipeline drains only once.
+#. Check pass. When the last iteration did not converge, a parity-only pass
+   over the active rows decides SYN_OK.
+#. Readout. Columns 0 to K/Zc - 1 are read, rotated back to natural order and
+   sent to ``hd_o`` and to the CRC. The result follows once the CRC remainder
+   has settled.
+
+With ET CRC, every iteration except the last is followed by a CRC-only readout
+while the rows wait. The block stops at the first passing check, and the
+following output readout then reads the same posterior. A passing check whose
+bits are all zero counts only when that iteration converged, and a NO_DATA
+block never passes.
+
+A block flagged DTX or ABORTED, or whose job is already aborted, reads nothing.
+It pulses ``load_done_o`` and reports ``decoded`` 0 with zero iterations. An
+abort during decoding is seen when the reader is about to start a row. The
+rows in flight finish, no further row starts, and the block reports the
+completed iterations with ``decoded`` 0 and the ABORTED flag set in
+``res_o.info``.
+
+Datapath
+--------
+
+Posterior values stay in the rotated domain. The control keeps the current
+rotation of every column (``rot_q``) and asks the shifter for
+(V mod Zc - rotation) mod Zc. The write-back stores the column rotated by the
+edge's shift. The readout uses a shift of Zc minus the rotation.
+
+The row read pipeline, one circulant per cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - F1 to F3 (control)
+     - Edge ROM, V split around the odd factor of Zc, V mod Zc, relative shift
+       and scoreboard check
+   * - R0
+     - Posterior, sign and record RAM reads
+   * - s1
+     - RAM outputs registered, the posterior through the forwarding mux
+   * - s2
+     - Shifter stage one (shift right and left by the split point), old check
+       message from the record and the edge sign
+   * - s3
+     - Shifter stage two (per-lane select within Zc)
+   * - s4
+     - Q = P - R_old and its saturated magnitude, Q buffer and sign write,
+       hard decision into the row parity
+   * - s5
+     - Check node: min1, min2, index and sign XOR
+   * - s6
+     - Record written, offset applied to the finished copy
+
+The write-back pipeline starts as soon as the last Q of a row is in the Q
+buffer. It reads Q in the schedule's write-back order (W0), registers the RAM
+output (W1, W2), forms R_new and the 10-bit saturated P_new (W2), and writes
+the posterior (W3). The finished record already has the offset applied, so
+R_new is a select and a negation. Hard-decision changes are reduced over two
+more cycles.
+
+We keep up to three rows in flight. The Q buffer, the finished records and the
+edge tables in the control have three banks used in turn, and a fourth row
+waits until the write-back of the oldest has been issued.
+
+Write-back scoreboard
+~~~~~~~~~~~~~~~~~~~~~
+
+A column is marked pending when an edge reads it and cleared when its
+write-back enters the pipeline (W0). An edge whose column is pending holds the
+whole front end at F3, so reads stay in schedule order. A released read reaches
+the RAM at W2 at the earliest, while the write lands at W3. The datapath
+therefore forwards the new value at s1, from the W3 register when the read was
+at W2 and from a one-word hold register when it was at W3. The loop from the
+last read of a row to the first read of a shared column by the next row is
+seven cycles.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Wrapper
+     - Words x bits at 384 lanes
+     - Use
+   * - Posterior
+     - ``wz_ram_1r1w``
+     - 68 x 3,840
+     - P per column, rotated
+   * - Records
+     - ``wz_ram_1r1w``
+     - 46 x 6,912
+     - min1, min2, index and sign XOR per row and lane
+   * - Edge signs
+     - ``wz_ram_1r1w``
+     - 1,472 x 384
+     - Sign of Q per (row, edge) and lane
+   * - Q buffer
+     - ``wz_ram_1r1w``
+     - 57 x 4,608
+     - Q and the hard decision of P, three banks of 19 edges
+   * - Readout FIFO
+     - ``wz_fifo``
+     - 8 x 390
+     - Hard-bit words to ``hd_o`` and the packer
+   * - Forwarding hold
+     - flops
+     - 1 x 3,840
+     - Last written posterior word
+
+The record RAM is read with every edge rather than once per row, so that the
+record travels down the pipeline with its edge and rows in flight never share
+a register. Three banks of finished records (with the offset applied) are kept
+in flops for the write-back.
+
+Base-graph and schedule ROM
+---------------------------
+
+``scripts/gen_bg_rom.py`` reads the shift tables of TS 38.212 (tables 5.3.2-2
+and 5.3.2-3) from the CSV files of the installed py3gpp package and writes
+``rtl/engine/wz_ldpc_rom_pkg.sv``. The package holds:
+
+* ``ROW_BASE`` and ``ROW_DEG`` for the 46 BG1 rows and the 42 BG2 rows (BG2 at
+  index 46).
+* ``EDGE_COL`` and ``EDGE_SHIFT`` per edge in read order, with V for all eight
+  sets.
+* ``EDGE_WR``, the read-order index of every write-back slot.
+* ``MOD_ODD``, x mod o for x below 384 and odd o from 1 to 15.
+
+V mod Zc is computed without a divider. With Zc = o 2^t, it equals
+((V >> t) mod o) << t plus the low t bits of V.
+
+The read order puts the columns that the previous row writes last. The write
+order puts the columns that the next row reads first. Both keep increasing
+column order inside each group, so the shared columns of two rows are written
+in the order they are read.
+
+Run ``python3 scripts/gen_bg_rom.py`` after any change to the generator. The
+output is stable under ``verible-verilog-format``.
+
+Measured cycles per iteration
+-----------------------------
+
+Measured with ``dv/unit/engine/run.sh measure`` on BG1 at Zc 384, ET off and
+four iterations, as the mean distance between the first reads of row 0 in
+consecutive iterations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Received columns
+     - Active rows
+     - Circulants
+     - Cycles per iteration
+   * - All
+     - 46
+     - 316
+     - 425
+   * - 2 to 25 (RV0)
+     - 4
+     - 76
+     - 101
+   * - 35 to 58 (RV2)
+     - 28
+     - 207
+     - 290
+
+With rows drained one at a time the first figure was 1,599. On the RV2 case an
+iteration holds about 59 scoreboard stall cycles and 22 cycles in which a
+fourth row waits for a bank, against about 80 stall cycles per iteration in the
+slot budget. A fourth bank was tried and gave 287, which did not justify the
+extra Q buffer words and record flops. The block adds the load (N/Zc + 2
+cycles), one drain of about 18 cycles, the check pass when the last iteration
+did not converge, and the readout (about three cycles per column through the
+128-bit CRC).
+
+Verification
+------------
+
+``dv/unit/engine/run.sh [SEED] [COUNT]`` lints the RTL (Verilator ``-Wall`` and
+slang), generates COUNT cases with the reference model
+(``wz_model.gen_engine``), builds ``tb_engine`` with ``--assert --timing`` and
+compares ITERATIONS, SYN_OK, CRC_OK, NO_DATA and every hard-bit column of
+every case. The bench serves ``rd_data_i`` with the two-cycle latency (noise
+in other cycles), applies random back-pressure on ``hd_o`` and ``res_o``,
+places the job in a random slot with every other slot aborted, and has a
+400,000-cycle watchdog per case. Three more cases check a DTX block, a block
+of an aborted job and an abort during decoding.

@@ -1,0 +1,89 @@
+#!/usr/bin/env bash
+# Usage: run.sh [SEED] [COUNT], or run.sh measure for the cycles per iteration.
+set -u
+cd "$(dirname "$0")/../../.."
+root=$(pwd)
+mode=check
+if [ "${1:-}" = measure ]; then
+  mode=measure
+  shift
+fi
+seed=${1:-${SEED:-1}}
+count=${2:-${COUNT:-40}}
+build=${BUILD_DIR:-$root/build/engine}
+vectors=$build/vectors_s$seed
+mkdir -p "$build"
+
+passed=0
+failed=0
+
+tally() {
+  if [ "$1" -eq 0 ]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+    echo "FAIL: $2"
+  fi
+}
+
+for tool in verilator slang python3; do
+  if ! command -v "$tool" >/dev/null; then
+    tally 1 "$tool not found"
+    echo "$passed passed, $failed failed"
+    exit 1
+  fi
+done
+
+sources=(-f rtl/common/common.f rtl/crc/wz_crc.sv rtl/crc/wz_bitpack.sv -f rtl/engine/engine.f)
+
+# LINT
+verilator --lint-only -Wall "${sources[@]}" --top-module wz_engine >"$build/lint.log" 2>&1
+# Warnings of the shared files are theirs, so only rtl/engine counts here.
+rc=0
+grep -E "%(Warning|Error)" "$build/lint.log" | grep -v "Exiting due to" | grep -q "rtl/engine/\|Cannot find" && rc=1
+tally $rc "verilator lint (see $build/lint.log)"
+slang -q "${sources[@]}" --top wz_engine >"$build/slang.log" 2>&1
+tally $? "slang (see $build/slang.log)"
+
+# BUILD
+if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 \
+  --top-module tb_engine -Mdir "$build/obj" -o tb_engine \
+  "${sources[@]}" dv/unit/engine/tb_engine.sv >"$build/build.log" 2>&1; then
+  tally 1 "bench build (see $build/build.log)"
+  echo "$passed passed, $failed failed"
+  exit 1
+fi
+
+if [ "$mode" = measure ]; then
+  python3 dv/unit/engine/gen_measure.py --out "$build/measure" || exit 1
+  timeout 600 "$build/obj/tb_engine" +dir="$build/measure" +measure | grep "^measure"
+  exit "${PIPESTATUS[0]}"
+fi
+
+# VECTORS
+rm -rf "$vectors"
+if ! (cd dv/model && timeout 1800 python3 -m wz_model.gen_engine --seed "$seed" --count "$count" \
+  --out "$vectors") >"$build/gen.log" 2>&1; then
+  tally 1 "vector generation (see $build/gen.log)"
+  echo "$passed passed, $failed failed"
+  exit 1
+fi
+
+# RUN
+timeout 3600 "$build/obj/tb_engine" +dir="$vectors" +verilator+seed+"$seed" \
+  >"$build/sim.log" 2>&1
+rc=$?
+grep -v "passed, .* failed" "$build/sim.log" | grep -i "fail\|error\|case .*:" | grep -v PASS
+line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$build/sim.log" | tail -n 1)
+if [ -z "$line" ] || [ $rc -ne 0 ]; then
+  tally 1 "simulation ended without a result (rc $rc, see $build/sim.log)"
+else
+  passed=$((passed + $(echo "$line" | awk '{print $1}')))
+  failed=$((failed + $(echo "$line" | awk '{print $3}')))
+fi
+if grep -q "%Error\|Assertion failed\|\[[0-9]*\] %Error" "$build/sim.log"; then
+  tally 1 "assertion or runtime error in simulation"
+fi
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,486 @@
+// Engine testbench against the engine vectors of the reference model.
+module tb_engine;
+  import wz_pkg::*;
+
+  localparam wz_cfg_t CFG = WZ_CFG_DEFAULT;
+  localparam int unsigned LANES = CFG.lanes;
+  localparam int unsigned SB_W = LANES * LLR_W;
+  localparam int unsigned CASE_CYCLES = 400000;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // DUT
+  wz_job_t        [NUM_SLOTS-1:0] job_table;
+  wz_blk_ready_t                  start;
+  logic                           start_valid;
+  logic                           start_ready;
+  logic                           rd_valid;
+  logic           [    COL_W-1:0] rd_col;
+  logic           [     SB_W-1:0] rd_data;
+  logic                           load_done;
+  wz_hd_word_t                    hd;
+  logic                           hd_valid;
+  logic                           hd_ready;
+  wz_eng_result_t                 res;
+  logic                           res_valid;
+  logic                           res_ready;
+  logic                           blk_done;
+
+  wz_engine #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .job_table_i  (job_table),
+      .start_i      (start),
+      .start_valid_i(start_valid),
+      .start_ready_o(start_ready),
+      .rd_valid_o   (rd_valid),
+      .rd_col_o     (rd_col),
+      .rd_data_i    (rd_data),
+      .load_done_o  (load_done),
+      .hd_o         (hd),
+      .hd_valid_o   (hd_valid),
+      .hd_ready_i   (hd_ready),
+      .res_o        (res),
+      .res_valid_o  (res_valid),
+      .res_ready_i  (res_ready),
+      .blk_done_o   (blk_done)
+  );
+
+  // SOFT BUFFER
+  // Data comes back exactly two cycles after the request. Other cycles carry
+  // noise so that a read of the wrong cycle shows up as a mismatch.
+  logic        [SB_W-1:0] sb_mem      [SB_COLS];
+  logic        [SB_W-1:0] sb_stage_q;
+  logic                   sb_valid_q;
+  logic                   sb_valid2_q;
+  logic        [SB_W-1:0] sb_data2_q;
+  int unsigned            rd_count;
+  int unsigned            rd_errors;
+
+  function automatic logic [SB_W-1:0] noise();
+    logic [SB_W-1:0] value;
+    for (int unsigned word = 0; word < SB_W / 32; word++) begin
+      value[word*32+:32] = $urandom;
+    end
+    return value;
+  endfunction
+
+  always @(posedge clk) begin
+    sb_valid_q  <= rd_valid;
+    sb_stage_q  <= (rd_valid && rd_col < SB_COLS) ? sb_mem[rd_col] : noise();
+    sb_valid2_q <= sb_valid_q;
+    sb_data2_q  <= sb_valid_q ? sb_stage_q : noise();
+    if (rd_valid) begin
+      rd_count <= rd_count + 1;
+      if (rd_col >= SB_COLS) begin
+        rd_errors <= rd_errors + 1;
+      end
+    end
+  end
+
+  assign rd_data = sb_data2_q;
+
+  // OUTPUT SIDE
+  int unsigned ready_pct;
+  int unsigned hd_count;
+  int unsigned hd_errors;
+  int unsigned load_done_count;
+  int unsigned blk_done_count;
+  logic res_seen;
+  wz_eng_result_t res_got;
+  logic [MAX_LANES-1:0] hd_got[BG1_SYS_COLS];
+  logic [BG1_SYS_COLS-1:0] hd_col_seen;
+  logic [ROB_W-1:0] cur_rob;
+  longint unsigned cycle;
+  longint unsigned iter_start_cycle[$];  // first read of row 0 in each iteration
+
+  always @(posedge clk) begin
+    cycle     <= cycle + 1;
+    hd_ready  <= ($urandom_range(99) < ready_pct);
+    res_ready <= ($urandom_range(99) < ready_pct);
+    if (hd_valid && hd_ready) begin
+      hd_count <= hd_count + 1;
+      if (hd.col >= BG1_SYS_COLS || hd.rob != cur_rob || hd_col_seen[hd.col] || res_seen) begin
+        hd_errors <= hd_errors + 1;
+      end else begin
+        hd_got[hd.col]      <= hd.bits;
+        hd_col_seen[hd.col] <= 1'b1;
+      end
+    end
+    if (res_valid && res_ready) begin
+      res_seen <= 1'b1;
+      res_got  <= res;
+    end
+    if (load_done) begin
+      load_done_count <= load_done_count + 1;
+    end
+    if (blk_done) begin
+      blk_done_count <= blk_done_count + 1;
+    end
+    if (u_dut.u_ctl.dp_rd_valid_o && u_dut.u_ctl.dp_rd_first_o && u_dut.u_ctl.dp_rd_row_o == '0 &&
+        !u_dut.u_ctl.dp_rd_check_o) begin
+      iter_start_cycle.push_back(cycle);
+    end
+  end
+
+  // VECTOR FILES
+  int fd_cases;
+  int fd_sb;
+  int fd_exp;
+
+  function automatic string next_line(int fd);
+    string line;
+    while (!$feof(
+        fd
+    )) begin
+      line = "";
+      void'($fgets(line, fd));
+      if (line.len() != 0 && line[0] != "#" && line[0] != "\n") begin
+        return line;
+      end
+    end
+    return "";
+  endfunction
+
+  // CASE STATE
+  int   passed = 0;
+  int   failed = 0;
+  logic measure;
+
+  typedef struct {
+    int bg2;
+    int zc;
+    int ils;
+    int kp;
+    int k;
+    int f;
+    int c;
+    int crc_sel;
+    int max_iter;
+    int et_mode;
+    int offset;
+    logic [SB_COLS-1:0] has_data;
+  } case_t;
+
+  task automatic clear_monitors();
+    hd_count        = 0;
+    hd_errors       = 0;
+    load_done_count = 0;
+    blk_done_count  = 0;
+    rd_count        = 0;
+    rd_errors       = 0;
+    res_seen        = 1'b0;
+    hd_col_seen     = '0;
+    iter_start_cycle.delete();
+    for (int col = 0; col < BG1_SYS_COLS; col++) begin
+      hd_got[col] = '0;
+    end
+  endtask
+
+  function automatic wz_job_t make_job(case_t tc);
+    wz_job_t job;
+    job = '0;
+    job.busy = 1'b1;
+    job.ready = 1'b1;
+    job.accepted = 1'b1;
+    job.desc.bg2 = tc.bg2[0];
+    job.desc.zc = ZC_W'(tc.zc);
+    job.desc.max_iter = ITER_W'(tc.max_iter);
+    job.desc.crc_type  = (tc.crc_sel == 3) ? CRC_TYPE_NONE :
+        (tc.crc_sel == int'(CRC_SEL_16)) ? CRC_TYPE_16 : CRC_TYPE_24A;
+    job.cb_crc_sel = (tc.crc_sel == 3) ? crc_sel_e'($urandom_range(2)) : crc_sel_e'(tc.crc_sel);
+    job.seg.zc = ZC_W'(tc.zc);
+    job.seg.ils = 3'(tc.ils);
+    job.seg.kp = KP_W'(tc.kp);
+    job.seg.k = K_W'(tc.k);
+    job.seg.f = KP_W'(tc.f);
+    job.seg.c = 10'(tc.c);
+    job.seg.n = NCB_W'((tc.bg2 != 0 ? 50 : 66) * tc.zc);
+    job.seg.ncb = job.seg.n;
+    job.seg.kb = 5'(tc.bg2 != 0 ? BG2_SYS_COLS : BG1_SYS_COLS);
+    job.et_mode = et_mode_e'(tc.et_mode);
+    job.offset = OFFSET_W'(tc.offset);
+    return job;
+  endfunction
+
+  // Starts one block and waits for its result. abort_after > 0 raises the
+  // job's abort that many cycles after load_done.
+  task automatic run_block(case_t tc, logic [BLK_FLAGS_W-1:0] flags, bit pre_abort, int abort_after,
+                           output bit timed_out);
+    int slot;
+    int wait_cycles;
+    slot = $urandom_range(NUM_SLOTS - 1);
+    cur_rob = ROB_W'($urandom);
+    job_table = '0;
+    for (int other = 0; other < NUM_SLOTS; other++) begin
+      job_table[other].abort = 1'b1;  // a wrong slot lookup aborts the block
+    end
+    job_table[slot] = make_job(tc);
+    job_table[slot].abort = pre_abort;
+    clear_monitors();
+
+    start = '0;
+    start.alloc.tag.slot = SLOT_W'(slot);
+    start.alloc.rob = cur_rob;
+    start.alloc.buf_idx = BUF_IDX_W'($urandom);
+    start.info.flags = flags;
+    start.info.e = E_W'($urandom);
+    start.has_data = tc.has_data;
+    start.touched = tc.has_data;
+    start_valid = 1'b1;
+    do begin
+      @(posedge clk);
+    end while (!start_ready);
+    #1;
+    start_valid = 1'b0;
+    start = '0;
+
+    timed_out = 1'b0;
+    wait_cycles = 0;
+    while (!(res_seen && blk_done_count != 0)) begin
+      @(posedge clk);
+      #1;
+      wait_cycles++;
+      if (abort_after > 0 && load_done_count != 0) begin
+        abort_after--;
+        if (abort_after == 0) begin
+          job_table[slot].abort = 1'b1;
+        end
+      end
+      if (wait_cycles > CASE_CYCLES) begin
+        timed_out = 1'b1;
+        break;
+      end
+    end
+    repeat (3) @(posedge clk);
+    #1;
+  endtask
+
+  function automatic bit check(bit ok, string what, int index);
+    if (!ok) begin
+      $display("case %0d: %s", index, what);
+    end
+    return ok;
+  endfunction
+
+  // VECTOR CASES
+  task automatic run_vectors(string dir);
+    string line;
+    case_t tc;
+    int index;
+    int exp_iter, exp_syn, exp_crc, exp_nodata;
+    logic [MAX_LANES-1:0] exp_hd[BG1_SYS_COLS];
+    int sys_cols;
+    bit timed_out;
+    bit ok;
+
+    fd_cases = $fopen({dir, "/engine_cases.txt"}, "r");
+    fd_sb = $fopen({dir, "/engine_sb.txt"}, "r");
+    fd_exp = $fopen({dir, "/engine_exp.txt"}, "r");
+    if (fd_cases == 0 || fd_sb == 0 || fd_exp == 0) begin
+      $display("cannot open vector files in %s", dir);
+      failed++;
+      return;
+    end
+
+    forever begin
+      line = next_line(fd_cases);
+      if (line == "") break;
+      if ($sscanf(
+              line,
+              "%d %d %d %d %d %d %d %d %d %d %d %d",
+              index,
+              tc.bg2,
+              tc.zc,
+              tc.ils,
+              tc.kp,
+              tc.k,
+              tc.f,
+              tc.c,
+              tc.crc_sel,
+              tc.max_iter,
+              tc.et_mode,
+              tc.offset
+          ) != 12) begin
+        $display("bad case line: %s", line);
+        failed++;
+        break;
+      end
+      line = next_line(fd_sb);
+      void'($sscanf(line, "%h", tc.has_data));
+      for (int col = 0; col < SB_COLS; col++) begin
+        line = next_line(fd_sb);
+        void'($sscanf(line, "%h", sb_mem[col]));
+      end
+      line = next_line(fd_exp);
+      if ($sscanf(line, "%d %d %d %d", exp_iter, exp_syn, exp_crc, exp_nodata) != 4) begin
+        $display("bad expectation line: %s", line);
+        failed++;
+        break;
+      end
+      for (int col = 0; col < BG1_SYS_COLS; col++) begin
+        line = next_line(fd_exp);
+        void'($sscanf(line, "%h", exp_hd[col]));
+      end
+
+      run_block(tc, '0, 1'b0, 0, timed_out);
+      sys_cols = (tc.bg2 != 0) ? BG2_SYS_COLS : BG1_SYS_COLS;
+      ok = check(!timed_out, "watchdog expired", index);
+      if (ok) begin
+        ok &= check(
+            res_got.iterations == ITER_W'(exp_iter),
+            $sformatf(
+                "iterations %0d, expected %0d", res_got.iterations, exp_iter
+            ),
+            index
+        );
+        ok &= check(
+            res_got.syn_ok == exp_syn[0],
+            $sformatf(
+                "syn_ok %0d, expected %0d", res_got.syn_ok, exp_syn
+            ),
+            index
+        );
+        ok &= check(
+            res_got.crc_ok == exp_crc[0],
+            $sformatf(
+                "crc_ok %0d, expected %0d", res_got.crc_ok, exp_crc
+            ),
+            index
+        );
+        ok &= check(
+            res_got.no_data == exp_nodata[0],
+            $sformatf(
+                "no_data %0d, expected %0d", res_got.no_data, exp_nodata
+            ),
+            index
+        );
+        ok &= check(res_got.decoded && res_got.rob == cur_rob, "decoded or rob wrong", index);
+        ok &= check(
+            hd_errors == 0 && hd_count == sys_cols,
+            $sformatf(
+                "%0d hard-bit words, %0d protocol errors", hd_count, hd_errors
+            ),
+            index
+        );
+        ok &= check(
+            load_done_count == 1 && blk_done_count == 1, "load_done or blk_done count", index
+        );
+        ok &= check(
+            rd_errors == 0 && rd_count == ((tc.bg2 != 0) ? 50 : 66),
+            $sformatf(
+                "%0d soft-buffer reads", rd_count
+            ),
+            index
+        );
+        for (int col = 0; col < sys_cols; col++) begin
+          if (hd_got[col] !== exp_hd[col]) begin
+            ok &= check(1'b0, $sformatf("hard bits of column %0d differ", col), index);
+            break;
+          end
+        end
+      end
+      if (measure && iter_start_cycle.size() > 1) begin
+        $display("measure case %0d bg2 %0d zc %0d rows %0d cycles per iteration %0d", index,
+                 tc.bg2, tc.zc, $countones(u_dut.u_ctl.active_q),
+                 (iter_start_cycle[$] - iter_start_cycle[0]) / (iter_start_cycle.size() - 1));
+      end
+      $display("case %0d bg2 %0d zc %0d et %0d iter %0d/%0d: %s", index, tc.bg2, tc.zc, tc.et_mode,
+               res_got.iterations, exp_iter, ok ? "PASS" : "FAIL");
+      if (ok) passed++;
+      else failed++;
+      if (timed_out) break;
+    end
+    $fclose(fd_cases);
+    $fclose(fd_sb);
+    $fclose(fd_exp);
+  endtask
+
+  // BLOCKS NOT DECODED
+  // Expected values follow the rules for DTX, aborted jobs and aborts during
+  // decoding, so they need no model output.
+  task automatic run_skips();
+    case_t tc;
+    bit timed_out;
+    bit ok;
+    tc = '{
+        bg2: 0,
+        zc: 384,
+        ils: 1,
+        kp: 8448,
+        k: 8448,
+        f: 0,
+        c: 2,
+        crc_sel: 1,
+        max_iter: 8,
+        et_mode: 0,
+        offset: 1,
+        has_data: '1
+    };
+    for (int col = 0; col < SB_COLS; col++) begin
+      sb_mem[col] = noise();
+    end
+
+    for (int kind = 0; kind < 3; kind++) begin
+      logic [BLK_FLAGS_W-1:0] flags;
+      flags = '0;
+      if (kind == 0) flags[BF_DTX] = 1'b1;
+      run_block(tc, flags, kind == 1, (kind == 2) ? 700 : 0, timed_out);
+      ok = check(!timed_out, "watchdog expired", 1000 + kind);
+      ok &= check(
+          !res_got.decoded && !res_got.syn_ok && !res_got.crc_ok && hd_count == 0,
+          "block was decoded",
+          1000 + kind
+      );
+      ok &= check(
+          load_done_count == 1 && blk_done_count == 1, "load_done or blk_done count", 1000 + kind
+      );
+      if (kind < 2) begin
+        ok &= check(res_got.iterations == 0 && rd_count == 0, "reads or iterations", 1000 + kind);
+      end else begin
+        ok &= check(res_got.iterations < 8, "abort did not stop the block", 1000 + kind);
+      end
+      if (kind > 0) begin
+        ok &= check(res_got.info.flags[BF_ABORTED], "ABORTED flag missing", 1000 + kind);
+      end
+      $display("case %0d not decoded (%s): %s", 1000 + kind,
+               kind == 0 ? "DTX" : kind == 1 ? "aborted job" : "abort while decoding",
+               ok ? "PASS" : "FAIL");
+      if (ok) passed++;
+      else failed++;
+    end
+  endtask
+
+  // MAIN
+  string dir;
+
+  initial begin
+    job_table   = '0;
+    start       = '0;
+    start_valid = 1'b0;
+    ready_pct   = 70;
+    measure     = $test$plusargs("measure");
+    if (!$value$plusargs("dir=%s", dir)) dir = "build/engine/vectors";
+    if ($value$plusargs("ready=%d", ready_pct)) begin
+    end
+    clear_monitors();
+    repeat (5) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    #1;
+
+    run_vectors(dir);
+    if (!measure) run_skips();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,352 @@
+// Decoder engine with its layer control, datapath and code-block CRC.
+module wz_engine
+  import wz_pkg::*;
+#(
+    parameter wz_cfg_t CFG = WZ_CFG_DEFAULT,
+    localparam int unsigned LANES = CFG.lanes
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  wz_job_t        [  NUM_SLOTS-1:0] job_table_i,
+    input  wz_blk_ready_t                    start_i,
+    input  logic                             start_valid_i,
+    output logic                             start_ready_o,
+    output logic                             rd_valid_o,
+    output logic           [      COL_W-1:0] rd_col_o,
+    input  logic           [LANES*LLR_W-1:0] rd_data_i,
+    output logic                             load_done_o,
+    output wz_hd_word_t                      hd_o,
+    output logic                             hd_valid_o,
+    input  logic                             hd_ready_i,
+    output wz_eng_result_t                   res_o,
+    output logic                             res_valid_o,
+    input  logic                             res_ready_i,
+    output logic                             blk_done_o
+);
+
+  localparam int unsigned RO_DEPTH = 8;
+  localparam int unsigned CRC_W = 128;
+  localparam int unsigned CNT_IN_W = $clog2(LANES + 1);
+  localparam int unsigned CNT_OUT_W = $clog2(CRC_W + 1);
+
+  typedef struct packed {
+    logic [4:0]       col;
+    logic             last;
+    logic [LANES-1:0] bits;
+  } ro_word_t;
+
+  // CONTROL TO DATAPATH
+  logic     [    ZC_W-1:0] zc;
+  logic     [OFFSET_W-1:0] offset;
+  logic                    ld_valid;
+  logic     [   COL_W-1:0] ld_col;
+  logic                    ld_sb;
+  logic     [    KP_W-1:0] kp;
+  logic     [     K_W-1:0] k;
+  logic     [   NCB_W-1:0] ncb;
+  logic                    ld_start;
+  logic                    ld_nonzero;
+  logic                    dp_rd_valid;
+  logic                    dp_rd_readout;
+  logic     [   COL_W-1:0] dp_rd_col;
+  logic     [    ZC_W-1:0] dp_rd_shift;
+  logic     [   ROW_W-1:0] dp_rd_row;
+  logic     [  EDGE_W-1:0] dp_rd_edge;
+  logic                    dp_rd_first;
+  logic                    dp_rd_last;
+  logic                    dp_rd_init;
+  logic                    dp_rd_check;
+  logic     [         1:0] dp_rd_bank;
+  logic                    row_cnu;
+  logic                    row_done;
+  logic                    row_parity;
+  logic                    dp_wr_valid;
+  logic     [   COL_W-1:0] dp_wr_col;
+  logic     [  EDGE_W-1:0] dp_wr_edge;
+  logic                    dp_wr_first;
+  logic                    dp_wr_last;
+  logic     [         1:0] dp_wr_bank;
+  logic                    wb_valid;
+  logic     [   COL_W-1:0] wb_col;
+  logic                    wr_done;
+  logic                    wr_changed;
+  logic                    ro_valid;
+  logic     [         4:0] ro_col;
+  logic                    ro_last;
+  logic     [   LANES-1:0] ro_bits;
+
+  // READOUT SINK STATE
+  logic                    ro_start;
+  logic                    ro_emit;
+  logic                    ro_crc;
+  crc_sel_e                crc_sel;
+  logic     [    ZC_W-1:0] ro_count;
+  logic     [   ROB_W-1:0] rob;
+  logic                    ro_pop;
+  logic                    ro_done_q;
+  logic                    ro_all_zero_q;
+  logic                    crc_zero_q;
+
+  wz_ldpc_ctl #(
+      .RO_DEPTH(RO_DEPTH)
+  ) u_ctl (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .job_table_i    (job_table_i),
+      .start_i        (start_i),
+      .start_valid_i  (start_valid_i),
+      .start_ready_o  (start_ready_o),
+      .rd_valid_o     (rd_valid_o),
+      .rd_col_o       (rd_col_o),
+      .load_done_o    (load_done_o),
+      .zc_o           (zc),
+      .offset_o       (offset),
+      .ld_valid_o     (ld_valid),
+      .ld_col_o       (ld_col),
+      .ld_sb_o        (ld_sb),
+      .kp_o           (kp),
+      .k_o            (k),
+      .ncb_o          (ncb),
+      .ld_start_o     (ld_start),
+      .ld_nonzero_i   (ld_nonzero),
+      .dp_rd_valid_o  (dp_rd_valid),
+      .dp_rd_readout_o(dp_rd_readout),
+      .dp_rd_col_o    (dp_rd_col),
+      .dp_rd_shift_o  (dp_rd_shift),
+      .dp_rd_row_o    (dp_rd_row),
+      .dp_rd_edge_o   (dp_rd_edge),
+      .dp_rd_first_o  (dp_rd_first),
+      .dp_rd_last_o   (dp_rd_last),
+      .dp_rd_init_o   (dp_rd_init),
+      .dp_rd_check_o  (dp_rd_check),
+      .dp_rd_bank_o   (dp_rd_bank),
+      .row_cnu_i      (row_cnu),
+      .row_done_i     (row_done),
+      .row_parity_i   (row_parity),
+      .dp_wr_valid_o  (dp_wr_valid),
+      .dp_wr_col_o    (dp_wr_col),
+      .dp_wr_edge_o   (dp_wr_edge),
+      .dp_wr_first_o  (dp_wr_first),
+      .dp_wr_last_o   (dp_wr_last),
+      .dp_wr_bank_o   (dp_wr_bank),
+      .wr_done_i      (wr_done),
+      .wr_changed_i   (wr_changed),
+      .wb_valid_i     (wb_valid),
+      .wb_col_i       (wb_col),
+      .ro_start_o     (ro_start),
+      .ro_emit_o      (ro_emit),
+      .ro_crc_o       (ro_crc),
+      .crc_sel_o      (crc_sel),
+      .ro_count_o     (ro_count),
+      .rob_o          (rob),
+      .ro_pop_i       (ro_pop),
+      .ro_done_i      (ro_done_q),
+      .ro_crc_zero_i  (crc_zero_q),
+      .ro_all_zero_i  (ro_all_zero_q),
+      .res_o          (res_o),
+      .res_valid_o    (res_valid_o),
+      .res_ready_i    (res_ready_i),
+      .blk_done_o     (blk_done_o)
+  );
+
+  wz_ldpc_dp #(
+      .LANES(LANES)
+  ) u_dp (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .zc_i        (zc),
+      .offset_i    (offset),
+      .ld_valid_i  (ld_valid),
+      .ld_col_i    (ld_col),
+      .ld_sb_i     (ld_sb),
+      .kp_i        (kp),
+      .k_i         (k),
+      .ncb_i       (ncb),
+      .ld_start_i  (ld_start),
+      .ld_data_i   (rd_data_i),
+      .ld_nonzero_o(ld_nonzero),
+      .rd_valid_i  (dp_rd_valid),
+      .rd_readout_i(dp_rd_readout),
+      .rd_col_i    (dp_rd_col),
+      .rd_shift_i  (dp_rd_shift),
+      .rd_row_i    (dp_rd_row),
+      .rd_edge_i   (dp_rd_edge),
+      .rd_first_i  (dp_rd_first),
+      .rd_last_i   (dp_rd_last),
+      .rd_init_i   (dp_rd_init),
+      .rd_check_i  (dp_rd_check),
+      .rd_bank_i   (dp_rd_bank),
+      .row_cnu_o   (row_cnu),
+      .row_done_o  (row_done),
+      .row_parity_o(row_parity),
+      .ro_valid_o  (ro_valid),
+      .ro_col_o    (ro_col),
+      .ro_last_o   (ro_last),
+      .ro_bits_o   (ro_bits),
+      .wr_valid_i  (dp_wr_valid),
+      .wr_col_i    (dp_wr_col),
+      .wr_edge_i   (dp_wr_edge),
+      .wr_first_i  (dp_wr_first),
+      .wr_last_i   (dp_wr_last),
+      .wr_bank_i   (dp_wr_bank),
+      .wr_done_o   (wr_done),
+      .wr_changed_o(wr_changed),
+      .wb_valid_o  (wb_valid),
+      .wb_col_o    (wb_col)
+  );
+
+  // READOUT FIFO
+  // The control issues a column only while the FIFO has room for every column
+  // in flight, so the push side never sees back-pressure.
+  ro_word_t                          ro_head;
+  logic                              ro_head_valid;
+  logic                              ro_in_ready;
+  logic     [$clog2(RO_DEPTH+1)-1:0] ro_fill;
+
+  wz_fifo #(
+      .data_t(ro_word_t),
+      .DEPTH (RO_DEPTH)
+  ) u_ro_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_data_i  ('{col: ro_col, last: ro_last, bits: ro_bits}),
+      .in_valid_i (ro_valid),
+      .in_ready_o (ro_in_ready),
+      .out_data_o (ro_head),
+      .out_valid_o(ro_head_valid),
+      .out_ready_i(ro_pop),
+      .count_o    (ro_fill)
+  );
+
+  // Each head word goes to hd_o and to the packer, and leaves once both took it.
+  logic hd_sent_q;
+  logic pack_sent_q;
+  logic hd_done;
+  logic pack_done;
+  logic pack_valid;
+  logic pack_ready;
+
+  assign hd_valid_o = ro_head_valid && ro_emit && !hd_sent_q;
+  assign pack_valid = ro_head_valid && ro_crc && !pack_sent_q;
+  assign hd_done = !ro_emit || hd_sent_q || hd_ready_i;
+  assign pack_done = !ro_crc || pack_sent_q || pack_ready;
+  assign ro_pop = ro_head_valid && hd_done && pack_done;
+
+  always_comb begin
+    hd_o      = '0;
+    hd_o.rob  = rob;
+    hd_o.col  = ro_head.col;
+    hd_o.bits = MAX_LANES'(ro_head.bits);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hd_sent_q   <= 1'b0;
+      pack_sent_q <= 1'b0;
+    end else if (ro_pop) begin
+      hd_sent_q   <= 1'b0;
+      pack_sent_q <= 1'b0;
+    end else begin
+      hd_sent_q   <= hd_sent_q || (hd_valid_o && hd_ready_i);
+      pack_sent_q <= pack_sent_q || (pack_valid && pack_ready);
+    end
+  end
+
+  // CODE-BLOCK CRC
+  logic                 crc_valid;
+  logic [    CRC_W-1:0] crc_data;
+  logic [CNT_OUT_W-1:0] crc_count;
+  logic                 crc_last;
+  logic                 crc_first_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the zero flag of the remainder is needed.
+  logic [         23:0] crc_rem;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                 crc_rem_zero;
+  logic [    CRC_LAT:0] crc_wait_q;
+
+  wz_bitpack #(
+      .IN_W (LANES),
+      .OUT_W(CRC_W)
+  ) u_bitpack (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (pack_valid),
+      .in_ready_o (pack_ready),
+      .in_data_i  (ro_head.bits),
+      .in_count_i (CNT_IN_W'(ro_count)),
+      .in_last_i  (ro_head.last),
+      .out_valid_o(crc_valid),
+      .out_ready_i(1'b1),
+      .out_data_o (crc_data),
+      .out_count_o(crc_count),
+      .out_last_o (crc_last)
+  );
+
+  wz_crc #(
+      .DATA_W(CRC_W)
+  ) u_crc (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .sel_i     (crc_sel),
+      .clear_i   (crc_first_q),
+      .valid_i   (crc_valid),
+      .data_i    (crc_data),
+      .rem_o     (crc_rem),
+      .rem_zero_o(crc_rem_zero)
+  );
+
+  // PASS COMPLETION
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_first_q   <= 1'b0;
+      crc_wait_q    <= '0;
+      ro_done_q     <= 1'b0;
+      ro_all_zero_q <= 1'b1;
+      crc_zero_q    <= 1'b0;
+    end else begin
+      if (ro_start) begin
+        crc_first_q <= 1'b1;
+      end else if (crc_valid) begin
+        crc_first_q <= 1'b0;
+      end
+      crc_wait_q <= {crc_wait_q[CRC_LAT-1:0], crc_valid && crc_last};
+      if (crc_wait_q[CRC_LAT]) begin
+        crc_zero_q <= crc_rem_zero;
+      end
+      if (ro_start) begin
+        ro_all_zero_q <= 1'b1;
+      end else if (ro_pop && ro_head.bits != '0) begin
+        ro_all_zero_q <= 1'b0;
+      end
+      ro_done_q <= ro_crc ? crc_wait_q[CRC_LAT] : (ro_pop && ro_head.last);
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  initial begin
+    assert (LANES % 32 == 0 && LANES <= MAX_LANES && LANES >= 32)
+    else $fatal(1, "wz_engine: lane count must be a multiple of 32 up to 384");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_valid |-> ro_in_ready)
+  else $error("wz_engine: readout FIFO overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hd_valid_o && !hd_ready_i |=>
+                   hd_valid_o && $stable(
+      hd_o
+  ))
+  else $error("wz_engine: hard-bit word changed while stalled");
+  assert property (@(posedge clk_i) !rst_ni |-> !hd_valid_o && !res_valid_o && !start_ready_o &&
+                   !rd_valid_o && !load_done_o && !blk_done_o)
+  else $error("wz_engine: output active in reset");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_valid_i && !start_ready_o |=>
+                   start_valid_i)
+  else $error("wz_engine: start valid dropped while stalled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) crc_valid |-> crc_count != '0)
+  else $error("wz_engine: empty CRC word");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(ro_fill) <= RO_DEPTH)
+  else $error("wz_engine: readout FIFO count out of range");
+`endif
+
+endmodule

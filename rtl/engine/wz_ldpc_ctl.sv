@@ -1,0 +1,809 @@
+// Layer schedule, iteration control and termination of one decoder engine.
+module wz_ldpc_ctl
+  import wz_pkg::*;
+  import wz_ldpc_rom_pkg::*;
+#(
+    parameter int unsigned RO_DEPTH = 8
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  wz_job_t        [NUM_SLOTS-1:0] job_table_i,
+    // block hand-off
+    // verilator lint_off UNUSEDSIGNAL
+    // The touched mask and the buffer index belong to other units.
+    input  wz_blk_ready_t                  start_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                           start_valid_i,
+    output logic                           start_ready_o,
+    output logic                           rd_valid_o,
+    output logic           [    COL_W-1:0] rd_col_o,
+    output logic                           load_done_o,
+    // datapath setup and load
+    output logic           [     ZC_W-1:0] zc_o,
+    output logic           [ OFFSET_W-1:0] offset_o,
+    output logic                           ld_valid_o,
+    output logic           [    COL_W-1:0] ld_col_o,
+    output logic                           ld_sb_o,
+    output logic           [     KP_W-1:0] kp_o,
+    output logic           [      K_W-1:0] k_o,
+    output logic           [    NCB_W-1:0] ncb_o,
+    output logic                           ld_start_o,
+    input  logic                           ld_nonzero_i,
+    // datapath row read and readout
+    output logic                           dp_rd_valid_o,
+    output logic                           dp_rd_readout_o,
+    output logic           [    COL_W-1:0] dp_rd_col_o,
+    output logic           [     ZC_W-1:0] dp_rd_shift_o,
+    output logic           [    ROW_W-1:0] dp_rd_row_o,
+    output logic           [   EDGE_W-1:0] dp_rd_edge_o,
+    output logic                           dp_rd_first_o,
+    output logic                           dp_rd_last_o,
+    output logic                           dp_rd_init_o,
+    output logic                           dp_rd_check_o,
+    output logic           [          1:0] dp_rd_bank_o,
+    input  logic                           row_cnu_i,
+    input  logic                           row_done_i,
+    input  logic                           row_parity_i,
+    // datapath write-back
+    output logic                           dp_wr_valid_o,
+    output logic           [    COL_W-1:0] dp_wr_col_o,
+    output logic           [   EDGE_W-1:0] dp_wr_edge_o,
+    output logic                           dp_wr_first_o,
+    output logic                           dp_wr_last_o,
+    output logic           [          1:0] dp_wr_bank_o,
+    input  logic                           wr_done_i,
+    input  logic                           wr_changed_i,
+    input  logic                           wb_valid_i,
+    input  logic           [    COL_W-1:0] wb_col_i,
+    // readout sink
+    output logic                           ro_start_o,
+    output logic                           ro_emit_o,
+    output logic                           ro_crc_o,
+    output crc_sel_e                       crc_sel_o,
+    output logic           [     ZC_W-1:0] ro_count_o,
+    output logic           [    ROB_W-1:0] rob_o,
+    input  logic                           ro_pop_i,
+    input  logic                           ro_done_i,
+    input  logic                           ro_crc_zero_i,
+    input  logic                           ro_all_zero_i,
+    // result
+    output wz_eng_result_t                 res_o,
+    output logic                           res_valid_o,
+    input  logic                           res_ready_i,
+    output logic                           blk_done_o
+);
+
+  localparam int unsigned OUT_W = $clog2(RO_DEPTH + 1);
+  localparam int unsigned ROW_BANKS = 3;
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_SETUP,
+    ST_LOAD,
+    ST_PASS,
+    ST_ITER,
+    ST_FINISH,
+    ST_RO,
+    ST_RO_WAIT,
+    ST_RESULT
+  } state_e;
+
+  typedef struct packed {
+    logic              valid;
+    logic [ROW_W-1:0]  row;
+    logic [1:0]        bank;
+    logic              init;
+    logic [EDGE_W-1:0] edge_idx;
+    logic              first;
+    logic              last;
+  } edge_ctl_t;
+
+  function automatic logic [1:0] next_bank(logic [1:0] bank);
+    return (bank == 2'(ROW_BANKS - 1)) ? '0 : bank + 1'b1;
+  endfunction
+
+  state_e                      state_q;
+
+  // BLOCK PARAMETERS
+  logic         [  SLOT_W-1:0] slot_q;
+  logic         [   ROB_W-1:0] rob_q;
+  wz_blk_info_t                info_q;
+  logic         [ SB_COLS-1:0] has_data_q;
+  logic                        bg2_q;
+  logic         [    ZC_W-1:0] zc_q;
+  logic         [         2:0] ils_q;
+  logic         [    KP_W-1:0] kp_q;
+  logic         [     K_W-1:0] k_q;
+  logic         [   NCB_W-1:0] ncb_q;
+  logic         [  ITER_W-1:0] max_iter_q;
+  et_mode_e                    et_mode_q;
+  logic         [OFFSET_W-1:0] offset_q;
+  logic                        crc_en_q;
+  crc_sel_e                    crc_sel_q;
+  logic         [         3:0] tz_q;  // trailing zeros of Zc
+  logic         [         2:0] odd_idx_q;  // odd factor of Zc, halved
+  logic         [MAX_ROWS-1:0] active_q;
+  logic                        job_abort;
+  // verilator lint_off UNUSEDSIGNAL
+  // The engine takes a handful of fields from the job entry.
+  wz_job_t                     start_job;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign start_job = job_table_i[start_i.alloc.tag.slot];
+  assign job_abort = job_table_i[slot_q].abort;
+  assign zc_o = zc_q;
+  assign offset_o = offset_q;
+  assign crc_sel_o = crc_sel_q;
+  assign ro_count_o = zc_q;
+  assign rob_o = rob_q;
+
+  logic [6:0] sb_cols;  // circular-buffer columns, N / Zc
+  logic [4:0] sys_cols;  // K / Zc
+  logic       skip_block;
+  logic [3:0] zc_tz;
+
+  assign sb_cols = bg2_q ? 7'd50 : 7'd66;
+  assign sys_cols = bg2_q ? 5'(BG2_SYS_COLS) : 5'(BG1_SYS_COLS);
+  assign skip_block = info_q.flags[BF_DTX] || info_q.flags[BF_ABORTED] || job_abort;
+
+  always_comb begin
+    zc_tz = '0;
+    for (int bit_idx = ZC_W - 1; bit_idx >= 0; bit_idx--) begin
+      if (zc_q[bit_idx]) begin
+        zc_tz = 4'(bit_idx);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_valid_i && start_ready_o) begin
+      slot_q     <= start_i.alloc.tag.slot;
+      rob_q      <= start_i.alloc.rob;
+      info_q     <= start_i.info;
+      has_data_q <= start_i.has_data;
+      bg2_q      <= start_job.desc.bg2;
+      zc_q       <= start_job.seg.zc;
+      ils_q      <= start_job.seg.ils;
+      kp_q       <= start_job.seg.kp;
+      k_q        <= start_job.seg.k;
+      ncb_q      <= start_job.seg.ncb;
+      max_iter_q <= start_job.desc.max_iter;
+      et_mode_q  <= start_job.et_mode;
+      offset_q   <= start_job.offset;
+      crc_en_q   <= (start_job.desc.crc_type != CRC_TYPE_NONE);
+      crc_sel_q  <= start_job.cb_crc_sel;
+    end
+    if (state_q == ST_SETUP) begin
+      tz_q      <= zc_tz;
+      odd_idx_q <= 3'((zc_q >> zc_tz) >> 1);
+      for (int unsigned row = 0; row < MAX_ROWS; row++) begin
+        if (row < 4) begin
+          active_q[row] <= 1'b1;
+        end else if (bg2_q) begin
+          active_q[row] <= (row < BG2_ROWS) && has_data_q[(row+8)%SB_COLS];
+        end else begin
+          active_q[row] <= has_data_q[(row+20)%SB_COLS];
+        end
+      end
+    end
+  end
+
+  // LOAD SEQUENCE
+  // Codeword column t is written while the soft buffer returns the column
+  // requested two cycles earlier, so request and write share one counter.
+  logic [COL_W-1:0] load_col_q;
+  logic             load_last;
+
+  assign load_last = (load_col_q == sb_cols + 7'd1);
+  assign rd_valid_o = (state_q == ST_LOAD) && (load_col_q < sb_cols);
+  assign rd_col_o = load_col_q;
+  assign ld_start_o = (state_q == ST_SETUP);
+  assign ld_valid_o = (state_q == ST_LOAD);
+  assign ld_col_o = load_col_q;
+  assign ld_sb_o = (load_col_q >= COL_W'(2));
+  assign kp_o = kp_q;
+  assign k_o = k_q;
+  assign ncb_o = ncb_q;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_SETUP) begin
+      load_col_q <= '0;
+    end else if (state_q == ST_LOAD) begin
+      load_col_q <= load_col_q + 1'b1;
+    end
+  end
+
+  // ROW SEQUENCE
+  // The reader may run two rows ahead of the writer. A fourth row waits until
+  // the writer has issued the oldest one, so the Q buffer, the finished
+  // records and the edge tables have three banks, used in turn.
+  logic                              pass_q;  // rows of an iteration or of the check pass run
+  logic                              check_pass_q;  // parity-only pass after the last iteration
+  logic [     ITER_W-1:0]            iter_q;  // iterations completed
+  logic                              parity_fail_q;
+  logic                              changed_q;
+  logic                              converged_q;  // last completed iteration converged
+  logic                              aborted_q;
+
+  logic [      ROW_W-1:0]            rd_row_q;
+  logic                              rd_active_q;  // edges of rd_row_q are being issued
+  logic                              rd_started_q;  // a row was started in this pass
+  logic                              rd_end_q;  // no further row in this pass
+  logic [     ITER_W-1:0]            rd_iter_q;  // iterations of this pass whose rows all started
+  logic [            7:0]            iter_first_q;  // per started row, first row of an iteration
+  logic [EDGE_ADDR_W-1:0]            rd_base_q;
+  logic [     EDGE_W-1:0]            rd_deg_q;
+  logic [     EDGE_W-1:0]            rd_edge_q;
+  logic [            1:0]            rd_bank_q;
+  logic [  ROW_BANKS-1:0][ROW_W-1:0] bank_row_q;  // row held by each bank
+  logic [            2:0]            rows_started_q;
+  logic [            2:0]            rows_done_q;  // row_cnu_i seen
+  logic [            2:0]            rows_checked_q;  // row_done_i seen
+  logic [            2:0]            rows_issued_q;  // write-back fully issued
+  logic [            2:0]            rows_written_q;  // wr_done_i seen
+
+  logic [EDGE_ADDR_W-1:0]            wr_base_q;
+  logic [     EDGE_W-1:0]            wr_deg_q;
+  logic [     EDGE_W-1:0]            wr_slot_q;
+  logic                              wr_active_q;
+  logic [            1:0]            wr_bank_q;
+
+  logic [      ROW_W-1:0]            next_row;
+  logic                              next_row_valid;
+  logic [      ROW_W-1:0]            start_row;
+  logic [            6:0]            start_rom_idx;
+  logic [            6:0]            wr_rom_idx;
+  logic [      ROW_W-1:0]            wr_next_row;  // oldest row not yet written back
+  logic                              rd_room;
+  logic                              rd_start;
+  logic                              wr_start;
+  logic                              wr_issue;
+  logic [            1:0]            wr_bank;
+  logic [            1:0]            rd_bank_next;
+  logic [EDGE_ADDR_W-1:0]            wr_base;
+  logic [     EDGE_W-1:0]            wr_deg;
+  logic [     EDGE_W-1:0]            wr_slot;
+  logic                              rd_last_edge;
+  logic                              chain;
+  logic                              row_abort;
+  logic                              start_row_first;
+  logic                              pass_done;
+  logic                              stall;
+  logic                              advance;
+  logic                              edge_issue;
+
+  always_comb begin
+    next_row = '0;
+    next_row_valid = 1'b0;
+    for (int row = MAX_ROWS - 1; row >= 0; row--) begin
+      if (active_q[row] && (!rd_started_q || ROW_W'(row) > rd_row_q)) begin
+        next_row = ROW_W'(row);
+        next_row_valid = 1'b1;
+      end
+    end
+  end
+
+  // With ET off the next iteration starts behind the last row of the current
+  // one without a drain, since no decision is taken between them.
+  assign chain = !check_pass_q && (et_mode_q == ET_OFF) && (iter_q + rd_iter_q + 1'b1 < max_iter_q);
+  assign row_abort = job_abort && !check_pass_q && (next_row_valid || chain);
+  assign start_row = next_row_valid ? next_row : '0;
+  assign start_row_first = !rd_started_q || !next_row_valid;
+  assign start_rom_idx = bg2_q ? 7'(start_row) + 7'(BG1_ROWS) : 7'(start_row);
+  assign rd_bank_next = next_bank(rd_bank_q);
+  assign wr_next_row = bank_row_q[next_bank(wr_bank_q)];
+  assign wr_rom_idx = bg2_q ? 7'(wr_next_row) + 7'(BG1_ROWS) : 7'(wr_next_row);
+  assign rd_room = check_pass_q || (rows_started_q - rows_issued_q < 3'(ROW_BANKS));
+  assign rd_last_edge = (rd_edge_q == rd_deg_q - 1'b1);
+  assign rd_start = pass_q && !rd_end_q && rd_room && (!rd_active_q || (edge_issue && rd_last_edge));
+  assign edge_issue = rd_active_q && advance;
+
+  // The first write-back slot of a row goes out in the cycle the row is
+  // taken, so wr_issue reads the ROM directly when wr_start is high.
+  assign wr_start = pass_q && !wr_active_q && !check_pass_q && (rows_issued_q != rows_done_q);
+  assign wr_issue = wr_start || wr_active_q;
+  assign wr_bank = wr_start ? next_bank(wr_bank_q) : wr_bank_q;
+  assign wr_base = wr_start ? ROW_BASE[wr_rom_idx] : wr_base_q;
+  assign wr_deg = wr_start ? ROW_DEG[wr_rom_idx] : wr_deg_q;
+  assign wr_slot = wr_start ? '0 : wr_slot_q;
+  assign pass_done = pass_q && rd_end_q && !rd_active_q && (rows_checked_q == rows_started_q) &&
+      (check_pass_q || rows_written_q == rows_started_q);
+
+  // EDGE FRONT END
+  // The edge control moves beside the ROM and shift stages and holds with
+  // them while the scoreboard stalls.
+  edge_ctl_t                   edge_f1_q;
+  edge_ctl_t                   edge_f2_q;
+  edge_ctl_t                   edge_f3_q;
+  logic      [      COL_W-1:0] col_f3;
+  logic      [       ZC_W-1:0] shift_f3;
+  logic      [EDGE_ADDR_W-1:0] rd_edge_addr;
+  logic      [EDGE_ADDR_W-1:0] wr_edge_addr;
+  logic      [       ZC_W-1:0] rot_f3;
+  logic      [       ZC_W-1:0] rel_shift_f3;
+
+  assign rd_edge_addr = rd_base_q + EDGE_ADDR_W'(rd_edge_q);
+  assign wr_edge_addr = wr_base + EDGE_ADDR_W'(wr_slot);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edge_f1_q <= '0;
+      edge_f2_q <= '0;
+      edge_f3_q <= '0;
+    end else if (advance) begin
+      edge_f1_q <= '{
+          valid: edge_issue,
+          row: rd_row_q,
+          bank: rd_bank_q,
+          init: (iter_q + rd_iter_q == '0) && !check_pass_q,
+          edge_idx: rd_edge_q,
+          first: (rd_edge_q == '0),
+          last: (rd_edge_q == rd_deg_q - 1'b1)
+      };
+      edge_f2_q <= edge_f1_q;
+      edge_f3_q <= edge_f2_q;
+    end
+  end
+
+  wz_ldpc_shift u_shift (
+      .clk_i    (clk_i),
+      .advance_i(advance),
+      .valid_i  (edge_issue),
+      .addr_i   (rd_edge_addr),
+      .ils_i    (ils_q),
+      .tz_i     (tz_q),
+      .odd_idx_i(odd_idx_q),
+      .col_o    (col_f3),
+      .shift_o  (shift_f3)
+  );
+
+  // WRITE-BACK SCOREBOARD
+  // A column is pending from the read of an edge until its write-back enters
+  // the datapath, which forwards the new value to a read that comes before the
+  // RAM is written. An edge that reaches the last front-end stage with its
+  // column pending holds the whole front end.
+  logic [CW_COLS-1:0] pending_q;
+
+  assign stall   = edge_f3_q.valid && pending_q[col_f3];
+  assign advance = !stall;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else begin
+      if (wb_valid_i) begin
+        pending_q[wb_col_i] <= 1'b0;
+      end
+      if (edge_f3_q.valid && !stall && !check_pass_q) begin
+        pending_q[col_f3] <= 1'b1;
+      end
+    end
+  end
+
+  // COLUMN ROTATION
+  // Every posterior column is stored rotated by the shift of the edge that
+  // wrote it last, so a read rotates by the difference only.
+  logic [  CW_COLS-1:0][      ZC_W-1:0]            rot_q;
+  logic [ROW_BANKS-1:0][MAX_DEGREE-1:0][COL_W-1:0] edge_col_q;
+  logic [ROW_BANKS-1:0][MAX_DEGREE-1:0][ ZC_W-1:0] edge_shift_q;
+  logic [   EDGE_W-1:0]                            wr_edge;
+  logic [    COL_W-1:0]                            wr_col;
+
+  assign rot_f3 = rot_q[col_f3];
+  assign rel_shift_f3 = (shift_f3 >= rot_f3) ? shift_f3 - rot_f3 : shift_f3 + zc_q - rot_f3;
+  assign wr_edge = EDGE_WR[wr_edge_addr];
+  assign wr_col = edge_col_q[wr_bank][wr_edge];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rot_q <= '0;
+    end else if (state_q == ST_SETUP) begin
+      rot_q <= '0;
+    end else if (wr_issue) begin
+      rot_q[wr_col] <= edge_shift_q[wr_bank][wr_edge];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (edge_f3_q.valid && !stall) begin
+      edge_col_q[edge_f3_q.bank][edge_f3_q.edge_idx]   <= col_f3;
+      edge_shift_q[edge_f3_q.bank][edge_f3_q.edge_idx] <= shift_f3;
+    end
+  end
+
+  // DATAPATH COMMANDS
+  logic [      4:0] ro_col_q;
+  logic             ro_issue;
+  logic [OUT_W-1:0] ro_outstanding_q;
+  logic [ ZC_W-1:0] ro_rot;
+  logic             rd_cmd;
+
+  assign ro_issue = (state_q == ST_RO) && (ro_outstanding_q < OUT_W'(RO_DEPTH));
+  assign ro_rot   = rot_q[ro_col_q];
+  assign rd_cmd   = edge_f3_q.valid && !stall;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dp_rd_valid_o   <= 1'b0;
+      dp_rd_readout_o <= 1'b0;
+      dp_rd_first_o   <= 1'b0;
+      dp_rd_last_o    <= 1'b0;
+      dp_wr_valid_o   <= 1'b0;
+      dp_wr_first_o   <= 1'b0;
+      dp_wr_last_o    <= 1'b0;
+    end else begin
+      dp_rd_valid_o   <= rd_cmd || ro_issue;
+      dp_rd_readout_o <= ro_issue;
+      dp_rd_first_o   <= rd_cmd && edge_f3_q.first;
+      dp_rd_last_o    <= rd_cmd ? edge_f3_q.last : (ro_col_q == sys_cols - 1'b1);
+      dp_wr_valid_o   <= wr_issue;
+      dp_wr_first_o   <= (wr_slot == '0);
+      dp_wr_last_o    <= (wr_slot == wr_deg - 1'b1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    dp_rd_row_o   <= edge_f3_q.row;
+    dp_rd_bank_o  <= edge_f3_q.bank;
+    dp_rd_edge_o  <= edge_f3_q.edge_idx;
+    dp_rd_init_o  <= edge_f3_q.init;
+    dp_rd_check_o <= check_pass_q;
+    if (rd_cmd) begin
+      dp_rd_col_o   <= col_f3;
+      dp_rd_shift_o <= rel_shift_f3;
+    end else begin
+      dp_rd_col_o   <= COL_W'(ro_col_q);
+      dp_rd_shift_o <= (ro_rot == '0) ? '0 : zc_q - ro_rot;
+    end
+    dp_wr_col_o  <= wr_col;
+    dp_wr_edge_o <= wr_edge;
+    dp_wr_bank_o <= wr_bank;
+  end
+
+  // READOUT
+  logic ro_final_q;  // output pass, otherwise a CRC check after an iteration
+  logic no_data;
+  logic any_data_q;
+  logic syn_ok_q;
+  logic crc_ok_q;
+  logic crc_pass;
+
+  assign no_data   = !any_data_q;
+  assign ro_emit_o = ro_final_q;
+  assign ro_crc_o  = crc_en_q;
+  assign crc_pass  = ro_crc_zero_i && (!ro_all_zero_i || converged_q) && !no_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ro_outstanding_q <= '0;
+    end else begin
+      ro_outstanding_q <= ro_outstanding_q + OUT_W'(ro_issue) - OUT_W'(ro_pop_i);
+    end
+  end
+
+  // READER AND WRITER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_row_q       <= '0;
+      rd_active_q    <= 1'b0;
+      rd_started_q   <= 1'b0;
+      rd_end_q       <= 1'b0;
+      rd_iter_q      <= '0;
+      iter_first_q   <= '0;
+      rd_base_q      <= '0;
+      rd_deg_q       <= '0;
+      rd_edge_q      <= '0;
+      rd_bank_q      <= '0;
+      bank_row_q     <= '0;
+      rows_started_q <= '0;
+      rows_done_q    <= '0;
+      rows_checked_q <= '0;
+      rows_issued_q  <= '0;
+      rows_written_q <= '0;
+      wr_base_q      <= '0;
+      wr_deg_q       <= '0;
+      wr_slot_q      <= '0;
+      wr_active_q    <= 1'b0;
+      wr_bank_q      <= '0;
+    end else if (!pass_q) begin
+      // Both sides restart on bank 0 at every pass.
+      rd_started_q   <= 1'b0;
+      rd_end_q       <= 1'b0;
+      rd_iter_q      <= '0;
+      rd_bank_q      <= 2'(ROW_BANKS - 1);
+      wr_bank_q      <= 2'(ROW_BANKS - 1);
+      rows_started_q <= '0;
+      rows_done_q    <= '0;
+      rows_checked_q <= '0;
+      rows_issued_q  <= '0;
+      rows_written_q <= '0;
+    end else begin
+      if (edge_issue) begin
+        rd_edge_q <= rd_edge_q + 1'b1;
+        if (rd_last_edge) begin
+          rd_active_q <= 1'b0;
+        end
+      end
+      if (rd_start) begin
+        if (rd_started_q && !next_row_valid) begin
+          rd_iter_q <= rd_iter_q + 1'b1;
+        end
+        if (row_abort || !(next_row_valid || chain)) begin
+          rd_end_q <= 1'b1;
+        end else begin
+          iter_first_q[rows_started_q] <= start_row_first;
+          rd_row_q                     <= start_row;
+          rd_started_q                 <= 1'b1;
+          rd_active_q                  <= 1'b1;
+          rd_base_q                    <= ROW_BASE[start_rom_idx];
+          rd_deg_q                     <= ROW_DEG[start_rom_idx];
+          rd_edge_q                    <= '0;
+          rd_bank_q                    <= rd_bank_next;
+          bank_row_q[rd_bank_next]     <= start_row;
+          rows_started_q               <= rows_started_q + 1'b1;
+        end
+      end
+
+      if (row_cnu_i) begin
+        rows_done_q <= rows_done_q + 1'b1;
+      end
+      if (row_done_i) begin
+        rows_checked_q <= rows_checked_q + 1'b1;
+      end
+      if (wr_done_i) begin
+        rows_written_q <= rows_written_q + 1'b1;
+      end
+
+      if (wr_start) begin
+        wr_bank_q <= wr_bank;
+        wr_base_q <= wr_base;
+        wr_deg_q  <= wr_deg;
+      end
+      if (wr_issue) begin
+        wr_slot_q <= wr_slot + 1'b1;
+        if (wr_slot == wr_deg - 1'b1) begin
+          wr_active_q   <= 1'b0;
+          rows_issued_q <= rows_issued_q + 1'b1;
+        end else begin
+          wr_active_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // MAIN SEQUENCE
+  logic converged_now;
+  logic run_q;  // keeps start_ready_o low in reset
+
+  assign converged_now = !parity_fail_q && !changed_q;
+  assign start_ready_o = run_q && (state_q == ST_IDLE);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= ST_IDLE;
+      run_q         <= 1'b0;
+      pass_q        <= 1'b0;
+      check_pass_q  <= 1'b0;
+      iter_q        <= '0;
+      parity_fail_q <= 1'b0;
+      changed_q     <= 1'b0;
+      converged_q   <= 1'b0;
+      ro_col_q      <= '0;
+      ro_final_q    <= 1'b0;
+      ro_start_o    <= 1'b0;
+      any_data_q    <= 1'b0;
+      syn_ok_q      <= 1'b0;
+      crc_ok_q      <= 1'b0;
+      aborted_q     <= 1'b0;
+      load_done_o   <= 1'b0;
+      blk_done_o    <= 1'b0;
+      res_valid_o   <= 1'b0;
+    end else begin
+      run_q       <= 1'b1;
+      ro_start_o  <= 1'b0;
+      load_done_o <= 1'b0;
+      blk_done_o  <= 1'b0;
+      if (ld_nonzero_i) begin
+        any_data_q <= 1'b1;
+      end
+      // Flags restart with the first row of every iteration, so a chained pass
+      // leaves those of its last iteration.
+      if (row_done_i) begin
+        parity_fail_q <= row_parity_i || (parity_fail_q && !iter_first_q[rows_checked_q]);
+      end
+      if (wr_done_i) begin
+        changed_q <= wr_changed_i || (changed_q && !iter_first_q[rows_written_q]);
+      end
+      if (rd_start && row_abort) begin
+        aborted_q <= 1'b1;
+      end
+
+      unique case (state_q)
+        ST_IDLE: begin
+          if (start_valid_i && start_ready_o) begin
+            state_q       <= ST_SETUP;
+            iter_q        <= '0;
+            check_pass_q  <= 1'b0;
+            parity_fail_q <= 1'b0;
+            changed_q     <= 1'b0;
+            converged_q   <= 1'b0;
+            any_data_q    <= 1'b0;
+            syn_ok_q      <= 1'b0;
+            crc_ok_q      <= 1'b0;
+            aborted_q     <= 1'b0;
+            ro_final_q    <= 1'b0;
+          end
+        end
+
+        ST_SETUP: begin
+          if (skip_block) begin
+            load_done_o <= 1'b1;
+            aborted_q   <= job_abort;
+            state_q     <= ST_RESULT;
+            res_valid_o <= 1'b1;
+          end else begin
+            state_q <= ST_LOAD;
+          end
+        end
+
+        ST_LOAD: begin
+          if (load_last) begin
+            load_done_o <= 1'b1;
+            pass_q      <= 1'b1;
+            state_q     <= ST_PASS;
+          end
+        end
+
+        ST_PASS: begin
+          if (pass_done) begin
+            pass_q <= 1'b0;
+            if (!check_pass_q) begin
+              iter_q <= iter_q + rd_iter_q;
+            end
+            if (aborted_q) begin
+              state_q     <= ST_RESULT;
+              res_valid_o <= 1'b1;
+            end else if (check_pass_q) begin
+              syn_ok_q   <= !parity_fail_q;
+              ro_col_q   <= '0;
+              ro_start_o <= 1'b1;
+              ro_final_q <= 1'b1;
+              state_q    <= ST_RO;
+            end else begin
+              state_q <= ST_ITER;
+            end
+          end
+        end
+
+        ST_ITER: begin
+          converged_q <= converged_now;
+          if ((et_mode_q == ET_SYNDROME && converged_now) || iter_q == max_iter_q) begin
+            state_q <= ST_FINISH;
+          end else if (et_mode_q == ET_CRC && crc_en_q && !no_data) begin
+            ro_col_q   <= '0;
+            ro_start_o <= 1'b1;
+            ro_final_q <= 1'b0;
+            state_q    <= ST_RO;
+          end else begin
+            parity_fail_q <= 1'b0;
+            changed_q     <= 1'b0;
+            pass_q        <= 1'b1;
+            state_q       <= ST_PASS;
+          end
+        end
+
+        ST_FINISH: begin
+          if (converged_q) begin
+            syn_ok_q   <= 1'b1;
+            ro_col_q   <= '0;
+            ro_start_o <= 1'b1;
+            ro_final_q <= 1'b1;
+            state_q    <= ST_RO;
+          end else begin
+            check_pass_q  <= 1'b1;
+            parity_fail_q <= 1'b0;
+            pass_q        <= 1'b1;
+            state_q       <= ST_PASS;
+          end
+        end
+
+        ST_RO: begin
+          if (ro_issue) begin
+            ro_col_q <= ro_col_q + 1'b1;
+            if (ro_col_q == sys_cols - 1'b1) begin
+              state_q <= ST_RO_WAIT;
+            end
+          end
+        end
+
+        ST_RO_WAIT: begin
+          if (ro_done_i) begin
+            if (ro_final_q) begin
+              crc_ok_q    <= crc_en_q && crc_pass;
+              state_q     <= ST_RESULT;
+              res_valid_o <= 1'b1;
+            end else if (crc_pass) begin
+              state_q <= ST_FINISH;
+            end else begin
+              parity_fail_q <= 1'b0;
+              changed_q     <= 1'b0;
+              pass_q        <= 1'b1;
+              state_q       <= ST_PASS;
+            end
+          end
+        end
+
+        ST_RESULT: begin
+          if (res_ready_i) begin
+            res_valid_o <= 1'b0;
+            blk_done_o  <= 1'b1;
+            state_q     <= ST_IDLE;
+          end
+        end
+
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // RESULT
+  logic decoded;
+
+  assign decoded = !skip_block && !aborted_q;
+
+  always_comb begin
+    res_o            = '0;
+    res_o.rob        = rob_q;
+    res_o.info       = info_q;
+    res_o.iterations = iter_q;
+    res_o.decoded    = decoded;
+    if (aborted_q) begin
+      res_o.info.flags[BF_ABORTED] = 1'b1;
+    end
+    if (decoded) begin
+      res_o.syn_ok  = syn_ok_q && !no_data;
+      res_o.crc_ok  = crc_ok_q;
+      res_o.no_data = no_data;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_valid_o && !res_ready_i |=>
+                   res_valid_o && $stable(
+      res_o
+  ))
+  else $error("wz_ldpc_ctl: result changed while stalled");
+  assert property (@(posedge clk_i) !rst_ni |-> !start_ready_o && !res_valid_o && !rd_valid_o)
+  else $error("wz_ldpc_ctl: handshake active in reset");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != ST_IDLE |->
+                   iter_q <= max_iter_q)
+  else $error("wz_ldpc_ctl: iteration bound exceeded");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_active_q |->
+                   rd_edge_addr < EDGE_ADDR_W'(NUM_EDGES) && rd_deg_q != '0)
+  else $error("wz_ldpc_ctl: edge address out of range");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_issue |->
+                   wr_edge_addr < EDGE_ADDR_W'(NUM_EDGES) && wr_edge < wr_deg)
+  else $error("wz_ldpc_ctl: write-back edge out of range");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_valid_i |-> pending_q[wb_col_i])
+  else $error("wz_ldpc_ctl: write-back landed on a column that was not pending");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_q && !check_pass_q |->
+                   rows_started_q - rows_issued_q <= 3'(ROW_BANKS))
+  else $error("wz_ldpc_ctl: more rows in flight than banks");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !pass_q |-> pending_q == '0 &&
+                   !wr_active_q && !rd_active_q)
+  else $error("wz_ldpc_ctl: write-back still pending outside a pass");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_cmd && !check_pass_q |->
+                   !(wr_issue && wr_col == col_f3))
+  else $error("wz_ldpc_ctl: column read while its write-back is issued");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_o |-> rd_col_o < COL_W'(SB_COLS))
+  else $error("wz_ldpc_ctl: soft-buffer column out of range");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_outstanding_q <= OUT_W'(RO_DEPTH))
+  else $error("wz_ldpc_ctl: readout credit overrun");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) edge_f3_q.valid |-> shift_f3 < zc_q)
+  else $error("wz_ldpc_ctl: shift not reduced below Zc");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_active_q |-> active_q[rd_row_q])
+  else $error("wz_ldpc_ctl: inactive row scheduled");
+`endif
+
+endmodule
