@@ -1,0 +1,2 @@
+rtl/jobq/wz_jobq_regs.sv
+rtl/jobq/wz_jobq.sv

@@ -1,0 +1,2 @@
+rtl/seg/wz_seg_div.sv
+rtl/seg/wz_seg.sv

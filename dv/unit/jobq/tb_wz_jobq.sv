@@ -1,0 +1,947 @@
+// Directed testbench of the job queue with the segmentation engine attached.
+module tb_wz_jobq;
+  import wz_pkg::*;
+
+`ifdef LANES
+  localparam int unsigned LANES = `LANES;
+`else
+  localparam int unsigned LANES = 384;
+`endif
+  localparam wz_cfg_t CFG = '{
+      lanes: LANES,
+      engines: 2,
+      job_slots: NUM_SLOTS,
+      rob_entries: ROB_ENTRIES,
+      max_cb: MAX_CB,
+      tag_w: TAG_W,
+      sys_id_w: SYS_ID_W,
+      harq_id_w: HARQ_ID_W,
+      harq_stride: HARQ_STRIDE
+  };
+  localparam longint unsigned WATCHDOG = 200_000;
+
+  // REGISTER OFFSETS
+  localparam logic [11:0] R_ID = 12'h000;
+  localparam logic [11:0] R_CTRL = 12'h004;
+  localparam logic [11:0] R_STATUS = 12'h008;
+  localparam logic [11:0] R_RESTART = 12'h00C;
+  localparam logic [11:0] R_DESC_BASE_LO = 12'h010;
+  localparam logic [11:0] R_DESC_BASE_HI = 12'h014;
+  localparam logic [11:0] R_RING_LOG2 = 12'h018;
+  localparam logic [11:0] R_DESC_TAIL = 12'h01C;
+  localparam logic [11:0] R_DESC_HEAD = 12'h020;
+  localparam logic [11:0] R_CMPL_BASE_LO = 12'h024;
+  localparam logic [11:0] R_CMPL_BASE_HI = 12'h028;
+  localparam logic [11:0] R_CMPL_HEAD = 12'h02C;
+  localparam logic [11:0] R_CMPL_TAIL = 12'h030;
+  localparam logic [11:0] R_IRQ_STATUS = 12'h040;
+  localparam logic [11:0] R_IRQ_ENABLE = 12'h044;
+  localparam logic [11:0] R_FATAL_INDEX = 12'h048;
+  localparam logic [11:0] R_ABORT = 12'h050;
+  localparam logic [11:0] R_ABORT_STATUS = 12'h054;
+  localparam logic [11:0] R_DTX_THRESH = 12'h060;
+  localparam logic [11:0] R_TIMEOUT = 12'h064;
+  localparam logic [11:0] R_CNT_DONE = 12'h070;
+  localparam logic [11:0] R_CNT_REJECTED = 12'h074;
+  localparam logic [11:0] R_CNT_DROPPED = 12'h078;
+  localparam logic [11:0] R_CNT_BLK_FAIL = 12'h07C;
+  localparam logic [11:0] R_CNT_HARQ_ERR = 12'h080;
+
+  localparam logic [47:0] DESC_BASE = 48'h0001_2345_6000;
+  localparam logic [47:0] CMPL_BASE = 48'h0000_7700_0020;
+
+  // DESCRIPTOR AS SOFTWARE WRITES IT
+  typedef struct {
+    logic [15:0] tag;
+    logic [1:0]  crc;
+    logic        bg2;
+    logic        lbrm;
+    logic        combine;
+    logic [1:0]  rv;
+    logic [3:0]  qm;
+    logic [2:0]  layers;
+    logic [8:0]  zc;
+    logic [5:0]  max_iter;
+    logic [1:0]  et;
+    logic [4:0]  offset;
+    logic [31:0] tbs;
+    logic [31:0] g;
+    logic [31:0] n_ref;
+    logic [30:0] c_init;
+    logic [15:0] harq_id;
+    logic [63:0] harq_base;
+    logic [63:0] out_addr;
+    logic [63:0] rpt_addr;
+    logic [63:0] cookie;
+  } desc_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  apb_req_t apb_req;
+  apb_rsp_t apb_rsp;
+  axi_sys_req_t axi_req;
+  axi_sys_rsp_t axi_rsp;
+  wz_seg_req_t seg_req;
+  logic seg_req_valid;
+  logic seg_req_ready;
+  wz_seg_rsp_t seg_rsp;
+  logic seg_rsp_valid;
+  logic seg_rsp_ready;
+  wz_job_t [NUM_SLOTS-1:0] job_table;
+  wz_regs_t regs;
+  wz_ing_flags_t ing_flags;
+  logic ing_flags_valid;
+  wz_events_t events;
+  logic [SLOT_W-1:0] cmpl_start_slot;
+  logic cmpl_start_valid;
+  wz_cmpl_done_t cmpl_done;
+  logic cmpl_done_valid;
+  logic irq;
+
+  wz_jobq #(
+      .CFG      (CFG),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t),
+      .axi_req_t(axi_sys_req_t),
+      .axi_rsp_t(axi_sys_rsp_t),
+      .seg_req_t(wz_seg_req_t),
+      .seg_rsp_t(wz_seg_rsp_t)
+  ) dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .apb_req_i         (apb_req),
+      .apb_rsp_o         (apb_rsp),
+      .axi_req_o         (axi_req),
+      .axi_rsp_i         (axi_rsp),
+      .seg_req_o         (seg_req),
+      .seg_req_valid_o   (seg_req_valid),
+      .seg_req_ready_i   (seg_req_ready),
+      .seg_rsp_i         (seg_rsp),
+      .seg_rsp_valid_i   (seg_rsp_valid),
+      .seg_rsp_ready_o   (seg_rsp_ready),
+      .job_table_o       (job_table),
+      .regs_o            (regs),
+      .ing_flags_i       (ing_flags),
+      .ing_flags_valid_i (ing_flags_valid),
+      .events_i          (events),
+      .cmpl_start_slot_i (cmpl_start_slot),
+      .cmpl_start_valid_i(cmpl_start_valid),
+      .cmpl_done_i       (cmpl_done),
+      .cmpl_done_valid_i (cmpl_done_valid),
+      .irq_o             (irq)
+  );
+
+  wz_seg #(
+      .CFG  (CFG),
+      .req_t(wz_seg_req_t),
+      .rsp_t(wz_seg_rsp_t)
+  ) u_seg (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .req_i      (seg_req),
+      .req_valid_i(seg_req_valid),
+      .req_ready_o(seg_req_ready),
+      .rsp_o      (seg_rsp),
+      .rsp_valid_o(seg_rsp_valid),
+      .rsp_ready_i(seg_rsp_ready)
+  );
+
+  always #1ns clk = ~clk;
+
+  int unsigned passed;
+  int unsigned failed;
+  longint unsigned cycle;
+  int unsigned seg_requests;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (seg_req_valid && seg_req_ready) seg_requests <= seg_requests + 1;
+  end
+
+  // WATCHDOG
+  initial begin
+    cycle = 0;
+    wait (cycle == WATCHDOG);
+    $display("watchdog: test still running after %0d cycles", WATCHDOG);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+  // CHECKS
+  task automatic check(string what, logic [63:0] got, logic [63:0] want);
+    if (got === want) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %s: got 0x%0h, expected 0x%0h", what, got, want);
+    end
+  endtask
+
+  // APB MASTER
+  // Inputs change at the falling edge and the response is sampled half a phase later.
+  logic stray_with_access;
+
+  task automatic apb_access(logic write, logic [11:0] addr, logic [31:0] wdata,
+                            output logic [31:0] rdata);
+    @(negedge clk);
+    apb_req.psel = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.pwrite = write;
+    apb_req.paddr = addr;
+    apb_req.pwdata = wdata;
+    apb_req.pstrb = 4'hF;
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    if (stray_with_access) events.stray_beat = 1'b1;
+    #0.5ns;
+    if (!apb_rsp.pready) begin
+      failed++;
+      $display("FAIL apb: PREADY low in the access phase at 0x%0h", addr);
+    end
+    if (apb_rsp.pslverr) begin
+      failed++;
+      $display("FAIL apb: PSLVERR at 0x%0h", addr);
+    end
+    rdata = apb_rsp.prdata;
+    @(negedge clk);
+    apb_req.psel = 1'b0;
+    apb_req.penable = 1'b0;
+    events.stray_beat = 1'b0;
+  endtask
+
+  task automatic apb_write(logic [11:0] addr, logic [31:0] data);
+    logic [31:0] unused;
+    apb_access(1'b1, addr, data, unused);
+  endtask
+
+  task automatic apb_read(logic [11:0] addr, output logic [31:0] data);
+    apb_access(1'b0, addr, '0, data);
+  endtask
+
+  task automatic expect_reg(logic [11:0] addr, logic [31:0] want);
+    logic [31:0] value;
+    apb_read(addr, value);
+    check($sformatf("register 0x%03h", addr), 64'(value), 64'(want));
+  endtask
+
+  // MEMORY AND AXI READ SLAVE
+  logic [127:0] memory[longint unsigned];
+  bit error_beat[longint unsigned];
+  logic [47:0] ar_seen[$];
+
+  function automatic logic [127:0] desc_beat(desc_t d, int unsigned beat);
+    logic [511:0] image;
+    image = '0;
+    image[15:0] = d.tag;
+    image[17:16] = d.crc;
+    image[18] = d.bg2;
+    image[19] = d.lbrm;
+    image[20] = d.combine;
+    image[22:21] = d.rv;
+    image[27:24] = d.qm;
+    image[30:28] = d.layers;
+    image[32+:9] = d.zc;
+    image[32+16+:6] = d.max_iter;
+    image[32+22+:2] = d.et;
+    image[32+24+:5] = d.offset;
+    image[64+:32] = d.tbs;
+    image[96+:32] = d.g;
+    image[128+:32] = d.n_ref;
+    image[160+:31] = d.c_init;
+    image[192+:16] = d.harq_id;
+    image[256+:64] = d.harq_base;
+    image[320+:64] = d.out_addr;
+    image[384+:64] = d.rpt_addr;
+    image[448+:64] = d.cookie;
+    return image[128*beat+:128];
+  endfunction
+
+  task automatic place(int unsigned index, desc_t d, int ring_size);
+    longint unsigned addr;
+    addr = longint'(DESC_BASE) + 64 * (index % ring_size);
+    for (int unsigned beat = 0; beat < 4; beat++) begin
+      memory[(addr>>4)+beat] = desc_beat(d, beat);
+      error_beat[(addr>>4)+beat] = 1'b0;
+    end
+  endtask
+
+  initial begin
+    axi_rsp = '0;
+    wait (rst_n);
+    forever begin
+      longint unsigned line;
+      @(negedge clk);
+      axi_rsp.ar_ready = ($urandom_range(0, 2) != 0);
+      if (!(axi_req.ar_valid && axi_rsp.ar_ready)) continue;
+      ar_seen.push_back(axi_req.ar.addr);
+      if (axi_req.ar.id != 0 || axi_req.ar.len != 3 || axi_req.ar.size != 4 ||
+          axi_req.ar.burst != BURST_INCR || axi_req.ar.lock || axi_req.ar.cache != 0 ||
+          axi_req.ar.prot != 0 || axi_req.ar.qos != 0) begin
+        failed++;
+        $display("FAIL ar: wrong burst attributes");
+      end
+      line = longint'(axi_req.ar.addr) >> 4;
+      @(negedge clk);
+      axi_rsp.ar_ready = 1'b0;
+      for (int unsigned beat = 0; beat < 4; beat++) begin
+        repeat ($urandom_range(0, 2)) @(negedge clk);
+        axi_rsp.r_valid = 1'b1;
+        axi_rsp.r.id = '0;
+        axi_rsp.r.data = memory.exists(line + beat) ? memory[line+beat] : '0;
+        axi_rsp.r.resp = error_beat.exists(line + beat) && error_beat[line+beat] ? RESP_SLVERR :
+            RESP_OKAY;
+        axi_rsp.r.last = (beat == 3);
+        if (!axi_req.r_ready) begin
+          failed++;
+          $display("FAIL r: RREADY low while a read is outstanding");
+        end
+        while (!axi_req.r_ready) @(negedge clk);
+        @(negedge clk);
+        axi_rsp.r_valid = 1'b0;
+      end
+    end
+  end
+
+  // COMPLETION SIDE
+  task automatic complete(int unsigned index, logic ok);
+    @(negedge clk);
+    cmpl_start_slot  = SLOT_W'(index);
+    cmpl_start_valid = 1'b1;
+    @(negedge clk);
+    cmpl_start_valid = 1'b0;
+    repeat (2) @(negedge clk);
+    cmpl_done.slot = SLOT_W'(index);
+    cmpl_done.ok = ok;
+    cmpl_done_valid = 1'b1;
+    @(negedge clk);
+    cmpl_done_valid = 1'b0;
+  endtask
+
+  task automatic wait_validated(int unsigned index);
+    int unsigned slot;
+    int unsigned limit;
+    slot  = index % NUM_SLOTS;
+    limit = 0;
+    while (!(job_table[slot].busy && job_table[slot].ready && job_table[slot].idx == 16'(index))) begin
+      @(negedge clk);
+      limit++;
+      if (limit > 5000) begin
+        failed++;
+        $display("FAIL job %0d: not validated", index);
+        return;
+      end
+    end
+  endtask
+
+  task automatic expect_job(int unsigned index, status_e want, logic [15:0] tag);
+    wz_job_t entry;
+    wait_validated(index);
+    entry = job_table[index%NUM_SLOTS];
+    check($sformatf("job %0d status", index), 64'(entry.status), 64'(want));
+    check($sformatf("job %0d accepted", index), 64'(entry.accepted), 64'(want == ST_OK));
+    check($sformatf("job %0d tag", index), 64'(entry.desc.tag), 64'(tag));
+    check($sformatf("job %0d idx", index), 64'(entry.idx), 64'(index));
+  endtask
+
+  // A base graph 1 job with TBS 4000 and CRC24A, for which TS 38.212 gives C 1, K' 4024 and Zc 192.
+  function automatic desc_t good(logic [15:0] tag);
+    desc_t d;
+    d.tag = tag;
+    d.crc = 2'd0;
+    d.bg2 = 1'b0;
+    d.lbrm = 1'b0;
+    d.combine = 1'b0;
+    d.rv = 2'd0;
+    d.qm = 4'd2;
+    d.layers = 3'd1;
+    d.zc = 9'd192;
+    d.max_iter = 6'd8;
+    d.et = 2'd1;
+    d.offset = 5'd2;
+    d.tbs = 32'd4000;
+    d.g = 32'd2000;
+    d.n_ref = 32'd0;
+    d.c_init = 31'h1234;
+    d.harq_id = 16'h55;
+    d.harq_base = 64'h0000_0010_0000_0000;
+    d.out_addr = 64'h0000_0020_0000_0010;
+    d.rpt_addr = 64'h0000_0030_0000_0020;
+    d.cookie = 64'hC0DE_0000_0000_0000 | 64'(tag);
+    return d;
+  endfunction
+
+  // JOB BATCHES
+  // Software never places a descriptor more than the ring size ahead of the jobs it retired.
+  int unsigned next_index;
+  int unsigned ring_size;
+  int unsigned done_count;
+  status_e want_status[int unsigned];
+  logic [15:0] want_tag[int unsigned];
+
+  task automatic post(desc_t d);
+    place(next_index, d, ring_size);
+    next_index++;
+  endtask
+
+  task automatic ring_doorbell();
+    apb_write(R_DESC_TAIL, 32'(next_index));
+  endtask
+
+  // Checks the oldest job, completes it and consumes its completion.
+  task automatic retire_one();
+    if (want_status.exists(done_count)) begin
+      expect_job(done_count, want_status[done_count], want_tag[done_count]);
+    end else begin
+      wait_validated(done_count);
+    end
+    complete(done_count % NUM_SLOTS, 1'b1);
+    done_count++;
+    apb_write(R_CMPL_TAIL, 32'(done_count));
+  endtask
+
+  task automatic complete_all_until(int unsigned index);
+    while (done_count < index) retire_one();
+  endtask
+
+  task automatic run_batch(desc_t list[$], status_e want[$]);
+    foreach (list[i]) begin
+      while (next_index - done_count >= ring_size) retire_one();
+      want_status[next_index] = want[i];
+      want_tag[next_index] = list[i].tag;
+      post(list[i]);
+      ring_doorbell();
+    end
+    complete_all_until(next_index);
+  endtask
+
+  // SEQUENCE
+  logic [31:0] value;
+
+  initial begin
+    desc_t d;
+    desc_t list[$];
+    status_e want[$];
+    int unsigned base_index;
+    int unsigned rejected;
+    logic [11:0] zero_regs[$] = '{
+        R_DESC_BASE_LO,
+        R_DESC_BASE_HI,
+        R_RING_LOG2,
+        R_DESC_TAIL,
+        R_DESC_HEAD,
+        R_CMPL_BASE_LO,
+        R_CMPL_BASE_HI,
+        R_CMPL_HEAD,
+        R_CMPL_TAIL,
+        R_IRQ_STATUS,
+        R_IRQ_ENABLE,
+        R_FATAL_INDEX,
+        R_ABORT_STATUS,
+        R_DTX_THRESH,
+        R_TIMEOUT,
+        R_CNT_DONE,
+        R_CNT_REJECTED,
+        R_CNT_DROPPED,
+        R_CNT_BLK_FAIL,
+        R_CNT_HARQ_ERR
+    };
+    logic [11:0] read_only_regs[$] = '{
+        R_ID,
+        R_STATUS,
+        R_DESC_HEAD,
+        R_CMPL_HEAD,
+        R_FATAL_INDEX,
+        R_ABORT_STATUS,
+        R_CNT_DONE,
+        R_CNT_REJECTED
+    };
+
+    apb_req = '0;
+    ing_flags = '0;
+    ing_flags_valid = 1'b0;
+    events = '0;
+    cmpl_start_slot = '0;
+    cmpl_start_valid = 1'b0;
+    cmpl_done = '0;
+    cmpl_done_valid = 1'b0;
+    stray_with_access = 1'b0;
+    passed = 0;
+    failed = 0;
+    seg_requests = 0;
+    next_index = 0;
+    done_count = 0;
+    ring_size = 8;
+
+    // reset
+    repeat (3) @(negedge clk);
+    check("reset pready", 64'(apb_rsp.pready), 0);
+    check("reset ar_valid", 64'(axi_req.ar_valid), 0);
+    check("reset r_ready", 64'(axi_req.r_ready), 0);
+    check("reset aw and w", 64'({axi_req.aw_valid, axi_req.w_valid, axi_req.b_ready}), 0);
+    check("reset seg valid", 64'({seg_req_valid, seg_rsp_ready}), 0);
+    check("reset irq", 64'(irq), 0);
+
+    // The first access starts in the cycle after reset release.
+    apb_req.psel = 1'b1;
+    apb_req.paddr = R_ID;
+    rst_n = 1'b1;
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    #0.5ns;
+    check("first access pready", 64'(apb_rsp.pready), 1);
+    check("first access data", 64'(apb_rsp.prdata), 64'h575A_0100);
+    @(negedge clk);
+    apb_req = '0;
+
+    // REGISTER RESET VALUES
+    expect_reg(R_ID, 32'h575A_0100);
+    expect_reg(R_CTRL, 0);
+    expect_reg(R_STATUS, 32'h4);
+    foreach (zero_regs[i]) expect_reg(zero_regs[i], 0);
+    expect_reg(12'h034, 0);
+    expect_reg(12'h0FC, 0);
+    expect_reg(12'hFFC, 0);
+
+    // RW FIELDS
+    apb_write(R_DESC_BASE_LO, 32'hFFFF_FFFF);
+    expect_reg(R_DESC_BASE_LO, 32'hFFFF_FFC0);
+    apb_write(R_DESC_BASE_HI, 32'hFFFF_FFFF);
+    expect_reg(R_DESC_BASE_HI, 32'h0000_FFFF);
+    apb_write(R_CMPL_BASE_LO, 32'hFFFF_FFFF);
+    expect_reg(R_CMPL_BASE_LO, 32'hFFFF_FFE0);
+    apb_write(R_CMPL_BASE_HI, 32'h0000_ABCD);
+    check("regs cmpl_base", 64'(regs.cmpl_base), 64'h0000_ABCD_FFFF_FFE0);
+    apb_write(R_RING_LOG2, 32'hFFFF_FFFD);
+    expect_reg(R_RING_LOG2, 32'hD);
+    check("ring_mask for log2 13", 64'(regs.ring_mask), 64'h1);
+    apb_write(R_RING_LOG2, 32'd12);
+    check("ring_mask for log2 12", 64'(regs.ring_mask), 64'hFFF);
+    apb_write(R_IRQ_ENABLE, 32'hFFFF_FFFF);
+    expect_reg(R_IRQ_ENABLE, 32'h7E);
+    apb_write(R_DTX_THRESH, 32'hFFFF_FFFF);
+    expect_reg(R_DTX_THRESH, 32'h7F);
+    apb_write(R_TIMEOUT, 32'hFFFF_FFFF);
+    expect_reg(R_TIMEOUT, 32'hFF_FFFF);
+    check("regs dtx and timeout", 64'({regs.dtx_thresh, regs.timeout}), 64'h7F_FFFFFF);
+    apb_write(R_CTRL, 32'hFFFF_FFFC);
+    expect_reg(R_CTRL, 0);
+    apb_write(R_CMPL_TAIL, 32'h1_2345);
+    expect_reg(R_CMPL_TAIL, 32'h2345);
+    expect_reg(R_IRQ_STATUS, 32'h1);
+    apb_write(R_CMPL_TAIL, 0);
+    // read-only registers keep their values
+    foreach (read_only_regs[i]) apb_write(read_only_regs[i], 32'hFFFF_FFFF);
+    expect_reg(R_ID, 32'h575A_0100);
+    expect_reg(R_STATUS, 32'h4);
+    expect_reg(R_DESC_HEAD, 0);
+    expect_reg(R_CMPL_HEAD, 0);
+    expect_reg(R_CNT_DONE, 0);
+    apb_write(R_IRQ_ENABLE, 0);
+    apb_write(R_DTX_THRESH, 0);
+    apb_write(R_TIMEOUT, 0);
+
+    // RING SETUP
+    apb_write(R_DESC_BASE_LO, DESC_BASE[31:0]);
+    apb_write(R_DESC_BASE_HI, 32'(DESC_BASE[47:32]));
+    apb_write(R_CMPL_BASE_LO, CMPL_BASE[31:0]);
+    apb_write(R_CMPL_BASE_HI, 32'(CMPL_BASE[47:32]));
+    apb_write(R_RING_LOG2, 3);
+    check("regs ring_mask", 64'(regs.ring_mask), 7);
+    check("regs cmpl_base", 64'(regs.cmpl_base), 64'(CMPL_BASE));
+    check("regs rings_running", 64'(regs.rings_running), 1);
+
+    // No fetch happens while RING_EN is clear.
+    post(good(16'h0100));
+    ring_doorbell();
+    repeat (40) @(negedge clk);
+    expect_reg(R_DESC_HEAD, 0);
+    check("no read while disabled", 64'(ar_seen.size()), 0);
+
+    // DOORBELL AND FETCH
+    apb_write(R_CTRL, 32'h3);
+    expect_job(0, ST_OK, 16'h0100);
+    begin
+      wz_job_t entry;
+      entry = job_table[0];
+      check("job 0 zc from segmentation", 64'(entry.seg.zc), 192);
+      check("job 0 code blocks", 64'(entry.seg.c), 1);
+      check("job 0 block CRC", 64'(entry.cb_crc_sel), 64'(CRC_SEL_24A));
+      check("job 0 offset", 64'(entry.offset), 2);
+      check("job 0 et", 64'(entry.et_mode), 64'(ET_SYNDROME));
+      check("job 0 cookie", 64'(entry.desc.cookie), 64'hC0DE_0000_0000_0100);
+      check("job 0 harq base", 64'(entry.desc.harq_base), 64'h0000_0010_0000_0000);
+      check("job 0 read address", 64'(ar_seen[0]), 64'(DESC_BASE));
+    end
+    expect_reg(R_DESC_HEAD, 1);
+    expect_reg(R_STATUS, {24'd0, 4'd1, 4'b0001});
+
+    // stream flags are ORed into the entry
+    @(negedge clk);
+    ing_flags = '{slot: 3'd0, truncated: 1'b1, overrun: 1'b0, timeout: 1'b0};
+    ing_flags_valid = 1'b1;
+    @(negedge clk);
+    ing_flags = '{slot: 3'd0, truncated: 1'b0, overrun: 1'b0, timeout: 1'b1};
+    @(negedge clk);
+    ing_flags_valid = 1'b0;
+    check("ingress flags", 64'({
+          job_table[0].ing_truncated, job_table[0].ing_overrun, job_table[0].ing_timeout}),
+          64'b101);
+
+    // completion raises CMPL
+    complete(0, 1'b1);
+    done_count = 1;
+    expect_reg(R_CMPL_HEAD, 1);
+    expect_reg(R_CNT_DONE, 1);
+    expect_reg(R_IRQ_STATUS, 1);
+    expect_reg(R_STATUS, 32'h5);
+    check("irq on completion", 64'(irq), 1);
+    apb_write(R_CMPL_TAIL, 1);
+    repeat (2) @(negedge clk);
+    check("irq after consumption", 64'(irq), 0);
+    expect_reg(R_IRQ_STATUS, 0);
+
+    // Several descriptors back to back, a second base graph 2 job with RV 3 and LBRM.
+    list.delete();
+    want.delete();
+    for (int unsigned i = 0; i < 5; i++) begin
+      d = good(16'h0200 + 16'(i));
+      d.rv = 2'(i);
+      list.push_back(d);
+      want.push_back(ST_OK);
+    end
+    // BG2, TBS 1000 with CRC16: B 1016, Kb 10, K' 1016 and Zc 104, N 5200.
+    d = good(16'h0210);
+    d.bg2 = 1'b1;
+    d.crc = 2'd1;
+    d.tbs = 32'd1000;
+    d.zc = 9'd104;
+    d.rv = 2'd3;
+    d.lbrm = 1'b1;
+    d.n_ref = 32'd1040;
+    d.qm = 4'd8;
+    d.layers = 3'd4;
+    d.g = 32'd3200;
+    list.push_back(d);
+    want.push_back(ST_OK);
+    base_index = next_index;
+    foreach (list[i]) post(list[i]);
+    ring_doorbell();
+    // the later descriptors are read while the first job is still in segmentation
+    wait_validated(base_index);
+    check("fetch runs ahead of validation", 64'(ar_seen.size()), 7);
+    for (int unsigned i = 1; i < 6; i++) wait_validated(base_index + i);
+    for (int unsigned i = 0; i < 6; i++) begin
+      check($sformatf("read address %0d", i), 64'(ar_seen[1+i]),
+            64'(DESC_BASE) + 64 * ((base_index + i) % 8));
+      expect_job(base_index + i, want[i], list[i].tag);
+    end
+    check("BG2 block CRC", 64'(job_table[(base_index+5)%8].cb_crc_sel), 64'(CRC_SEL_16));
+    expect_reg(R_STATUS, {24'd0, 4'd6, 4'b0001});
+    complete_all_until(next_index);
+
+    // VALIDATION RULES
+    list.delete();
+    want.delete();
+    d = good(16'h0300);
+    d.crc = 2'd3;
+    list.push_back(d);
+    want.push_back(ST_BAD_CRC_TYPE);
+    d = good(16'h0301);
+    d.tbs = 32'd3824;
+    list.push_back(d);
+    want.push_back(ST_BAD_CRC_TYPE);
+    d = good(16'h0302);
+    d.crc = 2'd1;
+    list.push_back(d);
+    want.push_back(ST_BAD_CRC_TYPE);
+    d = good(16'h0303);
+    d.crc = 2'd1;
+    d.tbs = 32'd0;
+    list.push_back(d);
+    want.push_back(ST_BAD_TBS);
+    d = good(16'h0304);
+    d.tbs = 32'd4004;
+    list.push_back(d);
+    want.push_back(ST_BAD_TBS);
+    d = good(16'h0305);
+    d.tbs = 32'd1_278_000;
+    list.push_back(d);
+    want.push_back(ST_BAD_TBS);
+    d = good(16'h0306);
+    d.crc = 2'd2;
+    d.tbs = 32'd8456;
+    list.push_back(d);
+    want.push_back(ST_BAD_TBS);
+    d = good(16'h0307);
+    d.zc = 9'd176;
+    list.push_back(d);
+    want.push_back(ST_BAD_ZC);
+    // BG1, TBS 8000: K' 8024 needs Zc 384, above a reduced lane count.
+    d = good(16'h0308);
+    d.tbs = 32'd8000;
+    d.zc = 9'd384;
+    list.push_back(d);
+    want.push_back(LANES < 384 ? ST_BAD_ZC : ST_OK);
+    // BG1, TBS 10000: C 2 and 10024 is not a multiple of 16. K' 5036 gives Zc 240.
+    d = good(16'h0309);
+    d.tbs = 32'd10000;
+    d.zc = 9'd240;
+    list.push_back(d);
+    want.push_back(ST_BAD_SEG_ALIGN);
+    // BG2, TBS 1275656: C 335, 1275680 = 2680 * 476, K' 3832 and Zc 384.
+    d = good(16'h030A);
+    d.bg2 = 1'b1;
+    d.tbs = 32'd1_275_656;
+    d.zc = 9'd384;
+    list.push_back(d);
+    want.push_back(LANES < 384 ? ST_BAD_ZC : ST_TOO_MANY_CB);
+    d = good(16'h030B);
+    d.qm = 4'd3;
+    d.offset = 5'd16;
+    list.push_back(d);
+    want.push_back(ST_BAD_QM);
+    d = good(16'h030C);
+    d.layers = 3'd5;
+    list.push_back(d);
+    want.push_back(ST_BAD_LAYERS);
+    d = good(16'h030D);
+    d.layers = 3'd0;
+    list.push_back(d);
+    want.push_back(ST_BAD_LAYERS);
+    d   = good(16'h030E);
+    d.g = 32'd0;
+    list.push_back(d);
+    want.push_back(ST_BAD_G);
+    d   = good(16'h030F);
+    d.g = 32'd2001;
+    list.push_back(d);
+    want.push_back(ST_BAD_G);
+    d   = good(16'h0310);
+    d.g = 32'd16_777_216;
+    list.push_back(d);
+    want.push_back(ST_BAD_G);
+    // BG1, TBS 10008: C 2 and aligned, K' 5040 and Zc 240. G' 1 is below C.
+    d = good(16'h0311);
+    d.tbs = 32'd10008;
+    d.zc = 9'd240;
+    d.g = 32'd2;
+    list.push_back(d);
+    want.push_back(ST_BAD_G);
+    d = good(16'h0312);
+    d.tbs = 32'd10008;
+    d.zc = 9'd240;
+    d.g = 32'd4;
+    list.push_back(d);
+    want.push_back(ST_OK);
+    d = good(16'h0313);
+    d.lbrm = 1'b1;
+    d.n_ref = 32'd4000;
+    list.push_back(d);
+    want.push_back(ST_BAD_NCB);
+    d = good(16'h0314);
+    d.lbrm = 1'b1;
+    d.n_ref = 32'd4224;
+    list.push_back(d);
+    want.push_back(ST_OK);
+    d = good(16'h0315);
+    d.max_iter = 6'd0;
+    list.push_back(d);
+    want.push_back(ST_BAD_ITER);
+    d = good(16'h0316);
+    d.max_iter = 6'd33;
+    list.push_back(d);
+    want.push_back(ST_BAD_ITER);
+    d = good(16'h0317);
+    d.et = 2'd3;
+    list.push_back(d);
+    want.push_back(ST_BAD_ET);
+    d = good(16'h0318);
+    d.crc = 2'd2;
+    d.et = 2'd2;
+    list.push_back(d);
+    want.push_back(ST_BAD_ET);
+    d = good(16'h0319);
+    d.offset = 5'd16;
+    list.push_back(d);
+    want.push_back(ST_BAD_OFFSET);
+    d = good(16'h031A);
+    d.harq_base[11] = 1'b1;
+    list.push_back(d);
+    want.push_back(ST_BAD_ALIGN);
+    d = good(16'h031B);
+    d.out_addr[3] = 1'b1;
+    list.push_back(d);
+    want.push_back(ST_BAD_ALIGN);
+    d = good(16'h031C);
+    d.rpt_addr[2] = 1'b1;
+    list.push_back(d);
+    want.push_back(ST_BAD_ALIGN);
+    d = good(16'h031D);
+    d.harq_base[63:48] = 16'hFFFF;
+    d.crc = 2'd2;
+    d.et = 2'd1;
+    list.push_back(d);
+    want.push_back(ST_OK);
+
+    base_index = next_index;
+    run_batch(list, want);
+    rejected = 0;
+    foreach (want[i]) if (want[i] != ST_OK) rejected++;
+    expect_reg(R_CNT_REJECTED, rejected);
+    expect_reg(R_IRQ_STATUS, 32'h40);
+    apb_write(R_IRQ_STATUS, 32'h40);
+    expect_reg(R_IRQ_STATUS, 0);
+
+    // DUPLICATE TAG
+    post(good(16'h0400));
+    post(good(16'h0400));
+    post(good(16'h0401));
+    ring_doorbell();
+    expect_job(next_index - 3, ST_OK, 16'h0400);
+    expect_job(next_index - 2, ST_DUP_TAG, 16'h0400);
+    expect_job(next_index - 1, ST_OK, 16'h0401);
+    complete_all_until(next_index);
+    rejected++;
+    expect_reg(R_IRQ_STATUS, 32'h40);
+    apb_write(R_IRQ_STATUS, 32'h40);
+
+    // DESCRIPTOR READ ERROR
+    base_index = next_index;
+    post(good(16'h0500));
+    error_beat[((longint'(DESC_BASE)+64*(base_index%8))>>4)+2] = 1'b1;
+    post(good(16'h0501));
+    begin
+      int unsigned requests_before;
+      requests_before = seg_requests;
+      ring_doorbell();
+      expect_job(base_index, ST_DESC_ERR, 16'h0000);
+      expect_job(base_index + 1, ST_OK, 16'h0501);
+      check("no segmentation for a read error", 64'(seg_requests - requests_before), 1);
+    end
+    rejected++;
+    expect_reg(R_CNT_REJECTED, rejected);
+    expect_reg(R_IRQ_STATUS, 32'h2);
+    apb_write(R_IRQ_ENABLE, 32'h2);
+    repeat (2) @(negedge clk);
+    check("irq for an enabled cause", 64'(irq), 1);
+    apb_write(R_IRQ_STATUS, 32'h2);
+    repeat (2) @(negedge clk);
+    check("irq after clearing", 64'(irq), 0);
+    complete_all_until(next_index);
+
+    // ABORT
+    base_index = next_index;
+    post(good(16'h0600));
+    post(good(16'h0601));
+    ring_doorbell();
+    expect_job(base_index + 1, ST_OK, 16'h0601);
+    apb_write(R_ABORT, 32'h8000_0601);
+    expect_reg(R_ABORT_STATUS, 1);
+    check("abort bit set", 64'(job_table[(base_index+1)%8].abort), 1);
+    check("other job untouched", 64'(job_table[base_index%8].abort), 0);
+    apb_write(R_ABORT, 32'h8000_0601);
+    expect_reg(R_ABORT_STATUS, 1);
+    apb_write(R_ABORT, 32'h8000_0999);
+    expect_reg(R_ABORT_STATUS, 2);
+    apb_write(R_ABORT, 32'h0000_0600);
+    expect_reg(R_ABORT_STATUS, 2);
+    check("abort without go", 64'(job_table[base_index%8].abort), 0);
+    // once the completion write has started the abort is ignored
+    @(negedge clk);
+    cmpl_start_slot  = SLOT_W'(base_index % 8);
+    cmpl_start_valid = 1'b1;
+    @(negedge clk);
+    cmpl_start_valid = 1'b0;
+    apb_write(R_ABORT, 32'h8000_0600);
+    expect_reg(R_ABORT_STATUS, 2);
+    check("abort while closing", 64'(job_table[base_index%8].abort), 0);
+    complete_all_until(next_index);
+
+    // COMPLETION WRITE ERROR, HALT AND RESTART
+    base_index = next_index;
+    post(good(16'h0700));
+    ring_doorbell();
+    expect_job(base_index, ST_OK, 16'h0700);
+    complete(base_index % 8, 1'b0);
+    expect_reg(R_STATUS, {24'd0, 4'd1, 4'b0010});
+    expect_reg(R_FATAL_INDEX, base_index);
+    expect_reg(R_CMPL_HEAD, base_index);
+    expect_reg(R_IRQ_STATUS, 32'h4);
+    check("slot stays busy", 64'(job_table[base_index%8].busy), 1);
+    check("rings_running while halted", 64'(regs.rings_running), 0);
+    post(good(16'h0701));
+    ring_doorbell();
+    repeat (40) @(negedge clk);
+    expect_reg(R_DESC_HEAD, base_index + 1);
+    apb_write(R_RESTART, 1);
+    expect_job(base_index + 1, ST_OK, 16'h0701);
+    expect_reg(R_STATUS, {24'd0, 4'd2, 4'b0001});
+    complete(base_index % 8, 1'b1);
+    done_count++;
+    expect_reg(R_CMPL_HEAD, base_index + 1);
+    complete_all_until(next_index);
+    apb_write(R_IRQ_STATUS, 32'h4);
+
+    // RING SIZE GATES THE FETCH
+    // DESC_TAIL is moved beyond the ring on purpose, only the completion ring stops the fetch.
+    apb_write(R_CTRL, 0);
+    apb_write(R_RING_LOG2, 1);
+    ring_size  = 2;
+    base_index = next_index;
+    post(good(16'h0800));
+    post(good(16'h0801));
+    apb_write(R_DESC_TAIL, base_index + 4);
+    apb_write(R_CTRL, 3);
+    expect_job(base_index, ST_OK, 16'h0800);
+    expect_job(base_index + 1, ST_OK, 16'h0801);
+    repeat (60) @(negedge clk);
+    expect_reg(R_DESC_HEAD, base_index + 2);
+    post(good(16'h0802));
+    post(good(16'h0803));
+    complete(base_index % 8, 1'b1);
+    done_count++;
+    repeat (60) @(negedge clk);
+    expect_reg(R_DESC_HEAD, base_index + 2);
+    expect_reg(R_CMPL_HEAD, base_index + 1);
+    apb_write(R_CMPL_TAIL, base_index + 1);
+    expect_job(base_index + 2, ST_OK, 16'h0802);
+    repeat (60) @(negedge clk);
+    expect_reg(R_DESC_HEAD, base_index + 3);
+    complete_all_until(next_index);
+    expect_reg(R_DESC_HEAD, next_index);
+
+    // EVENTS AND CAUSES
+    apb_write(R_IRQ_STATUS, 32'h7E);
+    @(negedge clk);
+    events = '{stray_beat: 1'b1, harq_err: 1'b1, out_err: 1'b1, blk_fail: 1'b1};
+    @(negedge clk);
+    events = '{stray_beat: 1'b1, harq_err: 1'b0, out_err: 1'b0, blk_fail: 1'b1};
+    @(negedge clk);
+    events = '0;
+    expect_reg(R_CNT_DROPPED, 2);
+    expect_reg(R_CNT_BLK_FAIL, 2);
+    expect_reg(R_CNT_HARQ_ERR, 1);
+    expect_reg(R_IRQ_STATUS, 32'h38);
+    apb_write(R_IRQ_STATUS, 32'h38);
+    expect_reg(R_IRQ_STATUS, 0);
+    // a cause raised in the cycle of its clear stays set
+    apb_write(R_IRQ_STATUS, 0);
+    stray_with_access = 1'b1;
+    apb_write(R_IRQ_STATUS, 32'h8);
+    stray_with_access = 1'b0;
+    expect_reg(R_IRQ_STATUS, 32'h8);
+    expect_reg(R_CNT_DROPPED, 3);
+    apb_write(R_IRQ_ENABLE, 32'h8);
+    repeat (2) @(negedge clk);
+    check("irq for stray", 64'(irq), 1);
+    apb_write(R_IRQ_STATUS, 32'h8);
+    repeat (2) @(negedge clk);
+    check("irq cleared", 64'(irq), 0);
+    expect_reg(R_STATUS, 32'h5);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

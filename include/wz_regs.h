@@ -1,0 +1,255 @@
+#ifndef WZ_REGS_H
+#define WZ_REGS_H
+
+#include <stdint.h>
+
+/* REGISTER OFFSETS */
+#define WZ_ID            0x000u
+#define WZ_CTRL          0x004u
+#define WZ_STATUS        0x008u
+#define WZ_RESTART       0x00Cu
+#define WZ_DESC_BASE_LO  0x010u
+#define WZ_DESC_BASE_HI  0x014u
+#define WZ_RING_LOG2     0x018u
+#define WZ_DESC_TAIL     0x01Cu
+#define WZ_DESC_HEAD     0x020u
+#define WZ_CMPL_BASE_LO  0x024u
+#define WZ_CMPL_BASE_HI  0x028u
+#define WZ_CMPL_HEAD     0x02Cu
+#define WZ_CMPL_TAIL     0x030u
+#define WZ_IRQ_STATUS    0x040u
+#define WZ_IRQ_ENABLE    0x044u
+#define WZ_FATAL_INDEX   0x048u
+#define WZ_ABORT         0x050u
+#define WZ_ABORT_STATUS  0x054u
+#define WZ_DTX_THRESH    0x060u
+#define WZ_TIMEOUT       0x064u
+#define WZ_CNT_DONE      0x070u
+#define WZ_CNT_REJECTED  0x074u
+#define WZ_CNT_DROPPED   0x078u
+#define WZ_CNT_BLK_FAIL  0x07Cu
+#define WZ_CNT_HARQ_ERR  0x080u
+
+/* Field access */
+#define WZ_GET(value, field) (((uint32_t)(value) & field##_MASK) >> field##_SHIFT)
+#define WZ_SET(field, value) (((uint32_t)(value) << field##_SHIFT) & field##_MASK)
+
+/* ID */
+#define WZ_ID_RESET          0x575A0100u
+#define WZ_ID_BLOCK_SHIFT    16u
+#define WZ_ID_BLOCK_MASK     0xFFFF0000u
+#define WZ_ID_MAJOR_SHIFT    8u
+#define WZ_ID_MAJOR_MASK     0x0000FF00u
+#define WZ_ID_MINOR_SHIFT    0u
+#define WZ_ID_MINOR_MASK     0x000000FFu
+
+/* CTRL */
+#define WZ_CTRL_RING_EN_SHIFT  0u
+#define WZ_CTRL_RING_EN_MASK   0x00000001u
+#define WZ_CTRL_CMPL_IE_SHIFT  1u
+#define WZ_CTRL_CMPL_IE_MASK   0x00000002u
+
+/* STATUS */
+#define WZ_STATUS_RUNNING_SHIFT  0u
+#define WZ_STATUS_RUNNING_MASK   0x00000001u
+#define WZ_STATUS_HALTED_SHIFT   1u
+#define WZ_STATUS_HALTED_MASK    0x00000002u
+#define WZ_STATUS_IDLE_SHIFT     2u
+#define WZ_STATUS_IDLE_MASK      0x00000004u
+#define WZ_STATUS_BUSY_SHIFT     4u
+#define WZ_STATUS_BUSY_MASK      0x000000F0u
+
+/* RESTART */
+#define WZ_RESTART_GO_SHIFT  0u
+#define WZ_RESTART_GO_MASK   0x00000001u
+
+/* Ring bases, 64-byte descriptor and 32-byte completion alignment */
+#define WZ_DESC_BASE_LO_SHIFT  6u
+#define WZ_DESC_BASE_LO_MASK   0xFFFFFFC0u
+#define WZ_CMPL_BASE_LO_SHIFT  5u
+#define WZ_CMPL_BASE_LO_MASK   0xFFFFFFE0u
+#define WZ_BASE_HI_SHIFT       0u
+#define WZ_BASE_HI_MASK        0x0000FFFFu
+
+/* RING_LOG2, 0 or a value above 12 acts as 1 */
+#define WZ_RING_LOG2_SHIFT  0u
+#define WZ_RING_LOG2_MASK   0x0000000Fu
+#define WZ_RING_LOG2_MIN    1u
+#define WZ_RING_LOG2_MAX    12u
+
+/* Ring indices, free-running modulo 2^16 */
+#define WZ_INDEX_SHIFT  0u
+#define WZ_INDEX_MASK   0x0000FFFFu
+
+/* IRQ_STATUS and IRQ_ENABLE, CMPL is a read-only level */
+#define WZ_IRQ_CMPL      0x00000001u
+#define WZ_IRQ_DESC_ERR  0x00000002u
+#define WZ_IRQ_FATAL     0x00000004u
+#define WZ_IRQ_STRAY     0x00000008u
+#define WZ_IRQ_HARQ_ERR  0x00000010u
+#define WZ_IRQ_OUT_ERR   0x00000020u
+#define WZ_IRQ_REJECT    0x00000040u
+#define WZ_IRQ_ERRORS    0x0000007Eu
+
+/* ABORT and ABORT_STATUS */
+#define WZ_ABORT_TAG_SHIFT       0u
+#define WZ_ABORT_TAG_MASK        0x0000FFFFu
+#define WZ_ABORT_GO_SHIFT        31u
+#define WZ_ABORT_GO_MASK         0x80000000u
+#define WZ_ABORT_STATUS_FOUND    0x00000001u
+#define WZ_ABORT_STATUS_IGNORED  0x00000002u
+
+/* DTX_THRESH and TIMEOUT */
+#define WZ_DTX_THRESH_SHIFT  0u
+#define WZ_DTX_THRESH_MASK   0x0000007Fu
+#define WZ_TIMEOUT_SHIFT     0u
+#define WZ_TIMEOUT_MASK      0x00FFFFFFu
+
+/* DESCRIPTOR, 64 bytes, as byte offsets and fields of 32-bit words */
+#define WZ_DESC_BYTES       64u
+#define WZ_DESC_W0          0x00u
+#define WZ_DESC_W1          0x04u
+#define WZ_DESC_TBS         0x08u
+#define WZ_DESC_G           0x0Cu
+#define WZ_DESC_NREF        0x10u
+#define WZ_DESC_C_INIT      0x14u
+#define WZ_DESC_HARQ_ID     0x18u
+#define WZ_DESC_HARQ_BASE   0x20u
+#define WZ_DESC_OUT_ADDR    0x28u
+#define WZ_DESC_RPT_ADDR    0x30u
+#define WZ_DESC_COOKIE      0x38u
+
+#define WZ_DESC_TAG_SHIFT       0u
+#define WZ_DESC_TAG_MASK        0x0000FFFFu
+#define WZ_DESC_CRC_TYPE_SHIFT  16u
+#define WZ_DESC_CRC_TYPE_MASK   0x00030000u
+#define WZ_DESC_BG_SHIFT        18u
+#define WZ_DESC_BG_MASK         0x00040000u
+#define WZ_DESC_LBRM_SHIFT      19u
+#define WZ_DESC_LBRM_MASK       0x00080000u
+#define WZ_DESC_COMBINE_SHIFT   20u
+#define WZ_DESC_COMBINE_MASK    0x00100000u
+#define WZ_DESC_RV_SHIFT        21u
+#define WZ_DESC_RV_MASK         0x00600000u
+#define WZ_DESC_QM_SHIFT        24u
+#define WZ_DESC_QM_MASK         0x0F000000u
+#define WZ_DESC_LAYERS_SHIFT    28u
+#define WZ_DESC_LAYERS_MASK     0x70000000u
+
+#define WZ_DESC_ZC_SHIFT        0u
+#define WZ_DESC_ZC_MASK         0x000001FFu
+#define WZ_DESC_MAX_ITER_SHIFT  16u
+#define WZ_DESC_MAX_ITER_MASK   0x003F0000u
+#define WZ_DESC_ET_SHIFT        22u
+#define WZ_DESC_ET_MASK         0x00C00000u
+#define WZ_DESC_OFFSET_SHIFT    24u
+#define WZ_DESC_OFFSET_MASK     0x1F000000u
+
+#define WZ_DESC_C_INIT_SHIFT   0u
+#define WZ_DESC_C_INIT_MASK    0x7FFFFFFFu
+#define WZ_DESC_HARQ_ID_SHIFT  0u
+#define WZ_DESC_HARQ_ID_MASK   0x0000FFFFu
+#define WZ_ADDR_MASK           0x0000FFFFFFFFFFFFull
+#define WZ_HARQ_BASE_ALIGN     4096u
+#define WZ_BUF_ALIGN           16u
+
+/* Descriptor codes */
+#define WZ_CRC_TYPE_24A   0u
+#define WZ_CRC_TYPE_16    1u
+#define WZ_CRC_TYPE_NONE  2u
+#define WZ_BG1            0u
+#define WZ_BG2            1u
+#define WZ_ET_OFF         0u
+#define WZ_ET_SYNDROME    1u
+#define WZ_ET_CRC         2u
+
+/* Job status codes */
+#define WZ_ST_OK             0x00u
+#define WZ_ST_DESC_ERR       0x01u
+#define WZ_ST_BAD_BG         0x10u
+#define WZ_ST_BAD_CRC_TYPE   0x11u
+#define WZ_ST_BAD_TBS        0x12u
+#define WZ_ST_BAD_ZC         0x13u
+#define WZ_ST_BAD_SEG_ALIGN  0x14u
+#define WZ_ST_TOO_MANY_CB    0x15u
+#define WZ_ST_BAD_QM         0x16u
+#define WZ_ST_BAD_LAYERS     0x17u
+#define WZ_ST_BAD_RV         0x18u
+#define WZ_ST_BAD_G          0x19u
+#define WZ_ST_BAD_NCB        0x1Au
+#define WZ_ST_BAD_ITER       0x1Bu
+#define WZ_ST_BAD_ET         0x1Cu
+#define WZ_ST_BAD_OFFSET     0x1Du
+#define WZ_ST_BAD_ALIGN      0x1Eu
+#define WZ_ST_DUP_TAG        0x1Fu
+#define WZ_ST_ABORTED        0x20u
+#define WZ_ST_OUTPUT_ERR     0x21u
+#define WZ_ST_DECODE_FAIL    0x22u
+
+/* COMPLETION RECORD, 32 bytes at CMPL_BASE + 32 * (index mod size) */
+#define WZ_CMPL_BYTES  32u
+#define WZ_CMPL_W0     0x00u
+#define WZ_CMPL_W1     0x04u
+#define WZ_CMPL_W2     0x08u
+#define WZ_CMPL_COOKIE 0x10u
+
+#define WZ_CMPL_TAG_SHIFT         0u
+#define WZ_CMPL_TAG_MASK          0x0000FFFFu
+#define WZ_CMPL_STATUS_SHIFT      16u
+#define WZ_CMPL_STATUS_MASK       0x00FF0000u
+#define WZ_CMPL_C_SHIFT           24u
+#define WZ_CMPL_C_MASK            0xFF000000u
+#define WZ_CMPL_FLAGS_SHIFT       0u
+#define WZ_CMPL_FLAGS_MASK        0x0000FFFFu
+#define WZ_CMPL_ITER_SHIFT        16u
+#define WZ_CMPL_ITER_MASK         0x003F0000u
+#define WZ_CMPL_FAILED_SHIFT      0u
+#define WZ_CMPL_FAILED_MASK       0x000000FFu
+#define WZ_CMPL_INDEX_SHIFT       16u
+#define WZ_CMPL_INDEX_MASK        0xFFFF0000u
+
+/* Job flags, completion word 1 */
+#define WZ_JF_TRUNCATED       0x0001u
+#define WZ_JF_OVERRUN         0x0002u
+#define WZ_JF_TIMEOUT         0x0004u
+#define WZ_JF_DTX             0x0008u
+#define WZ_JF_PRIOR_ABSENT    0x0010u
+#define WZ_JF_HARQ_INTEGRITY  0x0020u
+#define WZ_JF_HARQ_WR_ERR     0x0040u
+#define WZ_JF_NO_DATA         0x0080u
+#define WZ_JF_TB_CRC_OK       0x0100u
+#define WZ_JF_ABORT_SEEN      0x0200u
+
+/* REPORT, 16 bytes per code block at RPT_ADDR + 16 r */
+#define WZ_RPT_BYTES  16u
+#define WZ_RPT_W0     0x00u
+#define WZ_RPT_SAT    0x04u
+#define WZ_RPT_MAG    0x08u
+#define WZ_RPT_E      0x0Cu
+
+#define WZ_RPT_ITER_SHIFT     0u
+#define WZ_RPT_ITER_MASK      0x0000003Fu
+#define WZ_RPT_SYN_OK_SHIFT   6u
+#define WZ_RPT_SYN_OK_MASK    0x00000040u
+#define WZ_RPT_CRC_OK_SHIFT   7u
+#define WZ_RPT_CRC_OK_MASK    0x00000080u
+#define WZ_RPT_FLAGS_SHIFT    8u
+#define WZ_RPT_FLAGS_MASK     0x0000FF00u
+#define WZ_RPT_BLOCK_SHIFT    16u
+#define WZ_RPT_BLOCK_MASK     0x00FF0000u
+#define WZ_RPT_SAT_CNT_SHIFT  0u
+#define WZ_RPT_SAT_CNT_MASK   0x00FFFFFFu
+#define WZ_RPT_E_SHIFT        0u
+#define WZ_RPT_E_MASK         0x00FFFFFFu
+
+/* Block flags, report word 0 bits [15:8] */
+#define WZ_BF_DTX             0x01u
+#define WZ_BF_ABORTED         0x02u
+#define WZ_BF_PRIOR_ABSENT    0x04u
+#define WZ_BF_HARQ_INTEGRITY  0x08u
+#define WZ_BF_HARQ_WR_ERR     0x10u
+#define WZ_BF_NO_DATA         0x20u
+#define WZ_BF_TRUNCATED       0x40u
+#define WZ_BF_NOT_DECODED     0x80u
+
+#endif
