@@ -1,0 +1,360 @@
+// AXI4 slave memory with random latency, error injection and a burst log.
+module wz_axi_mem
+  import wz_pkg::*;
+  import wz_tb_pkg::*;
+#(
+    parameter string       NAME            = "axi",
+    parameter int unsigned DATA_W          = 128,
+    parameter int unsigned ID_W            = 4,
+    parameter type         axi_req_t       = wz_pkg::axi_sys_req_t,
+    parameter type         axi_rsp_t       = wz_pkg::axi_sys_rsp_t,
+    parameter int unsigned MAX_OUTSTANDING = 16                      // bursts per direction
+) (
+    input  logic     clk,
+    input  logic     rst_n,
+    input  axi_req_t req_i,
+    output axi_rsp_t rsp_o
+);
+
+  localparam int unsigned BYTES = DATA_W / 8;
+  localparam int unsigned SIZE = $clog2(BYTES);
+
+  typedef struct {
+    logic [ID_W-1:0] id;
+    addr_t           addr;
+    int unsigned     len;
+    int unsigned     beat;
+    logic [1:0]      resp;
+    longint          ready_cycle;
+    longint          aw_cycle;
+    int unsigned     bytes;
+  } burst_t;
+
+  // CONTENTS AND SETTINGS
+  byte_mem_t mem;
+  byte_flag_t written;  // bytes stored by any write
+  byte_flag_t written_okay;  // bytes stored by a write answered with OKAY
+  write_log_t write_log;
+  write_log_t read_log;
+  addr_t faults[$];
+  range_t allowed[$];
+  bit check_allowed = 0;
+  int unsigned lat_min = 1;
+  int unsigned lat_max = 1;
+  int unsigned ready_pct = 100;
+  int errors = 0;
+
+  // COVERAGE COUNTERS
+  int unsigned max_reads_open = 0;
+  int unsigned max_writes_open = 0;
+  int unsigned errors_injected = 0;
+  longint r_backpressure = 0;
+
+  burst_t reads[$];
+  burst_t writes[$];  // address accepted, data still arriving
+  burst_t responses[$];
+  longint cycle;
+
+  // SETUP TASKS
+  function automatic void configure(int unsigned latency_min, int unsigned latency_max,
+                                    int unsigned ready_percent);
+    lat_min   = latency_min;
+    lat_max   = latency_max < latency_min ? latency_min : latency_max;
+    ready_pct = ready_percent;
+  endfunction
+
+  function automatic void clear();
+    mem.delete();
+    written.delete();
+    written_okay.delete();
+    write_log.delete();
+    read_log.delete();
+    faults.delete();
+    allowed.delete();
+    check_allowed   = 0;
+    errors_injected = 0;
+  endfunction
+
+  function automatic longint preload(string path);
+    return load_bytes_file(path, mem);
+  endfunction
+
+  // Reads the "slverr_<port> ADDR" lines meant for this port. Returns -1 on a bad file.
+  function automatic int load_faults(string path, string kind);
+    int fd;
+    string line;
+    string line_kind;
+    addr_t addr;
+    faults.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) return -1;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (skip_line(line)) continue;
+      if ($sscanf(line, "%s %h", line_kind, addr) != 2) begin
+        $display("ERROR %s: malformed fault line '%s'", NAME, line);
+        $fclose(fd);
+        return -1;
+      end
+      if (line_kind == kind) faults.push_back(addr);
+    end
+    $fclose(fd);
+    return faults.size();
+  endfunction
+
+  function automatic int load_allowed(string path);
+    int fd;
+    string line;
+    addr_t base;
+    addr_t limit;
+    allowed.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) return -1;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (skip_line(line)) continue;
+      if ($sscanf(line, "%h %h", base, limit) != 2) begin
+        $display("ERROR %s: malformed range line '%s'", NAME, line);
+        $fclose(fd);
+        return -1;
+      end
+      allowed.push_back('{base: base, limit: limit});
+    end
+    $fclose(fd);
+    check_allowed = 1;
+    return allowed.size();
+  endfunction
+
+  function automatic logic [7:0] peek(addr_t addr);
+    return mem.exists(addr) ? mem[addr] : 8'h00;
+  endfunction
+
+  function automatic bit idle();
+    return reads.size() == 0 && writes.size() == 0 && responses.size() == 0;
+  endfunction
+
+  // BURST HELPERS
+  function automatic int unsigned latency();
+    return $urandom_range(lat_max, lat_min);
+  endfunction
+
+  // Takes the first fault inside the burst, so that only its first access fails.
+  function automatic logic [1:0] take_fault(addr_t addr, int unsigned len);
+    int unsigned span = (len + 1) * BYTES;
+    addr_t limit = addr + addr_t'(span);
+    foreach (faults[i]) begin
+      if (faults[i] >= addr && faults[i] < limit) begin
+        faults.delete(i);
+        errors_injected++;
+        return RESP_SLVERR;
+      end
+    end
+    return RESP_OKAY;
+  endfunction
+
+  function automatic void check_address(string channel, logic [ID_W-1:0] id, addr_t addr,
+                                        logic [7:0] len, logic [2:0] size, logic [1:0] burst,
+                                        logic lock, logic [3:0] cache, logic [2:0] prot,
+                                        logic [3:0] qos, logic [ID_W-1:0] expected_id);
+    int unsigned span = (int'(len) + 1) * BYTES;
+    if (size != 3'(SIZE)) begin
+      $display("ERROR %s: %s size %0d, bus needs %0d", NAME, channel, size, SIZE);
+      errors++;
+    end
+    if (burst != BURST_INCR) begin
+      $display("ERROR %s: %s burst type %0d is not INCR", NAME, channel, burst);
+      errors++;
+    end
+    if (addr[SIZE-1:0] != 0) begin
+      $display("ERROR %s: %s address 0x%012h not aligned to the bus", NAME, channel, addr);
+      errors++;
+    end
+    if (int'(addr % 4096) + span > 4096) begin
+      $display("ERROR %s: %s burst at 0x%012h len %0d crosses 4 KB", NAME, channel, addr, len);
+      errors++;
+    end
+    if (lock != 0 || cache != 0 || prot != 0 || qos != 0) begin
+      $display("ERROR %s: %s AxLOCK, AxCACHE, AxPROT or AxQOS nonzero", NAME, channel);
+      errors++;
+    end
+    if (id != expected_id) begin
+      $display("ERROR %s: %s ID %0d, expected %0d", NAME, channel, id, expected_id);
+      errors++;
+    end
+  endfunction
+
+  function automatic bit inside_allowed(addr_t addr, int unsigned span);
+    foreach (allowed[i]) begin
+      if (addr >= allowed[i].base && addr + addr_t'(span) <= allowed[i].limit) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] read_beat(addr_t addr);
+    logic [DATA_W-1:0] data;
+    for (int i = 0; i < BYTES; i++) data[8*i+:8] = peek(addr + addr_t'(i));
+    return data;
+  endfunction
+
+  // CHANNEL PROCESS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_o <= '0;
+      reads.delete();
+      writes.delete();
+      responses.delete();
+      cycle = 0;
+    end else begin
+      burst_t burst;
+      addr_t  beat_addr;
+      cycle++;
+
+      // Read address
+      if (req_i.ar_valid && rsp_o.ar_ready) begin
+        check_address("AR", req_i.ar.id, req_i.ar.addr, req_i.ar.len, req_i.ar.size, req_i.ar.burst,
+                      req_i.ar.lock, req_i.ar.cache, req_i.ar.prot, req_i.ar.qos, '0);
+        burst             = '{default: 0};
+        burst.id          = req_i.ar.id;
+        burst.addr        = req_i.ar.addr;
+        burst.len         = int'(req_i.ar.len);
+        burst.resp        = take_fault(req_i.ar.addr, int'(req_i.ar.len));
+        burst.ready_cycle = cycle + longint'(latency());
+        reads.push_back(burst);
+        if (reads.size() > max_reads_open) max_reads_open = reads.size();
+        read_log.push_back('{addr: burst.addr, beats: burst.len + 1, bytes: 0, resp: burst.resp,
+                           aw_cycle: cycle, b_cycle: 0});
+      end
+
+      // Read data
+      if (rsp_o.r_valid && !req_i.r_ready) r_backpressure++;
+      if (rsp_o.r_valid && req_i.r_ready) begin
+        reads[0].beat++;
+        if (reads[0].beat > reads[0].len) void'(reads.pop_front());
+      end
+      if (!(rsp_o.r_valid && !req_i.r_ready)) begin
+        if (reads.size() > 0 && reads[0].ready_cycle <= cycle && $urandom_range(
+                99
+            ) < ready_pct) begin
+          rsp_o.r_valid <= 1'b1;
+          rsp_o.r.id    <= reads[0].id;
+          rsp_o.r.resp  <= reads[0].resp;
+          rsp_o.r.last  <= reads[0].beat == reads[0].len;
+          // Error beats carry random data, which the block must not use.
+          if (reads[0].resp == RESP_OKAY)
+            rsp_o.r.data <= read_beat(reads[0].addr + addr_t'(reads[0].beat * BYTES));
+          else rsp_o.r.data <= {(DATA_W / 32) {$urandom()}};
+        end else begin
+          rsp_o.r_valid <= 1'b0;
+          rsp_o.r.data  <= {(DATA_W / 32) {$urandom()}};
+        end
+      end
+
+      // Write address
+      if (req_i.aw_valid && rsp_o.aw_ready) begin
+        check_address("AW", req_i.aw.id, req_i.aw.addr, req_i.aw.len, req_i.aw.size, req_i.aw.burst,
+                      req_i.aw.lock, req_i.aw.cache, req_i.aw.prot, req_i.aw.qos, ID_W'(1));
+        if (check_allowed && !inside_allowed(req_i.aw.addr, (int'(req_i.aw.len) + 1) * BYTES)) begin
+          $display("ERROR %s: write at 0x%012h len %0d outside every allowed range", NAME,
+                   req_i.aw.addr, req_i.aw.len);
+          errors++;
+        end
+        burst          = '{default: 0};
+        burst.id       = req_i.aw.id;
+        burst.addr     = req_i.aw.addr;
+        burst.len      = int'(req_i.aw.len);
+        burst.resp     = take_fault(req_i.aw.addr, int'(req_i.aw.len));
+        burst.aw_cycle = cycle;
+        writes.push_back(burst);
+        if (writes.size() + responses.size() > max_writes_open)
+          max_writes_open = writes.size() + responses.size();
+      end
+
+      // Write data. A burst answered with an error still stores its data, as the model
+      // expects for HARQ lines.
+      if (req_i.w_valid && rsp_o.w_ready) begin
+        beat_addr = writes[0].addr + addr_t'(writes[0].beat * BYTES);
+        for (int i = 0; i < BYTES; i++) begin
+          if (req_i.w.strb[i]) begin
+            writes[0].bytes++;
+            mem[beat_addr+addr_t'(i)] = req_i.w.data[8*i+:8];
+            written[beat_addr+addr_t'(i)] = 1'b1;
+            if (writes[0].resp == RESP_OKAY) written_okay[beat_addr+addr_t'(i)] = 1'b1;
+          end
+        end
+        if (req_i.w.last != (writes[0].beat == writes[0].len)) begin
+          $display("ERROR %s: WLAST %0d on beat %0d of a %0d-beat burst at 0x%012h", NAME,
+                   req_i.w.last, writes[0].beat, writes[0].len + 1, writes[0].addr);
+          errors++;
+        end
+        writes[0].beat++;
+        if (writes[0].beat > writes[0].len) begin
+          burst             = writes.pop_front();
+          burst.ready_cycle = cycle + longint'(latency());
+          responses.push_back(burst);
+        end
+      end
+
+      // Write response
+      if (rsp_o.b_valid && req_i.b_ready) begin
+        write_rec_t record;
+        record.addr     = responses[0].addr;
+        record.beats    = responses[0].len + 1;
+        record.bytes    = responses[0].bytes;
+        record.resp     = responses[0].resp;
+        record.aw_cycle = responses[0].aw_cycle;
+        record.b_cycle  = cycle;
+        write_log.push_back(record);
+        void'(responses.pop_front());
+      end
+      if (!(rsp_o.b_valid && !req_i.b_ready)) begin
+        if (responses.size() > 0 && responses[0].ready_cycle <= cycle) begin
+          rsp_o.b_valid <= 1'b1;
+          rsp_o.b.id    <= responses[0].id;
+          rsp_o.b.resp  <= responses[0].resp;
+        end else begin
+          rsp_o.b_valid <= 1'b0;
+        end
+      end
+
+      // Address and data acceptance
+      rsp_o.ar_ready <= reads.size() < MAX_OUTSTANDING && $urandom_range(99) < ready_pct;
+      rsp_o.aw_ready <= writes.size() + responses.size() < MAX_OUTSTANDING && $urandom_range(
+          99
+      ) < ready_pct;
+      rsp_o.w_ready <= writes.size() > 0 && $urandom_range(99) < ready_pct;
+    end
+  end
+
+  // PROTOCOL ASSERTIONS
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   req_i.ar_valid && !rsp_o.ar_ready |=> req_i.ar_valid && $stable(
+      req_i.ar
+  ))
+  else $error("%s: AR changed before ARREADY", NAME);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   req_i.aw_valid && !rsp_o.aw_ready |=> req_i.aw_valid && $stable(
+      req_i.aw
+  ))
+  else $error("%s: AW changed before AWREADY", NAME);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   req_i.w_valid && !rsp_o.w_ready |=> req_i.w_valid && $stable(
+      req_i.w
+  ))
+  else $error("%s: W changed before WREADY", NAME);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsp_o.r_valid && !req_i.r_ready |=> rsp_o.r_valid && $stable(
+      rsp_o.r
+  ))
+  else $error("%s: model changed R before RREADY", NAME);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsp_o.b_valid && !req_i.b_ready |=> rsp_o.b_valid && $stable(
+      rsp_o.b
+  ))
+  else $error("%s: model changed B before BREADY", NAME);
+  assert property (@(posedge clk) !rst_n |-> !req_i.ar_valid && !req_i.aw_valid &&
+                   !req_i.w_valid && !req_i.r_ready && !req_i.b_ready)
+  else $error("%s: VALID or READY high during reset", NAME);
+
+endmodule

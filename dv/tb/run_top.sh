@@ -1,0 +1,102 @@
+#!/usr/bin/env bash
+# Usage: dv/tb/run_top.sh TEST SEED [plusargs...]   or   dv/tb/run_top.sh --build
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root"
+
+obj=build/top/obj
+binary=$obj/Vwz_tb
+sim_timeout=${TOP_TIMEOUT:-3600}
+
+sources=(
+  dv/tb/wz_tb_pkg.sv
+  dv/bfm/wz_apb_master.sv
+  dv/bfm/wz_llr_source.sv
+  dv/bfm/wz_axi_mem.sv
+  dv/bfm/wz_cmpl_checker.sv
+  dv/tb/wz_sva_top.sv
+  dv/tb/wz_tb.sv
+)
+
+# BUILD
+# SYMRSVDWORD: wz_pkg has a job table field named abort, which Verilator renames in C++.
+build() {
+  mkdir -p "$obj"
+  exec 9> build/top/build.lock
+  flock 9
+  if [[ -x "$binary" ]] && [[ -z "$(find rtl dv/tb dv/bfm -newer "$binary" -name '*.s[v]*' -print -quit)" ]] \
+    && [[ -z "$(find rtl -newer "$binary" -name '*.f' -print -quit)" ]]; then
+    return 0
+  fi
+  echo "building $binary"
+  verilator --binary --timing --assert \
+    --x-assign unique --x-initial unique \
+    -Wno-SYMRSVDWORD \
+    -j "$(nproc)" -Mdir "$obj" -o Vwz_tb \
+    -f rtl/wz.f "${sources[@]}" --top-module wz_tb > build/top/build.log 2>&1
+  local status=$?
+  if [[ $status -ne 0 ]]; then
+    grep -E '^%(Error|Warning)' build/top/build.log | head -20
+    echo "build failed, see build/top/build.log"
+    return 1
+  fi
+  return 0
+}
+
+mkdir -p build/top
+if [[ "${1:-}" == "--build" ]]; then
+  build
+  exit $?
+fi
+if [[ $# -lt 2 ]]; then
+  echo "usage: $0 TEST SEED [plusargs...]"
+  exit 2
+fi
+
+test=$1
+seed=$2
+shift 2
+extra=("$@")
+generator_test=$test
+if [[ "$test" == reset_mid_traffic ]]; then
+  # The seed picks the job set under the reset, unless RESET_BASE_TEST names one.
+  bases=(back_to_back dr2_flush_then_retx multi_block combine)
+  generator_test=${RESET_BASE_TEST:-${bases[$((seed % ${#bases[@]}))]}}
+  extra+=(+reset_mid_traffic)
+fi
+name=${test}_${seed}
+for plusarg in "$@"; do
+  name+=_$(echo "${plusarg#+}" | tr -c 'a-zA-Z0-9\n' '_')
+done
+out=$root/build/top/$name
+
+# VECTORS
+rm -rf "$out"
+mkdir -p "$out"
+if ! (cd dv/model && python3 -m wz_model.gen_top --test "$generator_test" --seed "$seed" --out "$out") \
+  > "$out/gen.log" 2>&1; then
+  tail -5 "$out/gen.log"
+  echo "FAIL $test seed $seed: vector generation failed"
+  exit 1
+fi
+
+if ! build; then
+  echo "FAIL $test seed $seed: testbench build failed"
+  exit 1
+fi
+
+# RUN
+timeout "$sim_timeout" "$binary" +dir="$out" +test="$name" \
+  +verilator+seed+"$seed" +verilator+rand+reset+"${RAND_RESET:-2}" "${extra[@]}" > "$out/run.log" 2>&1
+status=$?
+if [[ $status -eq 0 ]] && grep -q '^PASS ' "$out/run.log"; then
+  echo "PASS $test seed $seed"
+  exit 0
+fi
+grep -E '^(ERROR|MISMATCH|%Error)' "$out/run.log" | head -12
+if [[ $status -eq 124 ]]; then
+  echo "FAIL $test seed $seed: simulation timed out after ${sim_timeout} s (log $out/run.log)"
+else
+  echo "FAIL $test seed $seed (exit $status, log $out/run.log)"
+fi
+exit 1

@@ -1,0 +1,593 @@
+// Top-level testbench that replays one model vector directory against wz_top.
+module wz_tb;
+
+  import wz_pkg::*;
+  import wz_tb_pkg::*;
+
+  localparam time HALF_PERIOD = 1302ps;
+  localparam time QUARTER_PERIOD = 651ps;
+  localparam int unsigned POLL_CYCLES = 200;
+  localparam int unsigned DRAIN_CYCLES = 2000;
+
+  // REGISTER OFFSETS
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_CTRL = 12'h004;
+  localparam logic [11:0] REG_STATUS = 12'h008;
+  localparam logic [11:0] REG_RESTART = 12'h00C;
+  localparam logic [11:0] REG_DESC_BASE_LO = 12'h010;
+  localparam logic [11:0] REG_DESC_BASE_HI = 12'h014;
+  localparam logic [11:0] REG_RING_LOG2 = 12'h018;
+  localparam logic [11:0] REG_DESC_TAIL = 12'h01C;
+  localparam logic [11:0] REG_DESC_HEAD = 12'h020;
+  localparam logic [11:0] REG_CMPL_BASE_LO = 12'h024;
+  localparam logic [11:0] REG_CMPL_BASE_HI = 12'h028;
+  localparam logic [11:0] REG_CMPL_HEAD = 12'h02C;
+  localparam logic [11:0] REG_CMPL_TAIL = 12'h030;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h040;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h044;
+  localparam logic [11:0] REG_FATAL_INDEX = 12'h048;
+  localparam logic [11:0] REG_DTX_THRESH = 12'h060;
+  localparam logic [11:0] REG_TIMEOUT = 12'h064;
+  localparam logic [11:0] REG_CNT_DONE = 12'h070;
+  localparam logic [11:0] REG_CNT_REJECTED = 12'h074;
+  localparam logic [11:0] REG_CNT_DROPPED = 12'h078;
+  localparam logic [11:0] REG_CNT_BLK_FAIL = 12'h07C;
+  localparam logic [11:0] REG_CNT_HARQ_ERR = 12'h080;
+  localparam logic [11:0] REG_UNMAPPED = 12'h0FC;
+
+  localparam logic [31:0] ID_VALUE = 32'h575A_0100;
+
+  // RUN SETTINGS
+  string         test_name = "top";
+  string         vector_dir;
+  bit            reset_mode;
+  addr_t         desc_base;
+  addr_t         cmpl_base;
+  int unsigned   ring_log2;
+  int unsigned   dtx_thresh;
+  int unsigned   timeout_cycles;
+  int unsigned   job_count;
+  longint        max_cycles;
+  int unsigned   sys_lat_min;
+  int unsigned   sys_lat_max;
+  int unsigned   harq_lat_min;
+  int unsigned   harq_lat_max;
+  int unsigned   gap_pct;
+  int unsigned   axi_ready_pct = 80;
+  int            completion_fault = -1;  // completion entry whose first write fails
+  bit            incremental;  // doorbell and CMPL_TAIL advanced during the run
+
+  // TESTBENCH STATE
+  logic          clk = 1'b0;
+  logic          rst_n = 1'b1;
+  logic          stream_enable = 1'b0;
+  longint        cycle = 0;
+  longint        watchdog_start = 0;
+  int            errors = 0;
+  bit            aborting;  // a reset was injected and the running sequence must stop
+  bit            run_done;
+  int unsigned   restarts = 0;
+  longint        reset_cycle = -1;
+
+  // DUT PORTS
+  llr_req_t      llr_req;
+  llr_rsp_t      llr_rsp;
+  axi_sys_req_t  sys_req;
+  axi_sys_rsp_t  sys_rsp;
+  axi_harq_req_t harq_req;
+  axi_harq_rsp_t harq_rsp;
+  apb_req_t      apb_req;
+  apb_rsp_t      apb_rsp;
+  logic          irq;
+
+  always #(HALF_PERIOD) clk = ~clk;
+
+  // DESIGN
+  wz_top #(
+      .CFG       (WZ_CFG_DEFAULT),
+      .llr_req_t (llr_req_t),
+      .llr_rsp_t (llr_rsp_t),
+      .sys_req_t (axi_sys_req_t),
+      .sys_rsp_t (axi_sys_rsp_t),
+      .harq_req_t(axi_harq_req_t),
+      .harq_rsp_t(axi_harq_rsp_t),
+      .apb_req_t (apb_req_t),
+      .apb_rsp_t (apb_rsp_t)
+  ) u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_llr_req_i     (llr_req),
+      .s_llr_rsp_o     (llr_rsp),
+      .m_axi_sys_req_o (sys_req),
+      .m_axi_sys_rsp_i (sys_rsp),
+      .m_axi_harq_req_o(harq_req),
+      .m_axi_harq_rsp_i(harq_rsp),
+      .s_apb_req_i     (apb_req),
+      .s_apb_rsp_o     (apb_rsp),
+      .irq_o           (irq)
+  );
+
+  // MODELS
+  wz_apb_master u_apb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req_o(apb_req),
+      .rsp_i(apb_rsp)
+  );
+
+  wz_llr_source u_stream (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable_i (stream_enable),
+      .gap_pct_i(gap_pct),
+      .req_o    (llr_req),
+      .rsp_i    (llr_rsp)
+  );
+
+  wz_axi_mem #(
+      .NAME     ("sys"),
+      .DATA_W   (SYS_DATA_W),
+      .ID_W     (SYS_ID_W),
+      .axi_req_t(axi_sys_req_t),
+      .axi_rsp_t(axi_sys_rsp_t)
+  ) u_sys_mem (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req_i(sys_req),
+      .rsp_o(sys_rsp)
+  );
+
+  wz_axi_mem #(
+      .NAME           ("harq"),
+      .DATA_W         (HARQ_DATA_W),
+      .ID_W           (HARQ_ID_W),
+      .axi_req_t      (axi_harq_req_t),
+      .axi_rsp_t      (axi_harq_rsp_t),
+      .MAX_OUTSTANDING(48)
+  ) u_harq_mem (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req_i(harq_req),
+      .rsp_o(harq_rsp)
+  );
+
+  wz_cmpl_checker u_checker ();
+
+  // CYCLE COUNT AND WATCHDOG
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (max_cycles > 0 && cycle - watchdog_start > max_cycles) begin
+      $display("ERROR watchdog: run not finished within %0d cycles", max_cycles);
+      errors++;
+      finish_run(1);
+    end
+  end
+
+  // RESET WINDOW
+  // Mirrors the two-flop release inside the block. Outputs are checked against the
+  // mirrored reset, which covers rst_n low and the two synchronizer cycles.
+  logic [1:0] release_sync;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) release_sync <= 2'b00;
+    else release_sync <= {release_sync[0], 1'b1};
+  end
+
+  // The first two edges are skipped, because flops that start low-reset from time zero
+  // only take their reset value at the first edge.
+  int unsigned power_on_edges = 0;
+
+  always @(posedge clk) begin
+    if (power_on_edges < 2) power_on_edges <= power_on_edges + 1;
+    else if (!release_sync[1]) begin
+      if (llr_rsp.tready || apb_rsp.pready || irq || sys_req.ar_valid || sys_req.aw_valid ||
+          sys_req.w_valid || sys_req.r_ready || sys_req.b_ready || harq_req.ar_valid ||
+          harq_req.aw_valid || harq_req.w_valid || harq_req.r_ready || harq_req.b_ready) begin
+        $display("ERROR reset: output high at cycle %0d: tready %0b pready %0b irq %0b %s", cycle,
+                 llr_rsp.tready, apb_rsp.pready, irq,
+                 $sformatf("sys ar/aw/w/r/b %0b%0b%0b%0b%0b harq ar/aw/w/r/b %0b%0b%0b%0b%0b",
+                           sys_req.ar_valid, sys_req.aw_valid, sys_req.w_valid, sys_req.r_ready,
+                           sys_req.b_ready, harq_req.ar_valid, harq_req.aw_valid, harq_req.w_valid,
+                           harq_req.r_ready, harq_req.b_ready));
+        errors++;
+      end
+    end
+  end
+
+  // HELPERS
+  task automatic fail(string message);
+    $display("ERROR %s", message);
+    errors++;
+  endtask
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) begin
+      if (aborting) return;
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic reg_write(logic [11:0] addr, logic [31:0] data);
+    if (aborting) return;
+    u_apb.apb_write(addr, data);
+  endtask
+
+  task automatic reg_read(logic [11:0] addr, output logic [31:0] data);
+    data = '0;
+    if (aborting) return;
+    u_apb.apb_read(addr, data);
+  endtask
+
+  task automatic reg_expect(logic [11:0] addr, logic [31:0] mask, logic [31:0] value, string name);
+    logic [31:0] data;
+    reg_read(addr, data);
+    if (aborting) return;
+    if ((data & mask) !== value)
+      fail($sformatf(
+           "register %s read 0x%08h, expected 0x%08h under mask 0x%08h", name, data, value, mask));
+  endtask
+
+  task automatic finish_run(bit failed);
+    int total = errors + u_apb.errors + u_sys_mem.errors + u_harq_mem.errors;
+    $display("cover: stream gaps %0d, TREADY stalls %0d, restarts %0d, reset at cycle %0d",
+             u_stream.gap_cycles, u_stream.stall_cycles, restarts, reset_cycle);
+    $display("cover: sys reads open %0d, writes open %0d, SLVERR %0d, R stalls %0d",
+             u_sys_mem.max_reads_open, u_sys_mem.max_writes_open, u_sys_mem.errors_injected,
+             u_sys_mem.r_backpressure);
+    $display("cover: harq reads open %0d, writes open %0d, SLVERR %0d", u_harq_mem.max_reads_open,
+             u_harq_mem.max_writes_open, u_harq_mem.errors_injected);
+    if (failed || total > 0) begin
+      $display("FAIL %s (%0d errors, cycle %0d)", test_name, total, cycle);
+      $fatal(1, "test failed");
+    end
+    $display("PASS %s (cycle %0d)", test_name, cycle);
+    $finish;
+  endtask
+
+  // VECTOR LOADING
+  task automatic read_config(string path);
+    int fd;
+    string line;
+    string key;
+    string value;
+    bit seen[string];
+    string required[$] = '{
+        "desc_base",
+        "cmpl_base",
+        "ring_log2",
+        "dtx_thresh",
+        "timeout",
+        "jobs",
+        "max_cycles",
+        "sys_lat_min",
+        "sys_lat_max",
+        "harq_lat_min",
+        "harq_lat_max",
+        "gap_pct"
+    };
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      finish_run(1);
+    end
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (skip_line(line)) continue;
+      if ($sscanf(line, "%s %s", key, value) != 2) begin
+        fail($sformatf("malformed config line '%s'", line));
+        continue;
+      end
+      seen[key] = 1;
+      case (key)
+        "desc_base": desc_base = addr_t'(value.atohex());
+        "cmpl_base": cmpl_base = addr_t'(value.atohex());
+        "ring_log2": ring_log2 = value.atoi();
+        "dtx_thresh": dtx_thresh = value.atoi();
+        "timeout": timeout_cycles = value.atoi();
+        "jobs": job_count = value.atoi();
+        "max_cycles": max_cycles = longint'(value.atoi());
+        "sys_lat_min": sys_lat_min = value.atoi();
+        "sys_lat_max": sys_lat_max = value.atoi();
+        "harq_lat_min": harq_lat_min = value.atoi();
+        "harq_lat_max": harq_lat_max = value.atoi();
+        "gap_pct": gap_pct = value.atoi();
+        default: ;
+      endcase
+    end
+    $fclose(fd);
+    foreach (required[i])
+      if (!seen.exists(required[i])) fail({"config key missing: ", required[i]});
+    if (ring_log2 < 1 || ring_log2 > 12) fail($sformatf("ring_log2 %0d out of range", ring_log2));
+    if (job_count > (1 << ring_log2))
+      fail($sformatf("%0d jobs do not fit a ring of %0d", job_count, 1 << ring_log2));
+    if (max_cycles <= 0) fail("max_cycles must be positive");
+  endtask
+
+  // Loads memories, faults, allowed ranges and the stream. Used again after a reset.
+  task automatic load_vectors();
+    string faults_path = {vector_dir, "/faults.txt"};
+    u_sys_mem.clear();
+    u_harq_mem.clear();
+    u_sys_mem.configure(sys_lat_min, sys_lat_max, axi_ready_pct);
+    u_harq_mem.configure(harq_lat_min, harq_lat_max, axi_ready_pct);
+    if (u_sys_mem.preload(
+            {vector_dir, "/mem_init.txt"}
+        ) < 0 || u_harq_mem.preload(
+            {vector_dir, "/mem_init.txt"}
+        ) < 0)
+      fail("cannot load mem_init.txt");
+    if (u_harq_mem.load_allowed({vector_dir, "/harq_allowed.txt"}) < 0)
+      fail("cannot load harq_allowed.txt");
+    if (file_exists(faults_path)) begin
+      if (u_sys_mem.load_faults(
+              faults_path, "slverr_sys"
+          ) < 0 || u_harq_mem.load_faults(
+              faults_path, "slverr_harq"
+          ) < 0)
+        fail("cannot load faults.txt");
+    end
+    if (completion_fault >= 0) begin
+      int unsigned offset = CMPL_BYTES * completion_fault;
+      u_sys_mem.faults.push_back(cmpl_base + addr_t'(offset));
+    end
+    if (u_stream.load({vector_dir, "/stream.txt"}) < 0) fail("cannot load stream.txt");
+    if (!file_exists({vector_dir, "/expect.txt"})) fail("expect.txt missing");
+    u_checker.learn_jobs(u_sys_mem.mem, desc_base, cmpl_base, 1 << ring_log2, job_count);
+  endtask
+
+  // RESET
+  task automatic assert_reset(int unsigned hold_cycles);
+    @(posedge clk);
+    #(QUARTER_PERIOD);
+    rst_n = 1'b0;
+    stream_enable = 1'b0;
+    repeat (hold_cycles) @(posedge clk);
+  endtask
+
+  // The block leaves reset on the second edge after release. A transfer queued after the
+  // first edge has its setup phase in the cycle that starts at the second.
+  task automatic release_reset();
+    #(QUARTER_PERIOD);
+    rst_n = 1'b1;
+    @(posedge clk);
+    reg_expect(REG_ID, 32'hFFFF_FFFF, ID_VALUE, "ID in the first cycle after reset");
+    if (u_apb.aborted) fail("first access after reset did not complete");
+    reg_expect(REG_CTRL, 32'h0000_0003, 32'h0, "CTRL after reset");
+  endtask
+
+  // JOB SET
+  task automatic check_head(logic [31:0] head, ref logic [15:0] last_head);
+    int unsigned written = u_checker.completions_written(u_sys_mem.write_log);
+    if (head[15:0] < last_head)
+      fail($sformatf("CMPL_HEAD went back from %0d to %0d", last_head, head[15:0]));
+    if (int'(head[15:0]) > written)
+      fail($sformatf("CMPL_HEAD %0d ahead of %0d completions written with OKAY", head[15:0], written
+           ));
+    if (int'(head[15:0]) > job_count)
+      fail($sformatf("CMPL_HEAD %0d beyond %0d jobs", head[15:0], job_count));
+    last_head = head[15:0];
+  endtask
+
+  task automatic handle_halt();
+    logic [31:0] status;
+    logic [31:0] index;
+    logic [31:0] irq_status;
+    logic [31:0] head;
+    reg_read(REG_STATUS, status);
+    if (aborting || !status[1]) return;
+    reg_read(REG_FATAL_INDEX, index);
+    reg_read(REG_IRQ_STATUS, irq_status);
+    reg_read(REG_CMPL_HEAD, head);
+    if (aborting) return;
+    if (!irq_status[2]) fail("HALTED without IRQ_STATUS.FATAL");
+    if (index[15:0] != head[15:0])
+      fail($sformatf("FATAL_INDEX %0d differs from CMPL_HEAD %0d", index[15:0], head[15:0]));
+    if (status[0]) fail("STATUS shows RUNNING and HALTED together");
+    $display("rings halted at completion %0d, restarting", index[15:0]);
+    reg_write(REG_IRQ_STATUS, 32'h0000_0004);
+    reg_write(REG_RESTART, 32'h0000_0001);
+    restarts++;
+  endtask
+
+  task automatic run_job_set();
+    logic [31:0] data;
+    logic [15:0] last_head = 0;
+    logic [15:0] tail = 0;
+    int unsigned doorbell;
+    bit seen_irq = 0;
+    int unsigned idle_wait;
+
+    // Identification and an unmapped read
+    reg_expect(REG_ID, 32'hFFFF_FFFF, ID_VALUE, "ID");
+    reg_expect(REG_UNMAPPED, 32'hFFFF_FFFF, 32'h0, "unmapped offset");
+    reg_expect(REG_STATUS, 32'h0000_00F7, 32'h0000_0004, "STATUS after reset");
+
+    // Ring programming
+    reg_write(REG_DESC_BASE_LO, desc_base[31:0]);
+    reg_write(REG_DESC_BASE_HI, 32'(desc_base[47:32]));
+    reg_write(REG_CMPL_BASE_LO, cmpl_base[31:0]);
+    reg_write(REG_CMPL_BASE_HI, 32'(cmpl_base[47:32]));
+    reg_write(REG_RING_LOG2, ring_log2);
+    reg_write(REG_DTX_THRESH, dtx_thresh);
+    reg_write(REG_TIMEOUT, timeout_cycles);
+    reg_write(REG_CTRL, 32'h0000_0003);
+    reg_expect(REG_RING_LOG2, 32'h0000_000F, ring_log2, "RING_LOG2");
+    reg_expect(REG_TIMEOUT, 32'h00FF_FFFF, timeout_cycles, "TIMEOUT");
+    if (aborting) return;
+
+    stream_enable = 1'b1;
+    doorbell = incremental ? 1 : job_count;
+    reg_write(REG_DESC_TAIL, doorbell);
+
+    // Completion polling
+    while (last_head != job_count[15:0] && !aborting) begin
+      idle_wait = 0;
+      while (!irq && idle_wait < POLL_CYCLES && !aborting) begin
+        @(posedge clk);
+        idle_wait++;
+      end
+      if (irq) seen_irq = 1;
+      reg_read(REG_CMPL_HEAD, data);
+      if (aborting) return;
+      check_head(data, last_head);
+      if (last_head != tail) begin
+        wait_cycles(3);
+        if (!irq && !aborting)
+          fail($sformatf("irq low with CMPL_HEAD %0d and CMPL_TAIL %0d", last_head, tail));
+      end
+      handle_halt();
+
+      // Software consumes completions and rings the doorbell a few jobs at a time.
+      if (incremental) begin
+        if (last_head != tail) begin
+          tail = last_head;
+          reg_write(REG_CMPL_TAIL, 32'(tail));
+        end
+        if (doorbell < job_count && $urandom_range(1, 0) == 1) begin
+          doorbell += $urandom_range(3, 1);
+          if (doorbell > job_count) doorbell = job_count;
+          reg_write(REG_DESC_TAIL, doorbell);
+        end
+      end else if (irq && last_head != job_count[15:0]) begin
+        wait_cycles(POLL_CYCLES / 2);
+      end
+    end
+    if (aborting) return;
+    if (job_count > 0 && !seen_irq) fail("irq never rose");
+    if (completion_fault >= 0 && completion_fault < int'(job_count) && restarts != 1)
+      fail($sformatf("%0d restarts after a failed completion write", restarts));
+
+    // Consume and check the interrupt drops
+    reg_write(REG_CMPL_TAIL, job_count);
+    wait_cycles(4);
+    if (aborting) return;
+    if (irq) fail("irq still high after CMPL_TAIL caught up with CMPL_HEAD");
+    reg_expect(REG_IRQ_STATUS, 32'h0000_0001, 32'h0, "IRQ_STATUS.CMPL");
+    reg_expect(REG_DESC_HEAD, 32'h0000_FFFF, job_count, "DESC_HEAD");
+    reg_expect(REG_CNT_DONE, 32'hFFFF_FFFF, job_count, "CNT_DONE");
+    reg_expect(REG_STATUS, 32'h0000_00F6, 32'h0000_0004, "STATUS at the end");
+
+    // Drain
+    idle_wait = 0;
+    while (!(u_sys_mem.idle() && u_harq_mem.idle()) && idle_wait < DRAIN_CYCLES && !aborting) begin
+      @(posedge clk);
+      idle_wait++;
+    end
+    if (aborting) return;
+    if (idle_wait >= DRAIN_CYCLES) fail("AXI transactions still open after the last completion");
+    if (!u_stream.finished())
+      $display("note: %0d of %0d stream beats taken", u_stream.accepted, u_stream.beats.size());
+
+    check_registers();
+  endtask
+
+  // Counters and error causes against the expected completions, then the interrupt
+  // equation with every cause enabled and after write-one-to-clear.
+  task automatic check_registers();
+    reg_summary_t summary;
+    logic [31:0] irq_status;
+    u_checker.expected_registers({vector_dir, "/expect.txt"}, job_count, summary);
+    if (!u_stream.finished()) summary.causes_known[3] = 1'b0;
+    reg_expect(REG_CNT_REJECTED, 32'hFFFF_FFFF, summary.rejected, "CNT_REJECTED");
+    reg_expect(REG_CNT_BLK_FAIL, 32'hFFFF_FFFF, summary.blocks_failed, "CNT_BLK_FAIL");
+    if (summary.harq_errors_known)
+      reg_expect(REG_CNT_HARQ_ERR, 32'hFFFF_FFFF, summary.harq_errors, "CNT_HARQ_ERR");
+    if (summary.dropped_recent >= 0 && u_stream.finished())
+      reg_expect(REG_CNT_DROPPED, 32'hFFFF_FFFF, summary.dropped_stray,
+                 "CNT_DROPPED");
+    reg_expect(REG_IRQ_STATUS, 32'(summary.causes_known), 32'(summary.causes), "IRQ_STATUS causes");
+
+    reg_read(REG_IRQ_STATUS, irq_status);
+    reg_write(REG_IRQ_ENABLE, 32'h0000_007E);
+    wait_cycles(4);
+    if (aborting) return;
+    if (irq !== (irq_status[6:1] != 0))
+      fail($sformatf("irq %0b with IRQ_STATUS 0x%02h and every cause enabled", irq, irq_status));
+    reg_write(REG_IRQ_STATUS, 32'h0000_007E);
+    wait_cycles(4);
+    if (aborting) return;
+    if (irq) fail("irq still high after every cause was cleared");
+    reg_expect(REG_IRQ_STATUS, 32'h0000_007F, 32'h0, "IRQ_STATUS after clearing");
+    reg_write(REG_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // Fires at a random accepted beat, or right after the run when the stream has no beats.
+  task automatic inject_reset();
+    int unsigned beats = u_stream.beats.size();
+    int unsigned trigger = beats > 0 ? $urandom_range(beats, 1) : 0;
+    int unsigned delay = $urandom_range(31, 0);
+    while (!run_done && u_stream.accepted < trigger) @(posedge clk);
+    repeat (delay) @(posedge clk);
+    aborting = 1;
+    reset_cycle = cycle;
+    $display("reset asserted at cycle %0d after %0d beats", cycle, u_stream.accepted);
+    assert_reset($urandom_range(20, 3));
+    while (!run_done) @(posedge clk);
+    aborting = 0;
+    release_reset();
+  endtask
+
+  // MAIN SEQUENCE
+  initial begin
+    string expect_path;
+
+    // Random initial state can leave the synchronized reset low from time zero, so a flop
+    // with an asynchronous reset sees no falling edge and keeps its random value until the
+    // first clock edge. Assertions are held off until two edges of reset have passed.
+    $assertoff;
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    #(QUARTER_PERIOD);
+    $asserton;
+
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("axi_ready_pct=%d", axi_ready_pct));
+    void'($value$plusargs("cmpl_fault=%d", completion_fault));
+    incremental = $test$plusargs("incremental");
+    reset_mode  = $test$plusargs("reset_mid_traffic");
+    if (!$value$plusargs("dir=%s", vector_dir)) begin
+      fail("no +dir= given");
+      finish_run(1);
+    end
+
+    read_config({vector_dir, "/config.txt"});
+    load_vectors();
+    if (errors > 0) finish_run(1);
+    $display("%s: %0d jobs, ring 2^%0d, gap %0d%%, sys latency %0d..%0d, harq latency %0d..%0d",
+             test_name, job_count, ring_log2, gap_pct, sys_lat_min, sys_lat_max, harq_lat_min,
+             harq_lat_max);
+
+    assert_reset(8);
+    release_reset();
+
+    if (reset_mode) begin
+      fork
+        begin
+          run_job_set();
+          run_done = 1;
+        end
+        inject_reset();
+      join
+      load_vectors();
+      watchdog_start = cycle;
+      run_done = 0;
+    end
+
+    run_job_set();
+    errors += u_checker.check_completions(u_sys_mem.write_log, job_count);
+    errors += u_checker.check_descriptor_reads(u_sys_mem.read_log, desc_base, job_count);
+    errors += u_checker.check_write_order(u_sys_mem.mem, u_sys_mem.write_log, u_harq_mem.write_log);
+    expect_path = {vector_dir, "/expect.txt"};
+    errors += u_checker.check_memory(
+        expect_path,
+        u_sys_mem.mem,
+        u_sys_mem.written,
+        u_sys_mem.written_okay,
+        u_harq_mem.mem,
+        u_harq_mem.written
+    );
+    finish_run(0);
+  end
+
+endmodule
