@@ -21,7 +21,7 @@ lint:
 # ELABORATION CHECK
 elab:
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
 # TESTS
 test: test-model test-unit test-top

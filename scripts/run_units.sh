@@ -2,7 +2,7 @@
 # Runs every unit testbench and sums their results.
 set -u
 cd "$(dirname "$0")/.."
-units=(seg jobq crc ingress rr harq engine)
+units=(seg jobq crc ingress rr harq engine out)
 passed=0
 failed=0
 for unit in "${units[@]}"; do

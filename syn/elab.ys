@@ -1,5 +1,5 @@
 # Whole-design read and structural checks
-read_slang -D SYNTHESIS -f rtl/wz.f --top wz_top
+read_slang -D SYNTHESIS -f rtl/wz.f --top wz_top --keep-hierarchy
 hierarchy -check -top wz_top
 proc
 opt_clean

@@ -1,0 +1,2 @@
+rtl/crc/wz_crc.sv
+rtl/crc/wz_bitpack.sv

@@ -1,0 +1,76 @@
+#!/usr/bin/env bash
+# Builds and runs the wz_out bench with random stalls and at full speed.
+set -u
+cd "$(dirname "$0")/../../.."
+root=$(pwd)
+build=${BUILD_DIR:-$root/build/out}
+seed=${SEED:-1}
+mkdir -p "$build"
+
+passed=0
+failed=0
+
+count() {
+  if [ "$1" -eq 0 ]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+    echo "FAIL: $2"
+  fi
+}
+
+sources=(rtl/common/wz_pkg.sv rtl/common/wz_fifo.sv rtl/common/wz_ram_1r1w.sv
+  $(cat rtl/crc/crc.f rtl/out/out.f))
+
+# LINT
+verilator --lint-only -Wall "${sources[@]}" --top-module wz_out >"$build/lint.log" 2>&1
+grep -v "rtl/common/wz_pkg.sv" "$build/lint.log" | grep -q "%Warning\|%Error-[A-Z]" && rc=1 || rc=0
+count $rc "verilator lint of wz_out"
+slang -q "${sources[@]}" --top wz_out >"$build/slang.log" 2>&1
+count $? "slang"
+
+# BUILD
+if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 \
+  --top-module tb_out -Mdir "$build/obj" -o tb_out "${sources[@]}" \
+  dv/unit/out/tb_out_mem.sv dv/unit/out/tb_out.sv >"$build/build.log" 2>&1; then
+  count 1 "bench build"
+  tail -20 "$build/build.log"
+  echo "$passed passed, $failed failed"
+  exit 1
+fi
+
+# SIMULATION
+for run in random:0 random:1 random:2 fast:0; do
+  mode=${run%:*}
+  run_seed=$((seed + ${run#*:}))
+  dir=$build/$mode$run_seed
+  mkdir -p "$dir"
+  extra=()
+  gen=()
+  if [ $mode = fast ]; then
+    extra=(+fast)
+    gen=(--big)
+  fi
+  if ! python3 dv/unit/out/gen_cases.py --seed "$run_seed" "${gen[@]}" --out "$dir/cases.txt" \
+    >"$dir/gen.log" 2>&1; then
+    count 1 "case generation ($mode, seed $run_seed)"
+    cat "$dir/gen.log"
+    continue
+  fi
+  timeout 600 "$build/obj/tb_out" +cases="$dir/cases.txt" +verilator+seed+"$run_seed" "${extra[@]}" \
+    >"$dir/sim.log" 2>&1
+  rc=$?
+  grep "FAIL\|Error\|ERROR" "$dir/sim.log" | head -20
+  line=$(grep -E "^[0-9]+ passed, [0-9]+ failed$" "$dir/sim.log" | tail -n 1)
+  if [[ $rc -eq 0 && $line =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]] &&
+    ! grep -q "%Error\|ERROR" "$dir/sim.log"; then
+    passed=$((passed + BASH_REMATCH[1]))
+    failed=$((failed + BASH_REMATCH[2]))
+    echo "$mode, seed $run_seed: $line"
+  else
+    count 1 "simulation ($mode, seed $run_seed, exit $rc)"
+  fi
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

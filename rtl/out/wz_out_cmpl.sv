@@ -1,0 +1,246 @@
+// Tracks the writes of each job and writes its completion record once they are answered.
+module wz_out_cmpl
+  import wz_pkg::*;
+  import wz_out_pkg::*;
+(
+    input  logic                             clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions sample rst_ni in their disable condition.
+    input  logic                             rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the completion fields of a job and of the registers are read here.
+    input  wz_job_t       [   NUM_SLOTS-1:0] job_table_i,
+    input  wz_regs_t                         regs_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  out_summary_t                     summary_i,
+    input  logic                             summary_valid_i,
+    output logic                             summary_ready_o,
+    input  logic                             job_start_i,         // walker took a new job
+    input  logic          [      SLOT_W-1:0] job_start_slot_i,
+    input  logic                             issue_valid_i,
+    input  out_wr_tag_t                      issue_tag_i,
+    input  logic                             issue_end_i,
+    input  logic                             resp_valid_i,
+    input  out_wr_tag_t                      resp_tag_i,
+    input  logic                             resp_err_i,
+    input  logic                             crc_done_i,
+    input  logic          [      SLOT_W-1:0] crc_done_slot_i,
+    input  logic                             crc_zero_i,
+    output logic          [      SLOT_W-1:0] cmpl_slot_o,
+    output addr_t                            cmpl_addr_o,
+    output logic          [2*SYS_DATA_W-1:0] cmpl_data_o,
+    output logic                             cmpl_valid_o,
+    input  logic                             cmpl_taken_i,
+    output logic          [      SLOT_W-1:0] cmpl_start_slot_o,
+    output logic                             cmpl_start_valid_o,
+    output wz_cmpl_done_t                    cmpl_done_o,
+    output logic                             cmpl_done_valid_o,
+    output logic                             out_err_o
+);
+
+  // JOB QUEUE
+  // One entry per job slot, so a halted ring never stalls the walker.
+  out_summary_t                           head;
+  logic                                   head_valid;
+  logic                                   head_pop;
+  logic         [$clog2(NUM_SLOTS+1)-1:0] summary_count;
+
+  wz_fifo #(
+      .data_t(out_summary_t),
+      .DEPTH (NUM_SLOTS)
+  ) u_summary_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_data_i  (summary_i),
+      .in_valid_i (summary_valid_i),
+      .in_ready_o (summary_ready_o),
+      .out_data_o (head),
+      .out_valid_o(head_valid),
+      .out_ready_i(head_pop),
+      .count_o    (summary_count)
+  );
+
+  // PER-SLOT WRITE STATE
+  localparam int unsigned OUTSTANDING_W = 5;  // holds the 16 writes the engine allows
+
+  logic [OUTSTANDING_W-1:0] outstanding_q [NUM_SLOTS];
+  logic [    NUM_SLOTS-1:0] data_issued_q;
+  logic [    NUM_SLOTS-1:0] rpt_issued_q;
+  logic [    NUM_SLOTS-1:0] out_err_q;
+  logic [    NUM_SLOTS-1:0] crc_done_q;
+  logic [    NUM_SLOTS-1:0] crc_zero_q;
+  logic                     issue_counted;
+  logic                     resp_counted;
+
+  assign issue_counted = issue_valid_i && issue_tag_i.kind != WR_CMPL;
+  assign resp_counted = resp_valid_i && resp_tag_i.kind != WR_CMPL;
+  assign out_err_o = resp_counted && resp_err_i && !out_err_q[resp_tag_i.slot];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) outstanding_q[s] <= '0;
+      data_issued_q <= '0;
+      rpt_issued_q  <= '0;
+      out_err_q     <= '0;
+      crc_done_q    <= '0;
+      crc_zero_q    <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        logic inc;
+        logic dec;
+        inc = issue_counted && issue_tag_i.slot == SLOT_W'(s);
+        dec = resp_counted && resp_tag_i.slot == SLOT_W'(s);
+        if (inc && !dec) outstanding_q[s] <= outstanding_q[s] + 1'b1;
+        if (dec && !inc) outstanding_q[s] <= outstanding_q[s] - 1'b1;
+
+        if (job_start_i && job_start_slot_i == SLOT_W'(s)) begin
+          data_issued_q[s] <= 1'b0;
+          rpt_issued_q[s]  <= 1'b0;
+          out_err_q[s]     <= 1'b0;
+          crc_done_q[s]    <= 1'b0;
+        end else begin
+          if (issue_counted && issue_end_i && issue_tag_i.slot == SLOT_W'(s)) begin
+            if (issue_tag_i.kind == WR_DATA) data_issued_q[s] <= 1'b1;
+            else rpt_issued_q[s] <= 1'b1;
+          end
+          if (dec && resp_err_i) out_err_q[s] <= 1'b1;
+          if (crc_done_i && crc_done_slot_i == SLOT_W'(s)) begin
+            crc_done_q[s] <= 1'b1;
+            crc_zero_q[s] <= crc_zero_i;
+          end
+        end
+      end
+    end
+  end
+
+  // COMPLETION
+  typedef enum logic [2:0] {
+    CMPL_WAIT,
+    CMPL_ISSUE,
+    CMPL_RESP,
+    CMPL_HALTED,
+    CMPL_RESUME
+  } cmpl_state_e;
+
+  cmpl_state_e                    cmpl_q;
+  // verilator lint_off UNUSEDSIGNAL
+  wz_job_t                        head_job;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                           writes_done;
+  logic                           tb_pass;
+  status_e                        status;
+  logic        [ JOB_FLAGS_W-1:0] job_flags;
+  logic        [             7:0] c_field;
+  logic        [       TAG_W-1:0] tag_field;
+  logic        [CMPL_BYTES*8-1:0] record;
+  logic                           cmpl_resp;
+  logic        [  RING_IDX_W-1:0] ring_pos;
+  logic        [      SLOT_W-1:0] cmpl_slot_q;
+  logic        [2*SYS_DATA_W-1:0] cmpl_data_q;
+
+  assign head_job = job_table_i[head.slot];
+  assign writes_done = !head.accepted || (data_issued_q[head.slot] && rpt_issued_q[head.slot] &&
+                                          outstanding_q[head.slot] == '0 &&
+                                          crc_done_q[head.slot]);
+  assign tb_pass = head.accepted && head.all_pass && (head.single || crc_zero_q[head.slot]);
+
+  always_comb begin
+    if (head_job.status != ST_OK) status = head_job.status;
+    else if (head_job.abort) status = ST_ABORTED;
+    else if (out_err_q[head.slot]) status = ST_OUTPUT_ERR;
+    else if (!tb_pass) status = ST_DECODE_FAIL;
+    else status = ST_OK;
+
+    job_flags = '0;
+    job_flags[JF_ABORT_SEEN] = head_job.abort;
+    if (head.accepted) begin
+      job_flags[JF_TRUNCATED]      = head_job.ing_truncated;
+      job_flags[JF_OVERRUN]        = head_job.ing_overrun;
+      job_flags[JF_TIMEOUT]        = head_job.ing_timeout;
+      job_flags[JF_DTX]            = head.dtx;
+      job_flags[JF_PRIOR_ABSENT]   = head.prior_absent;
+      job_flags[JF_HARQ_INTEGRITY] = head.integrity;
+      job_flags[JF_HARQ_WR_ERR]    = head.wr_err;
+      job_flags[JF_NO_DATA]        = head.no_data;
+      job_flags[JF_TB_CRC_OK]      = tb_pass;
+    end
+
+    if (head_job.status inside {ST_DESC_ERR, ST_BAD_CRC_TYPE, ST_BAD_TBS}) c_field = '0;
+    else c_field = head_job.seg.c[7:0];
+    // A descriptor that failed to read has no tag or cookie to return.
+    tag_field = (head_job.status == ST_DESC_ERR) ? '0 : head_job.desc.tag;
+
+    record = '0;
+    record[0+:TAG_W] = tag_field;
+    record[16+:8] = status;
+    record[24+:8] = c_field;
+    record[32+:JOB_FLAGS_W] = job_flags;
+    record[48+:ITER_W] = head.accepted ? head.max_iter : '0;
+    record[64+:CB_W] = head.accepted ? head.fail_count : '0;
+    record[80+:RING_IDX_W] = head_job.idx;
+    record[128+:64] = (head_job.status == ST_DESC_ERR) ? '0 : head_job.desc.cookie;
+  end
+
+  // The address is formed again on every attempt, so a retry after RESTART
+  // picks up a CMPL_BASE that software corrected while halted.
+  assign ring_pos = head_job.idx & regs_i.ring_mask;
+  assign cmpl_addr_o = regs_i.cmpl_base + addr_t'(ring_pos) * addr_t'(CMPL_BYTES);
+  assign cmpl_valid_o = (cmpl_q == CMPL_ISSUE) && regs_i.rings_running;
+  assign cmpl_resp = resp_valid_i && resp_tag_i.kind == WR_CMPL;
+  assign head_pop = cmpl_resp && !resp_err_i;
+
+  assign cmpl_start_valid_o = (cmpl_q == CMPL_WAIT) && head_valid && writes_done &&
+      regs_i.rings_running;
+  assign cmpl_start_slot_o = head.slot;
+  assign cmpl_slot_o = cmpl_slot_q;
+  assign cmpl_data_o = cmpl_data_q;
+  assign cmpl_done_valid_o = cmpl_resp;
+  assign cmpl_done_o.slot = resp_tag_i.slot;
+  assign cmpl_done_o.ok = !resp_err_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmpl_q      <= CMPL_WAIT;
+      cmpl_slot_q <= '0;
+      cmpl_data_q <= '0;
+    end else begin
+      case (cmpl_q)
+        CMPL_WAIT: begin
+          if (cmpl_start_valid_o) begin
+            cmpl_q      <= CMPL_ISSUE;
+            cmpl_slot_q <= head.slot;
+            cmpl_data_q <= record;
+          end
+        end
+        CMPL_ISSUE: if (cmpl_taken_i) cmpl_q <= CMPL_RESP;
+        CMPL_RESP: if (cmpl_resp) cmpl_q <= resp_err_i ? CMPL_HALTED : CMPL_WAIT;
+        CMPL_HALTED: if (!regs_i.rings_running) cmpl_q <= CMPL_RESUME;
+        CMPL_RESUME: if (regs_i.rings_running) cmpl_q <= CMPL_ISSUE;
+        default: cmpl_q <= CMPL_WAIT;
+      endcase
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  assert property (@(posedge clk_i) !rst_ni |-> !cmpl_start_valid_o && !cmpl_done_valid_o &&
+                   !cmpl_valid_o && !out_err_o)
+  else $error("wz_out_cmpl: valid in reset");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_taken_i |-> cmpl_valid_o &&
+                   (!head.accepted || (outstanding_q[head.slot] == '0 &&
+                   data_issued_q[head.slot] && rpt_issued_q[head.slot])))
+  else $error("wz_out_cmpl: completion before the job's write responses");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_taken_i |-> regs_i.rings_running)
+  else $error("wz_out_cmpl: completion written while halted");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resp_counted |->
+                   outstanding_q[resp_tag_i.slot] != '0)
+  else $error("wz_out_cmpl: response for a slot with nothing outstanding");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_resp |-> cmpl_q == CMPL_RESP &&
+                   resp_tag_i.slot == cmpl_slot_q)
+  else $error("wz_out_cmpl: completion response out of turn");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) summary_count <= 4'(NUM_SLOTS))
+  else $error("wz_out_cmpl: job queue above its depth");
+`endif
+
+endmodule

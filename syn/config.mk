@@ -1,0 +1,22 @@
+# OpenROAD flow configuration shared by every unit placed on its own
+export PLATFORM               = asap7
+export DESIGN_NAME            ?= wz_seg
+export DESIGN_NICKNAME        ?= $(DESIGN_NAME)
+export WZ_ROOT                ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export VERILOG_FILES          ?= $(WZ_ROOT)/rtl/common/wz_pkg.sv
+export SDC_FILE               = $(WZ_ROOT)/syn/constraints.sdc
+export VERILOG_DEFINES        = -D SYNTHESIS
+
+export SYNTH_HDL_FRONTEND     = slang
+export SYNTH_ARGS             = -noabc
+export CORNER                 = WC
+export CORNERS                = WC BC
+export WC_LIB_FILES           = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO       = 2 2
+export GDS_ALLOW_EMPTY        = fake.*
+export ADDER_MAP_FILE         =
+
+export CORE_UTILIZATION       ?= 40
+export PLACE_DENSITY          ?= 0.60
+export SKIP_LAST_GASP         = 1
