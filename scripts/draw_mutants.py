@@ -28,8 +28,8 @@ OPERATORS = [
     ("!", ""),
 ]
 
-CONTROL = re.compile(r"valid|ready|state|count|cnt|busy|done|ptr|head|tail|last|first|grant|stall|pending|seq|idx|abort|halt|open|closed")
-SKIP = re.compile(r"assert|assume|cover|\$error|\$fatal|property|localparam|parameter|typedef|^\s*//|^\s*(input|output|logic|wire)\b|generated")
+CONTROL = re.compile(r"valid|ready|state|count|cnt|busy|done|ptr|head|tail|last|first|grant|stall|pending|seq|idx|abort|halt|open|closed|live|fire|pop|push|take|run|issue")
+SKIP = re.compile(r"assert|assume|cover|\$error|\$fatal|property|localparam|parameter|typedef|^\s*//|^\s*(input|output|logic|wire)\b|generated|rst_ni|^\s*for\s*\(")
 
 UNIT_TEST = {
     "seg": "unit:seg",
@@ -40,7 +40,7 @@ UNIT_TEST = {
     "harq": "unit:harq",
     "engine": "unit:engine",
     "dispatch": "top:multi_block",
-    "out": "top:back_to_back",
+    "out": "unit:out",
 }
 
 
