@@ -40,7 +40,7 @@ slot:
 	dv/tb/run_slot.sh
 
 mutants:
-	scripts/run_mutants.sh
+	$(PYTHON) scripts/run_mutants.py --jobs $(JOBS)
 
 synth:
 	mkdir -p $(BUILD)/synth

@@ -24,9 +24,11 @@ What the model covers
   and line layouts with their CRC-32.
 * Hard-bit packing, the TB check, reports, completion records and the job
   status and flags.
+* Job aborts at a stream position or after a number of the job's HARQ
+  bursts, with the iteration count of a block stopped in an engine left open.
 
-Aborts, descriptor read errors other than through the fault file, the
-register block and all timing are outside the model.
+Descriptor read errors other than through the fault file, the register block
+and all timing are outside the model.
 
 Cross-checks with py3gpp
 ------------------------

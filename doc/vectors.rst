@@ -77,6 +77,8 @@ directory holds one test run of one or more jobs.
      - Memory latency range in cycles for each AXI port
    * - ``gap_pct``
      - Percentage of stream cycles with TVALID low
+   * - ``engine_balance``
+     - Optional. 1 adds the engine balance check of the ``engine_balance`` test
 
 ``DIR/mem_init.txt``, lines ``addr bytes``: the memory model is preloaded with
 ``bytes`` (hex, first byte leftmost) starting at ``addr``. Descriptors and HARQ
@@ -95,3 +97,35 @@ write must fall inside one of these ranges.
 ``DIR/faults.txt`` (optional), lines ``kind args``: ``slverr_sys ADDR`` or
 ``slverr_harq ADDR`` makes the memory model answer the burst containing
 ``ADDR`` with SLVERR the first time it is accessed.
+
+``DIR/expect_mask.txt`` (optional), lines ``addr bytes`` in the ``expect.txt``
+format: for each listed byte only the bits set in the mask are compared. The
+model masks ITERATIONS (bits [5:0] of report byte 0 and of completion byte 6)
+of a block that an abort stopped in an engine, because the number of
+iterations it completed depends on timing.
+
+``DIR/aborts.txt`` (optional) holds ABORT register writes, one per line, issued
+in file order while the job set runs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Meaning
+   * - ``hold N``
+     - The stream source stops before beat N (0-based, over the whole of
+       ``stream.txt``) and resumes after the last abort has been written
+   * - ``abort TAG beats N STATUS``
+     - Written once N beats have been taken and, when TAG belongs to a job of
+       the run, that job's descriptor has been fetched
+   * - ``abort TAG harq_reads N STATUS``
+     - Written once N HARQ read bursts inside the HARQ images of TAG's job have
+       been requested
+   * - ``abort TAG harq_writes N STATUS``
+     - Written once N HARQ write bursts inside those images have been answered
+
+TAG and STATUS are hexadecimal. Every abort also waits for a held stream to
+reach its hold position. STATUS is the ABORT_STATUS value expected right after
+the write (1 when the job is found, 2 when the request is ignored). The model
+computes its expectation from the same positions, so the outcome does not
+depend on when exactly the write lands within its window.

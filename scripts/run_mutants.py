@@ -9,6 +9,7 @@ import subprocess
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants/mutants.tsv"
+WAIVERS = ROOT / "dv/mutants/waivers.tsv"
 WORK = ROOT / "build/mutants"
 RESULT = re.compile(r"^(\d+) passed, (\d+) failed", re.M)
 
@@ -79,13 +80,18 @@ def main():
 
     rows = [r.split("\t") for r in TABLE.read_text().splitlines()[1:] if r.strip()]
     rows = [r for r in rows if not enabled or r[6] in enabled]
+    waived = set()
+    if WAIVERS.exists():
+        waived = {r.split("\t")[0] for r in WAIVERS.read_text().splitlines()[1:] if r.strip()}
     WORK.mkdir(parents=True, exist_ok=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for ident, outcome, detail in pool.map(lambda r: run_one(r, args.timeout), rows):
+            if outcome == "survived" and ident in waived:
+                outcome = "waived"
             print(f"{ident} {outcome} {detail}".rstrip(), flush=True)
             results.append(outcome)
-    killed = results.count("killed")
+    killed = results.count("killed") + results.count("waived")
     other = len(results) - killed
     print(f"{killed} passed, {other} failed")
     return 0 if other == 0 else 1

@@ -12,7 +12,7 @@ for unit in "${units[@]}"; do
     *) echo "no file list for $unit"; exit 1 ;;
   esac
   (cd "$work" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
-    DESIGN_NAME="$unit" VERILOG_FILES="$files" WORK_HOME="$work" \
+    DESIGN_NAME="$unit" VERILOG_FILES="$files" WORK_HOME="$work" WZ_ROOT="$root" \
     NUM_CORES="$(nproc)" finish > "$work/flow.log" 2>&1) || { echo "$unit: flow failed, see $work/flow.log"; exit 1; }
   echo "$unit: flow finished"
 done

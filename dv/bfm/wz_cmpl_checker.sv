@@ -172,6 +172,15 @@ module wz_cmpl_checker
   endfunction
 
   // MEMORY COMPARISON
+  byte_mem_t compare_mask;  // bits compared in bytes that are only partly predicted
+
+  // Loads the optional mask file. Returns -1 when it exists but cannot be read.
+  function automatic longint load_mask(string path);
+    compare_mask.delete();
+    if (!file_exists(path)) return 0;
+    return load_bytes_file(path, compare_mask);
+  endfunction
+
   // Takes each expected byte from the port that wrote it, or from the preload when no port
   // did. A byte written on both ports is an error, and so is a written byte that is not
   // expected, except for hard bits and reports that the model leaves out after a fault.
@@ -192,6 +201,7 @@ module wz_cmpl_checker
       bit by_sys = sys_written.exists(addr);
       bit by_harq = harq_written.exists(addr);
       logic [7:0] actual;
+      logic [7:0] compared;
       string source;
       if (by_harq && !by_sys) begin
         actual = harq_mem[addr];
@@ -204,7 +214,13 @@ module wz_cmpl_checker
         source = "written on both ports";
         actual = ~expected[addr];
       end
-      if (actual !== expected[addr]) begin
+      compared = 8'hFF;
+      if (compare_mask.exists(addr)) begin
+        compared = compare_mask[addr];
+        $display("cover: 0x%012h reads %02h, bits outside %02h not compared: %s", addr, actual,
+                 compared, describe(addr));
+      end
+      if (((actual ^ expected[addr]) & compared) !== 8'h00) begin
         if (mismatches < REPORT_LIMIT)
           $display(
               "MISMATCH 0x%012h expected %02h got %02h (%s): %s",

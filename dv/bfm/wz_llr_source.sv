@@ -24,6 +24,7 @@ module wz_llr_source #(
   int unsigned accepted;  // beats taken by the block since reset
   longint stall_cycles;  // TVALID high and TREADY low
   longint gap_cycles;
+  int unsigned hold_at = '1;  // beats from this position on wait until it is raised
 
   // Reads "tuser tlast tdata" lines. Returns the beat count, or -1 on a missing or bad file.
   function automatic int load(string path);
@@ -54,6 +55,10 @@ module wz_llr_source #(
     return accepted == beats.size();
   endfunction
 
+  function automatic bit offer_next();
+    return next_beat < beats.size() && next_beat < hold_at;
+  endfunction
+
   // BEAT SEQUENCER
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -66,7 +71,7 @@ module wz_llr_source #(
       if (req_o.tvalid && rsp_i.tready) accepted++;
       if (req_o.tvalid && !rsp_i.tready) begin
         stall_cycles++;
-      end else if (enable_i && next_beat < beats.size() && $urandom_range(99) >= gap_pct_i) begin
+      end else if (enable_i && offer_next() && $urandom_range(99) >= gap_pct_i) begin
         req_o.tvalid <= 1'b1;
         req_o.tuser  <= beats[next_beat].tuser;
         req_o.tlast  <= beats[next_beat].tlast;

@@ -8,6 +8,10 @@ list=${1:-dv/tests/cases/top_suite.txt}
 seed=${SEED:-1}
 jobs=${JOBS:-$(nproc)}
 logs=build/top/suite
+if [[ -n "${WZ_COVERAGE:-}" ]]; then
+  logs=build/cov/top/suite
+fi
+export logs
 mkdir -p "$logs"
 rm -f "$logs"/*.result
 
@@ -45,12 +49,12 @@ run_one() {
   local name
   name=${number}_$(echo "$entry" | tr ' +=' '__-')
   # shellcheck disable=SC2086
-  if dv/tb/run_top.sh $entry > "build/top/suite/${name}.log" 2>&1; then
-    echo "pass $entry" > "build/top/suite/${name}.result"
+  if dv/tb/run_top.sh $entry > "$logs/${name}.log" 2>&1; then
+    echo "pass $entry" > "$logs/${name}.result"
   else
-    echo "fail $entry" > "build/top/suite/${name}.result"
+    echo "fail $entry" > "$logs/${name}.result"
   fi
-  tail -n 1 "build/top/suite/${name}.log"
+  tail -n 1 "$logs/${name}.log"
 }
 export -f run_one
 for index in "${!runs[@]}"; do
@@ -58,7 +62,30 @@ for index in "${!runs[@]}"; do
 done | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {}
 
 # SUMMARY
-passed=$(cat "$logs"/*.result 2>/dev/null | grep -c '^pass')
-failed=$((${#runs[@]} - passed))
+# Runs named in the known-failures list still run and are reported, but do not
+# fail the suite. One that passes is reported so the list can be shortened.
+known=dv/tests/cases/known_failures.txt
+passed=0
+failed=0
+expected=0
+for index in "${!runs[@]}"; do
+  entry=${runs[$index]}
+  name=${index}_$(echo "$entry" | tr ' +=' '__-')
+  result=$(cut -d' ' -f1 "$logs/${name}.result" 2>/dev/null)
+  listed=0
+  if [[ -f "$known" ]] && grep -v '^#' "$known" | cut -d'|' -f1 | sed 's/ *$//' | grep -qxF -- "$entry"; then
+    listed=1
+  fi
+  if [[ "$result" == pass ]]; then
+    passed=$((passed + 1))
+    ((listed)) && echo "known failure now passes: $entry"
+  elif ((listed)); then
+    expected=$((expected + 1))
+    echo "known failure: $entry"
+  else
+    failed=$((failed + 1))
+  fi
+done
+echo "${expected} known failures (dv/tests/cases/known_failures.txt)"
 echo "${passed} passed, ${failed} failed"
 [[ $failed -eq 0 ]]

@@ -4,7 +4,17 @@ set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 
-obj=build/top/obj
+# WZ_COVERAGE=1 builds an instrumented copy into build/cov/top and writes coverage.dat per run.
+base=build/top
+coverage_flags=()
+coverage_args=()
+coverage_dirs=()
+if [[ -n "${WZ_COVERAGE:-}" ]]; then
+  base=build/cov/top
+  coverage_flags=(--coverage-line --coverage-user)
+  coverage_dirs=(dv/cov)
+fi
+obj=$base/obj
 binary=$obj/Vwz_tb
 sim_timeout=${TOP_TIMEOUT:-3600}
 
@@ -17,33 +27,36 @@ sources=(
   dv/tb/wz_sva_top.sv
   dv/tb/wz_tb.sv
 )
+if [[ -n "${WZ_COVERAGE:-}" ]]; then
+  sources+=(dv/cov/wz_cov_top.sv)
+fi
 
 # BUILD
 # SYMRSVDWORD: wz_pkg has a job table field named abort, which Verilator renames in C++.
 build() {
   mkdir -p "$obj"
-  exec 9> build/top/build.lock
+  exec 9> "$base/build.lock"
   flock 9
-  if [[ -x "$binary" ]] && [[ -z "$(find rtl dv/tb dv/bfm -newer "$binary" -name '*.s[v]*' -print -quit)" ]] \
+  if [[ -x "$binary" ]] && [[ -z "$(find rtl dv/tb dv/bfm "${coverage_dirs[@]}" -newer "$binary" -name '*.s[v]*' -print -quit)" ]] \
     && [[ -z "$(find rtl -newer "$binary" -name '*.f' -print -quit)" ]]; then
     return 0
   fi
   echo "building $binary"
   verilator --binary --timing --assert \
     --x-assign unique --x-initial unique \
-    -Wno-SYMRSVDWORD \
+    -Wno-SYMRSVDWORD "${coverage_flags[@]}" \
     -j "$(nproc)" -Mdir "$obj" -o Vwz_tb \
-    -f rtl/wz.f "${sources[@]}" --top-module wz_tb > build/top/build.log 2>&1
+    -f rtl/wz.f "${sources[@]}" --top-module wz_tb > "$base/build.log" 2>&1
   local status=$?
   if [[ $status -ne 0 ]]; then
-    grep -E '^%(Error|Warning)' build/top/build.log | head -20
-    echo "build failed, see build/top/build.log"
+    grep -E '^%(Error|Warning)' "$base/build.log" | head -20
+    echo "build failed, see $base/build.log"
     return 1
   fi
   return 0
 }
 
-mkdir -p build/top
+mkdir -p "$base"
 if [[ "${1:-}" == "--build" ]]; then
   build
   exit $?
@@ -68,7 +81,10 @@ name=${test}_${seed}
 for plusarg in "$@"; do
   name+=_$(echo "${plusarg#+}" | tr -c 'a-zA-Z0-9\n' '_')
 done
-out=$root/build/top/$name
+out=$root/$base/$name
+if [[ -n "${WZ_COVERAGE:-}" ]]; then
+  coverage_args=(+verilator+coverage+file+"$out/coverage.dat")
+fi
 
 # VECTORS
 rm -rf "$out"
@@ -87,7 +103,7 @@ fi
 
 # RUN
 timeout "$sim_timeout" "$binary" +dir="$out" +test="$name" \
-  +verilator+seed+"$seed" +verilator+rand+reset+"${RAND_RESET:-2}" "${extra[@]}" > "$out/run.log" 2>&1
+  +verilator+seed+"$seed" +verilator+rand+reset+"${RAND_RESET:-2}" "${extra[@]}" "${coverage_args[@]}" > "$out/run.log" 2>&1
 status=$?
 if [[ $status -eq 0 ]] && grep -q '^PASS ' "$out/run.log"; then
   echo "PASS $test seed $seed"

@@ -26,6 +26,8 @@ module wz_tb;
   localparam logic [11:0] REG_IRQ_STATUS = 12'h040;
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h044;
   localparam logic [11:0] REG_FATAL_INDEX = 12'h048;
+  localparam logic [11:0] REG_ABORT = 12'h050;
+  localparam logic [11:0] REG_ABORT_STATUS = 12'h054;
   localparam logic [11:0] REG_DTX_THRESH = 12'h060;
   localparam logic [11:0] REG_TIMEOUT = 12'h064;
   localparam logic [11:0] REG_CNT_DONE = 12'h070;
@@ -56,6 +58,7 @@ module wz_tb;
   int unsigned   axi_ready_pct = 80;
   int            completion_fault = -1;  // completion entry whose first write fails
   bit            incremental;  // doorbell and CMPL_TAIL advanced during the run
+  bit            check_balance;  // config key engine_balance
 
   // TESTBENCH STATE
   logic          clk = 1'b0;
@@ -153,6 +156,29 @@ module wz_tb;
 
   wz_cmpl_checker u_checker ();
 
+  // SLOT TIME
+  // From the first cycle a beat is offered to the last completion write response. System
+  // writes share one ID, so responses return in address order.
+  longint first_offer_cycle = -1;
+  longint last_cmpl_b_cycle = -1;
+  bit     cmpl_write_queue       [$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (first_offer_cycle < 0 && llr_req.tvalid) first_offer_cycle <= cycle;
+      if (sys_req.aw_valid && sys_rsp.aw_ready)
+        cmpl_write_queue.push_back(
+            sys_req.aw.addr >= cmpl_base &&
+                                   sys_req.aw.addr < cmpl_base + (addr_t'(32) << ring_log2));
+      if (sys_rsp.b_valid && sys_req.b_ready && cmpl_write_queue.size() > 0) begin
+        if (cmpl_write_queue.pop_front()) last_cmpl_b_cycle <= cycle;
+      end
+    end else begin
+      first_offer_cycle <= -1;
+      cmpl_write_queue.delete();
+    end
+  end
+
   // CYCLE COUNT AND WATCHDOG
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -160,6 +186,26 @@ module wz_tb;
       $display("ERROR watchdog: run not finished within %0d cycles", max_cycles);
       errors++;
       finish_run(1);
+    end
+  end
+
+  // TIMING LOG
+  // With +timing_log=FILE every accepted beat and every completion address handshake is
+  // written as "beat N CYCLE" or "cmpl N CYCLE", for the completion-time check of a campaign.
+  int          timing_fd = 0;
+  int unsigned beats_logged = 0;
+
+  always @(posedge clk) begin
+    if (timing_fd != 0 && rst_n) begin
+      if (llr_req.tvalid && llr_rsp.tready) begin
+        $fdisplay(timing_fd, "beat %0d %0d", beats_logged, cycle);
+        beats_logged++;
+      end
+      if (sys_req.aw_valid && sys_rsp.aw_ready && sys_req.aw.addr >= cmpl_base &&
+          sys_req.aw.addr < cmpl_base + (addr_t'(CMPL_BYTES) << ring_log2))
+        $fdisplay(
+            timing_fd, "cmpl %0d %0d", (sys_req.aw.addr - cmpl_base) / addr_t'(CMPL_BYTES), cycle
+        );
     end
   end
 
@@ -229,6 +275,8 @@ module wz_tb;
 
   task automatic finish_run(bit failed);
     int total = errors + u_apb.errors + u_sys_mem.errors + u_harq_mem.errors;
+    if (timing_fd != 0) $fclose(timing_fd);
+    timing_fd = 0;
     $display("cover: stream gaps %0d, TREADY stalls %0d, restarts %0d, reset at cycle %0d",
              u_stream.gap_cycles, u_stream.stall_cycles, restarts, reset_cycle);
     $display("cover: sys reads open %0d, writes open %0d, SLVERR %0d, R stalls %0d",
@@ -240,6 +288,9 @@ module wz_tb;
       $display("FAIL %s (%0d errors, cycle %0d)", test_name, total, cycle);
       $fatal(1, "test failed");
     end
+    $display(
+        "slot time: first beat offered at cycle %0d, last completion response at cycle %0d, %0d cycles",
+        first_offer_cycle, last_cmpl_b_cycle, last_cmpl_b_cycle - first_offer_cycle);
     $display("PASS %s (cycle %0d)", test_name, cycle);
     $finish;
   endtask
@@ -292,6 +343,7 @@ module wz_tb;
         "harq_lat_min": harq_lat_min = value.atoi();
         "harq_lat_max": harq_lat_max = value.atoi();
         "gap_pct": gap_pct = value.atoi();
+        "engine_balance": check_balance = value.atoi() != 0;
         default: ;
       endcase
     end
@@ -334,6 +386,9 @@ module wz_tb;
     if (u_stream.load({vector_dir, "/stream.txt"}) < 0) fail("cannot load stream.txt");
     if (!file_exists({vector_dir, "/expect.txt"})) fail("expect.txt missing");
     u_checker.learn_jobs(u_sys_mem.mem, desc_base, cmpl_base, 1 << ring_log2, job_count);
+    if (u_checker.load_mask({vector_dir, "/expect_mask.txt"}) < 0)
+      fail("cannot load expect_mask.txt");
+    read_aborts({vector_dir, "/aborts.txt"});
   endtask
 
   // RESET
@@ -494,8 +549,7 @@ module wz_tb;
     if (summary.harq_errors_known)
       reg_expect(REG_CNT_HARQ_ERR, 32'hFFFF_FFFF, summary.harq_errors, "CNT_HARQ_ERR");
     if (summary.dropped_recent >= 0 && u_stream.finished())
-      reg_expect(REG_CNT_DROPPED, 32'hFFFF_FFFF, summary.dropped_stray,
-                 "CNT_DROPPED");
+      reg_expect(REG_CNT_DROPPED, 32'hFFFF_FFFF, summary.dropped_stray, "CNT_DROPPED");
     reg_expect(REG_IRQ_STATUS, 32'(summary.causes_known), 32'(summary.causes), "IRQ_STATUS causes");
 
     reg_read(REG_IRQ_STATUS, irq_status);
@@ -528,9 +582,154 @@ module wz_tb;
     release_reset();
   endtask
 
+  // JOB ABORTS
+  typedef struct {
+    logic [15:0] tag;
+    string       trigger;  // beats, harq_reads or harq_writes
+    int unsigned count;
+    logic [1:0]  status;   // ABORT_STATUS expected after the write
+  } abort_request_t;
+
+  localparam int unsigned NO_HOLD = 32'hFFFF_FFFF;
+
+  abort_request_t abort_requests[$];
+  int unsigned    stream_hold = NO_HOLD;
+
+  task automatic read_aborts(string path);
+    int fd;
+    string line;
+    abort_request_t request;
+    abort_requests.delete();
+    stream_hold = NO_HOLD;
+    if (!file_exists(path)) return;
+    fd = $fopen(path, "r");
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (skip_line(line)) continue;
+      if ($sscanf(line, "hold %d", stream_hold) == 1) continue;
+      if ($sscanf(
+              line, "abort %h %s %d %h", request.tag, request.trigger, request.count, request.status
+          ) == 4 && (request.trigger == "beats" || request.trigger == "harq_reads" ||
+                     request.trigger == "harq_writes")) begin
+        abort_requests.push_back(request);
+        continue;
+      end
+      fail($sformatf("malformed line '%s' in %s", line, path));
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic int job_of_tag(logic [15:0] tag);
+    foreach (u_checker.jobs[index]) if (u_checker.jobs[index].tag == tag) return index;
+    return -1;
+  endfunction
+
+  function automatic int unsigned harq_bursts(const ref write_log_t log, input int index);
+    addr_t base = u_checker.jobs[index].harq_base;
+    addr_t limit = u_checker.jobs[index].harq_limit;
+    int unsigned total = 0;
+    foreach (log[i]) if (log[i].addr >= base && log[i].addr < limit) total++;
+    return total;
+  endfunction
+
+  function automatic int unsigned trigger_progress(string trigger, int index);
+    if (trigger == "beats") return u_stream.accepted;
+    if (trigger == "harq_reads") return harq_bursts(u_harq_mem.read_log, index);
+    return harq_bursts(u_harq_mem.write_log, index);
+  endfunction
+
+  // DESC_HEAD may move when the read is issued, so the descriptor data gets the slowest
+  // system latency and its four beats on top before the job counts as fetched.
+  task automatic wait_fetched(int index);
+    logic [31:0] head;
+    do begin
+      reg_read(REG_DESC_HEAD, head);
+      if (aborting) return;
+    end while (int'(head[15:0]) <= index);
+    wait_cycles(sys_lat_max + 64);
+  endtask
+
+  // Each request waits for a held stream to reach its hold position and for its trigger,
+  // then ABORT is written and ABORT_STATUS read back. The stream is released after the last.
+  task automatic run_aborts();
+    if (abort_requests.size() == 0) return;
+    reg_expect(REG_ABORT_STATUS, 32'h3, 32'h0, "ABORT_STATUS before the first abort");
+    foreach (abort_requests[i]) begin
+      abort_request_t request = abort_requests[i];
+      int index = job_of_tag(request.tag);
+      if (index < 0 && request.trigger != "beats") begin
+        fail($sformatf("no job with tag 0x%04h for a %s trigger", request.tag, request.trigger));
+        break;
+      end
+      while (stream_hold != NO_HOLD && u_stream.accepted < stream_hold && !aborting) @(posedge clk);
+      while (trigger_progress(request.trigger, index) < request.count && !aborting) @(posedge clk);
+      if (request.trigger == "beats" && index >= 0) wait_fetched(index);
+      if (aborting) return;
+      $display("abort of tag 0x%04h at cycle %0d after %0d beats (%s %0d)", request.tag, cycle,
+               u_stream.accepted, request.trigger, request.count);
+      reg_write(REG_ABORT, {1'b1, 15'h0, request.tag});
+      reg_expect(REG_ABORT_STATUS, 32'h3, 32'(request.status), $sformatf(
+                 "ABORT_STATUS after the abort of tag 0x%04h", request.tag));
+    end
+    u_stream.hold_at = NO_HOLD;
+  endtask
+
+  // ENGINE BALANCE
+  // The one check that looks inside the design: block start and result handshakes of the
+  // two engines, to see that a two-block job uses both.
+  int unsigned engine_blocks         [2];
+  longint      engine_started        [2];
+  longint      block_cycles_max = 0;
+  longint      first_beat_cycle = -1;
+  longint      last_beat_cycle = -1;
+  longint      completion_cycle = -1;
+
+  always @(posedge clk) begin
+    if (release_sync[1]) begin
+      if (u_dut.g_engine[0].u_engine.start_valid_i && u_dut.g_engine[0].u_engine.start_ready_o) begin
+        engine_blocks[0]++;
+        engine_started[0] = cycle;
+      end
+      if (u_dut.g_engine[1].u_engine.start_valid_i && u_dut.g_engine[1].u_engine.start_ready_o) begin
+        engine_blocks[1]++;
+        engine_started[1] = cycle;
+      end
+      if (u_dut.g_engine[0].u_engine.res_valid_o && u_dut.g_engine[0].u_engine.res_ready_i &&
+          cycle - engine_started[0] > block_cycles_max)
+        block_cycles_max = cycle - engine_started[0];
+      if (u_dut.g_engine[1].u_engine.res_valid_o && u_dut.g_engine[1].u_engine.res_ready_i &&
+          cycle - engine_started[1] > block_cycles_max)
+        block_cycles_max = cycle - engine_started[1];
+      if (llr_req.tvalid && llr_rsp.tready) begin
+        if (first_beat_cycle < 0) first_beat_cycle = cycle;
+        last_beat_cycle = cycle;
+      end
+      if (sys_req.aw_valid && sys_rsp.aw_ready && sys_req.aw.addr == cmpl_base &&
+          completion_cycle < 0)
+        completion_cycle = cycle;
+    end
+  end
+
+  // The bound is the stream time plus 1.5 decode times. Both blocks on one engine need
+  // two decode times after the first block's LLRs, which exceeds it.
+  task automatic check_engine_balance();
+    longint stream_cycles = last_beat_cycle - first_beat_cycle;
+    longint job_cycles = completion_cycle - first_beat_cycle;
+    longint bound = stream_cycles + 3 * block_cycles_max / 2;
+    $display("cover: engine blocks %0d and %0d, block %0d cycles, stream %0d, job %0d, bound %0d",
+             engine_blocks[0], engine_blocks[1], block_cycles_max, stream_cycles, job_cycles,
+             bound);
+    if (engine_blocks[0] != 1 || engine_blocks[1] != 1)
+      fail("the two blocks did not go to different engines");
+    if (completion_cycle < 0 || job_cycles >= bound)
+      fail($sformatf("completion %0d cycles after the first beat, bound %0d", job_cycles, bound));
+  endtask
+
   // MAIN SEQUENCE
   initial begin
     string expect_path;
+    string timing_path;
 
     // Random initial state can leave the synchronized reset low from time zero, so a flop
     // with an asynchronous reset sees no falling edge and keeps its random value until the
@@ -546,6 +745,13 @@ module wz_tb;
     void'($value$plusargs("cmpl_fault=%d", completion_fault));
     incremental = $test$plusargs("incremental");
     reset_mode  = $test$plusargs("reset_mid_traffic");
+    if ($value$plusargs("timing_log=%s", timing_path)) begin
+      timing_fd = $fopen(timing_path, "w");
+      if (timing_fd == 0) begin
+        fail($sformatf("cannot open %s", timing_path));
+        finish_run(1);
+      end
+    end
     if (!$value$plusargs("dir=%s", vector_dir)) begin
       fail("no +dir= given");
       finish_run(1);
@@ -574,7 +780,12 @@ module wz_tb;
       run_done = 0;
     end
 
-    run_job_set();
+    u_stream.hold_at = stream_hold;
+    fork
+      run_job_set();
+      run_aborts();
+    join
+    if (check_balance) check_engine_balance();
     errors += u_checker.check_completions(u_sys_mem.write_log, job_count);
     errors += u_checker.check_descriptor_reads(u_sys_mem.read_log, desc_base, job_count);
     errors += u_checker.check_write_order(u_sys_mem.mem, u_sys_mem.write_log, u_harq_mem.write_log);

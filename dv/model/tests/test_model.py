@@ -191,6 +191,37 @@ def test_top_generators_write_files():
                 assert results[3].status == seg.ST_OK
 
 
+def test_top_aborts():
+    run = gen_top.build("abort_mid_block", 1)
+    mem, results, dropped, beats = run.evaluate()
+    aborted, clean = results
+    assert aborted.status == seg.ST_ABORTED
+    assert aborted.flags == top.JF_TRUNCATED | top.JF_ABORT_SEEN and aborted.failed_blocks == 3
+    done = top.BF_ABORTED | top.BF_NOT_DECODED
+    assert [b["flags"] for b in aborted.reports] == [done | top.BF_TRUNCATED, done, done]
+    assert not any(aborted.hard_bytes) and aborted.reports[1]["bytes"][4:12] == bytes(8)
+    assert dropped["recent"] == len(run.streams[0]) - run.hold and dropped["stray"] == 0
+
+    # The clean job behind the abort is modelled exactly as in a run of its own.
+    alone = gen_top.TopRun(1)
+    alone.descriptors = run.descriptors[1:]
+    alone.streams = run.streams[1:]
+    _, alone_results, _, _ = alone.evaluate()
+    assert alone_results[0].hard_bytes == clean.hard_bytes
+    assert [b["bytes"] for b in alone_results[0].reports] == [b["bytes"] for b in clean.reports]
+
+    run = gen_top.build("abort_mid_decode", 1)
+    mem, results, _, _ = run.evaluate()
+    assert results[0].masked_iterations and results[0].flags == top.JF_ABORT_SEEN
+    assert mem.masks == {run.cfg.cmpl_base + 6: 0xC0, run.descriptors[0].rpt_addr: 0xC0}
+
+    run = gen_top.build("abort_before_stream", 1)
+    mem, results, _, _ = run.evaluate()
+    assert all(b["flags"] == top.BF_ABORTED | top.BF_NOT_DECODED for b in results[1].reports)
+    head = harq.unpack_header(mem.read(run.descriptors[1].harq_base, 32))
+    assert not head["valid"] and head["bitmap"] == 0
+
+
 def test_engine_and_rr_generators():
     with tempfile.TemporaryDirectory() as out:
         summary = gen_engine.write_vectors(5, 40, out)

@@ -26,6 +26,9 @@ class TopRun:
         self.latency = {"sys": (10, 40), "harq": (20, 100)}
         self.gap_pct = 10
         self.notes = []
+        self.aborts = []  # (tag, when, arg)
+        self.hold = None  # stream position held until every abort is written
+        self.engine_balance = False
 
     # JOBS
 
@@ -154,6 +157,39 @@ class TopRun:
         for addr, length in results[0].harq_writes:
             self.preload.write(addr, mem.read(addr, length), record=False)
 
+    # ABORTS
+
+    def stream_offset(self, job):
+        return sum(len(stream) for stream in self.streams[:job])
+
+    def abort(self, tag, when, arg):
+        """Queue an ABORT write. when is 'beats' (stream position), 'harq_reads' or
+        'harq_writes' (requests or responses inside the job's own HARQ images)."""
+        assert when in ("beats", "harq_reads", "harq_writes")
+        self.aborts.append((tag, when, arg))
+
+    def abort_at_beat(self, job, beats):
+        """Abort job after it has taken beats of its own stream, with the stream held there."""
+        self.hold = self.stream_offset(job) + beats
+        self.abort(self.descriptors[job].tag, "beats", self.hold)
+
+    def job_aborts(self):
+        """The aborts that find their job, as the model sees them."""
+        tags = {desc.tag: index for index, desc in enumerate(self.descriptors)}
+        beats = [beat for stream in self.streams for beat in stream]
+        found = {}
+        for tag, _, _ in self.aborts:
+            if tag not in tags:
+                continue
+            index = tags[tag]
+            cut = None
+            if self.hold is not None:
+                taken = sum(1 for beat in beats[: self.hold] if beat.tuser == tag)
+                if taken < len(self.streams[index]):
+                    cut = taken
+            found[index] = top.JobAbort(cut_beats=cut)
+        return found
+
     # MODEL AND FILES
 
     def evaluate(self):
@@ -161,7 +197,7 @@ class TopRun:
         mem.data.update(self.preload.data)
         faults = [("sys" if kind == "slverr_sys" else "harq", addr) for kind, addr in self.faults]
         beats = [beat for stream in self.streams for beat in stream]
-        results, dropped = top.run(self.cfg, self.descriptors, beats, mem, faults)
+        results, dropped = top.run(self.cfg, self.descriptors, beats, mem, faults, self.job_aborts())
         return mem, results, dropped, beats
 
     def max_cycles(self):
@@ -201,6 +237,8 @@ class TopRun:
             ("gap_pct", self.gap_pct),
         ):
             emit("config.txt", f"{key} {value}")
+        if self.engine_balance:
+            emit("config.txt", "engine_balance 1")
 
         files["mem_init.txt"] = []
         for index, desc in enumerate(self.descriptors):
@@ -236,6 +274,14 @@ class TopRun:
         files["harq_allowed.txt"] = [f"{a:x} {b:x}" for a, b in allowed]
         if self.faults:
             files["faults.txt"] = [f"{kind} {addr:x}" for kind, addr in self.faults]
+        if mem.masks:
+            files["expect_mask.txt"] = [f"{addr:x} {mask:02x}" for addr, mask in sorted(mem.masks.items())]
+        if self.aborts:
+            known = {desc.tag for desc in self.descriptors}
+            if self.hold is not None:
+                emit("aborts.txt", f"hold {self.hold}")
+            for tag, when, arg in self.aborts:
+                emit("aborts.txt", f"abort {tag:04x} {when} {arg} {1 if tag in known else 2}")
 
         os.makedirs(out, exist_ok=True)
         for name, lines in files.items():
@@ -482,6 +528,66 @@ def t_random(run):
             run.reprocess(desc, bits, rv=2, combine=1, ebn0=float(run.rng.uniform(1.0, 5.0)))
 
 
+def t_abort_before_stream(run):
+    run.add_job(4000, rate=0.6)
+    run.add_job(20496, rate=0.8, qm=2)
+    run.add_job(2000, bg2=1, rate=0.5)
+    run.abort_at_beat(1, 0)
+    run.notes.append("job 1 is aborted once fetched and before its first beat, so every block is a marker")
+
+
+def t_abort_mid_block(run):
+    desc, _, _ = run.add_job(20496, rate=0.8, qm=2)
+    _, sg, _ = seg.validate(desc)
+    run.add_job(4000, rate=0.6)
+    run.abort_at_beat(0, sg.e[0] // top.BEAT_LLRS // 2)
+    run.abort(desc.tag, "beats", run.hold)
+    run.notes.append("job 0 is aborted twice half way through block 0, the second write changes nothing")
+
+
+def t_abort_mid_prefill(run):
+    bits = run.rng.integers(0, 2, 8192).astype(np.uint8)
+    desc, _, _ = run.add_job(8192, rate=0.7, rv=2, combine=1, tb_bits=bits, process=0)
+    run.preload_prior(desc, bits)
+    run.add_job(4000, rate=0.6, process=1)
+    run.latency = {"sys": (10, 40), "harq": (300, 500)}
+    run.hold = 4
+    run.abort(desc.tag, "harq_reads", 3)
+    run.notes.append("job 0 is aborted after its third HARQ read, with its stream held after 4 beats")
+
+
+def t_abort_mid_decode(run):
+    run.latency = {"sys": (10, 40), "harq": (20, 60)}
+    desc, _, _ = run.add_job(8192, rate=0.8, max_iter=32, et=seg.ET_OFF, process=0)
+    run.add_job(4000, rate=0.6, process=1)
+    writes = len(run.evaluate()[1][0].harq_writes)
+    run.abort(desc.tag, "harq_writes", writes)
+    run.notes.append(f"job 0 is aborted after its {writes} HARQ write responses, during its 32 iterations")
+
+
+def t_abort_unknown_tag(run):
+    run.add_job(8192, rate=0.75)
+    run.add_job(2000, bg2=1, rate=0.5)
+    run.hold = len(run.streams[0]) // 2
+    run.abort(0x7777, "beats", run.hold)
+    run.notes.append("an ABORT of tag 7777 is written half way through job 0 and must be ignored")
+
+
+def t_r2_4_same_base_flush(run):
+    run.cfg.dtx_thresh = 20
+    run.latency = {"sys": (20, 20), "harq": (100, 100)}
+    first, _, _ = run.add_job(4000, rate=0.6, et=seg.ET_SYNDROME, amplitude=30.0, process=0)
+    bits = run.rng.integers(0, 2, 4000).astype(np.uint8)
+    second, _ = run.reprocess(first, bits, amplitude=3.0)
+    run.reprocess(second, bits, rv=2, combine=1, amplitude=30.0)
+    run.notes.append("job 2 must find the invalid header of the DTX job 1 and report PRIOR_ABSENT")
+
+
+def t_engine_balance(run):
+    run.add_job(12008, rate=0.7, qm=6, max_iter=32, et=seg.ET_OFF)
+    run.engine_balance = True
+
+
 TESTS = {
     "smoke": t_smoke,
     "qm_layers_rv": t_qm_layers_rv,
@@ -508,6 +614,13 @@ TESTS = {
     "timeout": t_timeout,
     "desc_err": t_desc_err,
     "random": t_random,
+    "abort_before_stream": t_abort_before_stream,
+    "abort_mid_block": t_abort_mid_block,
+    "abort_mid_prefill": t_abort_mid_prefill,
+    "abort_mid_decode": t_abort_mid_decode,
+    "abort_unknown_tag": t_abort_unknown_tag,
+    "r2_4_same_base_flush": t_r2_4_same_base_flush,
+    "engine_balance": t_engine_balance,
 }
 
 

@@ -16,9 +16,11 @@ JF_HARQ_INTEGRITY = 1 << 5
 JF_HARQ_WR_ERR = 1 << 6
 JF_NO_DATA = 1 << 7
 JF_TB_CRC_OK = 1 << 8
+JF_ABORT_SEEN = 1 << 9
 
 # Block flags
 BF_DTX = 1 << 0
+BF_ABORTED = 1 << 1
 BF_PRIOR_ABSENT = 1 << 2
 BF_HARQ_INTEGRITY = 1 << 3
 BF_HARQ_WR_ERR = 1 << 4
@@ -27,6 +29,7 @@ BF_TRUNCATED = 1 << 6
 BF_NOT_DECODED = 1 << 7
 
 BEAT_LLRS = 16
+MASK_NO_ITERATIONS = 0xC0  # ITERATIONS sits in bits [5:0] of report byte 0 and completion byte 6
 JOB_SLOTS = 8
 RECENT_TAGS = 8
 
@@ -57,6 +60,7 @@ class Memory:
         self.headers = set()  # HARQ header addresses
         self.unchecked = []  # (addr, length) written through a faulted burst
         self.checked_length = {}  # address -> bytes to compare, when fewer than written
+        self.masks = {}  # address -> bits of that byte to compare
 
     def write(self, addr, payload, record=True):
         for offset, value in enumerate(payload):
@@ -84,6 +88,14 @@ class FaultSet:
 
 
 @dataclasses.dataclass
+class JobAbort:
+    """An abort that finds its job. cut_beats is the number of the job's own beats
+    taken before the abort lands, or None when the job has already closed at the stream."""
+
+    cut_beats: int = None
+
+
+@dataclasses.dataclass
 class JobResult:
     index: int
     status: int = seg.ST_OK
@@ -95,6 +107,7 @@ class JobResult:
     hard_bytes: bytes = b""
     harq_writes: list = dataclasses.field(default_factory=list)  # (addr, length)
     out_error: bool = False
+    masked_iterations: bool = False  # ITERATIONS depends on when the abort reached an engine
 
 
 # STREAM POLICING
@@ -111,12 +124,14 @@ class StreamState:
     timed_out: bool = False
 
 
-def police(jobs, beats, timeout):
+def police(jobs, beats, timeout, cuts=None):
     """Split the stream into per-job LLRs following the policing rules.
 
     jobs holds (tag, kind, g) with kind 'accepted', 'rejected' or 'silent' (DUP_TAG
-    and descriptor errors, which take no beats).
+    and descriptor errors, which take no beats). cuts maps a job index to the number
+    of its own beats after which an abort closes it.
     """
+    cuts = cuts or {}
     states = []
     for _, kind, g in jobs:
         length = g if kind == "accepted" else 0
@@ -125,6 +140,7 @@ def police(jobs, beats, timeout):
     current = 0
     discard = None  # job that got its G LLRs without TLAST
     dropped = {"recent": 0, "stray": 0}
+    taken = [0] * len(jobs)  # beats consumed per job
 
     def close(index, truncated):
         st = states[index]
@@ -133,16 +149,22 @@ def police(jobs, beats, timeout):
             st.truncated = True
         recent.append(jobs[index][0])
 
-    def skip_silent():
+    def advance():
         nonlocal current
-        while current < len(jobs) and jobs[current][1] == "silent":
-            close(current, False)
+        while current < len(jobs):
+            if jobs[current][1] == "silent":
+                close(current, False)
+            elif current in cuts and taken[current] >= cuts[current]:
+                close(current, True)
+            else:
+                break
             current += 1
 
     def consume(index, beat):
         nonlocal current, discard
         tag, kind, g = jobs[index]
         st = states[index]
+        taken[index] += 1
         if kind == "accepted":
             take = min(BEAT_LLRS, g - st.count)
             lanes = np.frombuffer(beat.data, dtype=np.int8)[:take].astype(np.int32)
@@ -161,7 +183,7 @@ def police(jobs, beats, timeout):
             current = index + 1
 
     for beat in beats:
-        skip_silent()
+        advance()
         if discard is not None:
             if beat.tuser == jobs[discard][0]:
                 states[discard].overrun = True
@@ -172,6 +194,7 @@ def police(jobs, beats, timeout):
 
         if current < len(jobs) and beat.tuser == jobs[current][0]:
             consume(current, beat)
+            advance()
             continue
         later = [j for j in range(current + 1, min(current + JOB_SLOTS, len(jobs))) if jobs[j][0] == beat.tuser]
         if later:
@@ -179,6 +202,7 @@ def police(jobs, beats, timeout):
                 close(j, True)
             current = later[0]
             consume(current, beat)
+            advance()
             continue
         if beat.tuser in recent:
             dropped["recent"] += 1
@@ -187,21 +211,21 @@ def police(jobs, beats, timeout):
             raise ValueError("beat offered with no job current, the stream would stall")
         dropped["stray"] += 1
 
-    skip_silent()
+    advance()
     while current < len(jobs):
         if not timeout:
             raise ValueError(f"job {current} never closes at the stream and TIMEOUT is 0")
         states[current].timed_out = jobs[current][1] == "accepted"
         close(current, True)
         current += 1
-        skip_silent()
+        advance()
     return states, dropped
 
 
 # DATA PATH
 
 
-def decode_job(desc, sg, stream, cfg, mem, faults, result):
+def decode_job(desc, sg, stream, cfg, mem, faults, result, aborted=False):
     llrs = scramble.condition(stream.llrs, desc.c_init, stream.received)
     fs, fe = sg.filler_range()
     blocks_hard = []
@@ -211,6 +235,16 @@ def decode_job(desc, sg, stream, cfg, mem, faults, result):
         block_llrs = llrs[start : start + e]
         received = stream.received[start : start + e]
         start += e
+
+        # Blocks the abort reached before any of their LLRs are empty markers.
+        if aborted and not received.any():
+            if not desc.combine:
+                write_header(desc, sg, r, 0, 0, mem, faults, result)
+            blocks_hard.append(np.zeros(sg.kp - sg.l_cb, dtype=np.uint8))
+            result.reports.append(report(0, 0, 0, BF_ABORTED | BF_NOT_DECODED, r, 0, 0, e, False))
+            passed_all = False
+            continue
+
         flags = 0
         mags = np.abs(block_llrs)
         sat_cnt = int(np.count_nonzero(mags == 127))
@@ -261,6 +295,17 @@ def decode_job(desc, sg, stream, cfg, mem, faults, result):
                 if wr_err:
                     flags |= BF_HARQ_WR_ERR
 
+        # A block with LLRs still goes through rate recovery and write-back, but the
+        # engine stops it. Only a block that was complete before the abort can have
+        # run iterations, and how many depends on timing.
+        if aborted:
+            blocks_hard.append(np.zeros(sg.kp - sg.l_cb, dtype=np.uint8))
+            flags |= BF_ABORTED | BF_NOT_DECODED
+            result.reports.append(report(0, 0, 0, flags, r, sat_cnt, mag_sum, e, False))
+            result.reports[-1]["masked"] = bool(received.all())
+            passed_all = False
+            continue
+
         res = ldpc.decode(
             soft,
             has_data,
@@ -302,6 +347,7 @@ def report(iterations, syn_ok, crc_ok, flags, r, sat_cnt, mag_sum, e, passed):
         "crc_ok": crc_ok,
         "flags": flags,
         "passed": bool(passed),
+        "masked": False,
         "bytes": struct.pack("<4I", word0, sat_cnt & 0xFFFFFF, mag_sum & 0xFFFFFFFF, e & 0xFFFFFF),
     }
 
@@ -366,12 +412,14 @@ def completion(desc_tag, res, ring_index, cookie):
     return struct.pack("<4IQ2I", word0, word1, word2, 0, cookie & ((1 << 64) - 1), 0, 0)
 
 
-def run(cfg, descriptors, beats, mem, faults=()):
+def run(cfg, descriptors, beats, mem, faults=(), aborts=None):
     """Model a whole run. Returns the per-job results and the policing counts.
 
     descriptors is the list of Descriptor objects in ring order, mem holds the
-    preloaded memory and receives every write of the block.
+    preloaded memory and receives every write of the block. aborts maps a job
+    index to the JobAbort that found it.
     """
+    aborts = aborts or {}
     faults = FaultSet(faults)
     size = 1 << cfg.ring_log2
     checked = []
@@ -391,16 +439,18 @@ def run(cfg, descriptors, beats, mem, faults=()):
             jobs.append((desc.tag, "silent", 0))
         else:
             jobs.append((desc.tag, "rejected", 0))
-    streams, dropped = police(jobs, beats, cfg.timeout)
+    cuts = {index: a.cut_beats for index, a in aborts.items() if a.cut_beats is not None}
+    streams, dropped = police(jobs, beats, cfg.timeout, cuts)
 
     results = []
     for index, (desc, (status, sg, c_field), stream) in enumerate(zip(descriptors, checked, streams)):
         res = JobResult(index=index, status=status, c_field=c_field)
         results.append(res)
         tag = 0 if status == seg.ST_DESC_ERR else desc.tag
+        aborted = index in aborts
         if status == seg.ST_OK:
-            tb_pass = decode_job(desc, sg, stream, cfg, mem, faults, res)
-            flags = 0
+            tb_pass = decode_job(desc, sg, stream, cfg, mem, faults, res, aborted)
+            flags = JF_ABORT_SEEN if aborted else 0
             flags |= JF_TRUNCATED if stream.truncated else 0
             flags |= JF_OVERRUN if stream.overrun else 0
             flags |= JF_TIMEOUT if stream.timed_out else 0
@@ -417,6 +467,7 @@ def run(cfg, descriptors, beats, mem, faults=()):
                 flags |= JF_TB_CRC_OK
             res.flags = flags
             res.max_iterations = max(b["iterations"] for b in res.reports)
+            res.masked_iterations = any(b["masked"] for b in res.reports)
             res.failed_blocks = sum(1 for b in res.reports if not b["passed"])
 
             out_error = faults.hit("sys", desc.out_addr, len(res.hard_bytes))
@@ -429,12 +480,21 @@ def run(cfg, descriptors, beats, mem, faults=()):
                     out_error = True
                     mem.unchecked.append((addr, 16))
                 mem.write(addr, b["bytes"])
+                if b["masked"]:
+                    mem.masks[addr] = MASK_NO_ITERATIONS
             res.out_error = out_error
-            if out_error:
+            if aborted:
+                res.status = seg.ST_ABORTED
+            elif out_error:
                 res.status = seg.ST_OUTPUT_ERR
             elif not tb_pass:
                 res.status = seg.ST_DECODE_FAIL
+        elif aborted:
+            res.flags = JF_ABORT_SEEN
         cmpl_addr = cfg.cmpl_base + 32 * (index % size)
         cookie = 0 if status == seg.ST_DESC_ERR else desc.cookie
         mem.write(cmpl_addr, completion(tag, res, index, cookie))
+        mem.masks.pop(cmpl_addr + 6, None)
+        if res.masked_iterations:
+            mem.masks[cmpl_addr + 6] = MASK_NO_ITERATIONS
     return results, dropped
