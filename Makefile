@@ -9,7 +9,7 @@ TOP         := wz_top
 PYTHON      ?= python3
 export PYTHONDONTWRITEBYTECODE := 1
 
-.PHONY: ci all lint elab test test-unit test-model test-top slot fxp faults mutants synth pnr clean
+.PHONY: ci all lint elab test test-unit test-model test-top slot fxp faults mutants formal coverage synth pnr clean
 
 all: lint elab test
 
@@ -38,6 +38,9 @@ test-top:
 # TARGET MEASUREMENTS
 slot:
 	dv/tb/run_slot.sh
+
+formal:
+	dv/formal/run.sh
 
 mutants:
 	$(PYTHON) scripts/run_mutants.py --jobs $(JOBS)

@@ -1,0 +1,66 @@
+#!/usr/bin/env bash
+# Runs every SymbiYosys proof, then the harnesses in a random Verilator run.
+set -u
+cd "$(dirname "$0")/../.."
+root=$(pwd)
+out="${root}/build/formal"
+mkdir -p "${out}"
+
+proofs=(fifo/fifo bitpack/bitpack seg_div/seg_div dispatch/dispatch dispatch/dispatch_cover dispatch/dispatch_one)
+passed=0
+failed=0
+
+# PROOFS
+for entry in "${proofs[@]}"; do
+  dir="dv/formal/${entry%/*}"
+  proof="${entry#*/}"
+  work="${out}/${proof}"
+  rm -rf "${work}"
+  if ! command -v sby > /dev/null; then
+    echo "FAIL ${proof}: sby not found"
+    failed=$((failed + 1))
+    continue
+  fi
+  (cd "${dir}" && timeout "${FORMAL_TIMEOUT:-900}" sby -f -d "${work}" "${proof}.sby") \
+    > "${out}/${proof}.log" 2>&1
+  status=$(cat "${work}/status" 2>/dev/null | awk '{print $1}')
+  if [[ "${status}" == PASS ]]; then
+    echo "PASS ${proof}"
+    passed=$((passed + 1))
+  else
+    echo "FAIL ${proof}: ${status:-no status} (see ${out}/${proof}.log)"
+    failed=$((failed + 1))
+  fi
+done
+
+# SIMULATION
+sim="${out}/sim"
+rm -rf "${sim}"
+mkdir -p "${sim}"
+if verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
+  --top-module wz_formal_tb -Mdir "${sim}/obj" -o wz_formal_tb \
+  rtl/common/wz_pkg.sv rtl/common/wz_fifo.sv rtl/common/wz_ram_1r1w.sv \
+  rtl/crc/wz_bitpack.sv rtl/seg/wz_seg_div.sv rtl/dispatch/wz_sb_buf.sv \
+  rtl/dispatch/wz_dispatch.sv dv/formal/fifo/wz_formal_fifo.sv \
+  dv/formal/bitpack/wz_formal_bitpack.sv dv/formal/seg_div/wz_formal_seg_div.sv \
+  dv/formal/dispatch/wz_formal_dispatch.sv dv/formal/wz_formal_tb.sv \
+  > "${sim}/build.log" 2>&1; then
+  for seed in ${FORMAL_SEEDS:-1 2 3}; do
+    log="${sim}/seed_${seed}.log"
+    if timeout 300 "${sim}/obj/wz_formal_tb" "+verilator+seed+${seed}" \
+      "+verilator+rand+reset+2" > "${log}" 2>&1 &&
+      grep -q '^wz_formal_tb: done' "${log}"; then
+      echo "PASS sim seed ${seed}"
+      passed=$((passed + 1))
+    else
+      echo "FAIL sim seed ${seed} (see ${log})"
+      failed=$((failed + 1))
+    fi
+  done
+else
+  echo "FAIL sim: build failed (see ${sim}/build.log)"
+  failed=$((failed + 1))
+fi
+
+echo "${passed} passed, ${failed} failed"
+[[ "${failed}" == 0 ]]
