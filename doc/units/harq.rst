@@ -135,6 +135,9 @@ returns, and the meta beat is queued behind the line's data beats.
 
 ``wb_rd_done`` is sent when the data of a block's last buffer read has
 returned, or as soon as the line issuer reaches a block that reads nothing.
+The issuer passes every block once. Blocks that read nothing can carry it
+around the ring to a block whose lines are issued but not yet answered, and
+it then waits there until the context is reused.
 ``done_o`` follows in block order after the block's last write response, with
 ``prior_absent``, ``integrity`` and ``wr_err``.
 
@@ -194,5 +197,8 @@ line responses outstanding, and the whole memory image at the end.
      - Overlapping write-backs, 32 reads outstanding
    * - same_base_read, same_base_write
      - Read and write held until the earlier job leaves, ring index wrap
+   * - abort_behind_lines
+     - Three aborted combine blocks behind a flush block still writing lines,
+       one ``wb_rd_done`` per block and no read after release
 
-All 14 cases pass at seed 1.
+All 15 cases pass at seed 1.

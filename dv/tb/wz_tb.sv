@@ -156,6 +156,14 @@ module wz_tb;
 
   wz_cmpl_checker u_checker ();
 
+  // IRQ MONITOR
+  bit irq_seen_since_start = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) irq_seen_since_start <= 0;
+    else if (irq) irq_seen_since_start <= 1;
+  end
+
   // SLOT TIME
   // From the first cycle a beat is offered to the last completion write response. System
   // writes share one ID, so responses return in address order.
@@ -509,6 +517,12 @@ module wz_tb;
       end
     end
     if (aborting) return;
+    // The last completion can land while CMPL_HEAD is being read, after the poll
+    // loop last sampled irq, so the interrupt is given a few cycles to show.
+    if (!seen_irq) begin
+      wait_cycles(4);
+      if (irq || irq_seen_since_start) seen_irq = 1;
+    end
     if (job_count > 0 && !seen_irq) fail("irq never rose");
     if (completion_fault >= 0 && completion_fault < int'(job_count) && restarts != 1)
       fail($sformatf("%0d restarts after a failed completion write", restarts));

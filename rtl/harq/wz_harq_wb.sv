@@ -166,6 +166,7 @@ module wz_harq_wb
   logic        [              SB_COLS-1:0] li_map_q;
   logic        [                COL_W-1:0] li_col;
   logic                                    li_last;
+  logic                                    li_pending;
   logic                                    li_skip;
   logic        [               PAGE_W-1:0] li_page;
   logic        [                  COL_W:0] li_offset;
@@ -387,8 +388,12 @@ module wz_harq_wb
   // bursts and W beats all follow one order.
   assign li_col = first_col(li_map_q);
   assign li_last = (clear_first(li_map_q) == '0);
-  assign li_skip = !li_run_q && (state_q[li_ptr_q] != WS_FREE) &&
-      (mode_q[li_ptr_q] != WB_FULL) && !rel_ret && rel_ready;
+  // Skipping blocks without lines can wrap the ring back to a block whose
+  // lines are issued but not yet answered. The issuer waits there until the
+  // context is reused, because a second pass would repeat its lines and its
+  // wb_rd_done.
+  assign li_pending = !li_run_q && !li_passed_q[li_ptr_q] && (state_q[li_ptr_q] != WS_FREE);
+  assign li_skip = li_pending && (mode_q[li_ptr_q] != WB_FULL) && !rel_ret && rel_ready;
   assign li_offset = {1'b0, li_col} + 1'b1;
   assign li_page = rec_q[li_ptr_q].blk_page + PAGE_W'(li_offset[COL_W:3]);
 
@@ -409,7 +414,7 @@ module wz_harq_wb
     end else begin
       if (li_skip) begin
         li_ptr_q <= li_ptr_q + 1'b1;
-      end else if (!li_run_q && (state_q[li_ptr_q] == WS_LINES)) begin
+      end else if (li_pending && (state_q[li_ptr_q] == WS_LINES)) begin
         li_run_q <= 1'b1;
         li_map_q <= touched_q[li_ptr_q];
       end else if (take_line) begin
@@ -878,6 +883,8 @@ module wz_harq_wb
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_line |->
                    state_q[li_ptr_q] == WS_LINES)
   else $error("wz_harq_wb: line written before the header invalid response");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_line |-> !lines_issued_q[li_ptr_q])
+  else $error("wz_harq_wb: lines of a block issued twice");
   assert property (@(posedge clk_i) disable iff (!rst_ni) gen_start &&
                    state_q[gen_ctx] == WS_HDR1 |-> lines_out_q[gen_ctx] == '0)
   else $error("wz_harq_wb: final header before all line responses");

@@ -39,7 +39,7 @@ for in_w in 384 48; do
     cat "$dir/gen.log"
     continue
   fi
-  if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 \
+  if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 ${WZ_COVERAGE:+--coverage-line --coverage-user} \
     -GIN_W="$in_w" --top-module tb_crc -Mdir "$dir/obj" -o tb_crc \
     rtl/common/wz_pkg.sv rtl/crc/wz_crc.sv rtl/crc/wz_bitpack.sv dv/unit/crc/tb_crc.sv \
     >"$dir/build.log" 2>&1; then
@@ -47,7 +47,8 @@ for in_w in 384 48; do
     tail -20 "$dir/build.log"
     continue
   fi
-  timeout 600 "$dir/obj/tb_crc" +cases="$dir/cases.txt" +verilator+seed+"$seed" >"$dir/sim.log" 2>&1
+  timeout 600 "$dir/obj/tb_crc" +cases="$dir/cases.txt" +verilator+seed+"$seed" \
+    ${WZ_COVERAGE:+"+verilator+coverage+file+$dir/coverage.dat"} >"$dir/sim.log" 2>&1
   rc=$?
   grep "FAIL\|Error\|Assert" "$dir/sim.log" | head -20
   line=$(grep -E "^[0-9]+ passed, [0-9]+ failed$" "$dir/sim.log" | tail -n 1)

@@ -46,7 +46,7 @@ slang -q "${sources[@]}" --top wz_engine >"$build/slang.log" 2>&1
 tally $? "slang (see $build/slang.log)"
 
 # BUILD
-if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 \
+if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 ${WZ_COVERAGE:+--coverage-line --coverage-user} \
   --top-module tb_engine -Mdir "$build/obj" -o tb_engine \
   "${sources[@]}" dv/unit/engine/tb_engine.sv >"$build/build.log" 2>&1; then
   tally 1 "bench build (see $build/build.log)"
@@ -71,6 +71,7 @@ fi
 
 # RUN
 timeout 3600 "$build/obj/tb_engine" +dir="$vectors" +verilator+seed+"$seed" \
+  ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage.dat"} \
   >"$build/sim.log" 2>&1
 rc=$?
 grep -v "passed, .* failed" "$build/sim.log" | grep -i "fail\|error\|case .*:" | grep -v PASS

@@ -129,6 +129,23 @@ module tb_engine;
     end
   end
 
+  // IDLE OUTPUTS
+  // From reset to the first start, and from every result to the next start,
+  // the engine holds no block and must not read, load or emit anything.
+  logic        block_open = 1'b0;
+  int unsigned idle_active = 0;
+
+  always @(posedge clk) begin
+    if (!block_open && (hd_valid || res_valid || rd_valid || load_done)) begin
+      idle_active <= idle_active + 1;
+    end
+    if (start_valid && start_ready) begin
+      block_open <= 1'b1;
+    end else if (res_valid && res_ready) begin
+      block_open <= 1'b0;
+    end
+  end
+
   // VECTOR FILES
   int fd_cases;
   int fd_sb;
@@ -473,11 +490,16 @@ module tb_engine;
     repeat (5) @(posedge clk);
     #1;
     rst_n = 1'b1;
-    repeat (2) @(posedge clk);
+    repeat (20) @(posedge clk);
     #1;
 
     run_vectors(dir);
     if (!measure) run_skips();
+
+    $display("outputs idle without a block: %s (%0d active cycles)",
+             idle_active == 0 ? "PASS" : "FAIL", idle_active);
+    if (idle_active == 0) passed++;
+    else failed++;
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -286,6 +286,22 @@ def build(rng):
     c.writeback(3, 1, job, 1, list(range(10, 30)), 0, "absent", 0, (1, 0, 0))
     cases.append(c.finish())
 
+    # Aborted combine blocks fill the ring behind a block still writing lines
+    c = Case("abort_behind_lines", rng)
+    flush = Job(3, 0x90, 0xB_0000_0000, 0, 0x0B00, 0, 384, 25344, 8448)
+    aborted = Job(4, 0x91, 0xC_0000_0000, 1, 0x0C00, 0, 384, 25344, 8448)
+    c.job(flush)
+    c.job(aborted)
+    c.cmds.append("latency 60 120")
+    c.prefill(0, 0, flush, 0, 0)
+    for blk in range(3):
+        c.prefill(blk + 1, blk + 1, aborted, blk, 1)
+    c.writeback(0, 0, flush, 0, list(range(0, 30)), 0, "none", 0, (0, 0, 0))
+    for blk in range(3):
+        c.writeback(blk + 1, blk + 1, aborted, blk, [], 1 << BF_ABORTED, "absent", 0,
+                    (1, 0, 0))
+    cases.append(c.finish())
+
     # An earlier busy job with the same base holds the read
     c = Case("same_base_read", rng)
     earlier = Job(0, 0x80, 0x8_0000_0000, 0, 0x0800, 0, 64, 4224, 1400)

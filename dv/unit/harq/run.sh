@@ -2,7 +2,7 @@
 # Builds and runs the wz_harq unit testbench.
 set -u
 cd "$(dirname "$0")/../../.."
-out=build/harq
+out=${BUILD_DIR:-build/harq}
 mkdir -p "$out"
 
 finish() {
@@ -16,7 +16,7 @@ if ! python3 dv/unit/harq/gen_cases.py "$out/cases.txt" "${SEED:-1}" > "$out/gen
   finish 0 1
 fi
 
-if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
+if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style ${WZ_COVERAGE:+--coverage-line --coverage-user} \
   -j "$(nproc)" -Mdir "$out/obj" --top-module tb_harq \
   -f rtl/common/common.f -f rtl/harq/harq.f dv/unit/harq/tb_harq.sv \
   > "$out/build.log" 2>&1; then
@@ -24,7 +24,8 @@ if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
   finish 0 1
 fi
 
-timeout 600 "$out/obj/Vtb_harq" +cases="$out/cases.txt" > "$out/sim.log" 2>&1
+timeout 600 "$out/obj/Vtb_harq" +cases="$out/cases.txt" \
+  ${WZ_COVERAGE:+"+verilator+coverage+file+$out/coverage.dat"} > "$out/sim.log" 2>&1
 status=$?
 cat "$out/sim.log"
 line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$out/sim.log" | tail -n 1)

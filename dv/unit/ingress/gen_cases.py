@@ -340,8 +340,10 @@ def write_case(sc, model, out_dir):
                 f.write(cmd[1].line() + "\n")
             elif kind == "B":
                 f.write(f"B {cmd[1]} {cmd[2]} {lanes_hex(cmd[3])}\n")
-            elif kind in ("P", "S", "T"):
-                f.write(f"{'P' if kind == 'T' else kind} {cmd[1]}\n")
+            elif kind in ("P", "S"):
+                f.write(f"{kind} {cmd[1]}\n")
+            elif kind == "T":
+                f.write(f"I {cmd[1]} {sc.timeout}\n")
             elif kind == "A":
                 f.write(f"A {cmd[1].slot}\n")
             elif kind == "V":
@@ -478,6 +480,17 @@ def case_timeout(seed):
     return sc
 
 
+def case_rejected_silent(seed):
+    sc = Scenario("rejected_silent", seed, timeout=40, max_gap=0, stall_pct=0)
+    a = sc.job(e0=32, c=1)
+    sc.job(e0=50, c=2, status=ST_BAD_TBS)
+    b = sc.job(e0=45, e1=46, n_e0=1, c=2)
+    sc.stream(a)
+    sc.time_out()
+    sc.stream(b)
+    return sc
+
+
 def case_backpressure(seed):
     sc = Scenario("backpressure", seed, timeout=8, max_gap=0, stall_pct=20)
     a = sc.job(e0=400, e1=401, n_e0=1, c=2)
@@ -586,8 +599,9 @@ def case_random(seed):
 
 
 CASES = [case_back_to_back, case_g_not_multiple, case_saturation, case_early_tlast, case_overrun,
-         case_foreign_tag, case_late_beats, case_lost_streams, case_timeout, case_backpressure,
-         case_abort, case_dtx, case_rejected, case_wait_validation, case_recycle, case_throughput]
+         case_foreign_tag, case_late_beats, case_lost_streams, case_timeout, case_rejected_silent,
+         case_backpressure, case_abort, case_dtx, case_rejected, case_wait_validation, case_recycle,
+         case_throughput]
 
 
 def main():

@@ -2,7 +2,7 @@
 # Builds the wz_ingress testbench, generates the cases and runs each of them.
 set -u
 root="$(cd "$(dirname "$0")/../../.." && pwd)"
-out="${root}/build/ingress"
+out="${BUILD_DIR:-${root}/build/ingress}"
 cases="${out}/cases"
 seed="${SEED:-1}"
 mkdir -p "${out}"
@@ -22,7 +22,7 @@ while read -r file; do
 done < rtl/ingress/ingress.f
 sources+=(dv/unit/ingress/tb_ingress.sv)
 
-verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
+verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style ${WZ_COVERAGE:+--coverage-line --coverage-user} \
   --top-module tb_ingress -Mdir "${out}/obj" -o tb_ingress "${sources[@]}" \
   > "${out}/build.log" 2>&1 || fail_all "build failed (see ${out}/build.log)"
 
@@ -31,7 +31,8 @@ failed=0
 while read -r name; do
   [[ -z "${name}" ]] && continue
   log="${out}/${name}.log"
-  timeout 600 "${out}/obj/tb_ingress" +case="${name}" +dir="${cases}" > "${log}" 2>&1
+  timeout 600 "${out}/obj/tb_ingress" +case="${name}" +dir="${cases}" \
+    ${WZ_COVERAGE:+"+verilator+coverage+file+${out}/${name}.dat"} > "${log}" 2>&1
   status=$?
   if [[ ${status} -eq 0 ]] && grep -q "^CASE ${name} PASS" "${log}"; then
     echo "PASS ${name}"

@@ -60,19 +60,20 @@ module tb_ingress;
     int unsigned timeout;
   } exp_flag_t;
 
-  exp_beat_t   exp_beats  [$];
-  exp_flag_t   exp_flags  [$];
+  exp_beat_t   exp_beats                                                    [$];
+  exp_flag_t   exp_flags                                                    [$];
   int unsigned exp_stray;
   int unsigned beats_seen;
   int unsigned flags_seen;
   int unsigned stray_seen;
+  int unsigned idle_ready;  // cycles with TREADY high and no beat presented
   int unsigned errors;
   int unsigned cycle;
   int unsigned stall_pct;
   int unsigned sink_hold;
   int unsigned max_gap;
-  int          jobs_done  [int unsigned];
-  int unsigned handshakes [$];
+  int          jobs_done                                                    [int unsigned];
+  int unsigned handshakes                                                   [$];
   string       case_name;
 
   task automatic fail(string msg);
@@ -200,6 +201,7 @@ module tb_ingress;
         end
       end
       if (stray) stray_seen++;
+      if (!llr_req.tvalid && llr_rsp.tready) idle_ready++;
       if (llr_req.tvalid && llr_rsp.tready) handshakes.push_back(cycle);
       if (cycle > WATCHDOG) begin
         fail("watchdog expired");
@@ -249,6 +251,22 @@ module tb_ingress;
   task automatic idle_source(int unsigned cycles);
     llr_req.tvalid = 1'b0;
     repeat (cycles) @(negedge clk);
+  endtask
+
+  // A timeout counts only cycles with TREADY high, so a pause in which the
+  // current job must time out needs at least that many of them.
+  task automatic idle_timeout(int unsigned cycles, int unsigned timeout);
+    int unsigned first;
+    first = idle_ready;
+    idle_source(cycles);
+    if (idle_ready - first < timeout) begin
+      fail($sformatf(
+           "TREADY high in %0d idle cycles of %0d, the timeout needs %0d",
+           idle_ready - first,
+           cycles,
+           timeout
+           ));
+    end
   endtask
 
   task automatic send_beat(int unsigned tag, int unsigned tlast, logic [BEAT_W-1:0] data);
@@ -319,6 +337,10 @@ module tb_ingress;
           void'($fscanf(fd, "%d", a));
           idle_source(a);
         end
+        "I": begin
+          void'($fscanf(fd, "%d %d", a, b));
+          idle_timeout(a, b);
+        end
         "S": begin
           void'($fscanf(fd, "%d", a));
           sink_hold = a;
@@ -372,6 +394,7 @@ module tb_ingress;
     beats_seen     = 0;
     flags_seen     = 0;
     stray_seen     = 0;
+    idle_ready     = 0;
     sink_hold      = 0;
     stall_pct      = 0;
     max_gap        = 0;

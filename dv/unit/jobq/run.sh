@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 set -u
 cd "$(dirname "$0")/../../.."
-build=build/jobq
+build=${BUILD_DIR:-build/jobq}
 mkdir -p "$build"
 
 passed=0
@@ -9,7 +9,7 @@ failed=0
 for lanes in 384 256; do
   obj="$build/obj_$lanes"
   log="$build/sim_$lanes.log"
-  if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
+  if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style ${WZ_COVERAGE:+--coverage-line --coverage-user} \
       -DLANES="$lanes" -Mdir "$obj" --top-module tb_wz_jobq \
       -f rtl/common/common.f -f rtl/seg/seg.f -f rtl/jobq/jobq.f dv/unit/jobq/tb_wz_jobq.sv \
       > "$build/build_$lanes.log" 2>&1; then
@@ -17,7 +17,7 @@ for lanes in 384 256; do
     failed=$((failed + 1))
     continue
   fi
-  timeout 120 "$obj/Vtb_wz_jobq" > "$log" 2>&1
+  timeout 120 "$obj/Vtb_wz_jobq" ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage_$lanes.dat"} > "$log" 2>&1
   grep -E '^(FAIL|%Error|watchdog)' "$log"
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
   if [[ -z "$line" ]]; then

@@ -304,18 +304,36 @@ module tb_wz_jobq;
   end
 
   // COMPLETION SIDE
-  task automatic complete(int unsigned index, logic ok);
-    @(negedge clk);
-    cmpl_start_slot  = SLOT_W'(index);
-    cmpl_start_valid = 1'b1;
-    @(negedge clk);
-    cmpl_start_valid = 1'b0;
+  task automatic complete_done(int unsigned index, logic ok);
     repeat (2) @(negedge clk);
     cmpl_done.slot = SLOT_W'(index);
     cmpl_done.ok = ok;
     cmpl_done_valid = 1'b1;
     @(negedge clk);
     cmpl_done_valid = 1'b0;
+  endtask
+
+  task automatic complete(int unsigned index, logic ok);
+    @(negedge clk);
+    cmpl_start_slot  = SLOT_W'(index);
+    cmpl_start_valid = 1'b1;
+    @(negedge clk);
+    cmpl_start_valid = 1'b0;
+    complete_done(index, ok);
+  endtask
+
+  // The completion start is raised with PENABLE, so both meet the same clock edge.
+  task automatic abort_at_start(int unsigned index, logic [15:0] tag);
+    fork
+      apb_write(R_ABORT, 32'h8000_0000 | 32'(tag));
+      begin
+        repeat (2) @(negedge clk);
+        cmpl_start_slot  = SLOT_W'(index);
+        cmpl_start_valid = 1'b1;
+        @(negedge clk);
+        cmpl_start_valid = 1'b0;
+      end
+    join
   endtask
 
   task automatic wait_validated(int unsigned index);
@@ -857,6 +875,27 @@ module tb_wz_jobq;
     expect_reg(R_ABORT_STATUS, 2);
     check("abort while closing", 64'(job_table[base_index%8].abort), 0);
     complete_all_until(next_index);
+
+    // ABORT AND COMPLETION START TOGETHER
+    base_index = next_index;
+    post(good(16'h0610));
+    post(good(16'h0611));
+    post(good(16'h0612));
+    ring_doorbell();
+    expect_job(base_index + 2, ST_OK, 16'h0612);
+    abort_at_start(base_index % 8, 16'h0610);
+    expect_reg(R_ABORT_STATUS, 2);
+    check("abort at its own completion start", 64'(job_table[base_index%8].abort), 0);
+    complete_done(base_index % 8, 1'b1);
+    abort_at_start((base_index + 1) % 8, 16'h0612);
+    expect_reg(R_ABORT_STATUS, 1);
+    check("abort beside a completion start", 64'(job_table[(base_index+2)%8].abort), 1);
+    check("job at completion start untouched", 64'(job_table[(base_index+1)%8].abort), 0);
+    complete_done((base_index + 1) % 8, 1'b1);
+    done_count += 2;
+    apb_write(R_CMPL_TAIL, done_count);
+    complete_all_until(next_index);
+    expect_reg(R_CMPL_HEAD, next_index);
 
     // COMPLETION WRITE ERROR, HALT AND RESTART
     base_index = next_index;

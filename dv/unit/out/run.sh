@@ -30,7 +30,7 @@ slang -q "${sources[@]}" --top wz_out >"$build/slang.log" 2>&1
 count $? "slang"
 
 # BUILD
-if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 \
+if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 ${WZ_COVERAGE:+--coverage-line --coverage-user} \
   --top-module tb_out -Mdir "$build/obj" -o tb_out "${sources[@]}" \
   dv/unit/out/tb_out_mem.sv dv/unit/out/tb_out.sv >"$build/build.log" 2>&1; then
   count 1 "bench build"
@@ -58,6 +58,7 @@ for run in random:0 random:1 random:2 fast:0; do
     continue
   fi
   timeout 600 "$build/obj/tb_out" +cases="$dir/cases.txt" +verilator+seed+"$run_seed" "${extra[@]}" \
+    ${WZ_COVERAGE:+"+verilator+coverage+file+$dir/coverage.dat"} \
     >"$dir/sim.log" 2>&1
   rc=$?
   grep "FAIL\|Error\|ERROR" "$dir/sim.log" | head -20

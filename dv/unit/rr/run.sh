@@ -2,7 +2,7 @@
 set -u
 cd "$(dirname "$0")/../../.."
 root=$PWD
-build=$root/build/rr
+build=${BUILD_DIR:-$root/build/rr}
 seed=${SEED:-1}
 passed=0
 failed=0
@@ -33,7 +33,7 @@ fi
 
 # BUILD
 sed "s|^|$root/|" rtl/common/common.f rtl/rr/rr.f > "$build/files.f"
-if ! verilator --binary --assert --timing -O2 -j 0 -Wno-fatal --top-module tb_rr \
+if ! verilator --binary --assert --timing -O2 -j 0 -Wno-fatal ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_rr \
     -Mdir "$build/obj" -f "$build/files.f" "$root/dv/unit/rr/tb_rr.sv" \
     -o tb_rr > "$build/build.log" 2>&1; then
   echo "testbench build failed (see $build/build.log)"
@@ -42,7 +42,7 @@ if ! verilator --binary --assert --timing -O2 -j 0 -Wno-fatal --top-module tb_rr
 fi
 
 sed "s|^|$root/|" rtl/common/common.f rtl/dispatch/dispatch.f > "$build/dispatch_files.f"
-if ! verilator --binary --assert --timing -O2 -j 0 -Wno-fatal --top-module tb_dispatch \
+if ! verilator --binary --assert --timing -O2 -j 0 -Wno-fatal ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_dispatch \
     -Mdir "$build/obj_dispatch" -f "$build/dispatch_files.f" "$root/dv/unit/rr/tb_dispatch.sv" \
     -o tb_dispatch > "$build/build_dispatch.log" 2>&1; then
   echo "dispatch testbench build failed (see $build/build_dispatch.log)"
@@ -54,14 +54,14 @@ fi
 run() {
   local name=$1
   shift
-  "$build/obj/tb_rr" "$@" > "$build/$name.log" 2>&1
+  "$build/obj/tb_rr" "$@" ${WZ_COVERAGE:+"+verilator+coverage+file+$build/$name.dat"} > "$build/$name.log" 2>&1
   local status=$?
   echo "$name: $(grep -E '^[0-9]+ passed' "$build/$name.log" | tail -n 1)"
   grep -E '^FAIL' "$build/$name.log" | head -n 20
   tally "$build/$name.log" $status
 }
 
-"$build/obj_dispatch/tb_dispatch" > "$build/dispatch.log" 2>&1
+"$build/obj_dispatch/tb_dispatch" ${WZ_COVERAGE:+"+verilator+coverage+file+$build/dispatch.dat"} > "$build/dispatch.log" 2>&1
 status=$?
 echo "dispatch: $(grep -E '^[0-9]+ passed' "$build/dispatch.log" | tail -n 1)"
 grep -E '^FAIL' "$build/dispatch.log" | head -n 20
