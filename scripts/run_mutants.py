@@ -42,9 +42,12 @@ def run_one(row, timeout):
     copy_tree(dest)
     path = dest / file
     lines = path.read_text().split("\n")
-    index = int(line) - 1
-    if index >= len(lines) or lines[index].strip() != old:
+    # Edits above a row move its line, so the row follows its text to the
+    # nearest place where it still stands.
+    matches = [i for i, text in enumerate(lines) if text.strip() == old]
+    if not matches:
         return ident, "line gone", ""
+    index = min(matches, key=lambda i: abs(i - (int(line) - 1)))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new
     path.write_text("\n".join(lines))
