@@ -50,8 +50,10 @@ means the covering test does not exist yet.
      - critical
      - Abort closes the job as for an early TLAST and passes every remaining
        block as an empty marker, so every unit still sees all C blocks.
-     - Ingress unit test (abort mid-block). Top-level abort at each stage is
-       not yet written.
+     - Ingress unit test (abort mid-block), top tests ``abort_before_stream``,
+       ``abort_mid_block``, ``abort_mid_prefill`` and ``abort_mid_decode``,
+       each followed by a clean job checked byte for byte. An abort during
+       write-back has no test yet.
    * - DR-5
      - Tags A, B, A, B. A late beat of a timed-out job is taken by the next job
        with the same tag.
@@ -73,7 +75,8 @@ means the covering test does not exist yet.
      - The producer index advances only on OKAY. An error halts the rings,
        latches a fatal cause with the index, and the completion is written
        again after restart.
-     - jobq unit test (completion error, HALTED, FATAL_INDEX, RESTART)
+     - jobq unit test (completion error, HALTED, FATAL_INDEX, RESTART), top
+       runs with ``+cmpl_fault`` in the suite
    * - DR-8
      - BG2 with Zc 2 is a required corner case but the TBS rules never reach
        it.
@@ -100,14 +103,15 @@ means the covering test does not exist yet.
      - major
      - Blocks go to the engine with the fewest assigned and unfinished blocks,
        ties to engine 0.
-     - Top test ``back_to_back`` (engine use is not checked by a test yet)
+     - Top test ``engine_balance`` (one block on each engine, completion
+       within a stated bound)
    * - DR-12
      - The slot as an RV2 retransmission activates 28 rows and misses the slot
        time with write-backs in read order.
      - critical
      - Addressed Q buffer and a schedule ROM that orders write-backs, and the
        target is the worst of RV0 to RV3.
-     - ``make slot`` (see the known issues for the measured figure)
+     - ``make slot``
    * - DR-13
      - Serial HARQ write-back takes longer than the block period and stalls the
        stream.
@@ -144,7 +148,8 @@ means the covering test does not exist yet.
      - major
      - Every HARQ access, read or write, waits while an earlier job with the
        same base is in the job table.
-     - HARQ unit test (same-base wait on writes)
+     - HARQ unit test (same-base wait on writes), top test
+       ``r2_4_same_base_flush``
    * - R2-5
      - TBS 8,432 on BG1 gives C = 2 and 528.5 payload bytes per block, and the
        output packs the second block at the wrong bit position.
