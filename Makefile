@@ -42,6 +42,9 @@ slot:
 formal:
 	dv/formal/run.sh
 
+coverage:
+	dv/cov/run.sh
+
 mutants:
 	$(PYTHON) scripts/run_mutants.py --jobs $(JOBS)
 

@@ -1,0 +1,101 @@
+#!/usr/bin/env bash
+# Usage: dv/cov/run.sh   (runs the top suite and the unit benches instrumented, then merges)
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root"
+
+out=build/cov
+units=(seg jobq crc ingress rr harq engine out)
+passed=0
+failed=0
+
+tally() {
+  if [[ "$1" -eq 0 ]]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+    echo "FAIL: $2"
+  fi
+}
+
+for tool in verilator verilator_coverage python3; do
+  if ! command -v "$tool" > /dev/null; then
+    echo "$tool not found"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+done
+
+rm -rf "$out"
+mkdir -p "$out"
+export WZ_COVERAGE=1
+
+# TOP SUITE
+dv/tb/run_suite.sh > "$out/top_suite.log" 2>&1
+echo "top suite: $(tail -n 1 "$out/top_suite.log")"
+
+# UNIT BENCHES
+# The benches run side by side, each with its own build folder.
+pids=()
+for unit in "${units[@]}"; do
+  BUILD_DIR=$root/$out/$unit "dv/unit/$unit/run.sh" > "$out/$unit.log" 2>&1 &
+  pids+=($!)
+done
+for index in "${!units[@]}"; do
+  wait "${pids[$index]}"
+  echo "unit ${units[$index]}: $(tail -n 1 "$out/${units[$index]}.log")"
+done
+
+# COMPLETED RUNS
+# A run counts when it wrote its coverage data. Test failures are shown
+# here but gated by the test targets, not by coverage.
+while read -r result; do
+  entry=${result#* }
+  name=$(echo "$entry" | awk '{print $1 "_" $2}')
+  for plusarg in $(echo "$entry" | cut -d' ' -f3-); do
+    name+=_$(echo "${plusarg#+}" | tr -c 'a-zA-Z0-9\n' '_')
+  done
+  [[ "$result" == fail* ]] && echo "note: top run $entry failed its checks"
+  [[ -s "$out/top/$name/coverage.dat" ]]
+  tally $? "top run $entry wrote no coverage data"
+done < <(cat "$out"/top/suite/*.result 2> /dev/null)
+if ! ls "$out"/top/suite/*.result > /dev/null 2>&1; then
+  tally 1 "top suite produced no runs"
+fi
+
+for unit in "${units[@]}"; do
+  count=$(find "$out/$unit" -name '*.dat' -size +0 2> /dev/null | wc -l)
+  grep -qE '^[0-9]+ passed, 0 failed$' <(tail -n 1 "$out/$unit.log") ||
+    echo "note: unit $unit did not pass (see $out/$unit.log)"
+  [[ $count -gt 0 ]]
+  tally $? "unit $unit wrote no coverage data"
+done
+
+# MERGE AND REPORT
+mapfile -t data < <(find "$out" -name '*.dat' -size +0 -not -path '*/obj*' | sort)
+if [[ ${#data[@]} -eq 0 ]]; then
+  tally 1 "no coverage data"
+  echo "$passed passed, $failed failed"
+  exit 1
+fi
+verilator_coverage --write "$out/merged.dat" "${data[@]}" > "$out/merge.log" 2>&1
+tally $? "verilator_coverage merge"
+verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat" \
+  > "$out/annotate.log" 2>&1
+tally $? "verilator_coverage annotate"
+
+python3 dv/cov/summary.py --exclusions dv/cov/exclusions.txt --summary "$out/summary.txt" \
+  --uncovered "$out/uncovered.txt" "$out/merged.dat" > "$out/report.log" 2>&1
+status=$?
+grep -v '^RESULT' "$out/report.log"
+result=$(grep '^RESULT' "$out/report.log")
+if [[ $status -ne 0 || -z "$result" ]]; then
+  tally 1 "summary failed (see $out/report.log)"
+else
+  passed=$((passed + $(echo "$result" | awk '{print $2}')))
+  failed=$((failed + $(echo "$result" | awk '{print $3}')))
+fi
+
+echo "summary in $out/summary.txt"
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 ]]

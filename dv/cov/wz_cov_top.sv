@@ -1,0 +1,174 @@
+// Cover points of the test plan, bound into wz_top in the coverage build only.
+module wz_cov_top
+  import wz_pkg::*;
+(
+    input logic clk,
+    input logic rst_sync_n,
+    input wz_job_t [NUM_SLOTS-1:0] job_table,
+    input wz_regs_t regs,
+    input llr_req_t s_llr_req_i,
+    input llr_rsp_t s_llr_rsp_o,
+    input axi_sys_req_t m_axi_sys_req_o,
+    input axi_sys_rsp_t m_axi_sys_rsp_i,
+    input axi_harq_req_t m_axi_harq_req_o,
+    input axi_harq_rsp_t m_axi_harq_rsp_i,
+    input logic irq_o,
+    input logic [SLOT_W-1:0] cmpl_start_slot,
+    input logic cmpl_start_valid,
+    input logic [1:0] eng_start_valid,
+    input logic [1:0] eng_start_ready,
+    input wz_eng_result_t [1:0] res,
+    input logic [1:0] res_valid,
+    input logic [1:0] res_ready,
+    input wz_blk_ready_t wb_req,
+    input logic wb_req_valid,
+    input logic wb_req_ready,
+    input wz_harq_done_t harq_done,
+    input logic harq_done_valid,
+    input logic harq_done_ready,
+    input wz_ing_flags_t ing_flags,
+    input logic ing_flags_valid,
+    input logic ev_stray,
+    input status_e cmpl_status,  // status of the completion at the head
+    input logic [ROB_ENTRIES-1:0] rob_allocated,
+    input wz_blk_tag_t [ROB_ENTRIES-1:0] rob_tags
+);
+
+  // JOB AT COMPLETION
+  wz_job_t cmpl_job;
+  logic    cmpl_accepted;
+  logic    cmpl_start;
+
+  assign cmpl_job = job_table[cmpl_start_slot];
+  assign cmpl_start = cmpl_start_valid;
+  assign cmpl_accepted = cmpl_start_valid && cmpl_job.accepted;
+
+  // BLOCK RESULTS AND HARQ OUTCOMES
+  logic [1:0] result_fire;
+  logic [1:0] early_stop;
+  logic       harq_fire;
+  logic       harq_combine;
+  logic       wb_fire;
+  logic       wb_combine;
+  logic       wb_dtx;
+  logic       wb_skip;
+  logic       jobs_full;
+
+  for (genvar e = 0; e < 2; e++) begin : g_result
+    wz_job_t job;
+    assign job = job_table[res[e].info.tag.slot];
+    assign result_fire[e] = res_valid[e] && res_ready[e];
+    assign early_stop[e] = result_fire[e] && res[e].decoded && res[e].iterations < job.desc.max_iter;
+  end
+
+  assign harq_fire = harq_done_valid && harq_done_ready;
+  assign harq_combine = job_table[rob_tags[harq_done.rob].slot].desc.combine;
+  assign wb_fire = wb_req_valid && wb_req_ready;
+  assign wb_combine = job_table[wb_req.alloc.tag.slot].desc.combine;
+  assign wb_dtx = wb_req.info.flags[BF_DTX] || wb_req.info.flags[BF_ABORTED];
+  assign wb_skip = wb_dtx || wb_req.touched == '0;
+
+  always_comb begin
+    jobs_full = 1'b1;
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) jobs_full &= job_table[s].busy;
+  end
+
+  `define WZ_COVER(name, expr) \
+  name: cover property (@(posedge clk) disable iff (!rst_sync_n) (expr));
+
+  // MODULATION, LAYERS AND REDUNDANCY VERSION
+  `WZ_COVER(cover_qm_1, cmpl_accepted && cmpl_job.desc.qm == 1)
+  `WZ_COVER(cover_qm_2, cmpl_accepted && cmpl_job.desc.qm == 2)
+  `WZ_COVER(cover_qm_4, cmpl_accepted && cmpl_job.desc.qm == 4)
+  `WZ_COVER(cover_qm_6, cmpl_accepted && cmpl_job.desc.qm == 6)
+  `WZ_COVER(cover_qm_8, cmpl_accepted && cmpl_job.desc.qm == 8)
+  `WZ_COVER(cover_layers_1, cmpl_accepted && cmpl_job.desc.layers == 1)
+  `WZ_COVER(cover_layers_2, cmpl_accepted && cmpl_job.desc.layers == 2)
+  `WZ_COVER(cover_layers_3, cmpl_accepted && cmpl_job.desc.layers == 3)
+  `WZ_COVER(cover_layers_4, cmpl_accepted && cmpl_job.desc.layers == 4)
+  `WZ_COVER(cover_rv_0, cmpl_accepted && cmpl_job.desc.rv == 0)
+  `WZ_COVER(cover_rv_1, cmpl_accepted && cmpl_job.desc.rv == 1)
+  `WZ_COVER(cover_rv_2, cmpl_accepted && cmpl_job.desc.rv == 2)
+  `WZ_COVER(cover_rv_3, cmpl_accepted && cmpl_job.desc.rv == 3)
+
+  // CODE AND SEGMENTATION
+  `WZ_COVER(cover_bg1, cmpl_accepted && !cmpl_job.desc.bg2)
+  `WZ_COVER(cover_bg2, cmpl_accepted && cmpl_job.desc.bg2)
+  `WZ_COVER(cover_crc_none, cmpl_accepted && cmpl_job.desc.crc_type == CRC_TYPE_NONE)
+  `WZ_COVER(cover_crc16, cmpl_accepted && cmpl_job.desc.crc_type == CRC_TYPE_16)
+  `WZ_COVER(cover_crc24a, cmpl_accepted && cmpl_job.desc.crc_type == CRC_TYPE_24A)
+  `WZ_COVER(cover_multi_block, cmpl_accepted && cmpl_job.seg.c > 1)
+  `WZ_COVER(cover_filler, cmpl_accepted && cmpl_job.seg.f != 0)
+  `WZ_COVER(cover_lbrm, cmpl_accepted && cmpl_job.desc.lbrm && cmpl_job.seg.ncb < cmpl_job.seg.n)
+  `WZ_COVER(cover_e_split, cmpl_accepted && cmpl_job.seg.e0 != cmpl_job.seg.e1)
+
+  // EARLY TERMINATION
+  `WZ_COVER(cover_et_off, cmpl_accepted && cmpl_job.et_mode == ET_OFF)
+  `WZ_COVER(cover_et_syndrome, cmpl_accepted && cmpl_job.et_mode == ET_SYNDROME)
+  `WZ_COVER(cover_et_crc, cmpl_accepted && cmpl_job.et_mode == ET_CRC)
+  `WZ_COVER(cover_early_stop, |early_stop)
+
+  // JOB STATUS
+  `WZ_COVER(cover_st_ok, cmpl_start && cmpl_status == ST_OK)
+  `WZ_COVER(cover_st_desc_err, cmpl_start && cmpl_status == ST_DESC_ERR)
+  `WZ_COVER(cover_st_bad_crc_type, cmpl_start && cmpl_status == ST_BAD_CRC_TYPE)
+  `WZ_COVER(cover_st_bad_tbs, cmpl_start && cmpl_status == ST_BAD_TBS)
+  `WZ_COVER(cover_st_bad_zc, cmpl_start && cmpl_status == ST_BAD_ZC)
+  `WZ_COVER(cover_st_bad_seg_align, cmpl_start && cmpl_status == ST_BAD_SEG_ALIGN)
+  `WZ_COVER(cover_st_too_many_cb, cmpl_start && cmpl_status == ST_TOO_MANY_CB)
+  `WZ_COVER(cover_st_bad_qm, cmpl_start && cmpl_status == ST_BAD_QM)
+  `WZ_COVER(cover_st_bad_layers, cmpl_start && cmpl_status == ST_BAD_LAYERS)
+  `WZ_COVER(cover_st_bad_g, cmpl_start && cmpl_status == ST_BAD_G)
+  `WZ_COVER(cover_st_bad_ncb, cmpl_start && cmpl_status == ST_BAD_NCB)
+  `WZ_COVER(cover_st_bad_iter, cmpl_start && cmpl_status == ST_BAD_ITER)
+  `WZ_COVER(cover_st_bad_et, cmpl_start && cmpl_status == ST_BAD_ET)
+  `WZ_COVER(cover_st_bad_offset, cmpl_start && cmpl_status == ST_BAD_OFFSET)
+  `WZ_COVER(cover_st_bad_align, cmpl_start && cmpl_status == ST_BAD_ALIGN)
+  `WZ_COVER(cover_st_dup_tag, cmpl_start && cmpl_status == ST_DUP_TAG)
+  `WZ_COVER(cover_st_aborted, cmpl_start && cmpl_status == ST_ABORTED)
+  `WZ_COVER(cover_st_output_err, cmpl_start && cmpl_status == ST_OUTPUT_ERR)
+  `WZ_COVER(cover_st_decode_fail, cmpl_start && cmpl_status == ST_DECODE_FAIL)
+
+  // HARQ CASES
+  `WZ_COVER(cover_harq_flush, wb_fire && !wb_combine && !wb_skip)
+  `WZ_COVER(cover_harq_flush_untouched, wb_fire && !wb_combine && wb_skip)
+  `WZ_COVER(cover_harq_combine_prior, harq_fire && harq_combine && harq_done.flags == '0)
+  `WZ_COVER(cover_harq_prior_absent, harq_fire && harq_combine && harq_done.flags.prior_absent)
+  `WZ_COVER(cover_harq_integrity, harq_fire && harq_combine && harq_done.flags.integrity)
+  `WZ_COVER(cover_harq_wr_err, harq_fire && harq_done.flags.wr_err)
+  `WZ_COVER(cover_harq_combine_dtx, wb_fire && wb_combine && wb_dtx)
+
+  // STREAM POLICING
+  `WZ_COVER(cover_stream_stall, s_llr_req_i.tvalid && !s_llr_rsp_o.tready)
+  `WZ_COVER(cover_truncated, ing_flags_valid && ing_flags.truncated)
+  `WZ_COVER(cover_overrun, ing_flags_valid && ing_flags.overrun)
+  `WZ_COVER(cover_timeout, ing_flags_valid && ing_flags.timeout)
+  `WZ_COVER(cover_stray_beat, ev_stray)
+
+  // AXI BACK-PRESSURE
+  `WZ_COVER(cover_sys_ar_stall, m_axi_sys_req_o.ar_valid && !m_axi_sys_rsp_i.ar_ready)
+  `WZ_COVER(cover_sys_aw_stall, m_axi_sys_req_o.aw_valid && !m_axi_sys_rsp_i.aw_ready)
+  `WZ_COVER(cover_sys_w_stall, m_axi_sys_req_o.w_valid && !m_axi_sys_rsp_i.w_ready)
+  `WZ_COVER(cover_harq_ar_stall, m_axi_harq_req_o.ar_valid && !m_axi_harq_rsp_i.ar_ready)
+  `WZ_COVER(cover_harq_aw_stall, m_axi_harq_req_o.aw_valid && !m_axi_harq_rsp_i.aw_ready)
+  `WZ_COVER(cover_harq_w_stall, m_axi_harq_req_o.w_valid && !m_axi_harq_rsp_i.w_ready)
+
+  // ENGINES, QUEUES AND RING
+  `WZ_COVER(cover_engine_0, eng_start_valid[0] && eng_start_ready[0])
+  `WZ_COVER(cover_engine_1, eng_start_valid[1] && eng_start_ready[1])
+  `WZ_COVER(cover_engines_together, !eng_start_ready[0] && !eng_start_ready[1])
+  `WZ_COVER(cover_rob_full, &rob_allocated)
+  `WZ_COVER(cover_job_table_full, jobs_full)
+  `WZ_COVER(cover_ring_halted, $fell(regs.rings_running))
+  `WZ_COVER(cover_irq, $rose(irq_o))
+
+  `undef WZ_COVER
+
+endmodule
+
+bind wz_top wz_cov_top u_cov_top (
+    .*,
+    .cmpl_status  (u_out.u_cmpl.status),
+    .rob_allocated(u_out.u_rob.allocated_q),
+    .rob_tags     (u_out.u_rob.tag_q)
+);
