@@ -39,6 +39,12 @@ test-top:
 slot:
 	dv/tb/run_slot.sh
 
+faults:
+	dv/tb/run_faults.sh
+
+fxp:
+	cd dv/model && $(PYTHON) -m wz_model.fxp --out ../../build/fxp
+
 formal:
 	dv/formal/run.sh
 
