@@ -14,7 +14,7 @@ holds four parts:
   and Q memories, the cyclic shifter, the check-node unit and the load masks.
 * ``wz_bitpack`` and ``wz_crc`` (from ``rtl/crc``) check the systematic hard
   bits against the code-block CRC.
-* A readout FIFO of eight words feeds both ``hd_o`` and the packer.
+* A readout FIFO of 24 words feeds both ``hd_o`` and the packer.
 
 The base-graph tables are the constant package ``wz_ldpc_rom_pkg``, generated
 by ``scripts/gen_bg_rom.py``. The lane count is ``CFG.lanes`` and every Zc up to
@@ -79,9 +79,38 @@ A block goes through these steps.
    pipeline drains only once.
 #. Check pass. When the last iteration did not converge, a parity-only pass
    over the active rows decides SYN_OK.
-#. Readout. Columns 0 to K/Zc - 1 are read, rotated back to natural order and
-   sent to ``hd_o`` and to the CRC. The result follows once the CRC remainder
-   has settled.
+#. Readout. Columns 0 to K/Zc - 1 are read at one column per cycle, rotated
+   back to natural order and sent to ``hd_o`` and to the CRC. The result
+   follows once the CRC remainder has settled and the last word has been
+   taken on ``hd_o``.
+
+The final readout releases the block as it starts. The result fields other
+than CRC_OK are latched, and the engine returns to idle while the readout
+FIFO, ``hd_o`` and the CRC drain in the background. The next block can then
+set up and load behind the readout:
+
+* The readout issues column c at least two cycles before the load writes
+  column c, because the FIFO holds every systematic column and a readout
+  therefore never waits for credit.
+* The load clears the rotation of each column as it writes it, rather than
+  all rotations at setup.
+* The datapath keeps the Zc of the last pass for its shifter until the next
+  load ends, and the load masks use the new block's Zc.
+* A readout, including an ET CRC check, starts only after the previous
+  result has been taken, so the sink and the result register serve one block
+  at a time.
+
+If the job is aborted while the final readout drains, the block reports
+``decoded`` 0.
+
+Every hard-bit word of a block leaves on ``hd_o`` before the block's result,
+because the output unit closes the reorder entry on the result. A FIFO word is
+removed only when both ``hd_o`` and the packer have taken it, but the packer
+can take the last word while ``hd_o`` is stalled. The CRC remainder can then
+settle first. The readout is therefore done only when the CRC has settled and
+the last word has left the FIFO, whichever comes later. With ``hd_ready_i``
+high the last word leaves well before the CRC settles, so this costs no
+cycles in normal operation.
 
 With ET CRC, every iteration except the last is followed by a CRC-only readout
 while the rows wait. The block stops at the first passing check, and the
@@ -182,7 +211,7 @@ Memories
      - Q and the hard decision of P, three banks of 19 edges
    * - Readout FIFO
      - ``wz_fifo``
-     - 8 x 390
+     - 24 x 390
      - Hard-bit words to ``hd_o`` and the packer
    * - Forwarding hold
      - flops
@@ -267,3 +296,11 @@ in other cycles), applies random back-pressure on ``hd_o`` and ``res_o``,
 places the job in a random slot with every other slot aborted, and has a
 400,000-cycle watchdog per case. Three more cases check a DTX block, a block
 of an aborted job and an abort during decoding.
+
+The bench then runs the same cases again with ``+long_stalls``. In that run
+``hd_ready_i`` is held low for 8 to 40 cycles when the last column of a block
+is first offered, and for as long at random elsewhere (3 % of cycles). Both
+runs check that every hard-bit word carries the block's ``rob`` and that all
+K/Zc words were taken before the result. The script adds the pass counts of
+both runs. The ordering rule is also asserted in ``wz_engine``
+(no result while the readout FIFO holds a word).

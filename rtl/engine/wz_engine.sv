@@ -24,7 +24,7 @@ module wz_engine
     output logic                             blk_done_o
 );
 
-  localparam int unsigned RO_DEPTH = 8;
+  localparam int unsigned RO_DEPTH = 24;
   localparam int unsigned CRC_W = 128;
   localparam int unsigned CNT_IN_W = $clog2(LANES + 1);
   localparam int unsigned CNT_OUT_W = $clog2(CRC_W + 1);
@@ -37,6 +37,7 @@ module wz_engine
 
   // CONTROL TO DATAPATH
   logic     [    ZC_W-1:0] zc;
+  logic     [    ZC_W-1:0] ld_zc;
   logic     [OFFSET_W-1:0] offset;
   logic                    ld_valid;
   logic     [   COL_W-1:0] ld_col;
@@ -100,6 +101,7 @@ module wz_engine
       .rd_col_o       (rd_col_o),
       .load_done_o    (load_done_o),
       .zc_o           (zc),
+      .ld_zc_o        (ld_zc),
       .offset_o       (offset),
       .ld_valid_o     (ld_valid),
       .ld_col_o       (ld_col),
@@ -140,6 +142,7 @@ module wz_engine
       .ro_count_o     (ro_count),
       .rob_o          (rob),
       .ro_pop_i       (ro_pop),
+      .ro_push_i      (ro_valid),
       .ro_done_i      (ro_done_q),
       .ro_crc_zero_i  (crc_zero_q),
       .ro_all_zero_i  (ro_all_zero_q),
@@ -155,6 +158,7 @@ module wz_engine
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .zc_i        (zc),
+      .ld_zc_i     (ld_zc),
       .offset_i    (offset),
       .ld_valid_i  (ld_valid),
       .ld_col_i    (ld_col),
@@ -297,10 +301,25 @@ module wz_engine
   );
 
   // PASS COMPLETION
+  // The packer can take the last word while hd_o is stalled, and the CRC then
+  // settles first. A pass is done only once its last word has also left the
+  // FIFO, so the result never overtakes a hard-bit word.
+  logic crc_end_q;
+  logic tail_out_q;
+  logic crc_end;
+  logic tail_out;
+  logic ro_done;
+
+  assign crc_end  = crc_end_q || crc_wait_q[CRC_LAT];
+  assign tail_out = tail_out_q || (ro_pop && ro_head.last);
+  assign ro_done  = tail_out && (crc_end || !ro_crc);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       crc_first_q   <= 1'b0;
       crc_wait_q    <= '0;
+      crc_end_q     <= 1'b0;
+      tail_out_q    <= 1'b0;
       ro_done_q     <= 1'b0;
       ro_all_zero_q <= 1'b1;
       crc_zero_q    <= 1'b0;
@@ -319,7 +338,9 @@ module wz_engine
       end else if (ro_pop && ro_head.bits != '0) begin
         ro_all_zero_q <= 1'b0;
       end
-      ro_done_q <= ro_crc ? crc_wait_q[CRC_LAT] : (ro_pop && ro_head.last);
+      crc_end_q  <= crc_end && !ro_done;
+      tail_out_q <= tail_out && !ro_done;
+      ro_done_q  <= ro_done;
     end
   end
 
@@ -343,6 +364,11 @@ module wz_engine
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_valid_i && !start_ready_o |=>
                    start_valid_i)
   else $error("wz_engine: start valid dropped while stalled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_valid_o |->
+                   !ro_head_valid && ro_fill == '0)
+  else $error("wz_engine: result issued before the last hard-bit word");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_done_q |=> !ro_done_q)
+  else $error("wz_engine: readout done held for more than one cycle");
   assert property (@(posedge clk_i) disable iff (!rst_ni) crc_valid |-> crc_count != '0)
   else $error("wz_engine: empty CRC word");
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(ro_fill) <= RO_DEPTH)

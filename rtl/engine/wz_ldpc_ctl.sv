@@ -20,6 +20,7 @@ module wz_ldpc_ctl
     output logic                           load_done_o,
     // datapath setup and load
     output logic           [     ZC_W-1:0] zc_o,
+    output logic           [     ZC_W-1:0] ld_zc_o,
     output logic           [ OFFSET_W-1:0] offset_o,
     output logic                           ld_valid_o,
     output logic           [    COL_W-1:0] ld_col_o,
@@ -63,6 +64,7 @@ module wz_ldpc_ctl
     output logic           [     ZC_W-1:0] ro_count_o,
     output logic           [    ROB_W-1:0] rob_o,
     input  logic                           ro_pop_i,
+    input  logic                           ro_push_i,
     input  logic                           ro_done_i,
     input  logic                           ro_crc_zero_i,
     input  logic                           ro_all_zero_i,
@@ -83,7 +85,7 @@ module wz_ldpc_ctl
     ST_PASS,
     ST_ITER,
     ST_FINISH,
-    ST_RO,
+    ST_RO_START,
     ST_RO_WAIT,
     ST_RESULT
   } state_e;
@@ -131,11 +133,8 @@ module wz_ldpc_ctl
 
   assign start_job = job_table_i[start_i.alloc.tag.slot];
   assign job_abort = job_table_i[slot_q].abort;
-  assign zc_o = zc_q;
-  assign offset_o = offset_q;
-  assign crc_sel_o = crc_sel_q;
-  assign ro_count_o = zc_q;
-  assign rob_o = rob_q;
+  assign ld_zc_o   = zc_q;
+  assign offset_o  = offset_q;
 
   logic [6:0] sb_cols;  // circular-buffer columns, N / Zc
   logic [4:0] sys_cols;  // K / Zc
@@ -397,8 +396,8 @@ module wz_ldpc_ctl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rot_q <= '0;
-    end else if (state_q == ST_SETUP) begin
-      rot_q <= '0;
+    end else if (ld_valid_o) begin
+      rot_q[load_col_q] <= '0;
     end else if (wr_issue) begin
       rot_q[wr_col] <= edge_shift_q[wr_bank][wr_edge];
     end
@@ -411,16 +410,72 @@ module wz_ldpc_ctl
     end
   end
 
-  // DATAPATH COMMANDS
-  logic [      4:0] ro_col_q;
-  logic             ro_issue;
-  logic [OUT_W-1:0] ro_outstanding_q;
-  logic [ ZC_W-1:0] ro_rot;
-  logic             rd_cmd;
+  // READOUT SEQUENCE
+  // A readout runs beside the main sequence, so the final one can overlap the
+  // next block's setup and load. Its parameters are held until its result is
+  // out, and the datapath keeps the lifting size of the last pass.
+  logic                 ro_final_q;  // output pass, otherwise a CRC check after an iteration
+  logic     [      4:0] ro_col_q;
+  logic     [      4:0] ro_last_col_q;
+  logic                 ro_active_q;
+  logic                 ro_begin;  // main sequence starts a readout
+  logic                 ro_issue;
+  logic     [OUT_W-1:0] ro_outstanding_q;
+  logic     [OUT_W-1:0] ro_inflight_q;  // issued, not yet in the readout FIFO
+  logic     [ ZC_W-1:0] ro_rot;
+  logic     [ ZC_W-1:0] dp_zc_q;
+  logic                 sink_emit_q;
+  logic                 sink_crc_q;
+  crc_sel_e             sink_crc_sel_q;
+  logic     [ROB_W-1:0] sink_rob_q;
+  logic                 rd_cmd;
 
-  assign ro_issue = (state_q == ST_RO) && (ro_outstanding_q < OUT_W'(RO_DEPTH));
-  assign ro_rot   = rot_q[ro_col_q];
-  assign rd_cmd   = edge_f3_q.valid && !stall;
+  assign ro_issue   = ro_active_q && (ro_outstanding_q < OUT_W'(RO_DEPTH));
+  assign ro_rot     = rot_q[ro_col_q];
+  assign rd_cmd     = edge_f3_q.valid && !stall;
+  assign zc_o       = dp_zc_q;
+  assign ro_count_o = dp_zc_q;
+  assign ro_emit_o  = sink_emit_q;
+  assign ro_crc_o   = sink_crc_q;
+  assign crc_sel_o  = sink_crc_sel_q;
+  assign rob_o      = sink_rob_q;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_LOAD && load_last) begin
+      dp_zc_q <= zc_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ro_col_q       <= '0;
+      ro_last_col_q  <= '0;
+      ro_active_q    <= 1'b0;
+      ro_inflight_q  <= '0;
+      sink_emit_q    <= 1'b0;
+      sink_crc_q     <= 1'b0;
+      sink_crc_sel_q <= CRC_SEL_24A;
+      sink_rob_q     <= '0;
+    end else begin
+      ro_inflight_q <= ro_inflight_q + OUT_W'(ro_issue) - OUT_W'(ro_push_i);
+      if (ro_begin) begin
+        ro_col_q       <= '0;
+        ro_last_col_q  <= sys_cols - 1'b1;
+        ro_active_q    <= 1'b1;
+        sink_emit_q    <= ro_final_q;
+        sink_crc_q     <= crc_en_q;
+        sink_crc_sel_q <= crc_sel_q;
+        sink_rob_q     <= rob_q;
+      end else if (ro_issue) begin
+        ro_col_q <= ro_col_q + 1'b1;
+        if (ro_col_q == ro_last_col_q) begin
+          ro_active_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // DATAPATH COMMANDS
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -435,7 +490,7 @@ module wz_ldpc_ctl
       dp_rd_valid_o   <= rd_cmd || ro_issue;
       dp_rd_readout_o <= ro_issue;
       dp_rd_first_o   <= rd_cmd && edge_f3_q.first;
-      dp_rd_last_o    <= rd_cmd ? edge_f3_q.last : (ro_col_q == sys_cols - 1'b1);
+      dp_rd_last_o    <= rd_cmd ? edge_f3_q.last : (ro_col_q == ro_last_col_q);
       dp_wr_valid_o   <= wr_issue;
       dp_wr_first_o   <= (wr_slot == '0);
       dp_wr_last_o    <= (wr_slot == wr_deg - 1'b1);
@@ -453,7 +508,7 @@ module wz_ldpc_ctl
       dp_rd_shift_o <= rel_shift_f3;
     end else begin
       dp_rd_col_o   <= COL_W'(ro_col_q);
-      dp_rd_shift_o <= (ro_rot == '0) ? '0 : zc_q - ro_rot;
+      dp_rd_shift_o <= (ro_rot == '0) ? '0 : dp_zc_q - ro_rot;
     end
     dp_wr_col_o  <= wr_col;
     dp_wr_edge_o <= wr_edge;
@@ -461,17 +516,13 @@ module wz_ldpc_ctl
   end
 
   // READOUT
-  logic ro_final_q;  // output pass, otherwise a CRC check after an iteration
   logic no_data;
   logic any_data_q;
   logic syn_ok_q;
-  logic crc_ok_q;
   logic crc_pass;
 
-  assign no_data   = !any_data_q;
-  assign ro_emit_o = ro_final_q;
-  assign ro_crc_o  = crc_en_q;
-  assign crc_pass  = ro_crc_zero_i && (!ro_all_zero_i || converged_q) && !no_data;
+  assign no_data  = !any_data_q;
+  assign crc_pass = ro_crc_zero_i && (!ro_all_zero_i || converged_q) && !no_data;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -571,12 +622,96 @@ module wz_ldpc_ctl
     end
   end
 
+  // RESULT
+  // The result of a block is latched when the block lets go of the datapath.
+  // Only the CRC flag waits for the readout sink.
+  wz_eng_result_t              res_now;
+  wz_eng_result_t              res_q;
+  logic                        decoded;
+  logic                        res_wait_q;  // final readout still in the sink
+  logic                        res_busy;
+  logic                        res_crc_en_q;
+  logic                        res_converged_q;
+  logic                        res_no_data_q;
+  logic           [SLOT_W-1:0] res_slot_q;
+  logic                        res_abort;
+
+  assign decoded  = !skip_block && !aborted_q;
+  assign res_busy = res_wait_q || res_valid_o;
+  assign res_o    = res_q;
+  assign res_abort = job_table_i[res_slot_q].abort;
+
+  always_comb begin
+    res_now            = '0;
+    res_now.rob        = rob_q;
+    res_now.info       = info_q;
+    res_now.iterations = iter_q;
+    res_now.decoded    = decoded;
+    if (aborted_q) begin
+      res_now.info.flags[BF_ABORTED] = 1'b1;
+    end
+    if (decoded) begin
+      res_now.syn_ok  = syn_ok_q && !no_data;
+      res_now.no_data = no_data;
+    end
+  end
+
   // MAIN SEQUENCE
   logic converged_now;
   logic run_q;  // keeps start_ready_o low in reset
+  logic release_block;  // result latched, next block may start
+  logic release_wait;  // result follows the final readout
+  logic start_fire;
+  logic [ITER_W-1:0] iter_next;
+  logic iter_stop;
 
   assign converged_now = !parity_fail_q && !changed_q;
-  assign start_ready_o = run_q && (state_q == ST_IDLE);
+  assign iter_next     = iter_q + rd_iter_q;
+  assign iter_stop     = (et_mode_q == ET_SYNDROME && converged_now) || iter_next == max_iter_q;
+  assign start_ready_o = run_q && (state_q == ST_IDLE || release_wait);
+  assign start_fire    = start_valid_i && start_ready_o;
+  assign ro_begin      = (state_q == ST_RO_START) && !res_busy;
+  assign release_wait  = ro_begin && ro_final_q;
+  assign release_block = release_wait || (state_q == ST_RESULT && !res_busy);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_q           <= '0;
+      res_wait_q      <= 1'b0;
+      res_valid_o     <= 1'b0;
+      res_crc_en_q    <= 1'b0;
+      res_converged_q <= 1'b0;
+      res_no_data_q   <= 1'b0;
+      res_slot_q      <= '0;
+      blk_done_o      <= 1'b0;
+    end else begin
+      blk_done_o <= 1'b0;
+      if (release_block) begin
+        res_q           <= res_now;
+        res_wait_q      <= release_wait;
+        res_valid_o     <= !release_wait;
+        res_crc_en_q    <= crc_en_q;
+        res_converged_q <= converged_q;
+        res_no_data_q   <= no_data;
+        res_slot_q      <= slot_q;
+      end else if (res_wait_q && ro_done_i) begin
+        // A job aborted during the readout reports the block as not decoded.
+        if (res_abort) begin
+          res_q.decoded <= 1'b0;
+          res_q.syn_ok  <= 1'b0;
+          res_q.no_data <= 1'b0;
+        end else begin
+          res_q.crc_ok <= res_crc_en_q && ro_crc_zero_i && (!ro_all_zero_i || res_converged_q) &&
+              !res_no_data_q;
+        end
+        res_wait_q  <= 1'b0;
+        res_valid_o <= 1'b1;
+      end else if (res_valid_o && res_ready_i) begin
+        res_valid_o <= 1'b0;
+        blk_done_o  <= 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -588,21 +723,16 @@ module wz_ldpc_ctl
       parity_fail_q <= 1'b0;
       changed_q     <= 1'b0;
       converged_q   <= 1'b0;
-      ro_col_q      <= '0;
       ro_final_q    <= 1'b0;
       ro_start_o    <= 1'b0;
       any_data_q    <= 1'b0;
       syn_ok_q      <= 1'b0;
-      crc_ok_q      <= 1'b0;
       aborted_q     <= 1'b0;
       load_done_o   <= 1'b0;
-      blk_done_o    <= 1'b0;
-      res_valid_o   <= 1'b0;
     end else begin
       run_q       <= 1'b1;
-      ro_start_o  <= 1'b0;
+      ro_start_o  <= ro_begin;
       load_done_o <= 1'b0;
-      blk_done_o  <= 1'b0;
       if (ld_nonzero_i) begin
         any_data_q <= 1'b1;
       end
@@ -620,19 +750,6 @@ module wz_ldpc_ctl
 
       unique case (state_q)
         ST_IDLE: begin
-          if (start_valid_i && start_ready_o) begin
-            state_q       <= ST_SETUP;
-            iter_q        <= '0;
-            check_pass_q  <= 1'b0;
-            parity_fail_q <= 1'b0;
-            changed_q     <= 1'b0;
-            converged_q   <= 1'b0;
-            any_data_q    <= 1'b0;
-            syn_ok_q      <= 1'b0;
-            crc_ok_q      <= 1'b0;
-            aborted_q     <= 1'b0;
-            ro_final_q    <= 1'b0;
-          end
         end
 
         ST_SETUP: begin
@@ -640,13 +757,17 @@ module wz_ldpc_ctl
             load_done_o <= 1'b1;
             aborted_q   <= job_abort;
             state_q     <= ST_RESULT;
-            res_valid_o <= 1'b1;
           end else begin
             state_q <= ST_LOAD;
           end
         end
 
+        // The first pass starts two columns before the load ends. Its first
+        // read reaches the posterior three cycles after the last load write.
         ST_LOAD: begin
+          if (load_col_q == COL_W'(sb_cols) - COL_W'(2)) begin
+            pass_q <= 1'b1;
+          end
           if (load_last) begin
             load_done_o <= 1'b1;
             pass_q      <= 1'b1;
@@ -658,47 +779,43 @@ module wz_ldpc_ctl
           if (pass_done) begin
             pass_q <= 1'b0;
             if (!check_pass_q) begin
-              iter_q <= iter_q + rd_iter_q;
+              iter_q      <= iter_next;
+              converged_q <= converged_now;
             end
             if (aborted_q) begin
-              state_q     <= ST_RESULT;
-              res_valid_o <= 1'b1;
+              state_q <= ST_RESULT;
             end else if (check_pass_q) begin
               syn_ok_q   <= !parity_fail_q;
-              ro_col_q   <= '0;
-              ro_start_o <= 1'b1;
               ro_final_q <= 1'b1;
-              state_q    <= ST_RO;
+              state_q    <= ST_RO_START;
+            end else if (iter_stop && converged_now) begin
+              syn_ok_q   <= 1'b1;
+              ro_final_q <= 1'b1;
+              state_q    <= ST_RO_START;
+            end else if (iter_stop) begin
+              state_q <= ST_FINISH;
+            end else if (et_mode_q == ET_CRC && crc_en_q && !no_data) begin
+              ro_final_q <= 1'b0;
+              state_q    <= ST_RO_START;
             end else begin
               state_q <= ST_ITER;
             end
           end
         end
 
+        // One cycle without a pass restarts the reader and the writer.
         ST_ITER: begin
-          converged_q <= converged_now;
-          if ((et_mode_q == ET_SYNDROME && converged_now) || iter_q == max_iter_q) begin
-            state_q <= ST_FINISH;
-          end else if (et_mode_q == ET_CRC && crc_en_q && !no_data) begin
-            ro_col_q   <= '0;
-            ro_start_o <= 1'b1;
-            ro_final_q <= 1'b0;
-            state_q    <= ST_RO;
-          end else begin
-            parity_fail_q <= 1'b0;
-            changed_q     <= 1'b0;
-            pass_q        <= 1'b1;
-            state_q       <= ST_PASS;
-          end
+          parity_fail_q <= 1'b0;
+          changed_q     <= 1'b0;
+          pass_q        <= 1'b1;
+          state_q       <= ST_PASS;
         end
 
         ST_FINISH: begin
           if (converged_q) begin
             syn_ok_q   <= 1'b1;
-            ro_col_q   <= '0;
-            ro_start_o <= 1'b1;
             ro_final_q <= 1'b1;
-            state_q    <= ST_RO;
+            state_q    <= ST_RO_START;
           end else begin
             check_pass_q  <= 1'b1;
             parity_fail_q <= 1'b0;
@@ -707,22 +824,18 @@ module wz_ldpc_ctl
           end
         end
 
-        ST_RO: begin
-          if (ro_issue) begin
-            ro_col_q <= ro_col_q + 1'b1;
-            if (ro_col_q == sys_cols - 1'b1) begin
-              state_q <= ST_RO_WAIT;
-            end
+        // The final readout hands the block to the result stage as it starts.
+        // The next load trails the readout by two columns and never passes it,
+        // because a readout with an empty FIFO is never held by credits.
+        ST_RO_START: begin
+          if (ro_begin) begin
+            state_q <= ro_final_q ? ST_IDLE : ST_RO_WAIT;
           end
         end
 
         ST_RO_WAIT: begin
           if (ro_done_i) begin
-            if (ro_final_q) begin
-              crc_ok_q    <= crc_en_q && crc_pass;
-              state_q     <= ST_RESULT;
-              res_valid_o <= 1'b1;
-            end else if (crc_pass) begin
+            if (crc_pass) begin
               state_q <= ST_FINISH;
             end else begin
               parity_fail_q <= 1'b0;
@@ -734,41 +847,37 @@ module wz_ldpc_ctl
         end
 
         ST_RESULT: begin
-          if (res_ready_i) begin
-            res_valid_o <= 1'b0;
-            blk_done_o  <= 1'b1;
-            state_q     <= ST_IDLE;
+          if (release_block) begin
+            state_q <= ST_IDLE;
           end
         end
 
         default: state_q <= ST_IDLE;
       endcase
-    end
-  end
 
-  // RESULT
-  logic decoded;
-
-  assign decoded = !skip_block && !aborted_q;
-
-  always_comb begin
-    res_o            = '0;
-    res_o.rob        = rob_q;
-    res_o.info       = info_q;
-    res_o.iterations = iter_q;
-    res_o.decoded    = decoded;
-    if (aborted_q) begin
-      res_o.info.flags[BF_ABORTED] = 1'b1;
-    end
-    if (decoded) begin
-      res_o.syn_ok  = syn_ok_q && !no_data;
-      res_o.crc_ok  = crc_ok_q;
-      res_o.no_data = no_data;
+      // A start can be taken in the cycle the final readout releases a block.
+      if (start_fire) begin
+        state_q       <= ST_SETUP;
+        iter_q        <= '0;
+        check_pass_q  <= 1'b0;
+        parity_fail_q <= 1'b0;
+        changed_q     <= 1'b0;
+        converged_q   <= 1'b0;
+        any_data_q    <= 1'b0;
+        syn_ok_q      <= 1'b0;
+        aborted_q     <= 1'b0;
+        ro_final_q    <= 1'b0;
+      end
     end
   end
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  initial begin
+    assert (RO_DEPTH >= BG1_SYS_COLS)
+    else $fatal(1, "wz_ldpc_ctl: readout FIFO must hold every systematic column");
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) res_valid_o && !res_ready_i |=>
                    res_valid_o && $stable(
       res_o
@@ -800,6 +909,20 @@ module wz_ldpc_ctl
   else $error("wz_ldpc_ctl: soft-buffer column out of range");
   assert property (@(posedge clk_i) disable iff (!rst_ni) ro_outstanding_q <= OUT_W'(RO_DEPTH))
   else $error("wz_ldpc_ctl: readout credit overrun");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_begin |->
+                   ro_outstanding_q == '0 && ro_inflight_q == '0 && !ro_active_q)
+  else $error("wz_ldpc_ctl: readout started while the sink is busy");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ld_valid_o && ro_active_q |->
+                   ro_issue && load_col_q < COL_W'(ro_col_q))
+  else $error("wz_ldpc_ctl: load overtakes the readout");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == ST_LOAD && load_last |->
+                   !ro_active_q && ro_inflight_q == '0)
+  else $error("wz_ldpc_ctl: datapath lifting size changed under a readout");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_cmd && ro_issue))
+  else $error("wz_ldpc_ctl: row read and readout in the same cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_done_i |->
+                   res_wait_q || state_q == ST_RO_WAIT)
+  else $error("wz_ldpc_ctl: readout done without a waiting pass");
   assert property (@(posedge clk_i) disable iff (!rst_ni) edge_f3_q.valid |-> shift_f3 < zc_q)
   else $error("wz_ldpc_ctl: shift not reduced below Zc");
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_active_q |-> active_q[rd_row_q])

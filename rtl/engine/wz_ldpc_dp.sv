@@ -8,6 +8,7 @@ module wz_ldpc_dp
     input  logic                   clk_i,
     input  logic                   rst_ni,
     input  logic [       ZC_W-1:0] zc_i,
+    input  logic [       ZC_W-1:0] ld_zc_i,
     input  logic [   OFFSET_W-1:0] offset_i,
     // load
     input  logic                   ld_valid_i,
@@ -170,6 +171,7 @@ module wz_ldpc_dp
   );
 
   // LOAD
+  logic        [  LANES-1:0] ld_zc_mask;
   logic        [  LANES-1:0] fill_mask;
   logic        [  LANES-1:0] data_mask;
   post_t                     ld_post;
@@ -193,10 +195,10 @@ module wz_ldpc_dp
   logic        [BOUND_W-1:0] fill_hi_q;
   logic        [BOUND_W-1:0] data_hi_q;
 
-  assign fill_lo_next = ld_start_i ? DIFF_W'(kp_i) : fill_lo_diff_q - DIFF_W'(zc_i);
-  assign fill_hi_next = ld_start_i ? DIFF_W'(k_i) : fill_hi_diff_q - DIFF_W'(zc_i);
-  assign data_hi_next = ld_start_i ? DIFF_W'(ncb_i) + DIFF_W'({zc_i, 1'b0}) :
-      data_hi_diff_q - DIFF_W'(zc_i);
+  assign fill_lo_next = ld_start_i ? DIFF_W'(kp_i) : fill_lo_diff_q - DIFF_W'(ld_zc_i);
+  assign fill_hi_next = ld_start_i ? DIFF_W'(k_i) : fill_hi_diff_q - DIFF_W'(ld_zc_i);
+  assign data_hi_next = ld_start_i ? DIFF_W'(ncb_i) + DIFF_W'({ld_zc_i, 1'b0}) :
+      data_hi_diff_q - DIFF_W'(ld_zc_i);
 
   always_ff @(posedge clk_i) begin
     if (ld_start_i || ld_valid_i) begin
@@ -209,8 +211,9 @@ module wz_ldpc_dp
     end
   end
 
-  assign fill_mask = lanes_below(fill_hi_q) & ~lanes_below(fill_lo_q) & zc_mask;
-  assign data_mask = lanes_below(data_hi_q) & zc_mask & {LANES{ld_sb_i}};
+  assign ld_zc_mask = lanes_below(BOUND_W'(ld_zc_i));
+  assign fill_mask  = lanes_below(fill_hi_q) & ~lanes_below(fill_lo_q) & ld_zc_mask;
+  assign data_mask  = lanes_below(data_hi_q) & ld_zc_mask & {LANES{ld_sb_i}};
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
@@ -654,7 +657,7 @@ module wz_ldpc_dp
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i && !rd_readout_i |->
                    !(wr_valid_i && wr_col_i == rd_col_i) && !(wr_s1_q.valid && wr_s1_q.col == rd_col_i))
   else $error("wz_ldpc_dp: column read before its write-back can be forwarded");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_valid_i && ld_valid_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_valid_i && !rd_readout_i && ld_valid_i))
   else $error("wz_ldpc_dp: row read during load");
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i && !rd_readout_i |->
                    rd_edge_i < EDGE_W'(MAX_DEGREE) && rd_row_i < ROW_W'(MAX_ROWS))
@@ -665,9 +668,12 @@ module wz_ldpc_dp
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_i |->
                    wr_edge_i < EDGE_W'(MAX_DEGREE) && wr_col_i < COL_W'(CW_COLS))
   else $error("wz_ldpc_dp: write-back edge or column out of range");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i || ld_valid_i |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |->
                    zc_i != '0 && 32'(zc_i) <= LANES)
   else $error("wz_ldpc_dp: lifting size above the lane count");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ld_valid_i |->
+                   ld_zc_i != '0 && 32'(ld_zc_i) <= LANES)
+  else $error("wz_ldpc_dp: lifting size of the load above the lane count");
 `endif
 
 endmodule

@@ -70,21 +70,30 @@ if ! (cd dv/model && timeout 1800 python3 -m wz_model.gen_engine --seed "$seed" 
 fi
 
 # RUN
-timeout 3600 "$build/obj/tb_engine" +dir="$vectors" +verilator+seed+"$seed" \
-  ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage.dat"} \
-  >"$build/sim.log" 2>&1
-rc=$?
-grep -v "passed, .* failed" "$build/sim.log" | grep -i "fail\|error\|case .*:" | grep -v PASS
-line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$build/sim.log" | tail -n 1)
-if [ -z "$line" ] || [ $rc -ne 0 ]; then
-  tally 1 "simulation ended without a result (rc $rc, see $build/sim.log)"
-else
-  passed=$((passed + $(echo "$line" | awk '{print $1}')))
-  failed=$((failed + $(echo "$line" | awk '{print $3}')))
-fi
-if grep -q "%Error\|Assertion failed\|\[[0-9]*\] %Error" "$build/sim.log"; then
-  tally 1 "assertion or runtime error in simulation"
-fi
+# The second run holds hd_ready low for long stretches, on the last column of
+# every block in particular.
+simulate() {
+  local log=$build/$1.log
+  shift
+  timeout 3600 "$build/obj/tb_engine" +dir="$vectors" +verilator+seed+"$seed" "$@" \
+    >"$log" 2>&1
+  local rc=$?
+  grep -v "passed, .* failed" "$log" | grep -i "fail\|error\|case .*:" | grep -v PASS
+  local line
+  line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
+  if [ -z "$line" ] || [ $rc -ne 0 ]; then
+    tally 1 "simulation ended without a result (rc $rc, see $log)"
+  else
+    passed=$((passed + $(echo "$line" | awk '{print $1}')))
+    failed=$((failed + $(echo "$line" | awk '{print $3}')))
+  fi
+  if grep -q "%Error\|Assertion failed\|\[[0-9]*\] %Error" "$log"; then
+    tally 1 "assertion or runtime error in simulation (see $log)"
+  fi
+}
+
+simulate sim ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage.dat"}
+simulate sim_stall +long_stalls ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage_stall.dat"}
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

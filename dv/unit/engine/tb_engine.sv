@@ -90,6 +90,9 @@ module tb_engine;
   int unsigned ready_pct;
   int unsigned hd_count;
   int unsigned hd_errors;
+  int unsigned res_hd_count;  // words taken before the result
+  logic long_stalls;
+  logic hd_ready_q;
   int unsigned load_done_count;
   int unsigned blk_done_count;
   logic res_seen;
@@ -101,9 +104,9 @@ module tb_engine;
   longint unsigned iter_start_cycle[$];  // first read of row 0 in each iteration
 
   always @(posedge clk) begin
-    cycle     <= cycle + 1;
-    hd_ready  <= ($urandom_range(99) < ready_pct);
-    res_ready <= ($urandom_range(99) < ready_pct);
+    cycle      <= cycle + 1;
+    hd_ready_q <= ($urandom_range(99) < ready_pct);
+    res_ready  <= ($urandom_range(99) < ready_pct);
     if (hd_valid && hd_ready) begin
       hd_count <= hd_count + 1;
       if (hd.col >= BG1_SYS_COLS || hd.rob != cur_rob || hd_col_seen[hd.col] || res_seen) begin
@@ -114,8 +117,9 @@ module tb_engine;
       end
     end
     if (res_valid && res_ready) begin
-      res_seen <= 1'b1;
-      res_got  <= res;
+      res_seen     <= 1'b1;
+      res_got      <= res;
+      res_hd_count <= hd_count;
     end
     if (load_done) begin
       load_done_count <= load_done_count + 1;
@@ -128,6 +132,35 @@ module tb_engine;
       iter_start_cycle.push_back(cycle);
     end
   end
+
+  // LONG STALLS
+  // With +long_stalls, hd_ready drops for 8 to 40 cycles as soon as the last
+  // column of a block is offered, and now and then for as long elsewhere. It
+  // is set on the falling edge so that the stall can depend on the word shown.
+  logic        hd_ready_long = 1'b0;
+  logic        last_stalled = 1'b0;
+  int unsigned stall_left = 0;
+  int unsigned cur_sys_cols;
+
+  always @(negedge clk) begin
+    if (!rst_n || !long_stalls) begin
+      hd_ready_long = 1'b0;
+    end else if (stall_left != 0) begin
+      hd_ready_long = 1'b0;
+      stall_left--;
+    end else if (hd_valid && 32'(hd.col) == cur_sys_cols - 1 && !last_stalled) begin
+      hd_ready_long = 1'b0;
+      last_stalled  = 1'b1;
+      stall_left    = $urandom_range(40, 8) - 1;
+    end else if ($urandom_range(99) < 3) begin
+      hd_ready_long = 1'b0;
+      stall_left    = $urandom_range(40, 8) - 1;
+    end else begin
+      hd_ready_long = 1'b1;
+    end
+  end
+
+  assign hd_ready = long_stalls ? hd_ready_long : hd_ready_q;
 
   // IDLE OUTPUTS
   // From reset to the first start, and from every result to the next start,
@@ -188,6 +221,8 @@ module tb_engine;
   task automatic clear_monitors();
     hd_count        = 0;
     hd_errors       = 0;
+    res_hd_count    = 0;
+    last_stalled    = 1'b0;
     load_done_count = 0;
     blk_done_count  = 0;
     rd_count        = 0;
@@ -234,6 +269,7 @@ module tb_engine;
     int wait_cycles;
     slot = $urandom_range(NUM_SLOTS - 1);
     cur_rob = ROB_W'($urandom);
+    cur_sys_cols = (tc.bg2 != 0) ? BG2_SYS_COLS : BG1_SYS_COLS;
     job_table = '0;
     for (int other = 0; other < NUM_SLOTS; other++) begin
       job_table[other].abort = 1'b1;  // a wrong slot lookup aborts the block
@@ -387,6 +423,13 @@ module tb_engine;
             index
         );
         ok &= check(
+            res_hd_count == sys_cols,
+            $sformatf(
+                "result taken after %0d of %0d hard-bit words", res_hd_count, sys_cols
+            ),
+            index
+        );
+        ok &= check(
             load_done_count == 1 && blk_done_count == 1, "load_done or blk_done count", index
         );
         ok &= check(
@@ -483,6 +526,7 @@ module tb_engine;
     start_valid = 1'b0;
     ready_pct   = 70;
     measure     = $test$plusargs("measure");
+    long_stalls = $test$plusargs("long_stalls");
     if (!$value$plusargs("dir=%s", dir)) dir = "build/engine/vectors";
     if ($value$plusargs("ready=%d", ready_pct)) begin
     end
