@@ -65,4 +65,4 @@ clean:
 	rm -rf $(BUILD)
 
 # Continuous integration: the README's test command
-ci: lint elab test
+ci: lint elab test formal coverage mutants

@@ -4,8 +4,9 @@ Top-level verification
 The top-level testbench drives ``wz_top`` at its ports only. It is written
 from the interface specification and reads the vector files that the
 reference model writes (see *Vector files*). Every expected value comes from
-the model. The testbench never looks inside the design, except that it pulses
-the synchronized reset once at time zero (see Reset).
+the model. The testbench never looks inside the design, except that the
+engine balance check watches the engine start and result handshakes (see
+Engine balance).
 
 Testbench
 ---------
@@ -54,7 +55,9 @@ A run proceeds as follows:
 #. ID, an unmapped offset (0x0FC) and STATUS are read. The ring bases,
    RING_LOG2, DTX_THRESH and TIMEOUT are written, then CTRL with RING_EN and
    CMPL_IE. RING_LOG2 and TIMEOUT are read back.
-#. The stream is enabled and DESC_TAIL is written with the job count.
+#. The stream is enabled and DESC_TAIL is written with the job count. When
+   the vectors hold ABORT writes, a second thread issues them during the
+   polling below (see Job aborts).
 #. The testbench waits for ``irq_o`` or 200 cycles, reads CMPL_HEAD and
    STATUS, and repeats until CMPL_HEAD equals the job count. A HALTED ring is
    restarted by clearing IRQ_STATUS.FATAL and writing RESTART.
@@ -129,8 +132,9 @@ Checks
    * - Completion entries filled with OKAY in ring order, exactly 32 bytes
        each, none beyond the job count
      - ``wz_cmpl_checker``
-   * - Memory equal to ``expect.txt`` byte by byte, no byte written on both
-       ports, no written byte outside ``expect.txt``
+   * - Memory equal to ``expect.txt`` byte by byte (only the bits of
+       ``expect_mask.txt`` where a byte is listed there), no byte written on
+       both ports, no written byte outside ``expect.txt``
      - ``wz_cmpl_checker``
    * - System reads only inside the descriptor ring, every descriptor up to
        the job count read exactly once
@@ -150,6 +154,12 @@ Checks
    * - ``irq_o`` equal to the OR of the set causes with IRQ_ENABLE at 0x7E,
        and low after write-one-to-clear
      - ``wz_tb``
+   * - ABORT_STATUS 0 before the first abort, and 1 (found) or 2 (ignored)
+       as expected after every ABORT write
+     - ``wz_tb``
+   * - Both engines start one block of a two-block job, and the job completes
+       within the bound of Engine balance
+     - ``wz_tb``, ``engine_balance`` only
    * - Run finished within ``max_cycles``
      - ``wz_tb`` watchdog
 
@@ -181,8 +191,47 @@ reset (``back_to_back``, ``dr2_flush_then_retx``, ``multi_block`` or
 
 Verilator starts every flop from a random value (``+verilator+rand+reset+2``).
 A flop with an asynchronous reset keeps that value until the first clock edge
-if its reset input starts low and never falls. The testbench therefore forces
-``u_dut.rst_sync_n`` high and then low before the first edge, and releases it.
+if its reset input starts low and never falls. The testbench therefore turns
+assertions off at time zero and back on after two clock edges of reset, and
+its own output check during reset also starts at the third edge.
+
+Job aborts
+----------
+
+The effect of an abort depends on where the job is when the write lands, so
+every abort is tied to observable events and the model predicts the outcome
+for the whole window. The stream source can be held at a beat position
+(``hold`` in ``aborts.txt``). An abort is then written once the held stream
+has reached that position and its own trigger holds: a number of beats taken,
+a number of HARQ read requests in the job's images, or a number of HARQ write
+responses in them. For a ``beats`` trigger the testbench also waits until
+DESC_HEAD has passed the job and the slowest descriptor read could have
+returned, because an abort only finds a fetched job. After the write
+ABORT_STATUS is read back, and once every abort is written the stream is
+released. Beats of the aborted job that follow are dropped by the block.
+
+Where the outcome depends on timing that the model cannot know, only those
+bits are masked. This is the ITERATIONS field of a block stopped in an engine
+and the job's largest ITERATIONS in its completion. SYN_OK, CRC_OK, flags,
+hard bits, statistics and HARQ images are compared in full. The readings the
+model takes where the specification is silent are listed in the model notes.
+Each abort test ends with a clean job whose outputs are compared byte for
+byte, and a model test checks that this job is predicted exactly as in a run
+without the abort.
+
+Engine balance
+--------------
+
+The ``engine_balance`` test decodes one job of two BG1 blocks at Zc 384 with
+32 iterations and ET off. With ``engine_balance 1`` in ``config.txt`` the
+testbench counts the start handshakes (``start_valid_i`` and
+``start_ready_o``) of ``u_dut.g_engine[0].u_engine`` and
+``u_dut.g_engine[1].u_engine`` and times each block from its start to its
+result handshake. Each engine must start exactly one block. The job's
+completion address handshake must come less than T_stream + 1.5 T_block
+cycles after its first beat, where T_stream runs from the first to the last
+beat taken and T_block is the longer of the two block times. Both blocks on
+one engine would need about T_stream / 2 + 2 T_block.
 
 Tests
 -----
@@ -228,6 +277,27 @@ and the reset test.
      - SLVERR on HARQ, output and descriptor accesses
    * - ``random``
      - Random job mix
+   * - ``abort_before_stream``
+     - Three-block flush job aborted once fetched and before its first beat,
+       behind a clean job: every block an empty marker
+   * - ``abort_mid_block``
+     - Three-block flush job aborted twice half way through block 0: zero fill
+       and write-back of block 0, markers for blocks 1 and 2
+   * - ``abort_mid_prefill``
+     - Combine job against a valid prior, HARQ latency 300 to 500, aborted
+       after its third HARQ read with its stream held after 4 beats
+   * - ``abort_mid_decode``
+     - Single-block flush job at Zc 384 with 32 iterations and ET off, aborted
+       once all its HARQ writes are answered, so during decoding
+   * - ``abort_unknown_tag``
+     - ABORT of a tag that no job holds, half way through a job: ignored and
+       nothing changes
+   * - ``r2_4_same_base_flush``
+     - Two single-block flush jobs on one HARQ base and HARQ_ID, the second
+       DTX, HARQ write latency 100, then a combine retransmission of the
+       second that must report PRIOR_ABSENT
+   * - ``engine_balance``
+     - Two-block job split over both engines, completion time bound
    * - ``reset_mid_traffic``
      - Reset during traffic, then a clean replay
    * - ``+incremental`` on tests with complete streams
@@ -314,29 +384,609 @@ It writes the vectors to ``build/top/TEST_SEED`` through
      - Adds a fault on completion entry N to the system memory. The expected
        memory is unchanged, because the completion is written again after
        RESTART. Exactly one restart is required.
+   * - ``+timing_log=FILE``
+     - off
+     - Writes ``beat N CYCLE`` for every accepted stream beat and ``cmpl N
+       CYCLE`` for the address handshake of every completion write
 
 A run that cannot generate its vectors, build or finish is a failure.
 
 Status
 ------
 
-We ran the suite (40 runs) and, from the same testbench, every generator test
-at seeds 2 to 8, at seeds 11 to 13 with ``+axi_ready_pct=25`` and at seeds 14
-and 15 with ``+cmpl_fault``, the 16 tests with complete streams at seeds 20 to
-23 with ``+incremental``, and ``reset_mid_traffic`` at seeds 1 to 24 and 31 to
-34. All runs start from random initial state. Every run passes except
-``late_beats``, which fails at every seed. ABORT is not exercised, because the
-model has no abort test yet.
+``dv/tb/run_suite.sh`` runs every generator test at seed 1 plus the runs of
+``dv/tests/cases/top_suite.txt`` (54 runs). The last run before landing passed
+all 54 from random initial state. Runs that are expected to fail are listed in
+``dv/tests/cases/known_failures.txt``, which is empty.
+
+Earlier, wider campaigns from the same testbench covered every generator test
+at seeds 2 to 8, seeds 11 to 13 with ``+axi_ready_pct=25``, seeds 14 and 15
+with ``+cmpl_fault``, the tests with complete streams at seeds 20 to 23 with
+``+incremental``, and ``reset_mid_traffic`` at seeds 1 to 24 and 31 to 34.
+Those campaigns found the difference over CNT_DROPPED (the specification now
+says that rule-3 drops are not counted) and the failure of
+``abort_before_stream``, whose cause was in the HARQ write-back line issuer
+and is fixed. They were not repeated after the last RTL changes.
+
+Formal proofs
+-------------
+
+Four blocks are proved with SymbiYosys on small harnesses in ``dv/formal``.
+Each harness instantiates the unmodified RTL and drives it from free inputs,
+which it turns into legal traffic by construction (for example, an offer that
+was not taken is repeated unchanged). No proof rests on an ``assume``. The RTL
+is read with ``SYNTHESIS`` defined, because the formal front end accepts only
+properties of one boolean expression and the RTL assertions use implications.
+Each harness therefore states every property twice, once as a single
+expression for the solver and once as an implication for Verilator.
 
 .. list-table::
    :header-rows: 1
 
-   * - Test
+   * - Block
+     - Size
+     - Properties
+     - Engine
      - Result
-     - First wrong output
-   * - ``late_beats``
-     - fails
-     - CNT_DROPPED reads 0. The model drops 4 beats of closed jobs by policing
-       rule 3, which says such beats are counted. The register table
-       describes CNT_DROPPED as beats whose tag matched no job, so the
-       specification must settle which reading holds.
+   * - ``wz_fifo``
+     - DEPTH 3, 4-bit data
+     - A tagged push comes out exactly once, unchanged, and after every entry
+       pushed before it. The count equals pushes minus pops and never passes
+       DEPTH, and the handshakes follow the count.
+     - ``abc pdr``, unbounded
+     - proved, under 1 s
+   * - ``wz_bitpack``
+     - IN_W 4, OUT_W 2, messages up to 31 bits
+     - A tracked input bit leaves at its own stream position with its value.
+       No more bits leave than entered and at most BUF_W are held. The last
+       word brings the output count to the input count exactly, and only the
+       last word is partial. A word is offered whenever a whole word is held
+       or the last chunk has been taken.
+     - ``abc pdr``, unbounded
+     - proved, 5 s
+   * - ``wz_seg_div``
+     - 6-bit dividend, 4-bit divisor
+     - For every start with ``dividend >> qbits < divisor``, quotient times
+       divisor plus remainder equals the dividend and the remainder is below
+       the divisor. ``done_o`` rises exactly ``qbits`` cycles after the start,
+       with ``busy_o`` high until then.
+     - ``abc pdr``, unbounded
+     - proved, 6 s
+   * - ``wz_dispatch``
+     - two engines, 32 lanes
+     - A soft buffer is allocated only after both the engine load done and the
+       write-back read done of its previous block. Reorder entries are
+       allocated in ring order, together with the prefill request for the same
+       buffer. Rate recovery is offered only an owned, prefilled buffer, an
+       engine is started only on an owned, prefilled buffer of its own pair,
+       and write-back is requested only for an owned buffer. At most eight
+       reorder entries are in use.
+     - ``abc bmc3``, bounded, depth 20
+     - passes, 30 s
+   * - ``wz_dispatch``
+     - one engine, 32 lanes
+     - The same properties
+     - ``abc pdr``, unbounded
+     - proved, 2 min
+
+The dispatch harness replaces ``wz_sb_buf`` with a stand-in without storage
+(``wz_sb_buf_stub.sv``), because the buffer contents never reach the
+allocation logic. The job table is built from free busy, ready, accepted and
+block-count bits per slot, and a slot flagged as current carries the ring
+index the walk waits for. Prefill, rate recovery and write-back answer only
+for a buffer that was handed to them, and each engine holds at most two
+started buffers and decodes one block at a time. The data ports are idle.
+
+With two engines ``abc pdr`` did not converge within ten minutes, so that
+configuration is proved to a bound only. A cover run (``dispatch_cover.sby``)
+checks that a buffer can be allocated again within the bound. It is first
+reached at step 12, so depth 20 takes every buffer through one full lifetime
+into its reuse. The one-engine proof has no bound, but it never exercises the
+choice between engines.
+
+We checked that each proof can fail by running it on mutated copies of the
+RTL: a FIFO pointer wrapping one entry late, ready stuck high and corrupted
+storage, a bit packer ready limit one too high, a chunk mask one bit too wide
+and ``out_last_o`` missing when a message ends on a word boundary (found only
+by the progress property), a divider done one cycle early and a strict
+comparison in the subtract step, and a dispatch release after the load done
+alone (found at step 12 with one engine and with two). Every mutant failed.
+
+Random simulation
+~~~~~~~~~~~~~~~~~
+
+The same harnesses run together in ``wz_formal_tb`` on Verilator with
+``--assert``, so the RTL assertions are checked as well. A run lasts 20,000
+cycles with random stimulus, random initial state and one reset halfway. It
+fails unless it sees at least 100 of each of these events: tracked FIFO
+tokens leaving, tracked bits leaving, divisions with more than two quotient
+bits, buffer allocations and buffer releases.
+
+Running
+~~~~~~~
+
+``dv/formal/run.sh`` runs every proof with ``sby -f`` into
+``build/formal/<block>``, then builds the testbench and runs it at seeds 1 to
+3. It ends with the line ``N passed, N failed``. A proof that fails, errors
+or times out counts as failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Default
+     - Effect
+   * - ``FORMAL_TIMEOUT``
+     - 900
+     - Wall-clock limit of one proof in seconds
+   * - ``FORMAL_SEEDS``
+     - ``1 2 3``
+     - Seeds of the random simulation
+
+The current result is ``9 passed, 0 failed`` in about three minutes.
+
+Coverage
+--------
+
+Coverage is measured on Verilator's own line and branch points. The top
+testbench and the unit benches are built a second time with
+``--coverage-line --coverage-user`` into ``build/cov``, and every run writes its
+own ``coverage.dat``. ``WZ_COVERAGE=1`` selects this build in
+``dv/tb/run_top.sh``, ``dv/tb/run_suite.sh`` and the unit ``run.sh`` scripts,
+and ``BUILD_DIR`` moves a unit bench out of its usual folder. Without the
+variable the scripts behave as before.
+
+``dv/cov/run.sh`` runs the top suite, then the eight unit benches side by side,
+merges the data with ``verilator_coverage`` and writes ``build/cov/summary.txt``
+(per-file table, cover point counts, exclusions), ``build/cov/uncovered.txt``
+and an annotated source tree in ``build/cov/annotated``. ``make coverage``
+runs it. The whole run takes about eight minutes on eight cores.
+
+We count only files under ``rtl/``. A point is summed over every instance and
+every run, so a line of ``wz_fifo`` is covered when any of its instances
+reaches it. Lines are the source lines of Verilator's line points (statement
+blocks). Branches are the if/else and ``?:`` points and the case arms.
+Continuous assignments carry no point in Verilator.
+
+The run fails when lines or branches are below 90 %, when a run wrote no
+coverage data (build failure, crash, timeout or an assertion stop), or when an
+exclusion matches no point. A test that completes with a mismatch is listed
+as a note and is left to ``make test``.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/cov/exclusions.txt`` holds one exclusion per line as file, line or line
+range, and reason. Lines and branch points inside the range are removed from
+both counts. The summary prints the first source line of every range, so a
+range that moved with an RTL edit is easy to spot. The current entries fall
+in four groups:
+
+- constant functions that build CRC and Gold sequence tables while the design
+  is elaborated (``wz_crc``, ``wz_harq_crc32``, ``wz_ingress_gold``)
+- functions whose arms end in ``return`` (``clamp_lanes`` in ``wz_ldpc_dp``,
+  ``row_wrap`` in ``wz_rr``). Verilator 5.052 never counts such an arm, which
+  a small function of the same shape confirms.
+- default arms of case statements that list every state of their enum
+- tracking logic under ``ifndef SYNTHESIS`` that only feeds assertions
+
+Cover points
+~~~~~~~~~~~~
+
+``dv/cov/wz_cov_top.sv`` is bound into ``wz_top`` in the coverage build only.
+Its ``cover property`` statements watch the ports and a few internal
+handshakes. Job properties are sampled when the completion of an accepted job
+starts, and the status when any completion starts. A point is hit when its
+count in the merged data is above zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Points
+   * - Modulation and layers
+     - Every QM (1, 2, 4, 6, 8), every layer count, every RV
+   * - Code
+     - BG1, BG2, CRC none, CRC16, CRC24A, several code blocks, filler,
+       limited-buffer rate matching with Ncb below N, two E values in one job
+   * - Early termination
+     - Each ET mode, a block that stops before its iteration limit
+   * - Job status
+     - Every status code the specification can produce (BAD_BG and BAD_RV
+       are never produced, because both fields are fully legal)
+   * - HARQ
+     - Flush with touched columns, flush with nothing to write (DTX, ABORTED
+       or no column), combine with a usable prior, PRIOR_ABSENT,
+       HARQ_INTEGRITY, HARQ_WR_ERR, combine block flagged DTX or ABORTED
+   * - Stream
+     - TREADY low with a beat offered, truncation, overrun, timeout, stray
+       beat
+   * - AXI back-pressure
+     - VALID high with READY low on AR, AW and W of both ports
+   * - Engines and queues
+     - A start on engine 0 and on engine 1, both engines busy, every reorder
+       entry allocated, every job slot busy, ring halted, interrupt raised
+
+The block never holds off R or B itself (BREADY and HARQ RREADY stay high, and
+the job queue asserts system RREADY whenever read data can arrive), so those
+channels have no back-pressure point.
+
+Results
+~~~~~~~
+
+The last run of ``make coverage`` gave ``67 passed, 0 failed``, with the top
+suite at 54 runs and every unit bench passing. Totals over ``rtl/`` are
+99.7 % of lines (1,358 of 1,362) and 98.6 % of branches (1,101 of 1,117).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - common
+     - 5 / 5
+     - 18 / 18
+   * - crc
+     - 19 / 19
+     - 30 / 30
+   * - dispatch
+     - 77 / 77
+     - 62 / 62
+   * - engine
+     - 266 / 266
+     - 189 / 189
+   * - harq
+     - 163 / 163
+     - 182 / 183
+   * - ingress
+     - 190 / 192
+     - 143 / 150
+   * - jobq
+     - 196 / 196
+     - 131 / 132
+   * - out
+     - 142 / 144
+     - 162 / 165
+   * - rr
+     - 143 / 143
+     - 84 / 87
+   * - seg
+     - 152 / 152
+     - 100 / 101
+   * - top
+     - 5 / 5
+     - none
+
+Of the 70 cover points, 67 are hit. These are still open:
+
+- ``cover_harq_combine_dtx``: no test sends a combine block flagged DTX or
+  ABORTED to write-back, so the rule that such a block keeps its image is
+  checked only in the HARQ unit bench.
+- ``cover_harq_wr_err``: the memory model faults the first access of an
+  address, and both faults of ``slverr_harq`` land on combine reads, so no
+  block gets HARQ_WR_ERR at the top level.
+- ``cover_rob_full``: the four soft buffers limit the blocks in flight, and
+  no setting of ``+axi_ready_pct`` down to 20 fills all eight reorder entries.
+
+The branches left open at the top and in the unit benches are:
+
+- ``wz_ingress``: a beat of a later job while the current job streams
+  (lines 293 and 298), a beat of a closed job in JOB_FILL and JOB_ABORT, a
+  job that vanishes before it is ready, and the abort of a rejected job
+- ``wz_rr`` and ``wz_seg``: a rate-recovery start position inside the filler
+  (``wz_rr`` line 263, ``wz_seg`` line 463), and DONE held by the dispatcher
+- ``wz_out_rob``: the one-engine grant (lines 108 and 109), because no bench
+  builds ``CFG.engines`` = 1
+- single wait arms in ``wz_jobq`` (segmentation not ready), ``wz_harq_pf``
+  (header not yet issued), ``wz_out`` (a start or summary that waits) and
+  ``wz_out_cmpl`` (rings still running in CMPL_HALTED), and a run-length
+  limit in ``wz_rr_row``
+
+Fault campaign
+--------------
+
+The fault campaign runs 2,000 small jobs through the top-level testbench, each
+with exactly one input fault. A job passes when its completion and every byte
+the model expects for it are written, and when it completes within the time
+bound below.
+
+Batches
+~~~~~~~
+
+``python3 -m wz_model.faults generate`` writes 100 vector directories of 20
+jobs each, and batch *b* uses seed 1000 + *b*. Job parameters and faults are
+drawn from the batch seed. Every job is one code block with CRC16 (TBS 64 to
+1,512 bits) of either base graph, with QM 2, 4 or 6, one or two layers,
+MAX_ITER 2 to 10 and any ET mode, at an LLR amplitude of 24. The first job of a
+batch is longer (TBS 800 to 1,432 at rate 0.3 to 0.4), so the descriptors
+behind it are fetched before its stream ends. Jobs with a HARQ fault combine
+against a prior, and so do about one in five of the others (invalid
+descriptors excepted), against a good one. Every batch runs with a
+ring of 32 entries, DTX_THRESH 8 and TIMEOUT 4,000.
+
+Each job draws its data from its own generator, so a fault never changes the
+data of another job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Injection
+   * - ``early_tlast``
+     - The stream is cut at a random beat, which carries TLAST
+   * - ``overrun``
+     - One to three extra beats with the job's tag after its G LLRs, TLAST on
+       the last one in 70 % of the jobs
+   * - ``foreign_tag``
+     - One to three beats with tag 0x7F00 + job index, inserted into the
+       stream or replacing its tail
+   * - ``lost_stream``
+     - The job has no beats
+   * - ``dtx``
+     - Every LLR is 0, or in -2 to 2
+   * - ``stale_harq_id``
+     - Combine against a prior whose header names HARQ_ID XOR 0x100 with a
+       valid CRC
+   * - ``stale_header_crc``
+     - Combine against a prior with one bit flipped in header bytes 4 to 27
+   * - ``stale_line_crc``
+     - Combine against a prior with one bit flipped in the data or meta word of
+       a line in the bitmap
+   * - ``slverr_harq_read``
+     - SLVERR on the header read or on a line read of a combine job
+   * - ``slverr_hard_bits``
+     - SLVERR on the hard-bit write
+   * - ``bad_field``
+     - One of 21 invalid descriptors covering every validation rule that can
+       fail, DUP_TAG included (a copy of the previous descriptor)
+   * - ``desc_slverr``
+     - SLVERR on the descriptor read, and no beats
+
+A lost stream or a foreign-tag tail leaves the job open until the first beat
+of a later job closes it by policing rule 2. The model assumes that the later
+job is already in the job table, which holds only among the first eight
+descriptors of a batch. These faults are therefore placed on jobs 3 to 6,
+followed by a job with its own beats, or on the last job, which the timeout
+closes after the stream has ended.
+
+Checks
+~~~~~~
+
+The testbench checks a batch against the faulted model expectation as in any
+other test, so the status, flags, reports, hard bits and HARQ writes of every
+job are compared byte for byte, and so are the counters. In a failing batch a
+``MISMATCH`` line is charged to the job whose completion entry, output, report
+or HARQ region holds the address. Any other error (a design assertion, the
+watchdog, a crash or the wall-clock limit) fails every job of the batch.
+
+For the completion time the testbench runs with ``+timing_log``. The
+generator replays the model's policing on prefixes of the stream to find the
+beat that closes each job at the stream. A job closed by the timeout is given
+the last accepted beat plus TIMEOUT, and a DESC_ERR or DUP_TAG job the closing
+beat of the job before it. Because completions are written in order, the
+bound is taken from the later of that beat and the previous completion:
+
+.. code-block:: text
+
+   T_cmpl(j) - max(T_close(j), T_cmpl(j - 1)) <= C * MAX_ITER * 500 + 4000 cycles
+
+The decode term is zero for a rejected or DESC_ERR job. 500 cycles per
+iteration covers the 425 measured on the engine for BG1 with every row
+active. The drain of 4,000 cycles covers the HARQ reads and writes, the load
+and readout, the output writes and the completion write at the longest memory
+latencies of the testbench.
+
+The neighbour property is checked in the model. Each batch is built once
+without faults and twice with faults on the even or on the odd jobs only.
+Every job without a fault must give the same status, flags, C, reports, hard
+bits, HARQ writes and memory bytes as in the clean batch. The comparison
+reports every job when a faulted batch is compared as if it were clean, so it
+can fail.
+
+Running
+~~~~~~~
+
+``dv/tb/run_faults.sh`` builds the testbench and copies the binary into
+``build/faults``, so a rebuild started elsewhere cannot replace it during the
+campaign. It then generates the batches, runs them in parallel and calls
+``python3 -m wz_model.faults check``. The check writes
+``build/faults/summary.txt`` with the counts per fault, the neighbour
+differences and every miss with its batch, seed, job and reason. The last line
+is ``N passed, N failed`` over jobs. The script exits nonzero when fewer than
+99 % of the jobs pass, when a neighbour differs or when fewer than
+BATCHES x 20 jobs are checked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Default
+     - Effect
+   * - ``BATCHES``
+     - 100
+     - Batches of 20 jobs
+   * - ``FAULT_SEED``
+     - 1000
+     - Seed of the first batch
+   * - ``JOBS``
+     - ``nproc``
+     - Parallel generators and simulations
+   * - ``TOP_TIMEOUT``
+     - 600
+     - Wall-clock limit of one batch in seconds
+
+Result
+~~~~~~
+
+``dv/tb/run_faults.sh`` at the defaults ends with ``2000 passed, 0 failed``
+(100 %). Every job completed with the model's status and bytes within the
+bound, and the longest completion time beyond the decode allowance was 782
+cycles. The model shows no neighbour difference. The latency column is the
+largest completion time minus the decode allowance, in cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Jobs
+     - Passed
+     - Latency
+   * - ``bad_field``
+     - 185
+     - 185
+     - 48
+   * - ``desc_slverr``
+     - 188
+     - 188
+     - 127
+   * - ``dtx``
+     - 164
+     - 164
+     - -834
+   * - ``early_tlast``
+     - 171
+     - 171
+     - 175
+   * - ``foreign_tag``
+     - 184
+     - 184
+     - 402
+   * - ``lost_stream``
+     - 36
+     - 36
+     - -954
+   * - ``overrun``
+     - 194
+     - 194
+     - 330
+   * - ``slverr_hard_bits``
+     - 175
+     - 175
+     - 414
+   * - ``slverr_harq_read``
+     - 149
+     - 149
+     - 60
+   * - ``stale_harq_id``
+     - 175
+     - 175
+     - 687
+   * - ``stale_header_crc``
+     - 181
+     - 181
+     - 782
+   * - ``stale_line_crc``
+     - 198
+     - 198
+     - 289
+
+Before the fix of the HARQ line issuer after a context ring wrap, the same
+batches stopped at design assertions in 18 of 100 batches (``wz_dispatch``:
+"write-back reads the buffer in rate recovery" and "write-back done for a
+free buffer", ``wz_harq_wb``: "line written before the header invalid
+response"). They needed several faulted jobs in flight, for example the
+faults of jobs 0, 2, 4, 5, 6 and 7 of batch seed 1003. These batches are the
+ones to rerun first after a change in dispatch or HARQ write-back.
+
+Fixed-point loss
+----------------
+
+``python3 -m wz_model.fxp`` compares the bit-exact decoder of the model with
+the floating-point decoder of py3gpp on AWGN. Both decode the same noisy
+blocks with 8 iterations and no early termination.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - Base graph
+     - TBS
+     - Zc
+     - E per transmission
+     - RV
+     - Rate
+   * - ``bg1_r13``
+     - 1
+     - 1,376
+     - 64
+     - 4,176
+     - 0
+     - 0.330
+   * - ``bg2_r15``
+     - 2
+     - 1,000
+     - 104
+     - 5,080
+     - 0
+     - 0.197
+   * - ``bg1_rv0_rv2``
+     - 1
+     - 1,376
+     - 64
+     - 2,088 + 2,088
+     - 0, then 2
+     - 0.330 combined
+
+Each block is one code block with CRC16. The transmitter uses py3gpp
+(``nrCRCEncode``, ``nrLDPCEncode`` and ``nrRateMatchLDPC``), maps the bits to
+QPSK as in TS 38.211 and adds complex Gaussian noise at the given Es/N0. The
+LLR of each bit is 2√2 y / N0 in floating point.
+
+* The floating-point receiver adds the LLRs into the circular buffer at the
+  positions that ``nrRateMatchLDPC`` gives for an index vector, sets filler
+  positions to +1,000 and calls ``nrLDPCDecode`` with its default algorithm.
+* The model receives each LLR multiplied by 8, rounded and clipped to ±127,
+  so one LSB is 1/8 in LLR units. Rate recovery (``rm.recover``) saturates as
+  in the design and adds RV2 onto the RV0 buffer. ``ldpc.decode`` runs with
+  OFFSET 2 (0.25 in LLR units) and ET off.
+* A block is in error when any of its K' bits (TBS and CRC) is wrong.
+
+A pilot of 40 blocks per point on a 0.5 dB grid places each decoder's sweep,
+which then has five points 0.2 dB apart. The SNR at 10 % BLER is interpolated
+on log BLER between the two points around it, and linearly in BLER next to a
+point without errors. The loss is the model's SNR minus py3gpp's. The script
+exits nonzero when a loss is above 0.3 dB or a sweep does not bracket 10 %.
+
+Note that py3gpp's default algorithm is layered min-sum without scaling or
+offset (its offset option is not applied either), so it is a lenient
+reference. The offset min-sum of the model is ahead of it at every
+configuration.
+
+py3gpp takes about 0.5 s per block at 8 iterations whatever the lifting size,
+because it loops over circulants in Python. At the rate measured below, the
+default of 2,000 blocks per point (ten points per configuration) takes about
+half an hour on eight processes. The figures below were run with 600 blocks
+per point, and the 2,000-block run is still to be done.
+
+Result
+~~~~~~
+
+We ran ``python3 -m wz_model.fxp --blocks 600 --pilot-blocks 40`` from
+``dv/model`` with 600 blocks per point, which took 512 s on eight processes of
+a shared machine. The requirement holds with a wide margin, because the model
+needs about 0.9 dB less SNR than py3gpp at 10 % BLER in every configuration.
+At 600 blocks the standard error of a 10 % BLER is about 1.2 points, which
+moves a crossing by less than 0.05 dB on these slopes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - Model Es/N0 (dB)
+     - py3gpp Es/N0 (dB)
+     - Loss (dB)
+   * - ``bg1_r13``
+     - -0.25
+     - 0.64
+     - -0.89
+   * - ``bg2_r15``
+     - -2.75
+     - -1.85
+     - -0.90
+   * - ``bg1_rv0_rv2``
+     - -0.28
+     - 0.66
+     - -0.93
+
+The points of every curve are listed in ``build/fxp/result.txt``.

@@ -39,7 +39,7 @@ UNIT_TEST = {
     "rr": "unit:rr",
     "harq": "unit:harq",
     "engine": "unit:engine",
-    "dispatch": "top:multi_block",
+    "dispatch": "unit:rr",
     "out": "unit:out",
 }
 

@@ -20,3 +20,6 @@ export ADDER_MAP_FILE         =
 export CORE_UTILIZATION       ?= 40
 export PLACE_DENSITY          ?= 0.60
 export SKIP_LAST_GASP         = 1
+
+# Hold is repaired with margin because only the slow corner drives repair.
+export HOLD_SLACK_MARGIN      = 20

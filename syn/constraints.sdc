@@ -2,7 +2,8 @@
 set clk_period 2604
 set clk_port [get_ports clk_i]
 create_clock -name core_clock -period $clk_period $clk_port
-set_clock_uncertainty 50 [get_clocks core_clock]
+set_clock_uncertainty -setup 50 [get_clocks core_clock]
+set_clock_uncertainty -hold 10 [get_clocks core_clock]
 
 set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_ni]]
 set_input_delay -max [expr {$clk_period * 0.30}] -clock core_clock $data_inputs
