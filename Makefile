@@ -16,7 +16,7 @@ all: lint elab test
 # LINT
 lint:
 	verilator --lint-only -Wall --timing -f $(FILELIST) --top-module $(TOP) lint/waivers.vlt
-	slang -f $(FILELIST) --top $(TOP) -Weverything --ignore-unknown-modules=false -Wno-unused-but-set-variable
+	slang -f $(FILELIST) --top $(TOP) -Werror
 
 # ELABORATION CHECK
 elab:
