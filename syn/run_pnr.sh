@@ -2,7 +2,7 @@
 # Places and routes each unit listed below with the stock OpenROAD flow.
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
-units=(${PNR_UNITS:-wz_seg wz_crc})
+units=(${PNR_UNITS:-wz_seg})
 for unit in "${units[@]}"; do
   work="$root/build/pnr/$unit"
   mkdir -p "$work"

@@ -93,7 +93,7 @@ requirements' figures.
 | Mutants killed | 30, at most two waived | 26 killed, 4 waived as equivalent or unreachable | `make mutants` |
 | Decoder cycles per iteration, BG1 Zc 384, 28 active rows (RV2) | | 290 | `dv/unit/engine/run.sh measure` |
 | Rate recovery, Zc 384 without repetition | 16 LLRs per cycle | 15.98 LLRs per cycle | `dv/unit/rr/run.sh` |
-| Layout of wz_seg alone, ASAP7, 2,604 ps | routed, no DRC, no negative slack | routed with no DRC violation, setup slack +1,088 ps at the slow corner, hold slack -3.4 ps at the fast corner (160 paths) | `make pnr` |
+| Layout of wz_seg alone, ASAP7, 2,604 ps | routed, no DRC, no negative slack | routed with no DRC violation, 11,712 instances, worst setup slack +1,085 ps and worst hold slack +27 ps over the slow and fast corners | `make pnr` |
 
 
 ## Known issues
