@@ -614,9 +614,10 @@ channels have no back-pressure point.
 Results
 ~~~~~~~
 
-The last run of ``make coverage`` gave ``67 passed, 0 failed``, with the top
-suite at 54 runs and every unit bench passing. Totals over ``rtl/`` are
-99.7 % of lines (1,358 of 1,362) and 98.6 % of branches (1,101 of 1,117).
+The last run of ``make coverage``, inside the CI run before landing, gave
+``67 passed, 0 failed``, with the top suite at 54 runs and every unit bench
+passing. Totals over ``rtl/`` are 99.7 % of line points (1,366 of 1,370) and
+98.3 % of branch points (1,114 of 1,133).
 
 .. list-table::
    :header-rows: 1
@@ -634,8 +635,8 @@ suite at 54 runs and every unit bench passing. Totals over ``rtl/`` are
      - 77 / 77
      - 62 / 62
    * - engine
-     - 266 / 266
-     - 189 / 189
+     - 274 / 274
+     - 202 / 205
    * - harq
      - 163 / 163
      - 182 / 183
@@ -678,6 +679,9 @@ The branches left open at the top and in the unit benches are:
   (``wz_rr`` line 263, ``wz_seg`` line 463), and DONE held by the dispatcher
 - ``wz_out_rob``: the one-engine grant (lines 108 and 109), because no bench
   builds ``CFG.engines`` = 1
+- ``wz_ldpc_ctl``: a job aborted while its block's readout drains (line
+  699), the end of the iteration bound reached on a converged iteration (line
+  815), and a final readout start held for a cycle (line 831)
 - single wait arms in ``wz_jobq`` (segmentation not ready), ``wz_harq_pf``
   (header not yet issued), ``wz_out`` (a start or summary that waits) and
   ``wz_out_cmpl`` (rings still running in CMPL_HALTED), and a run-length

@@ -71,7 +71,7 @@ make ci
 ```
 
 which runs `make lint`, `make elab`, `make test`, `make formal`,
-`make coverage` and `make mutants`, about 35 minutes on eight cores. It needs Verilator 5.052,
+`make coverage` and `make mutants`, about 21 minutes on eight cores. It needs Verilator 5.052,
 slang, Yosys with `read_slang`, Python 3 with NumPy, SciPy and py3gpp 0.6.0
 (`.ci/run` installs the Python packages). Other targets: `make slot`,
 `make faults`, `make fxp` and `make pnr`.
@@ -88,7 +88,7 @@ requirements' figures.
 | Fixed-point loss at 10 % BLER against py3gpp's decoder | at most 0.3 dB worse | model ahead of py3gpp by 0.89 dB (BG1 rate 1/3), 0.90 dB (BG2 rate 1/5), 0.93 dB (RV0 plus RV2), at 600 blocks per point | `make fxp` |
 | Top-level suite (random initial state, back-pressure, errors, resets, aborts) | all pass | 54 of 54 runs pass | `make test-top` |
 | Unit testbenches (seg, jobq, crc, ingress, rr, harq, engine, out) | all pass | all pass (seg 400, jobq 658, crc 603, ingress 20, rr 407, harq 15, engine 90, out 35 checks) | `make test-unit` |
-| Line and branch coverage of `rtl/` | 90 % | 99.7 % of lines, 98.6 % of branches, 67 of 70 cover points | `make coverage` |
+| Line and branch coverage of `rtl/` (Verilator coverage points) | 90 % | 99.7 % of line points, 98.3 % of branch points, 67 of 70 cover points | `make coverage` |
 | Formal proofs (FIFO, bit packer, divider, buffer ownership) | all proved | 4 proofs hold (3 unbounded; buffer ownership with two engines bounded at depth 20, unbounded with one engine) | `make formal` |
 | Mutants killed | 30, at most two waived | 26 killed, 4 waived as equivalent or unreachable | `make mutants` |
 | Decoder cycles per iteration, BG1 Zc 384, 28 active rows (RV2) | | 290 | `dv/unit/engine/run.sh measure` |
