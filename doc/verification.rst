@@ -960,18 +960,16 @@ configuration.
 py3gpp takes about 0.5 s per block at 8 iterations whatever the lifting size,
 because it loops over circulants in Python. At the rate measured below, the
 default of 2,000 blocks per point (ten points per configuration) takes about
-half an hour on eight processes. The figures below were run with 600 blocks
-per point, and the 2,000-block run is still to be done.
+half an hour on eight processes. The figures below are from that default.
 
 Result
 ~~~~~~
 
-We ran ``python3 -m wz_model.fxp --blocks 600 --pilot-blocks 40`` from
-``dv/model`` with 600 blocks per point, which took 512 s on eight processes of
-a shared machine. The requirement holds with a wide margin, because the model
-needs about 0.9 dB less SNR than py3gpp at 10 % BLER in every configuration.
-At 600 blocks the standard error of a 10 % BLER is about 1.2 points, which
-moves a crossing by less than 0.05 dB on these slopes.
+We ran ``make fxp`` (``python3 -m wz_model.fxp``) with its default of 2,000
+blocks per point, which took 1,838 s on eight processes of a shared machine.
+The requirement holds with a wide margin, because the model needs about 0.9 dB
+less SNR than py3gpp at 10 % BLER in every configuration. An earlier run with
+600 blocks per point gave the same figures within 0.03 dB.
 
 .. list-table::
    :header-rows: 1
@@ -981,16 +979,16 @@ moves a crossing by less than 0.05 dB on these slopes.
      - py3gpp Es/N0 (dB)
      - Loss (dB)
    * - ``bg1_r13``
-     - -0.25
-     - 0.64
-     - -0.89
+     - -0.26
+     - 0.65
+     - -0.90
    * - ``bg2_r15``
      - -2.75
      - -1.85
      - -0.90
    * - ``bg1_rv0_rv2``
-     - -0.28
-     - 0.66
-     - -0.93
+     - -0.26
+     - 0.64
+     - -0.91
 
 The points of every curve are listed in ``build/fxp/result.txt``.

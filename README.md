@@ -85,7 +85,7 @@ requirements' figures.
 |---|---|---|---|
 | Slot time, worst of RV0 to RV3 (BG1 Zc 384, C = 141, 8 iterations, ET off, 100-cycle latency) | 172,800 cycles | 172,615 at RV2 (RV0 83,567, RV1 160,971, RV3 108,424) | `make slot` |
 | Fault handling, 2,000 jobs with one injected fault each | 99 % with the model's status within the bound | 2,000 of 2,000 (100 %), no neighbour difference | `make faults` |
-| Fixed-point loss at 10 % BLER against py3gpp's decoder | at most 0.3 dB worse | model ahead of py3gpp by 0.89 dB (BG1 rate 1/3), 0.90 dB (BG2 rate 1/5), 0.93 dB (RV0 plus RV2), at 600 blocks per point | `make fxp` |
+| Fixed-point loss at 10 % BLER against py3gpp's decoder | at most 0.3 dB worse | model ahead of py3gpp by 0.90 dB (BG1 rate 1/3), 0.90 dB (BG2 rate 1/5), 0.91 dB (RV0 plus RV2), 2,000 blocks per point | `make fxp` |
 | Top-level suite (random initial state, back-pressure, errors, resets, aborts) | all pass | 54 of 54 runs pass | `make test-top` |
 | Unit testbenches (seg, jobq, crc, ingress, rr, harq, engine, out) | all pass | all pass (seg 400, jobq 658, crc 603, ingress 20, rr 407, harq 15, engine 90, out 35 checks) | `make test-unit` |
 | Line and branch coverage of `rtl/` (Verilator coverage points) | 90 % | 99.7 % of line points, 98.3 % of branch points, 67 of 70 cover points | `make coverage` |
@@ -133,9 +133,6 @@ reason.
 - The fault campaign's completion bound (500 cycles per iteration plus a
   4,000-cycle drain) is a chosen constant, not one derived from the
   specification.
-- The fixed-point loss was measured with 600 blocks per point, not the 2,000
-  that the requirement names, because py3gpp's decoder takes about 0.5 s per
-  block. `make fxp` runs 2,000 by default.
 - The fixed-point comparison uses py3gpp's default layered min-sum, which has
   no scaling or offset, so the margin overstates the loss against a tuned
   floating-point decoder.
