@@ -113,9 +113,9 @@ reason.
   the 384-lane engine within 20 minutes. The structure does not depend on the
   lane count, but the 384-lane netlist is not checked.
 - Slot time meets its bound at RV2 by 185 cycles only.
-- The engine's readout FIFO (24 words of 384 bits) and several queues are flop
-  arrays above the 4,096 bits that the layout flow accepts without a RAM
-  macro, so placing the engine needs them behind the RAM wrapper.
+- The engine's readout FIFO (24 words of 384 bits) is a flop array above the
+  4,096 bits that the layout flow accepts without a RAM macro, so placing the
+  engine needs it behind the RAM wrapper.
 - Rate recovery with repetition (E above Ncb minus filler) and Qm above 1 runs
   at about one LLR per cycle, because it applies LLRs in exact stream order.
 - CRC early termination stalls the rows for the CRC check of each iteration
