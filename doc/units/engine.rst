@@ -280,9 +280,8 @@ iteration holds about 59 scoreboard stall cycles and 22 cycles in which a
 fourth row waits for a bank, against about 80 stall cycles per iteration in the
 slot budget. A fourth bank was tried and gave 287, which did not justify the
 extra Q buffer words and record flops. The block adds the load (N/Zc + 2
-cycles), one drain of about 18 cycles, the check pass when the last iteration
-did not converge, and the readout (about three cycles per column through the
-128-bit CRC).
+cycles), one drain of about 18 cycles and the check pass when the last
+iteration did not converge. The readout overlaps the next block's load.
 
 Verification
 ------------
