@@ -20,10 +20,9 @@ count() {
 }
 
 # LINT
-verilator --lint-only -Wall rtl/common/wz_pkg.sv rtl/crc/wz_crc.sv --top-module wz_crc \
-  >"$build/lint_crc.log" 2>&1
-grep -v "rtl/common/wz_pkg.sv" "$build/lint_crc.log" | grep -q "%Warning\|%Error-[A-Z]" && rc=1 || rc=0
-count $rc "verilator lint of wz_crc"
+verilator --lint-only -Wall lint/waivers.vlt rtl/common/wz_pkg.sv rtl/crc/wz_crc.sv \
+  --top-module wz_crc >"$build/lint_crc.log" 2>&1
+count $? "verilator lint of wz_crc"
 verilator --lint-only -Wall rtl/crc/wz_bitpack.sv >"$build/lint_bitpack.log" 2>&1
 count $? "verilator lint of wz_bitpack"
 slang -q rtl/common/wz_pkg.sv rtl/crc/wz_crc.sv rtl/crc/wz_bitpack.sv >"$build/slang.log" 2>&1

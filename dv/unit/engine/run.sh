@@ -37,11 +37,9 @@ done
 sources=(-f rtl/common/common.f rtl/crc/wz_crc.sv rtl/crc/wz_bitpack.sv -f rtl/engine/engine.f)
 
 # LINT
-verilator --lint-only -Wall "${sources[@]}" --top-module wz_engine >"$build/lint.log" 2>&1
-# Warnings of the shared files are theirs, so only rtl/engine counts here.
-rc=0
-grep -E "%(Warning|Error)" "$build/lint.log" | grep -v "Exiting due to" | grep -q "rtl/engine/\|Cannot find" && rc=1
-tally $rc "verilator lint (see $build/lint.log)"
+verilator --lint-only -Wall lint/waivers.vlt "${sources[@]}" --top-module wz_engine \
+  >"$build/lint.log" 2>&1
+tally $? "verilator lint (see $build/lint.log)"
 slang -q "${sources[@]}" --top wz_engine >"$build/slang.log" 2>&1
 tally $? "slang (see $build/slang.log)"
 

@@ -23,9 +23,9 @@ sources=(rtl/common/wz_pkg.sv rtl/common/wz_fifo.sv rtl/common/wz_ram_1r1w.sv
   $(cat rtl/crc/crc.f rtl/out/out.f))
 
 # LINT
-verilator --lint-only -Wall "${sources[@]}" --top-module wz_out >"$build/lint.log" 2>&1
-grep -v "rtl/common/wz_pkg.sv" "$build/lint.log" | grep -q "%Warning\|%Error-[A-Z]" && rc=1 || rc=0
-count $rc "verilator lint of wz_out"
+verilator --lint-only -Wall lint/waivers.vlt "${sources[@]}" --top-module wz_out \
+  >"$build/lint.log" 2>&1
+count $? "verilator lint of wz_out"
 slang -q "${sources[@]}" --top wz_out >"$build/slang.log" 2>&1
 count $? "slang"
 
