@@ -58,17 +58,33 @@ Prefill
 -------
 
 Four prefill contexts form a ring, so several blocks can be accepted while
-earlier ones still read. One issuer walks the ring in order. A flush block, or
-a block of a rejected job, finishes at once with ``clear`` 0. A combine block
-first waits for the same-base rule (see Ordering), then reads its header. If
-the header is usable the issuer reads every line of the bitmap, one burst per
-line of ``ceil(Zc/32) + 1`` beats, and then moves on to the next block's header
-while the lines return.
+earlier ones still read. Two issuers walk the ring in block order and share the
+AR channel. The header issuer runs ahead and reads each combine block's header,
+and the line issuer follows it and reads the lines of every block whose header
+is usable. A header read takes the AR channel before a line read in the same
+cycle.
+
+The header issuer visits every context once. A flush block, or a block of a
+rejected job, needs no header and is passed at once. A combine block first
+waits for the same-base rule (see Ordering), and its header read is then issued
+as soon as the AR register and the read window have room. The issuer does not
+wait for the verdict, so it can be up to three blocks ahead of the line issuer,
+and a block's header normally returns among the line beats of the block before
+it.
+
+The line issuer visits a context only after the header issuer has passed it. A
+flush block, or a block of a rejected job, finishes at once with ``clear`` 0. A
+combine block waits for its header verdict. If the header is usable the issuer
+reads every line of the bitmap, one burst per line of ``ceil(Zc/32) + 1``
+beats, otherwise it finishes the block without a line read. The first line of
+a block is taken straight from the verdict's bitmap, so a block whose header is
+already in costs no AR cycle when the issuer moves on to it.
 
 Each burst is recorded in a 32-entry tracking FIFO when it is issued. The FIFO
-is the outstanding-read limit, and because reads on one ID return in order its
-head names every returning beat. Data beats go straight to ``pf_wr`` without
-any storage, so nothing can hold off the R channel.
+is the outstanding-read limit and is the buffer space that every read reserves
+before it is issued. Because reads on one ID return in order, its head names
+every returning beat. Data beats go straight to ``pf_wr`` without any storage,
+so nothing can hold off the R channel.
 
 The header verdict is taken in this order:
 
@@ -94,10 +110,49 @@ mismatch, or a meta beat whose word 1 differs from HARQ_ID, r and j or whose
 words 2 to 7 are not zero. After a failure no further line of the block is
 issued, and reads already in flight are drained and discarded.
 
-``pf_done`` is sent in block order once every burst of the block has been
-checked. ``clear`` is 1 for every combine block whose prior is not used, that
-is absent or failed, so the buffer is invalidated before rate recovery even if
-some lines already landed in it.
+``pf_done`` is sent in block order once the line issuer has finished the block
+and every burst of the block has been checked. ``clear`` is 1 for every combine
+block whose prior is not used, that is absent or failed, so the buffer is
+invalidated before rate recovery even if some lines already landed in it.
+
+Header read-ahead
+~~~~~~~~~~~~~~~~~
+
+The pointers keep one order around the ring. The ``pf_done`` head is never
+ahead of the line issuer, which is never ahead of the header issuer, which is
+never ahead of the allocation tail. Each context has a header-passed flag and
+a lines-issued flag, both cleared at allocation. An issuer acts on a context
+only while its own flag is clear, so neither issuer passes a block twice when
+the ring is full and its pointer comes back round to the head block.
+
+We considered these cases when reading headers ahead:
+
+- A header whose HARQ base is still used by an earlier job. The header issuer
+  stops at that block until the earlier job leaves the job table, and the
+  blocks behind it wait with it because the issuer runs in order. The line
+  issuer keeps reading the lines of the blocks ahead of it, whose headers
+  passed the rule already. Lines need no check of their own, because a job
+  that is earlier than the block's job cannot enter the job table after the
+  header was issued.
+- An abort of a block whose header is in flight. Prefill does not look at
+  aborts, and nothing cancels a read once it is issued. The header beat
+  returns into the block's own context, which stays allocated until every
+  burst the block issued has been checked, so the beat never reaches a
+  reused context. The block completes prefill as usual, and its write-back
+  then follows the ABORTED flag (nothing for combine).
+- SLVERR on a header read ahead. The verdict, an integrity failure, is
+  stored in the block's context when the beat is checked, whichever block the
+  line issuer is on. When the line issuer reaches the block it issues no line
+  and the block finishes with ``clear`` 1.
+- A line failure of an earlier block while later headers are in flight. The
+  failure only stops the lines of its own block. The headers of later blocks
+  are checked and stored as usual.
+
+With 32 reads in flight and 100 cycles of read latency the window covers
+416 beats at Zc 384, so the R channel stays busy across a block change. At
+Zc 64 a line is 3 beats and the window covers 96 beats against a round trip of
+about 104 cycles, so the R channel can carry data on at most about 92 % of
+cycles there.
 
 Write-back
 ----------
@@ -200,5 +255,33 @@ line responses outstanding, and the whole memory image at the end.
    * - abort_behind_lines
      - Three aborted combine blocks behind a flush block still writing lines,
        one ``wb_rd_done`` per block and no read after release
+   * - stream_zc384, stream_zc64
+     - Back-to-back combine blocks against priors of all 66 columns, R channel
+       busy on at least 90 % of cycles
 
-All 15 cases pass at seed 1.
+The two stream cases use a fixed read latency of 100 cycles, keep ARREADY high
+and send every R beat as soon as it is due, so that the figure measures the
+design and not the memory. The bench counts R beats from the first header beat
+to the last line beat and fails the case below 90 %. It also prints the span
+from the first header read issued. One header round trip and one line round
+trip pass before the first line beat, which is why the Zc 64 case runs 64
+blocks. A buffer is given to a new block only after write-back has released
+it, as dispatch does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Beats
+     - Window (cycles)
+     - R busy
+   * - stream_zc384, 6 blocks
+     - 5,154
+     - 5,255
+     - 98.0 %
+   * - stream_zc64, 64 blocks
+     - 12,736
+     - 14,021
+     - 90.8 %
+
+All 17 cases pass at seed 1.

@@ -27,7 +27,7 @@ module wz_harq_pf
 );
 
   localparam int unsigned MAX_READS = 32;
-  localparam int unsigned READS_W = $clog2(MAX_READS + 1);
+  localparam int unsigned READS_W = $clog2(MAX_READS + 2);
   localparam int unsigned PEND_W = 7;  // bursts of one block, at most 67
 
   typedef enum logic [1:0] {
@@ -36,12 +36,14 @@ module wz_harq_pf
     PF_ACTIVE
   } ctx_state_e;
 
-  typedef enum logic [2:0] {
-    IS_IDLE,
-    IS_ORDER,
-    IS_HEADER,
-    IS_HEADER_WAIT,
-    IS_LINES
+  typedef enum logic {
+    HS_SCAN,
+    HS_ORDER
+  } header_state_e;
+
+  typedef enum logic {
+    LS_WAIT,
+    LS_LINES
   } issue_state_e;
 
   typedef struct packed {
@@ -52,100 +54,114 @@ module wz_harq_pf
   } burst_t;
 
   // CONTEXTS
-  ctx_state_e                     state_q          [CTX_NUM];
-  blk_rec_t                       rec_q            [CTX_NUM];
-  logic         [      ROB_W-1:0] rob_q            [CTX_NUM];
-  logic         [  BUF_IDX_W-1:0] buf_q            [CTX_NUM];
-  logic                           header_ok_q      [CTX_NUM];  // verdict known
-  logic                           usable_q         [CTX_NUM];
-  logic                           issued_q         [CTX_NUM];  // no more reads will be issued
-  logic         [     PEND_W-1:0] pending_q        [CTX_NUM];  // bursts not yet checked
-  logic         [      CTX_W-1:0] head_q;
-  logic         [      CTX_W-1:0] tail_q;
+  ctx_state_e                      state_q          [CTX_NUM];
+  blk_rec_t                        rec_q            [CTX_NUM];
+  logic          [      ROB_W-1:0] rob_q            [CTX_NUM];
+  logic          [  BUF_IDX_W-1:0] buf_q            [CTX_NUM];
+  logic                            header_ok_q      [CTX_NUM];  // verdict known
+  logic                            usable_q         [CTX_NUM];
+  logic                            header_passed_q  [CTX_NUM];  // header issued or not needed
+  logic                            issued_q         [CTX_NUM];  // no more reads will be issued
+  logic          [     PEND_W-1:0] pending_q        [CTX_NUM];  // bursts not yet checked
+  logic          [      CTX_W-1:0] head_q;
+  logic          [      CTX_W-1:0] tail_q;
 
-  logic                           alloc;
-  logic         [     SLOT_W-1:0] alloc_slot;
-  logic                           done_fire;
+  logic                            alloc;
+  logic          [     SLOT_W-1:0] alloc_slot;
+  logic                            done_fire;
 
-  // ISSUER
-  issue_state_e                   issue_state_q;
-  logic         [      CTX_W-1:0] issue_ctx_q;
-  logic         [    SB_COLS-1:0] issue_map_q;
-  logic                           settle_q;
-  logic                           blocked;
-  logic                           issue_header;
-  logic                           issue_line;
-  logic                           issue_finish;
-  logic         [      COL_W-1:0] issue_col;
-  logic         [     PAGE_W-1:0] line_page;
-  logic         [        COL_W:0] line_offset;
+  // HEADER ISSUER
+  header_state_e                   header_state_q;
+  logic          [      CTX_W-1:0] header_ctx_q;
+  logic                            settle_q;
+  logic                            blocked;
+  logic                            header_pending;
+  logic                            header_bypass;
+  logic                            header_want;
+  logic                            issue_header;
+
+  // LINE ISSUER
+  issue_state_e                    issue_state_q;
+  logic          [      CTX_W-1:0] line_ctx_q;
+  logic          [    SB_COLS-1:0] line_map_q;
+  logic                            line_pending;
+  logic                            line_bypass;
+  logic                            line_start;
+  logic          [    SB_COLS-1:0] issue_map;
+  logic                            issue_line;
+  logic                            issue_finish;
+  logic          [      CTX_W-1:0] issue_ctx;
+  logic          [      COL_W-1:0] issue_col;
+  logic          [     PAGE_W-1:0] line_page;
+  logic          [        COL_W:0] line_offset;
 
   // READ TRACKING
-  harq_ax_t                       ar_q;
-  logic         [      CTX_W-1:0] ar_ctx_q;
-  logic                           live_q;
-  logic                           ar_valid_q;
-  logic                           ar_free;
-  burst_t                         track_in;
-  burst_t                         track_head;
-  logic                           track_push;
-  logic                           track_ready;
-  logic                           track_valid;
-  logic                           track_pop;
-  logic         [    READS_W-1:0] track_count;
-  logic         [ BEAT_CNT_W-1:0] beat_q;
-  logic                           r_ready_q;
+  harq_ax_t                        ar_q;
+  logic          [      CTX_W-1:0] ar_ctx_q;
+  logic                            live_q;
+  logic                            ar_valid_q;
+  logic                            ar_free;
+  burst_t                          track_in;
+  burst_t                          track_head;
+  logic                            track_push;
+  logic                            track_ready;
+  logic                            read_room;
+  logic                            track_valid;
+  logic                            track_pop;
+  logic          [    READS_W-1:0] track_count;
+  logic          [ BEAT_CNT_W-1:0] beat_q;
+  logic                            r_ready_q;
 
   // CHECK PIPELINE
-  logic                           s1_valid_q;
-  logic                           s1_header_q;
-  logic                           s1_meta_q;
-  logic                           s1_first_q;
-  logic                           s1_err_q;
-  logic         [      CTX_W-1:0] s1_ctx_q;
-  logic         [      COL_W-1:0] s1_col_q;
-  logic         [ BEAT_CNT_W-1:0] s1_beat_q;
-  logic         [  BUF_IDX_W-1:0] s1_buf_q;
-  logic         [HARQ_DATA_W-1:0] s1_data_q;
-  hdr_params_t                    s1_params;
+  logic                            s1_valid_q;
+  logic                            s1_header_q;
+  logic                            s1_meta_q;
+  logic                            s1_first_q;
+  logic                            s1_err_q;
+  logic          [      CTX_W-1:0] s1_ctx_q;
+  logic          [      COL_W-1:0] s1_col_q;
+  logic          [ BEAT_CNT_W-1:0] s1_beat_q;
+  logic          [  BUF_IDX_W-1:0] s1_buf_q;
+  logic          [HARQ_DATA_W-1:0] s1_data_q;
+  hdr_params_t                     s1_params;
 
-  logic                           h2_valid_q;
-  logic         [      CTX_W-1:0] h2_ctx_q;
-  logic                           h2_err_q;
-  logic                           h2_magic_q;
-  logic                           h2_match_q;
-  logic         [           31:0] h2_sum_q;
-  logic         [           31:0] h2_crc_q;
-  logic         [    SB_COLS-1:0] h2_map_q;
-  logic         [           31:0] header_next;
-  logic                           header_crc_ok;
-  logic                           header_verdict;
-  logic                           header_usable;
-  logic                           header_absent;
-  logic                           header_integrity;
+  logic                            h2_valid_q;
+  logic          [      CTX_W-1:0] h2_ctx_q;
+  logic                            h2_err_q;
+  logic                            h2_magic_q;
+  logic                            h2_match_q;
+  logic          [           31:0] h2_sum_q;
+  logic          [           31:0] h2_crc_q;
+  logic          [    SB_COLS-1:0] h2_map_q;
+  logic          [           31:0] header_next;
+  logic                            header_crc_ok;
+  logic                            header_verdict;
+  logic                            header_usable;
+  logic                            header_absent;
+  logic                            header_integrity;
 
-  logic                           l2_valid_q;
-  logic                           l2_meta_q;
-  logic                           l2_first_q;
-  logic                           l2_err_q;
-  logic         [      CTX_W-1:0] l2_ctx_q;
-  logic         [           31:0] l2_part_q;
-  logic         [           31:0] l2_meta_crc_q;
-  logic                           l2_meta_ok_q;
-  logic         [           31:0] line_part;
-  logic         [           31:0] tail_part;
-  logic         [           31:0] line_init;
+  logic                            l2_valid_q;
+  logic                            l2_meta_q;
+  logic                            l2_first_q;
+  logic                            l2_err_q;
+  logic          [      CTX_W-1:0] l2_ctx_q;
+  logic          [           31:0] l2_part_q;
+  logic          [           31:0] l2_meta_crc_q;
+  logic                            l2_meta_ok_q;
+  logic          [           31:0] line_part;
+  logic          [           31:0] tail_part;
+  logic          [           31:0] line_init;
 
-  logic         [           31:0] line_state_q;
-  logic         [           31:0] line_shifted;
-  logic         [           31:0] tail_shifted;
-  logic                           l3_valid_q;
-  logic         [      CTX_W-1:0] l3_ctx_q;
-  logic                           l3_bad_q;
-  logic         [           31:0] l3_crc_q;
-  logic         [           31:0] l3_meta_crc_q;
-  logic                           line_verdict;
-  logic                           line_bad;
+  logic          [           31:0] line_state_q;
+  logic          [           31:0] line_shifted;
+  logic          [           31:0] tail_shifted;
+  logic                            l3_valid_q;
+  logic          [      CTX_W-1:0] l3_ctx_q;
+  logic                            l3_bad_q;
+  logic          [           31:0] l3_crc_q;
+  logic          [           31:0] l3_meta_crc_q;
+  logic                            line_verdict;
+  logic                            line_bad;
 
   // ACCEPT
   assign pf_req_ready_o = live_q && (state_q[tail_q] == PF_FREE);
@@ -174,77 +190,75 @@ module wz_harq_pf
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .job_table_i(job_table_i),
-      .job_page_i (rec_q[issue_ctx_q].job_page),
-      .job_idx_i  (rec_q[issue_ctx_q].job_idx),
+      .job_page_i (rec_q[header_ctx_q].job_page),
+      .job_idx_i  (rec_q[header_ctx_q].job_idx),
       .blocked_o  (blocked)
   );
 
-  // ISSUER
+  // HEADER ISSUER
   assign ar_free = !ar_valid_q || ar_ready_i;
-  assign issue_col = first_col(issue_map_q);
-  assign issue_header = (issue_state_q == IS_HEADER) && ar_free && track_ready;
-  assign issue_line = (issue_state_q == IS_LINES) && (issue_map_q != '0) &&
-      !rec_q[issue_ctx_q].integrity && ar_free && track_ready;
+  assign header_pending = (state_q[header_ctx_q] == PF_ACTIVE) && !header_passed_q[header_ctx_q];
+  assign header_bypass = (header_state_q == HS_SCAN) && header_pending &&
+      (!rec_q[header_ctx_q].combine || rec_q[header_ctx_q].skip);
+  assign header_want = (header_state_q == HS_ORDER) && settle_q && !blocked;
+  assign issue_header = header_want && ar_free && read_room;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_state_q <= HS_SCAN;
+      header_ctx_q   <= '0;
+      settle_q       <= 1'b0;
+    end else begin
+      settle_q <= (header_state_q == HS_ORDER);
+      if (header_bypass || issue_header) begin
+        header_state_q <= HS_SCAN;
+        header_ctx_q   <= header_ctx_q + 1'b1;
+      end else if (header_pending) begin
+        header_state_q <= HS_ORDER;
+      end
+    end
+  end
+
+  // LINE ISSUER
+  // The first line of a block comes straight from the verdict's bitmap, so
+  // moving on to a block whose header is in costs no AR cycle.
+  assign line_pending = (state_q[line_ctx_q] == PF_ACTIVE) && header_passed_q[line_ctx_q] &&
+      !issued_q[line_ctx_q];
+  assign line_bypass = (issue_state_q == LS_WAIT) && line_pending &&
+      (!rec_q[line_ctx_q].combine || rec_q[line_ctx_q].skip ||
+       (header_ok_q[line_ctx_q] && !usable_q[line_ctx_q]));
+  assign line_start = (issue_state_q == LS_WAIT) && line_pending && rec_q[line_ctx_q].combine &&
+      !rec_q[line_ctx_q].skip && header_ok_q[line_ctx_q] && usable_q[line_ctx_q];
+
+  assign issue_map = (issue_state_q == LS_LINES) ? line_map_q : rec_q[line_ctx_q].prior_map;
+  assign issue_col = first_col(issue_map);
+  assign issue_line = (line_start || (issue_state_q == LS_LINES)) && (issue_map != '0) &&
+      !rec_q[line_ctx_q].integrity && !header_want && ar_free && read_room;
 
   always_comb begin
-    issue_finish = 1'b0;
-    case (issue_state_q)
-      IS_IDLE: begin
-        issue_finish = (state_q[issue_ctx_q] == PF_ACTIVE) && !issued_q[issue_ctx_q] &&
-            (!rec_q[issue_ctx_q].combine || rec_q[issue_ctx_q].skip);
-      end
-      IS_HEADER_WAIT: begin
-        issue_finish = header_ok_q[issue_ctx_q] && !usable_q[issue_ctx_q];
-      end
-      IS_LINES: begin
-        issue_finish = (issue_map_q == '0) || rec_q[issue_ctx_q].integrity;
-      end
-      IS_ORDER, IS_HEADER: issue_finish = 1'b0;
-      default: issue_finish = 1'b0;
-    endcase
+    issue_finish = line_bypass;
+    if (line_start || (issue_state_q == LS_LINES)) begin
+      issue_finish = (issue_map == '0) || rec_q[line_ctx_q].integrity ||
+          (issue_line && (clear_first(issue_map) == '0));
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_state_q <= IS_IDLE;
-      issue_ctx_q   <= '0;
-      issue_map_q   <= '0;
-      settle_q      <= 1'b0;
+      issue_state_q <= LS_WAIT;
+      line_ctx_q <= '0;
+      line_map_q <= '0;
     end else begin
-      settle_q <= (issue_state_q == IS_ORDER);
       if (issue_finish) begin
-        issue_state_q <= IS_IDLE;
-        issue_ctx_q   <= issue_ctx_q + 1'b1;
-      end else begin
-        case (issue_state_q)
-          IS_IDLE: begin
-            if ((state_q[issue_ctx_q] == PF_ACTIVE) && !issued_q[issue_ctx_q]) begin
-              issue_state_q <= IS_ORDER;
-            end
-          end
-          IS_ORDER: begin
-            if (settle_q && !blocked) begin
-              issue_state_q <= IS_HEADER;
-            end
-          end
-          IS_HEADER: begin
-            if (issue_header) begin
-              issue_state_q <= IS_HEADER_WAIT;
-            end
-          end
-          IS_HEADER_WAIT: begin
-            if (header_ok_q[issue_ctx_q]) begin
-              issue_state_q <= IS_LINES;
-              issue_map_q   <= rec_q[issue_ctx_q].prior_map;
-            end
-          end
-          IS_LINES: begin
-            if (issue_line) begin
-              issue_map_q <= clear_first(issue_map_q);
-            end
-          end
-          default: issue_state_q <= IS_IDLE;
-        endcase
+        issue_state_q <= LS_WAIT;
+        line_ctx_q <= line_ctx_q + 1'b1;
+      end else if (line_start) begin
+        issue_state_q <= LS_LINES;
+      end
+      if (issue_line) begin
+        line_map_q <= clear_first(issue_map);
+      end else if (line_start) begin
+        line_map_q <= issue_map;
       end
     end
   end
@@ -252,14 +266,15 @@ module wz_harq_pf
   // AR CHANNEL
   // Lines sit at 512 (j + 1) inside the 4 KiB aligned block image, so the page
   // takes the carry of (j + 1) / 8 and no burst crosses a page.
+  assign issue_ctx   = issue_header ? header_ctx_q : line_ctx_q;
   assign line_offset = {1'b0, issue_col} + 1'b1;
-  assign line_page   = rec_q[issue_ctx_q].blk_page + PAGE_W'(line_offset[COL_W:3]);
+  assign line_page   = rec_q[line_ctx_q].blk_page + PAGE_W'(line_offset[COL_W:3]);
 
   always_comb begin
-    track_in.ctx    = issue_ctx_q;
+    track_in.ctx    = issue_ctx;
     track_in.header = issue_header;
     track_in.col    = issue_col;
-    track_in.beats  = data_beats(rec_q[issue_ctx_q].params.zc);
+    track_in.beats  = data_beats(rec_q[line_ctx_q].params.zc);
   end
   assign track_push = issue_header || issue_line;
 
@@ -271,12 +286,12 @@ module wz_harq_pf
     end else begin
       if (track_push) begin
         ar_valid_q <= 1'b1;
-        ar_ctx_q   <= issue_ctx_q;
+        ar_ctx_q   <= issue_ctx;
         ar_q.id    <= '0;
         ar_q.size  <= 3'($clog2(HARQ_DATA_W / 8));
         ar_q.burst <= BURST_INCR;
         if (issue_header) begin
-          ar_q.addr <= {rec_q[issue_ctx_q].blk_page, 12'h000};
+          ar_q.addr <= {rec_q[header_ctx_q].blk_page, 12'h000};
           ar_q.len  <= '0;
         end else begin
           ar_q.addr <= {line_page, line_offset[2:0], 9'h000};
@@ -292,9 +307,13 @@ module wz_harq_pf
   assign ar_valid_o = ar_valid_q;
 
   // Reads return in order on one ID, so a FIFO of issued bursts names every beat.
+  // The spare entry lets a read reuse the slot freed by RLAST in the same
+  // cycle, and read_room still keeps 32 reads outstanding at most.
+  assign read_room  = (track_count < READS_W'(MAX_READS)) || track_pop;
+
   wz_fifo #(
       .data_t(burst_t),
-      .DEPTH (MAX_READS)
+      .DEPTH (MAX_READS + 1)
   ) u_track (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -504,14 +523,15 @@ module wz_harq_pf
       head_q <= '0;
       tail_q <= '0;
       for (int unsigned c = 0; c < CTX_NUM; c++) begin
-        state_q[c]     <= PF_FREE;
-        rec_q[c]       <= '0;
-        rob_q[c]       <= '0;
-        buf_q[c]       <= '0;
-        header_ok_q[c] <= 1'b0;
-        usable_q[c]    <= 1'b0;
-        issued_q[c]    <= 1'b0;
-        pending_q[c]   <= '0;
+        state_q[c]         <= PF_FREE;
+        rec_q[c]           <= '0;
+        rob_q[c]           <= '0;
+        buf_q[c]           <= '0;
+        header_ok_q[c]     <= 1'b0;
+        usable_q[c]        <= 1'b0;
+        header_passed_q[c] <= 1'b0;
+        issued_q[c]        <= 1'b0;
+        pending_q[c]       <= '0;
       end
     end else begin
       if (alloc) begin
@@ -532,6 +552,7 @@ module wz_harq_pf
           buf_q[c]                <= pf_req_i.buf_idx;
           header_ok_q[c]          <= 1'b0;
           usable_q[c]             <= 1'b0;
+          header_passed_q[c]      <= 1'b0;
           issued_q[c]             <= 1'b0;
           rec_q[c]                <= '0;
           rec_q[c].job_page       <= job_table_i[alloc_slot].desc.harq_base[ADDR_W-1:12];
@@ -552,7 +573,10 @@ module wz_harq_pf
               PAGE_W'({rec_q[c].params.blk, 3'b000}) + PAGE_W'(rec_q[c].params.blk);
         end
 
-        if (issue_finish && (CTX_W'(c) == issue_ctx_q)) begin
+        if ((header_bypass || issue_header) && (CTX_W'(c) == header_ctx_q)) begin
+          header_passed_q[c] <= 1'b1;
+        end
+        if (issue_finish && (CTX_W'(c) == line_ctx_q)) begin
           issued_q[c] <= 1'b1;
         end
 
@@ -569,7 +593,7 @@ module wz_harq_pf
         end
 
         pending_next = pending_q[c];
-        if (track_push && (CTX_W'(c) == issue_ctx_q)) begin
+        if (track_push && (CTX_W'(c) == issue_ctx)) begin
           pending_next = pending_next + 1'b1;
         end
         if (header_verdict && (CTX_W'(c) == h2_ctx_q)) begin
@@ -601,6 +625,8 @@ module wz_harq_pf
   else $error("wz_harq_pf: pf_done changed before ready");
   assert property (@(posedge clk_i) disable iff (!rst_ni) track_count <= READS_W'(MAX_READS))
   else $error("wz_harq_pf: more than 32 reads outstanding");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) track_push |-> track_ready)
+  else $error("wz_harq_pf: read issued without a tracking entry");
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> track_valid)
   else $error("wz_harq_pf: read data without an outstanding burst");
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> r_i.id == '0)
@@ -617,6 +643,21 @@ module wz_harq_pf
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_fire |-> !header_verdict ||
                    h2_ctx_q != head_q)
   else $error("wz_harq_pf: verdict for a block already done");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_line |->
+                   header_ok_q[line_ctx_q] && usable_q[line_ctx_q])
+  else $error("wz_harq_pf: line read without a usable header");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_header |->
+                   rec_q[header_ctx_q].combine && !rec_q[header_ctx_q].skip)
+  else $error("wz_harq_pf: header read for a block that needs none");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) header_state_q == HS_ORDER |->
+                   header_pending)
+  else $error("wz_harq_pf: header issuer waiting on a passed block");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_state_q == LS_LINES |->
+                   line_pending)
+  else $error("wz_harq_pf: line issuer on a finished block");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_fire |->
+                   header_passed_q[head_q] && issued_q[head_q])
+  else $error("wz_harq_pf: block done before both issuers passed it");
 `endif
 
   assign r_ready_o = r_ready_q;

@@ -14,6 +14,9 @@ LINE_BYTES = 512
 MAGIC = 0x5148_5A57
 BF_DTX = 0
 BF_ABORTED = 1
+BUSY_MIN = 90
+STREAM_ZC384_BLOCKS = 6
+STREAM_ZC64_BLOCKS = 64
 
 
 def crc32(data):
@@ -106,9 +109,12 @@ class Case:
     def prefill(self, rob, buf, job, blk, clear, prior=None):
         self.cmds.append(f"pf {rob} {buf} {job.slot} {job.idx:x} {blk:x} {clear}")
         if prior is not None:
-            for col, beats in prior.items():
-                for k, beat in enumerate(beats):
-                    self.cmds.append(f"sb_expect {buf} {col:x} {k:x} {hexbeat(beat)}")
+            self.expect_buffer(buf, prior)
+
+    def expect_buffer(self, buf, prior):
+        for col, beats in prior.items():
+            for k, beat in enumerate(beats):
+                self.cmds.append(f"sb_expect {buf} {col:x} {k:x} {hexbeat(beat)}")
 
     def writeback(self, rob, buf, job, blk, touched, flags, prior_state, prior_map,
                   done_flags):
@@ -326,6 +332,28 @@ def build(rng):
     c.prefill(4, 3, job, 0, 0)
     c.writeback(4, 3, job, 0, [0, 3], 0, "none", 0, (0, 0, 0))
     cases.append(c.finish())
+
+    # Back-to-back combine blocks against full priors, four blocks ahead
+    for name, zc, ncb, kp, blocks in (("stream_zc384", 384, 25344, 8448, STREAM_ZC384_BLOCKS),
+                                      ("stream_zc64", 64, 4224, 1400, STREAM_ZC64_BLOCKS)):
+        c = Case(name, rng)
+        job = Job(1, 0xA0, 0xD_0000_0000, 1, 0x0D00, 0, zc, ncb, kp)
+        c.job(job)
+        c.cmds.append("latency 100 100")
+        c.cmds.append("memory_fixed")
+        c.cmds.append(f"busy_min {BUSY_MIN}")
+        full_map = (1 << 66) - 1
+        priors = [c.write_image(job, blk, 1, full_map) for blk in range(blocks)]
+        for blk in range(min(4, blocks)):
+            c.prefill(blk % 8, blk % 4, job, blk, 0)
+        for blk in range(blocks):
+            c.expect_buffer(blk % 4, priors[blk])
+            touched = rng.sample(range(66), 2)
+            c.writeback(blk % 8, blk % 4, job, blk, sorted(touched), 0, "usable", full_map,
+                        (0, 0, 0))
+            if blk + 4 < blocks:
+                c.prefill((blk + 4) % 8, (blk + 4) % 4, job, blk + 4, 0)
+        cases.append(c.finish())
 
     return cases
 

@@ -87,6 +87,8 @@ module tb_harq;
   int failed = 0;
   int lat_lo = 2;
   int lat_hi = 30;
+  bit memory_fixed = 0;  // AR always ready and R beats sent as soon as due
+  int busy_min = 0;  // percent of R cycles the case requires, 0 for none
 
   task automatic fail(string msg);
     $display("[%0d] %s: FAIL %s", cycle, case_name, msg);
@@ -140,6 +142,14 @@ module tb_harq;
   harq_r_t r_beat;
   int rd_outstanding_max = 0;
 
+  // Read-channel use from the first header beat to the last line beat
+  bit window_open = 0;
+  int unsigned issue_start = 0;  // first header read issued
+  int unsigned window_start = 0;
+  int unsigned window_end = 0;
+  int unsigned busy_count = 0;
+  int unsigned busy_at_end = 0;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_ready <= 1'b0;
@@ -149,6 +159,17 @@ module tb_harq;
       rd_beat = 0;
     end else begin
       if (r_valid && axi_req.r_ready) begin
+        if (!window_open && issue_start != 0) begin
+          window_open  = 1;
+          window_start = cycle;
+        end
+        if (window_open) begin
+          busy_count++;
+          if (rd_q.size() > 0 && rd_q[0].beats > 1) begin
+            window_end  = cycle;
+            busy_at_end = busy_count;
+          end
+        end
         if (r_beat.last) begin
           void'(rd_q.pop_front());
           rd_beat = 0;
@@ -166,12 +187,16 @@ module tb_harq;
         burst.beats = int'(axi_req.ar.len) + 1;
         burst.due   = cycle + $urandom_range(lat_hi, lat_lo);
         burst.err   = rerr.exists(axi_req.ar.addr);
+        if (issue_start == 0 && axi_req.ar.len == 0) issue_start = cycle;
         rd_q.push_back(burst);
         if (rd_q.size() > rd_outstanding_max) rd_outstanding_max = rd_q.size();
       end
-      ar_ready <= ($urandom_range(3, 0) != 0);
+      ar_ready <= memory_fixed || ($urandom_range(3, 0) != 0);
       if (!(r_valid && !axi_req.r_ready)) begin
-        if (rd_q.size() > 0 && rd_q[0].due <= cycle && $urandom_range(4, 0) != 0) begin
+        bit send;
+        send = rd_q.size() > 0 && rd_q[0].due <= cycle;
+        if (send && !memory_fixed) send = ($urandom_range(4, 0) != 0);
+        if (send) begin
           logic [ADDR_W-1:0] addr;
           addr = rd_q[0].addr + ADDR_W'(32 * rd_beat);
           r_valid     <= 1'b1;
@@ -309,6 +334,7 @@ module tb_harq;
   logic [BANK_W-1:0] sb[NUM_BUFS][SB_COLS][MAX_BANKS];
   bit pf_seen[NUM_BUFS];
   bit released[NUM_BUFS];
+  bit wb_sent[NUM_BUFS];
   int released_count = 0;
   logic rd_p1_valid;
   logic rd_p2_valid;
@@ -508,6 +534,23 @@ module tb_harq;
       if (!expected.exists(a)) fail($sformatf("unexpected write at %h", a));
     end
     final_count = expected.num();
+    if (busy_min != 0) begin
+      int unsigned window;
+      int unsigned span;
+      window = window_end - window_start + 1;
+      span   = window_end - issue_start;
+      if (!window_open || window_end <= window_start) begin
+        fail("no line read after the first header read");
+      end else begin
+        $display(
+            "%s: read channel busy %0d of %0d cycles (%0d.%0d %%), %0d cycles from the first AR",
+            case_name, busy_at_end, window, busy_at_end * 100 / window,
+            (busy_at_end * 1000 / window) % 10, span);
+        if (busy_at_end * 100 < busy_min * window) begin
+          fail($sformatf("read channel busy below %0d %%", busy_min));
+        end
+      end
+    end
     if (errors == 0) begin
       $display("%s: PASS (%0d memory beats, %0d reads outstanding at most)", case_name,
                final_count, rd_outstanding_max);
@@ -535,9 +578,17 @@ module tb_harq;
     rd_outstanding_max = 0;
     lat_lo = 2;
     lat_hi = 30;
+    memory_fixed = 0;
+    busy_min = 0;
+    window_open = 0;
+    issue_start = 0;
+    busy_count = 0;
+    window_end = 0;
+    busy_at_end = 0;
     for (int b = 0; b < NUM_BUFS; b++) begin
       pf_seen[b]  = 0;
       released[b] = 0;
+      wb_sent[b]  = 0;
       clear_buffer(b);
     end
     for (int s = 0; s < NUM_SLOTS; s++) job_table[s] = '0;
@@ -573,6 +624,10 @@ module tb_harq;
         werr[addr] = 1;
       end else if (cmd == "latency") begin
         void'($fscanf(fd, "%d %d", lat_lo, lat_hi));
+      end else if (cmd == "memory_fixed") begin
+        memory_fixed = 1;
+      end else if (cmd == "busy_min") begin
+        void'($fscanf(fd, "%d", busy_min));
       end else if (cmd == "job") begin
         int slot, idx, busy, accepted, combine, bg2, harq_id, zc, ncb, kp;
         logic [ADDR_W-1:0] base;
@@ -622,6 +677,9 @@ module tb_harq;
         int rob, buf_idx, slot, idx, blk, clear;
         pf_exp_t exp;
         void'($fscanf(fd, "%d %d %d %h %h %d", rob, buf_idx, slot, idx, blk, clear));
+        // Like dispatch, reuse a buffer only once write-back has released it
+        while (wb_sent[buf_idx] && !released[buf_idx]) @(posedge clk);
+        wb_sent[buf_idx] = 0;
         image_hdr[job_table[slot].desc.harq_base[ADDR_W-1:0]+ADDR_W'(STRIDE*blk)] = 0;
         image_lines[job_table[slot].desc.harq_base[ADDR_W-1:0]+ADDR_W'(STRIDE*blk)] = 0;
         pf_seen[buf_idx] = 0;
@@ -657,6 +715,7 @@ module tb_harq;
         logic [SB_COLS-1:0] touched;
         void'($fscanf(fd, "%d %d %d %h %h %h %h", rob, buf_idx, slot, idx, blk, flags, touched));
         wait_pf(buf_idx);
+        wb_sent[buf_idx] = 1;
         wb_count++;
         send_wb(rob, buf_idx, slot, idx, blk, flags, touched);
       end else if (cmd == "done") begin
