@@ -188,6 +188,24 @@ because returned buffer data cannot be held off. Lanes at or above Zc in the
 last data beat are written as zero. The line CRC-32 runs on the data as it
 returns, and the meta beat is queued behind the line's data beats.
 
+The write-back half is three modules, connected by name inside
+``wz_harq_wb``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``wz_harq_wb``
+     - Contexts, same-base wait, header generator, line issuer, buffer
+       release and ``done``
+   * - ``wz_harq_wb_issue``
+     - Header address queue, AW register, 32-entry tracker of outstanding
+       writes and the B channel
+   * - ``wz_harq_wb_beats``
+     - Line queue, buffer reads, lane masking, line CRC-32, data and meta
+       FIFOs, header beat queue and the W channel
+
 ``wb_rd_done`` is sent when the data of a block's last buffer read has
 returned, or as soon as the line issuer reaches a block that reads nothing.
 The issuer passes every block once. Blocks that read nothing can carry it

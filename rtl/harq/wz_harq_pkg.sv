@@ -15,6 +15,43 @@ package wz_harq_pkg;
   localparam int unsigned CTX_NUM = 4;
   localparam int unsigned CTX_W = 2;
 
+  // WRITE-BACK QUEUES
+  localparam int unsigned HDR_DEPTH = 2;
+  localparam int unsigned HDR_CNT_W = $clog2(HDR_DEPTH + 1);
+
+  typedef enum logic [1:0] {
+    WK_HDR0,
+    WK_LINE,
+    WK_HDR1
+  } write_kind_e;
+
+  // Outstanding write, in AW order
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    write_kind_e      kind;
+  } write_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]  ctx;
+    write_kind_e       kind;
+    logic [PAGE_W-1:0] page;
+  } hdr_addr_t;
+
+  // W beats owed to one AW burst
+  typedef struct packed {
+    logic                  header;
+    logic [BEAT_CNT_W-1:0] beats;   // data beats of a line
+  } wcmd_t;
+
+  typedef struct packed {
+    logic [BUF_IDX_W-1:0]  buf_idx;
+    logic [COL_W-1:0]      col;
+    logic [BEAT_CNT_W-1:0] beats;
+    logic [LANE_CNT_W-1:0] lanes;
+    logic [31:0]           meta;
+    logic                  last_line;
+  } line_t;
+
   // Code parameters that a usable header must repeat
   typedef struct packed {
     logic [15:0]      harq_id;

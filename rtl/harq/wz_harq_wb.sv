@@ -35,17 +35,7 @@ module wz_harq_wb
     output logic                          harq_err_o
 );
 
-  localparam int unsigned MAX_WRITES = 32;
-  localparam int unsigned WCMD_DEPTH = 8;
-  localparam int unsigned LINEQ_DEPTH = 4;
-  localparam int unsigned DATA_DEPTH = 8;
-  localparam int unsigned META_DEPTH = 8;
-  localparam int unsigned HDR_DEPTH = 2;
   localparam int unsigned LINES_W = 7;
-  localparam int unsigned DATA_CNT_W = $clog2(DATA_DEPTH + 1);
-  localparam int unsigned META_CNT_W = $clog2(META_DEPTH + 1);
-  localparam int unsigned HDR_CNT_W = $clog2(HDR_DEPTH + 1);
-  localparam int unsigned WRITES_W = $clog2(MAX_WRITES + 1);
 
   typedef enum logic [1:0] {
     WB_NOTHING,
@@ -64,198 +54,82 @@ module wz_harq_wb
     WS_DONE
   } wb_state_e;
 
-  typedef enum logic [1:0] {
-    WK_HDR0,
-    WK_LINE,
-    WK_HDR1
-  } write_kind_e;
-
-  typedef struct packed {
-    logic [CTX_W-1:0] ctx;
-    write_kind_e      kind;
-  } write_t;
-
-  typedef struct packed {
-    logic [CTX_W-1:0]  ctx;
-    write_kind_e       kind;
-    logic [PAGE_W-1:0] page;
-  } hdr_addr_t;
-
-  typedef struct packed {
-    logic                  header;
-    logic [BEAT_CNT_W-1:0] beats;   // data beats of a line
-  } wcmd_t;
-
-  typedef struct packed {
-    logic [BUF_IDX_W-1:0]  buf_idx;
-    logic [COL_W-1:0]      col;
-    logic [BEAT_CNT_W-1:0] beats;
-    logic [LANE_CNT_W-1:0] lanes;
-    logic [31:0]           meta;
-    logic                  last_line;
-  } line_t;
-
-  typedef struct packed {
-    logic                  first;
-    logic                  last;
-    logic [LANE_CNT_W-1:0] lanes;
-    logic [31:0]           meta;
-    logic                  last_line;
-    logic [BUF_IDX_W-1:0]  buf_idx;
-  } rd_tag_t;
-
-  typedef struct packed {
-    logic [31:0] meta;
-    logic [31:0] crc;
-  } meta_t;
-
   // CONTEXTS
-  wb_state_e                               state_q           [  CTX_NUM];
-  wb_mode_e                                mode_q            [  CTX_NUM];
-  blk_rec_t                                rec_q             [  CTX_NUM];
-  logic        [                ROB_W-1:0] rob_q             [  CTX_NUM];
-  logic        [            BUF_IDX_W-1:0] buf_q             [  CTX_NUM];
-  logic        [              SB_COLS-1:0] touched_q         [  CTX_NUM];
-  logic                                    wr_err_q          [  CTX_NUM];
-  logic        [              LINES_W-1:0] lines_out_q       [  CTX_NUM];
-  logic                                    lines_issued_q    [  CTX_NUM];
-  logic                                    li_passed_q       [  CTX_NUM];
-  logic        [                CTX_W-1:0] head_q;
-  logic        [                CTX_W-1:0] tail_q;
-  logic                                    live_q;
+  wb_state_e                         state_q        [CTX_NUM];
+  wb_mode_e                          mode_q         [CTX_NUM];
+  blk_rec_t                          rec_q          [CTX_NUM];
+  logic        [          ROB_W-1:0] rob_q          [CTX_NUM];
+  logic        [      BUF_IDX_W-1:0] buf_q          [CTX_NUM];
+  logic        [        SB_COLS-1:0] touched_q      [CTX_NUM];
+  logic                              wr_err_q       [CTX_NUM];
+  logic        [        LINES_W-1:0] lines_out_q    [CTX_NUM];
+  logic                              lines_issued_q [CTX_NUM];
+  logic                              li_passed_q    [CTX_NUM];
+  logic        [          CTX_W-1:0] head_q;
+  logic        [          CTX_W-1:0] tail_q;
+  logic                              live_q;
 
-  logic                                    alloc;
-  logic                                    dtx_abort;
-  wb_mode_e                                alloc_mode;
-  logic                                    done_fire;
-  logic                                    harq_err_q;
+  logic                              alloc;
+  logic                              dtx_abort;
+  wb_mode_e                          alloc_mode;
+  logic                              done_fire;
+  logic                              harq_err_q;
 
   // ORDER
-  logic        [                CTX_W-1:0] ord_ptr_q;
-  logic                                    ord_settle_q;
-  logic                                    ord_blocked;
-  logic                                    ord_waiting;
-  logic                                    ord_advance;
+  logic        [          CTX_W-1:0] ord_ptr_q;
+  logic                              ord_settle_q;
+  logic                              ord_blocked;
+  logic                              ord_waiting;
+  logic                              ord_advance;
 
   // HEADER GENERATOR
-  logic                                    gen_start;
-  logic        [                CTX_W-1:0] gen_ctx;
-  logic                                    gen_found;
-  logic                                    g1_valid_q;
-  logic        [                CTX_W-1:0] g1_ctx_q;
-  write_kind_e                             g1_kind_q;
-  logic        [               PAGE_W-1:0] g1_page_q;
-  logic        [      HDR_BYTES_CRC*8-1:0] g1_words_q;
-  logic        [                     31:0] g1_crc_next;
-  logic                                    g2_valid_q;
-  hdr_addr_t                               g2_addr_q;
-  logic        [          HARQ_DATA_W-1:0] g2_beat_q;
-  logic                                    hdr_addr_ready;
-  logic                                    hdr_addr_valid;
-  hdr_addr_t                               hdr_addr_head;
-  logic                                    hdr_beat_ready;
-  logic                                    hdr_beat_valid;
-  logic        [          HARQ_DATA_W-1:0] hdr_beat_head;
-  logic                                    hdr_beat_pop;
-  logic        [            HDR_CNT_W-1:0] hdr_addr_count;
-  logic        [            HDR_CNT_W-1:0] hdr_beat_count;
+  logic                              gen_start;
+  logic        [          CTX_W-1:0] gen_ctx;
+  logic                              gen_found;
+  logic                              g1_valid_q;
+  logic        [          CTX_W-1:0] g1_ctx_q;
+  write_kind_e                       g1_kind_q;
+  logic        [         PAGE_W-1:0] g1_page_q;
+  logic        [HDR_BYTES_CRC*8-1:0] g1_words_q;
+  logic        [               31:0] g1_crc_next;
+  logic                              g2_valid_q;
+  hdr_addr_t                         g2_addr_q;
+  logic        [    HARQ_DATA_W-1:0] g2_beat_q;
+  logic        [      HDR_CNT_W-1:0] hdr_addr_count;
+  logic        [      HDR_CNT_W-1:0] hdr_beat_count;
 
   // LINE ISSUER
-  logic        [                CTX_W-1:0] li_ptr_q;
-  logic                                    li_run_q;
-  logic        [              SB_COLS-1:0] li_map_q;
-  logic        [                COL_W-1:0] li_col;
-  logic                                    li_last;
-  logic                                    li_pending;
-  logic                                    li_skip;
-  logic        [               PAGE_W-1:0] li_page;
-  logic        [                  COL_W:0] li_offset;
-  line_t                                   li_line;
+  logic        [          CTX_W-1:0] li_ptr_q;
+  logic                              li_run_q;
+  logic        [        SB_COLS-1:0] li_map_q;
+  logic        [          COL_W-1:0] li_col;
+  logic                              li_last;
+  logic                              li_pending;
+  logic                              li_skip;
+  logic        [         PAGE_W-1:0] li_page;
+  logic        [            COL_W:0] li_offset;
+  line_t                             li_line;
+  logic        [         ADDR_W-1:0] li_addr;
+  logic                              take_line;
+  logic                              lineq_ready;
+  logic                              wcmd_ready;
+  logic                              wcmd_valid;
+  wcmd_t                             wcmd;
 
-  // AW CHANNEL
-  harq_ax_t                                aw_q;
-  logic                                    aw_valid_q;
-  logic        [                CTX_W-1:0] aw_ctx_q;
-  logic                                    aw_free;
-  logic                                    take_header;
-  logic                                    take_line;
-  write_t                                  write_in;
-  write_t                                  write_head;
-  logic                                    write_ready;
-  logic                                    write_valid;
-  logic        [             WRITES_W-1:0] write_count;
-  wcmd_t                                   wcmd_in;
-  wcmd_t                                   wcmd_head;
-  logic                                    wcmd_ready;
-  logic                                    wcmd_valid;
-  logic                                    wcmd_pop;
-  logic        [ $clog2(WCMD_DEPTH+1)-1:0] wcmd_count;
-
-  // BUFFER READS
-  logic                                    lineq_ready;
-  logic                                    lineq_valid;
-  line_t                                   lineq_head;
-  logic                                    lineq_pop;
-  logic        [$clog2(LINEQ_DEPTH+1)-1:0] lineq_count;
-  logic        [           BEAT_CNT_W-1:0] rd_beat_q;
-  logic                                    rd_last_beat;
-  logic                                    rd_fire;
-  logic        [           DATA_CNT_W-1:0] inflight_q;
-  logic        [           DATA_CNT_W-1:0] data_count;
-  logic        [           META_CNT_W-1:0] meta_credit_q;
-  rd_tag_t                                 rd_tag;
-  rd_tag_t                                 tag_q             [SB_RD_LAT];
-  logic                                    tag_valid_q       [SB_RD_LAT];
-
-  // RETURN AND LINE CRC
-  logic                                    c1_valid_q;
-  rd_tag_t                                 c1_tag_q;
-  logic        [               BANK_W-1:0] c1_data_q;
-  logic        [               BANK_W-1:0] lane_mask;
-  logic        [               BANK_W-1:0] c1_masked;
-  logic                                    c2_valid_q;
-  logic                                    c2_first_q;
-  logic                                    c2_last_q;
-  logic        [                     31:0] c2_meta_q;
-  logic        [                     31:0] c2_part_q;
-  logic        [                     31:0] c2_tail_q;
-  logic        [                     31:0] data_part;
-  logic        [                     31:0] tail_part;
-  logic        [                     31:0] line_init;
-  logic        [                     31:0] line_shifted;
-  logic        [                     31:0] tail_shifted;
-  logic        [                     31:0] line_state_q;
-  logic                                    c3_valid_q;
-  logic        [                     31:0] c3_meta_q;
-  logic        [                     31:0] c3_tail_q;
-  meta_t                                   meta_in;
-  meta_t                                   meta_head;
-  logic                                    meta_valid;
-  logic                                    meta_pop;
-  logic                                    meta_unused_ready;
-  logic        [           META_CNT_W-1:0] meta_count;
-  logic                                    data_valid;
-  logic        [               BANK_W-1:0] data_head;
-  logic                                    data_pop;
-  logic                                    data_unused_ready;
-
-  // W CHANNEL
-  harq_w_t                                 w_q;
-  logic                                    w_valid_q;
-  logic                                    w_free;
-  logic        [           BEAT_CNT_W-1:0] w_beat_q;
-
-  // B CHANNEL
-  logic                                    b_ready_q;
-  logic                                    b_fire;
-  logic                                    b_err;
+  // WRITE RESPONSES
+  logic        [          CTX_W-1:0] aw_ctx;
+  logic                              resp_valid;
+  write_t                            resp;
+  logic                              resp_err;
 
   // RELEASE
-  logic                                    rel_ret;
-  logic                                    rel_now;
-  logic                                    rel_ready;
-  logic        [            BUF_IDX_W-1:0] rel_buf;
-  logic        [                      1:0] rel_count;
+  logic                              rel_ret;
+  logic                              rel_now;
+  logic                              rel_ready;
+  logic        [      BUF_IDX_W-1:0] rel_buf;
+  logic        [                1:0] rel_count;
+  logic                              release_valid;
+  logic        [      BUF_IDX_W-1:0] release_buf;
 
   // ACCEPT
   // Integrity failures write the header invalid, and a DTX or aborted block
@@ -353,36 +227,6 @@ module wz_harq_wb
     end
   end
 
-  wz_fifo #(
-      .data_t(hdr_addr_t),
-      .DEPTH (HDR_DEPTH)
-  ) u_hdr_addr (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_data_i  (g2_addr_q),
-      .in_valid_i (g2_valid_q),
-      .in_ready_o (hdr_addr_ready),
-      .out_data_o (hdr_addr_head),
-      .out_valid_o(hdr_addr_valid),
-      .out_ready_i(take_header),
-      .count_o    (hdr_addr_count)
-  );
-
-  wz_fifo #(
-      .data_t(logic [HARQ_DATA_W-1:0]),
-      .DEPTH (HDR_DEPTH)
-  ) u_hdr_beat (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_data_i  (g2_beat_q),
-      .in_valid_i (g2_valid_q),
-      .in_ready_o (hdr_beat_ready),
-      .out_data_o (hdr_beat_head),
-      .out_valid_o(hdr_beat_valid),
-      .out_ready_i(hdr_beat_pop),
-      .count_o    (hdr_beat_count)
-  );
-
   // LINE ISSUER
   // Lines are issued block by block in arrival order, so buffer reads, AW
   // bursts and W beats all follow one order.
@@ -396,6 +240,7 @@ module wz_harq_wb
   assign li_skip = li_pending && (mode_q[li_ptr_q] != WB_FULL) && !rel_ret && rel_ready;
   assign li_offset = {1'b0, li_col} + 1'b1;
   assign li_page = rec_q[li_ptr_q].blk_page + PAGE_W'(li_offset[COL_W:3]);
+  assign li_addr = {li_page, li_offset[2:0], 9'h000};
 
   always_comb begin
     li_line.buf_idx = buf_q[li_ptr_q];
@@ -427,316 +272,65 @@ module wz_harq_wb
     end
   end
 
-  // AW CHANNEL
-  assign aw_free = !aw_valid_q || aw_ready_i;
-  assign take_header = aw_free && hdr_addr_valid && write_ready && wcmd_ready;
-  assign take_line = aw_free && !hdr_addr_valid && li_run_q && write_ready && wcmd_ready &&
-      lineq_ready;
-
-  always_comb begin
-    write_in.ctx   = take_header ? hdr_addr_head.ctx : li_ptr_q;
-    write_in.kind  = take_header ? hdr_addr_head.kind : WK_LINE;
-    wcmd_in.header = take_header;
-    wcmd_in.beats  = take_header ? '0 : li_line.beats;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_valid_q <= 1'b0;
-      aw_q       <= '0;
-      aw_ctx_q   <= '0;
-    end else begin
-      if (take_header || take_line) begin
-        aw_valid_q <= 1'b1;
-        aw_ctx_q   <= write_in.ctx;
-        aw_q.id    <= HARQ_ID_W'(1);
-        aw_q.size  <= 3'($clog2(HARQ_DATA_W / 8));
-        aw_q.burst <= BURST_INCR;
-        if (take_header) begin
-          aw_q.addr <= {hdr_addr_head.page, 12'h000};
-          aw_q.len  <= '0;
-        end else begin
-          aw_q.addr <= {li_page, li_offset[2:0], 9'h000};
-          aw_q.len  <= 8'(li_line.beats);
-        end
-      end else if (aw_ready_i) begin
-        aw_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign aw_o       = aw_q;
-  assign aw_valid_o = aw_valid_q;
-
-  // Write responses return in AW order on ID 1.
-  wz_fifo #(
-      .data_t(write_t),
-      .DEPTH (MAX_WRITES)
-  ) u_writes (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_data_i  (write_in),
-      .in_valid_i (take_header || take_line),
-      .in_ready_o (write_ready),
-      .out_data_o (write_head),
-      .out_valid_o(write_valid),
-      .out_ready_i(b_fire),
-      .count_o    (write_count)
+  // AW CHANNEL AND RESPONSES
+  wz_harq_wb_issue u_issue (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .hdr_addr_i      (g2_addr_q),
+      .hdr_addr_valid_i(g2_valid_q),
+      .hdr_addr_count_o(hdr_addr_count),
+      .line_valid_i    (li_run_q),
+      .line_ctx_i      (li_ptr_q),
+      .line_addr_i     (li_addr),
+      .line_beats_i    (li_line.beats),
+      .lineq_ready_i   (lineq_ready),
+      .wcmd_ready_i    (wcmd_ready),
+      .take_line_o     (take_line),
+      .wcmd_valid_o    (wcmd_valid),
+      .wcmd_o          (wcmd),
+      .aw_o            (aw_o),
+      .aw_valid_o      (aw_valid_o),
+      .aw_ready_i      (aw_ready_i),
+      .aw_ctx_o        (aw_ctx),
+      .b_i             (b_i),
+      .b_valid_i       (b_valid_i),
+      .b_ready_o       (b_ready_o),
+      .resp_valid_o    (resp_valid),
+      .resp_o          (resp),
+      .resp_err_o      (resp_err)
   );
 
-  wz_fifo #(
-      .data_t(wcmd_t),
-      .DEPTH (WCMD_DEPTH)
-  ) u_wcmd (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_data_i  (wcmd_in),
-      .in_valid_i (take_header || take_line),
-      .in_ready_o (wcmd_ready),
-      .out_data_o (wcmd_head),
-      .out_valid_o(wcmd_valid),
-      .out_ready_i(wcmd_pop),
-      .count_o    (wcmd_count)
+  // BUFFER READS AND W CHANNEL
+  wz_harq_wb_beats u_beats (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .line_i            (li_line),
+      .line_valid_i      (take_line),
+      .lineq_ready_o     (lineq_ready),
+      .wcmd_i            (wcmd),
+      .wcmd_valid_i      (wcmd_valid),
+      .wcmd_ready_o      (wcmd_ready),
+      .hdr_beat_i        (g2_beat_q),
+      .hdr_beat_valid_i  (g2_valid_q),
+      .hdr_beat_count_o  (hdr_beat_count),
+      .wb_rd_valid_o     (wb_rd_valid_o),
+      .wb_rd_addr_o      (wb_rd_addr_o),
+      .wb_rd_ready_i     (wb_rd_ready_i),
+      .wb_rd_data_i      (wb_rd_data_i),
+      .wb_rd_data_valid_i(wb_rd_data_valid_i),
+      .release_valid_o   (release_valid),
+      .release_buf_o     (release_buf),
+      .w_o               (w_o),
+      .w_valid_o         (w_valid_o),
+      .w_ready_i         (w_ready_i)
   );
-
-  wz_fifo #(
-      .data_t(line_t),
-      .DEPTH (LINEQ_DEPTH)
-  ) u_lineq (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_data_i  (li_line),
-      .in_valid_i (take_line),
-      .in_ready_o (lineq_ready),
-      .out_data_o (lineq_head),
-      .out_valid_o(lineq_valid),
-      .out_ready_i(lineq_pop),
-      .count_o    (lineq_count)
-  );
-
-  // BUFFER READS
-  // A read is issued only with room for its data and, on a line's first beat,
-  // for its meta beat, because returned data cannot be held off.
-  assign rd_last_beat = (rd_beat_q == lineq_head.beats - 1'b1);
-  assign wb_rd_valid_o = lineq_valid && ((data_count + inflight_q) < DATA_CNT_W'(DATA_DEPTH)) &&
-      ((rd_beat_q != '0) || (meta_credit_q != '0));
-  assign wb_rd_addr_o.buf_idx = lineq_head.buf_idx;
-  assign wb_rd_addr_o.addr.bank = rd_beat_q;
-  assign wb_rd_addr_o.addr.col = lineq_head.col;
-  assign rd_fire = wb_rd_valid_o && wb_rd_ready_i;
-  assign lineq_pop = rd_fire && rd_last_beat;
-
-  always_comb begin
-    rd_tag.first     = (rd_beat_q == '0);
-    rd_tag.last      = rd_last_beat;
-    rd_tag.lanes     = lineq_head.lanes;
-    rd_tag.meta      = lineq_head.meta;
-    rd_tag.last_line = lineq_head.last_line && rd_last_beat;
-    rd_tag.buf_idx   = lineq_head.buf_idx;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_beat_q     <= '0;
-      inflight_q    <= '0;
-      meta_credit_q <= META_CNT_W'(META_DEPTH);
-      for (int unsigned s = 0; s < SB_RD_LAT; s++) begin
-        tag_valid_q[s] <= 1'b0;
-        tag_q[s]       <= '0;
-      end
-    end else begin
-      if (rd_fire) begin
-        rd_beat_q <= rd_last_beat ? '0 : rd_beat_q + 1'b1;
-      end
-      inflight_q <= inflight_q + DATA_CNT_W'(rd_fire) - DATA_CNT_W'(c1_valid_q);
-      meta_credit_q <= meta_credit_q - META_CNT_W'(rd_fire && (rd_beat_q == '0)) +
-          META_CNT_W'(meta_pop);
-      tag_valid_q[0] <= rd_fire;
-      tag_q[0] <= rd_tag;
-      for (int unsigned s = 1; s < SB_RD_LAT; s++) begin
-        tag_valid_q[s] <= tag_valid_q[s-1];
-        tag_q[s]       <= tag_q[s-1];
-      end
-    end
-  end
-
-  // RETURN
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      c1_valid_q <= 1'b0;
-      c1_tag_q   <= '0;
-      c1_data_q  <= '0;
-    end else begin
-      c1_valid_q <= wb_rd_data_valid_i;
-      if (wb_rd_data_valid_i) begin
-        c1_tag_q  <= tag_q[SB_RD_LAT-1];
-        c1_data_q <= wb_rd_data_i;
-      end
-    end
-  end
-
-  // Lanes at or above Zc are written as zero whatever the buffer holds.
-  always_comb begin
-    for (int unsigned b = 0; b < BANK_LANES; b++) begin
-      lane_mask[b*LLR_W+:LLR_W] = (!c1_tag_q.last || (LANE_CNT_W'(b) < c1_tag_q.lanes)) ? '1 : '0;
-    end
-  end
-  assign c1_masked = c1_data_q & lane_mask;
-
-  wz_fifo #(
-      .data_t(logic [BANK_W-1:0]),
-      .DEPTH (DATA_DEPTH)
-  ) u_data (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_data_i  (c1_masked),
-      .in_valid_i (c1_valid_q),
-      .in_ready_o (data_unused_ready),
-      .out_data_o (data_head),
-      .out_valid_o(data_valid),
-      .out_ready_i(data_pop),
-      .count_o    (data_count)
-  );
-
-  // LINE CRC
-  wz_harq_crc32 #(
-      .DATA_W(BANK_W)
-  ) u_data_part (
-      .data_i (c1_masked),
-      .state_i('0),
-      .state_o(data_part)
-  );
-
-  wz_harq_crc32 #(
-      .DATA_W(32)
-  ) u_tail_part (
-      .data_i (c1_tag_q.meta),
-      .state_i('0),
-      .state_o(tail_part)
-  );
-
-  wz_harq_crc32 #(
-      .DATA_W(BANK_W)
-  ) u_line_init (
-      .data_i ('0),
-      .state_i('1),
-      .state_o(line_init)
-  );
-
-  wz_harq_crc32 #(
-      .DATA_W(BANK_W)
-  ) u_line_state (
-      .data_i ('0),
-      .state_i(line_state_q),
-      .state_o(line_shifted)
-  );
-
-  wz_harq_crc32 #(
-      .DATA_W(32)
-  ) u_tail_state (
-      .data_i ('0),
-      .state_i(line_state_q),
-      .state_o(tail_shifted)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      c2_valid_q   <= 1'b0;
-      c2_first_q   <= 1'b0;
-      c2_last_q    <= 1'b0;
-      c2_meta_q    <= '0;
-      c2_part_q    <= '0;
-      c2_tail_q    <= '0;
-      line_state_q <= '0;
-      c3_valid_q   <= 1'b0;
-      c3_meta_q    <= '0;
-      c3_tail_q    <= '0;
-    end else begin
-      c2_valid_q <= c1_valid_q;
-      if (c1_valid_q) begin
-        c2_first_q <= c1_tag_q.first;
-        c2_last_q  <= c1_tag_q.last;
-        c2_meta_q  <= c1_tag_q.meta;
-        c2_part_q  <= data_part;
-        c2_tail_q  <= tail_part;
-      end
-      if (c2_valid_q) begin
-        line_state_q <= (c2_first_q ? line_init : line_shifted) ^ c2_part_q;
-      end
-      c3_valid_q <= c2_valid_q && c2_last_q;
-      if (c2_valid_q && c2_last_q) begin
-        c3_meta_q <= c2_meta_q;
-        c3_tail_q <= c2_tail_q;
-      end
-    end
-  end
-
-  assign meta_in.meta = c3_meta_q;
-  assign meta_in.crc  = tail_shifted ^ c3_tail_q ^ 32'hFFFF_FFFF;
-
-  wz_fifo #(
-      .data_t(meta_t),
-      .DEPTH (META_DEPTH)
-  ) u_meta (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_data_i  (meta_in),
-      .in_valid_i (c3_valid_q),
-      .in_ready_o (meta_unused_ready),
-      .out_data_o (meta_head),
-      .out_valid_o(meta_valid),
-      .out_ready_i(meta_pop),
-      .count_o    (meta_count)
-  );
-
-  // W CHANNEL
-  assign w_free = !w_valid_q || w_ready_i;
-  assign hdr_beat_pop = w_free && wcmd_valid && wcmd_head.header && hdr_beat_valid;
-  assign data_pop = w_free && wcmd_valid && !wcmd_head.header &&
-      (w_beat_q != wcmd_head.beats) && data_valid;
-  assign meta_pop = w_free && wcmd_valid && !wcmd_head.header &&
-      (w_beat_q == wcmd_head.beats) && meta_valid;
-  assign wcmd_pop = hdr_beat_pop || meta_pop;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_valid_q <= 1'b0;
-      w_q       <= '0;
-      w_beat_q  <= '0;
-    end else begin
-      if (hdr_beat_pop || data_pop || meta_pop) begin
-        w_valid_q <= 1'b1;
-        w_q.strb  <= '1;
-        w_q.last  <= hdr_beat_pop || meta_pop;
-        if (hdr_beat_pop) begin
-          w_q.data <= hdr_beat_head;
-        end else if (data_pop) begin
-          w_q.data <= data_head;
-          w_beat_q <= w_beat_q + 1'b1;
-        end else begin
-          w_q.data <= {192'h0, meta_head.meta, meta_head.crc};
-          w_beat_q <= '0;
-        end
-      end else if (w_ready_i) begin
-        w_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign w_o       = w_q;
-  assign w_valid_o = w_valid_q;
-
-  // B CHANNEL
-  assign b_ready_o = b_ready_q;
-  assign b_fire    = b_valid_i && b_ready_q;
-  assign b_err     = b_i.resp[1];
 
   // RELEASE
   // A buffer is released after the data of its last line read has returned,
   // or at once when the block reads nothing. Returns win a tie.
-  assign rel_ret   = c1_valid_q && c1_tag_q.last_line;
-  assign rel_now   = rel_ret || li_skip;
-  assign rel_buf   = rel_ret ? c1_tag_q.buf_idx : buf_q[li_ptr_q];
+  assign rel_ret = release_valid;
+  assign rel_now = rel_ret || li_skip;
+  assign rel_buf = rel_ret ? release_buf : buf_q[li_ptr_q];
 
   wz_fifo #(
       .data_t(logic [BUF_IDX_W-1:0]),
@@ -757,7 +351,6 @@ module wz_harq_wb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q       <= 1'b0;
-      b_ready_q    <= 1'b0;
       harq_err_q   <= 1'b0;
       head_q       <= '0;
       tail_q       <= '0;
@@ -777,7 +370,6 @@ module wz_harq_wb
       end
     end else begin
       live_q       <= 1'b1;
-      b_ready_q    <= 1'b1;
       harq_err_q   <= done_fire && (rec_q[head_q].integrity || wr_err_q[head_q]);
       ord_settle_q <= ord_waiting && !ord_advance;
       if (alloc) begin
@@ -830,11 +422,11 @@ module wz_harq_wb
           lines_next = lines_next + 1'b1;
         end
 
-        if (b_fire && (CTX_W'(c) == write_head.ctx)) begin
-          if (b_err) begin
+        if (resp_valid && (CTX_W'(c) == resp.ctx)) begin
+          if (resp_err) begin
             wr_err_q[c] <= 1'b1;
           end
-          unique case (write_head.kind)
+          unique case (resp.kind)
             WK_HDR0: state_q[c] <= (mode_q[c] == WB_FULL) ? WS_LINES : WS_DONE;
             WK_LINE: lines_next = lines_next - 1'b1;
             WK_HDR1: state_q[c] <= WS_DONE;
@@ -851,34 +443,13 @@ module wz_harq_wb
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_valid_o && !aw_ready_i |=>
-                   aw_valid_o && $stable(
-      aw_o
-  ))
-  else $error("wz_harq_wb: AW changed before ready");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) w_valid_o && !w_ready_i |=>
-                   w_valid_o && $stable(
-      w_o
-  ))
-  else $error("wz_harq_wb: W changed before ready");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_rd_valid_o && !wb_rd_ready_i |=>
-                   wb_rd_valid_o && $stable(
-      wb_rd_addr_o
-  ))
-  else $error("wz_harq_wb: buffer read dropped before ready");
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_o && !done_ready_i |=>
                    done_valid_o && $stable(
       done_o
   ))
   else $error("wz_harq_wb: done changed before ready");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   wb_rd_data_valid_i == tag_valid_q[SB_RD_LAT-1])
-  else $error("wz_harq_wb: buffer data not SB_RD_LAT cycles after its read");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i |-> write_valid &&
-                   b_i.id == HARQ_ID_W'(1'b1))
-  else $error("wz_harq_wb: write response without an outstanding write");
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_valid_o |->
-                   aw_o.addr[ADDR_W-1:12] - rec_q[aw_ctx_q].blk_page < PAGE_W'(BLK_PAGES))
+                   aw_o.addr[ADDR_W-1:12] - rec_q[aw_ctx].blk_page < PAGE_W'(BLK_PAGES))
   else $error("wz_harq_wb: write outside the block image");
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_line |->
                    state_q[li_ptr_q] == WS_LINES)
@@ -888,28 +459,10 @@ module wz_harq_wb
   assert property (@(posedge clk_i) disable iff (!rst_ni) gen_start &&
                    state_q[gen_ctx] == WS_HDR1 |-> lines_out_q[gen_ctx] == '0)
   else $error("wz_harq_wb: final header before all line responses");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) c1_valid_q |-> data_unused_ready)
-  else $error("wz_harq_wb: data FIFO overflow");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) c3_valid_q |-> meta_unused_ready)
-  else $error("wz_harq_wb: meta FIFO overflow");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) g2_valid_q |->
-                   hdr_addr_ready && hdr_beat_ready)
-  else $error("wz_harq_wb: header FIFO overflow");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   meta_credit_q + meta_count <= META_CNT_W'(META_DEPTH))
-  else $error("wz_harq_wb: meta credit out of range");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) write_count <= WRITES_W'(MAX_WRITES))
-  else $error("wz_harq_wb: write tracking overflow");
   assert property (@(posedge clk_i) disable iff (!rst_ni) rel_now |-> rel_ready)
   else $error("wz_harq_wb: release lost");
   assert property (@(posedge clk_i) disable iff (!rst_ni) rel_count <= 2'd1)
   else $error("wz_harq_wb: release queue backed up");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wcmd_count <= $bits(
-      wcmd_count
-  )'(WCMD_DEPTH) && lineq_count <= $bits(
-      lineq_count
-  )'(LINEQ_DEPTH))
-  else $error("wz_harq_wb: command queue overflow");
 `endif
 
 endmodule
