@@ -243,8 +243,8 @@ Verification
 ``dv/unit/harq/run.sh`` generates the cases with ``gen_cases.py``, which builds
 prior images and the expected final images from the interface specification
 with ``zlib.crc32``. The testbench drives a hand-built job table, an AXI4
-memory with random latency, random ready and SLVERR on chosen addresses, and a
-behavioural soft buffer. It checks ``pf_done``, the buffer after prefill,
+memory with random latency, random ready and SLVERR on chosen addresses (or on
+one numbered write to an address), and a behavioural soft buffer. It checks ``pf_done``, the buffer after prefill,
 ``done`` flags, ``harq_err`` pulses, buffer release, that no line is written
 before the invalid header is answered, that no valid header is written with
 line responses outstanding, and the whole memory image at the end.
@@ -273,6 +273,23 @@ line responses outstanding, and the whole memory image at the end.
    * - abort_behind_lines
      - Three aborted combine blocks behind a flush block still writing lines,
        one ``wb_rd_done`` per block and no read after release
+   * - line_write_slverr
+     - SLVERR on a line write of a combine block, final header VALID 0,
+       ``wr_err``
+   * - header_write_slverr
+     - SLVERR on the first header write, lines still written, final header
+       VALID 0
+   * - final_header_slverr
+     - SLVERR on the final header write, the answered VALID 0 header stays
+   * - abort_during_writeback
+     - Job abort while its first block writes lines, two ABORTED combine
+       blocks behind it keep their images
+   * - readahead_header_slverr
+     - SLVERR on a header read ahead of the lines of the block before it,
+       integrity failure and ``clear`` 1 for that block only
+   * - readahead_wait
+     - Header held by the same-base wait while the block ahead of it reads all
+       its lines, and the block behind it held as well
    * - stream_zc384, stream_zc64
      - Back-to-back combine blocks against priors of all 66 columns, R channel
        busy on at least 90 % of cycles
@@ -302,4 +319,4 @@ it, as dispatch does.
      - 14,021
      - 90.8 %
 
-All 17 cases pass at seed 1.
+All 23 cases pass at seed 1.

@@ -75,7 +75,8 @@ class Case:
         self.rng = rng
         self.cmds = [f"case {name}"]
         self.mem = {}
-        self.werr = set()
+        self.werr = {}  # address to the failing write number, None for every write
+        self.writes = {}
 
     def put(self, addr, beat):
         self.mem[addr] = beat
@@ -105,6 +106,13 @@ class Case:
                 for k, beat in enumerate(line_beats(hid, blk, col, beats)):
                     self.put(job.image(blk) + LINE_BYTES * (col + 1) + 32 * k, beat)
         return contents
+
+    def write_error(self, addr, number=None):
+        self.werr[addr] = number
+        if number is None:
+            self.cmds.append(f"werr {addr:012x}")
+        else:
+            self.cmds.append(f"werr_nth {addr:012x} {number}")
 
     def prefill(self, rob, buf, job, blk, clear, prior=None):
         self.cmds.append(f"pf {rob} {buf} {job.slot} {job.idx:x} {blk:x} {clear}")
@@ -137,7 +145,9 @@ class Case:
 
         def write(addr, *beats):
             nonlocal wr_err
-            if addr in self.werr:
+            number = self.writes.get(addr, 0) + 1
+            self.writes[addr] = number
+            if addr in self.werr and self.werr[addr] in (None, number):
                 wr_err = True
                 return
             for k, beat in enumerate(beats):
@@ -253,8 +263,7 @@ def build(rng):
     c = Case("write_error", rng)
     job = Job(7, 0x50, 0x5_0000_0000, 0, 0x0555, 0, 128, 8448, 2800)
     c.job(job)
-    c.werr.add(job.image(0) + LINE_BYTES * 7)
-    c.cmds.append(f"werr {job.image(0) + LINE_BYTES * 7:012x}")
+    c.write_error(job.image(0) + LINE_BYTES * 7)
     c.prefill(7, 3, job, 0, 0)
     c.writeback(7, 3, job, 0, [2, 6, 8], 0, "none", 0, (0, 0, 1))
     cases.append(c.finish())
@@ -331,6 +340,94 @@ def build(rng):
     c.cmds.append(f"release 6 300 {job.image(0):012x}")
     c.prefill(4, 3, job, 0, 0)
     c.writeback(4, 3, job, 0, [0, 3], 0, "none", 0, (0, 0, 0))
+    cases.append(c.finish())
+
+    # SLVERR on a line write of a combine block, the header ends invalid
+    c = Case("line_write_slverr", rng)
+    job = Job(0, 0xB0, 0xE_0000_0000, 1, 0x0E00, 0, 96, 6336, 2000)
+    c.job(job)
+    prior = c.write_image(job, 1, 1, 0b1100)
+    c.write_error(job.image(1) + LINE_BYTES * 9)
+    c.prefill(2, 1, job, 1, 0, prior)
+    c.writeback(2, 1, job, 1, [3, 8, 20], 0, "usable", 0b1100, (0, 0, 1))
+    cases.append(c.finish())
+
+    # SLVERR on the first header write, the lines and an invalid header follow
+    c = Case("header_write_slverr", rng)
+    job = Job(1, 0xB1, 0xE_1000_0000, 0, 0x0E01, 1, 72, 3600, 700)
+    c.job(job)
+    c.write_image(job, 0, 1, 0b10)
+    c.write_error(job.image(0), 1)
+    c.prefill(4, 2, job, 0, 0)
+    c.writeback(4, 2, job, 0, [0, 4], 0, "none", 0, (0, 0, 1))
+    cases.append(c.finish())
+
+    # SLVERR on the final header write leaves the invalid header in place
+    c = Case("final_header_slverr", rng)
+    job = Job(2, 0xB2, 0xE_2000_0000, 1, 0x0E02, 0, 256, 16896, 5600)
+    c.job(job)
+    prior = c.write_image(job, 2, 1, 0b101)
+    c.write_error(job.image(2), 2)
+    c.prefill(5, 3, job, 2, 0, prior)
+    c.writeback(5, 3, job, 2, [1], 0, "usable", 0b101, (0, 0, 1))
+    cases.append(c.finish())
+
+    # Job aborted while its first block writes back, its later blocks keep their images
+    c = Case("abort_during_writeback", rng)
+    job = Job(3, 0xB3, 0xE_3000_0000, 1, 0x0E03, 0, 384, 25344, 8448)
+    c.job(job)
+    c.cmds.append("latency 60 120")
+    priors = [c.write_image(job, blk, 1, 0b111 << blk) for blk in range(3)]
+    for blk in range(3):
+        c.prefill(blk, blk, job, blk, 0)
+    for blk in range(3):
+        c.expect_buffer(blk, priors[blk])
+    c.writeback(0, 0, job, 0, list(range(4, 20)), 0, "usable", 0b111, (0, 0, 0))
+    c.cmds.append(f"abort {job.slot} {job.image(0):012x}")
+    c.writeback(1, 1, job, 1, [0, 1], 1 << BF_ABORTED, "usable", 0b1110, (0, 0, 0))
+    c.writeback(2, 2, job, 2, [], 1 << BF_ABORTED, "usable", 0b11100, (0, 0, 0))
+    cases.append(c.finish())
+
+    # SLVERR on a header read ahead of the lines of the block before it
+    c = Case("readahead_header_slverr", rng)
+    job = Job(4, 0xB4, 0xE_4000_0000, 1, 0x0E04, 0, 384, 25344, 8448)
+    c.job(job)
+    c.cmds.append("latency 60 120")
+    prior0 = c.write_image(job, 0, 1, (1 << 30) - 1)
+    c.write_image(job, 1, 1, 0b11)
+    prior2 = c.write_image(job, 2, 1, 0b1001)
+    c.cmds.append(f"rerr {job.image(1):012x}")
+    for blk, clear in ((0, 0), (1, 1), (2, 0)):
+        c.prefill(blk + 3, blk, job, blk, clear)
+    c.expect_buffer(0, prior0)
+    c.expect_buffer(2, prior2)
+    c.writeback(3, 0, job, 0, [31], 0, "usable", (1 << 30) - 1, (0, 0, 0))
+    c.writeback(4, 1, job, 1, [0, 5], 0, "integrity", 0, (0, 1, 0))
+    c.writeback(5, 2, job, 2, [3], 0, "usable", 0b1001, (0, 0, 0))
+    cases.append(c.finish())
+
+    # A header held by the same-base wait holds the header issuer, not the lines ahead
+    c = Case("readahead_wait", rng)
+    ahead = Job(0, 0xC0, 0xF_0000_0000, 1, 0x0F00, 0, 384, 25344, 8448)
+    earlier = Job(1, 0xC1, 0xF_1000_0000, 0, 0x0F01, 0, 64, 4224, 1400)
+    held = Job(2, 0xC2, 0xF_1000_0000, 1, 0x0F01, 0, 64, 4224, 1400)
+    behind = Job(3, 0xC3, 0xF_2000_0000, 1, 0x0F02, 0, 64, 4224, 1400)
+    for j in (ahead, earlier, held, behind):
+        c.job(j)
+    prior_ahead = c.write_image(ahead, 0, 1, (1 << 20) - 1)
+    prior_held = c.write_image(held, 0, 1, 0b110)
+    prior_behind = c.write_image(behind, 0, 1, 0b11)
+    c.cmds.append(f"release 1 1500 {held.image(0):012x}")
+    c.prefill(0, 0, ahead, 0, 0)
+    c.prefill(1, 1, held, 0, 0)
+    c.prefill(2, 2, behind, 0, 0)
+    c.expect_buffer(0, prior_ahead)
+    c.cmds.append("check_held")
+    c.expect_buffer(1, prior_held)
+    c.expect_buffer(2, prior_behind)
+    c.writeback(0, 0, ahead, 0, [0], 0, "usable", (1 << 20) - 1, (0, 0, 0))
+    c.writeback(1, 1, held, 0, [1, 5], 0, "usable", 0b110, (0, 0, 0))
+    c.writeback(2, 2, behind, 0, [7], 0, "usable", 0b11, (0, 0, 0))
     cases.append(c.finish())
 
     # Back-to-back combine blocks against full priors, four blocks ahead

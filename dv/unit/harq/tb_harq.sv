@@ -99,6 +99,8 @@ module tb_harq;
   logic [HARQ_DATA_W-1:0] mem[logic [ADDR_W-1:0]];
   bit rerr[logic [ADDR_W-1:0]];
   bit werr[logic [ADDR_W-1:0]];
+  int werr_nth[logic [ADDR_W-1:0]];  // only this write to the address fails, counted from 1
+  int write_number[logic [ADDR_W-1:0]];
 
   // Images of the case with their write-ordering state
   int image_hdr[logic [ADDR_W-1:0]];  // 0 none, 1 invalid answered, 2 valid answered
@@ -268,9 +270,13 @@ module tb_harq;
             fail($sformatf("line %h before an answered invalid header", axi_req.aw.addr));
           image_lines[image]++;
         end
-        burst.addr  = axi_req.aw.addr;
+        burst.addr = axi_req.aw.addr;
         burst.beats = int'(axi_req.aw.len) + 1;
-        burst.err   = werr.exists(axi_req.aw.addr);
+        write_number[axi_req.aw.addr] = write_number.exists(axi_req.aw.addr) ?
+            write_number[axi_req.aw.addr] + 1 : 1;
+        burst.err = werr.exists(axi_req.aw.addr) ||
+            (werr_nth.exists(axi_req.aw.addr) &&
+             werr_nth[axi_req.aw.addr] == write_number[axi_req.aw.addr]);
         aw_q.push_back(burst);
       end
       if (axi_req.w_valid && w_ready) begin
@@ -566,6 +572,8 @@ module tb_harq;
     mem.delete();
     rerr.delete();
     werr.delete();
+    werr_nth.delete();
+    write_number.delete();
     image_hdr.delete();
     image_lines.delete();
     pf_exp.delete();
@@ -622,6 +630,26 @@ module tb_harq;
         logic [ADDR_W-1:0] addr;
         void'($fscanf(fd, "%h", addr));
         werr[addr] = 1;
+      end else if (cmd == "werr_nth") begin
+        logic [ADDR_W-1:0] addr;
+        int number;
+        void'($fscanf(fd, "%h %d", addr, number));
+        werr_nth[addr] = number;
+      end else if (cmd == "abort") begin
+        // Abort the job once the block's invalid header is answered, so that
+        // its lines and final header are still to come.
+        int slot;
+        logic [ADDR_W-1:0] image;
+        int unsigned start;
+        void'($fscanf(fd, "%d %h", slot, image));
+        start = cycle;
+        while (image_hdr[image] != 1 && cycle - start < CASE_LIMIT) @(posedge clk);
+        if (image_hdr[image] != 1) fail($sformatf("invalid header of %h never answered", image));
+        @(negedge clk);
+        job_table[slot].abort = 1'b1;
+        if (done_exp.size() == 0) fail("abort after every write-back had finished");
+      end else if (cmd == "check_held") begin
+        if (!watch_on) fail("the earlier job left the job table before this point");
       end else if (cmd == "latency") begin
         void'($fscanf(fd, "%d %d", lat_lo, lat_hi));
       end else if (cmd == "memory_fixed") begin
