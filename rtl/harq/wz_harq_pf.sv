@@ -63,6 +63,7 @@ module wz_harq_pf
   logic                            header_passed_q  [CTX_NUM];  // header issued or not needed
   logic                            issued_q         [CTX_NUM];  // no more reads will be issued
   logic          [     PEND_W-1:0] pending_q        [CTX_NUM];  // bursts not yet checked
+  logic          [     PAGE_W-5:0] page_next_q      [CTX_NUM];  // block page above bit 3, plus one
   logic          [      CTX_W-1:0] head_q;
   logic          [      CTX_W-1:0] tail_q;
 
@@ -94,6 +95,7 @@ module wz_harq_pf
   logic          [      COL_W-1:0] issue_col;
   logic          [     PAGE_W-1:0] line_page;
   logic          [        COL_W:0] line_offset;
+  logic          [            4:0] page_low;
 
   // READ TRACKING
   harq_ax_t                        ar_q;
@@ -266,9 +268,16 @@ module wz_harq_pf
   // AR CHANNEL
   // Lines sit at 512 (j + 1) inside the 4 KiB aligned block image, so the page
   // takes the carry of (j + 1) / 8 and no burst crosses a page.
-  assign issue_ctx   = issue_header ? header_ctx_q : line_ctx_q;
+  assign issue_ctx = issue_header ? header_ctx_q : line_ctx_q;
   assign line_offset = {1'b0, issue_col} + 1'b1;
-  assign line_page   = rec_q[line_ctx_q].blk_page + PAGE_W'(line_offset[COL_W:3]);
+
+  // A line lies at most 8 pages above the block page, so only the low four
+  // bits are added and their carry picks the precomputed upper part. This
+  // keeps a full-width add off the issue path.
+  assign page_low = {1'b0, rec_q[line_ctx_q].blk_page[3:0]} + 5'(line_offset[COL_W:3]);
+  assign line_page = {
+    page_low[4] ? page_next_q[line_ctx_q] : rec_q[line_ctx_q].blk_page[PAGE_W-1:4], page_low[3:0]
+  };
 
   always_comb begin
     track_in.ctx    = issue_ctx;
@@ -532,6 +541,7 @@ module wz_harq_pf
         header_passed_q[c] <= 1'b0;
         issued_q[c]        <= 1'b0;
         pending_q[c]       <= '0;
+        page_next_q[c]     <= '0;
       end
     end else begin
       if (alloc) begin
@@ -566,6 +576,8 @@ module wz_harq_pf
           rec_q[c].combine        <= job_table_i[alloc_slot].desc.combine;
           rec_q[c].skip           <= !job_table_i[alloc_slot].accepted;
         end
+
+        page_next_q[c] <= rec_q[c].blk_page[PAGE_W-1:4] + 1'b1;
 
         if (state_q[c] == PF_LOAD) begin
           state_q[c] <= PF_ACTIVE;
@@ -646,6 +658,9 @@ module wz_harq_pf
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_line |->
                    header_ok_q[line_ctx_q] && usable_q[line_ctx_q])
   else $error("wz_harq_pf: line read without a usable header");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_line |->
+                   line_page == rec_q[line_ctx_q].blk_page + PAGE_W'(line_offset[COL_W:3]))
+  else $error("wz_harq_pf: line page differs from the block page plus the column offset");
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_header |->
                    rec_q[header_ctx_q].combine && !rec_q[header_ctx_q].skip)
   else $error("wz_harq_pf: header read for a block that needs none");

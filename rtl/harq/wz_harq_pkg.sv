@@ -106,19 +106,21 @@ package wz_harq_pkg;
     return {1'b0, col, blk, harq_id};
   endfunction
 
-  // Index of the lowest set bit, built as a one-hot and OR trees to stay shallow
+  // Index of the lowest set bit. Neighbours are merged in pairs, level by
+  // level, so the depth grows with the log of the width and not with the width.
   function automatic logic [COL_W-1:0] first_col(logic [SB_COLS-1:0] map);
-    logic [SB_COLS-1:0] onehot;
-    logic [SB_COLS-1:0] select;
-    logic [  COL_W-1:0] col;
-    onehot = map & (~map + 1'b1);
-    for (int unsigned b = 0; b < COL_W; b++) begin
-      for (int unsigned j = 0; j < SB_COLS; j++) begin
-        select[j] = ((j >> b) & 1) == 1;
+    logic [(1<<COL_W)-1:0]            found;
+    logic [(1<<COL_W)-1:0][COL_W-1:0] index;
+    found              = '0;
+    found[SB_COLS-1:0] = map;
+    index              = '0;
+    for (int unsigned level = 0; level < COL_W; level++) begin
+      for (int unsigned n = 0; n < ((1 << COL_W) >> (level + 1)); n++) begin
+        index[n] = found[2*n] ? index[2*n] : (index[2*n+1] | COL_W'(1 << level));
+        found[n] = found[2*n] || found[2*n+1];
       end
-      col[b] = |(onehot & select);
     end
-    return col;
+    return index[0];
   endfunction
 
   function automatic logic [SB_COLS-1:0] clear_first(logic [SB_COLS-1:0] map);

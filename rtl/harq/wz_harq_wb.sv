@@ -65,6 +65,7 @@ module wz_harq_wb
   logic        [        LINES_W-1:0] lines_out_q    [CTX_NUM];
   logic                              lines_issued_q [CTX_NUM];
   logic                              li_passed_q    [CTX_NUM];
+  logic        [         PAGE_W-5:0] page_next_q    [CTX_NUM];  // block page above bit 3, plus one
   logic        [          CTX_W-1:0] head_q;
   logic        [          CTX_W-1:0] tail_q;
   logic                              live_q;
@@ -108,6 +109,7 @@ module wz_harq_wb
   logic                              li_skip;
   logic        [         PAGE_W-1:0] li_page;
   logic        [            COL_W:0] li_offset;
+  logic        [                4:0] page_low;
   line_t                             li_line;
   logic        [         ADDR_W-1:0] li_addr;
   logic                              take_line;
@@ -239,7 +241,12 @@ module wz_harq_wb
   assign li_pending = !li_run_q && !li_passed_q[li_ptr_q] && (state_q[li_ptr_q] != WS_FREE);
   assign li_skip = li_pending && (mode_q[li_ptr_q] != WB_FULL) && !rel_ret && rel_ready;
   assign li_offset = {1'b0, li_col} + 1'b1;
-  assign li_page = rec_q[li_ptr_q].blk_page + PAGE_W'(li_offset[COL_W:3]);
+  // As in prefill, the carry of the low four page bits picks a precomputed
+  // upper part instead of a full-width add.
+  assign page_low = {1'b0, rec_q[li_ptr_q].blk_page[3:0]} + 5'(li_offset[COL_W:3]);
+  assign li_page = {
+    page_low[4] ? page_next_q[li_ptr_q] : rec_q[li_ptr_q].blk_page[PAGE_W-1:4], page_low[3:0]
+  };
   assign li_addr = {li_page, li_offset[2:0], 9'h000};
 
   always_comb begin
@@ -367,6 +374,7 @@ module wz_harq_wb
         lines_out_q[c]    <= '0;
         lines_issued_q[c] <= 1'b0;
         li_passed_q[c]    <= 1'b0;
+        page_next_q[c]    <= '0;
       end
     end else begin
       live_q       <= 1'b1;
@@ -384,6 +392,8 @@ module wz_harq_wb
 
       for (int unsigned c = 0; c < CTX_NUM; c++) begin
         logic [LINES_W-1:0] lines_next;
+
+        page_next_q[c] <= rec_q[c].blk_page[PAGE_W-1:4] + 1'b1;
 
         if (alloc && (CTX_W'(c) == tail_q)) begin
           state_q[c]        <= WS_ORDER;
@@ -454,6 +464,9 @@ module wz_harq_wb
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_line |->
                    state_q[li_ptr_q] == WS_LINES)
   else $error("wz_harq_wb: line written before the header invalid response");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_line |->
+                   li_page == rec_q[li_ptr_q].blk_page + PAGE_W'(li_offset[COL_W:3]))
+  else $error("wz_harq_wb: line page differs from the block page plus the column offset");
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_line |-> !lines_issued_q[li_ptr_q])
   else $error("wz_harq_wb: lines of a block issued twice");
   assert property (@(posedge clk_i) disable iff (!rst_ni) gen_start &&
