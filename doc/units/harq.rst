@@ -82,8 +82,9 @@ already in costs no AR cycle when the issuer moves on to it.
 
 Each burst is recorded in a 32-entry tracking FIFO when it is issued. The FIFO
 is the outstanding-read limit and is the buffer space that every read reserves
-before it is issued. Because reads on one ID return in order, its head names
-every returning beat. Data beats go straight to ``pf_wr`` without any storage,
+before it is issued. A read can take the entry that RLAST frees in the same
+cycle, so the FIFO has one spare entry that is never filled. Because reads on
+one ID return in order, its head names every returning beat. Data beats go straight to ``pf_wr`` without any storage,
 so nothing can hold off the R channel.
 
 The header verdict is taken in this order:
@@ -225,7 +226,8 @@ that is earlier than the block's job and has the same HARQ base. Earlier means
 that the ring index difference modulo 2^16 is between 1 and 2^15 - 1. The check
 is registered, and a block must have been at the head of the wait for one cycle
 before its flag is trusted. Prefill and write-back each have one checker for the
-oldest waiting block, so a waiting block holds the blocks behind it.
+oldest waiting block, so a waiting block holds the blocks behind it. In prefill
+the checker serves the header issuer, and only header reads wait on it.
 
 CRC-32
 ------
@@ -244,10 +246,11 @@ Verification
 prior images and the expected final images from the interface specification
 with ``zlib.crc32``. The testbench drives a hand-built job table, an AXI4
 memory with random latency, random ready and SLVERR on chosen addresses (or on
-one numbered write to an address), and a behavioural soft buffer. It checks ``pf_done``, the buffer after prefill,
-``done`` flags, ``harq_err`` pulses, buffer release, that no line is written
-before the invalid header is answered, that no valid header is written with
-line responses outstanding, and the whole memory image at the end.
+one numbered write to an address), and a behavioural soft buffer. It checks
+``pf_done``, the buffer after prefill, ``done`` flags, ``harq_err`` pulses,
+buffer release, that no line is written before the invalid header is answered,
+that no valid header is written with line responses outstanding, and the whole
+memory image at the end.
 
 .. list-table::
    :header-rows: 1
