@@ -153,7 +153,14 @@ With 32 reads in flight and 100 cycles of read latency the window covers
 416 beats at Zc 384, so the R channel stays busy across a block change. At
 Zc 64 a line is 3 beats and the window covers 96 beats against a round trip of
 about 104 cycles, so the R channel can carry data on at most about 92 % of
-cycles there.
+cycles there. Every header read also holds one window entry for a whole round
+trip while it carries a single beat, which costs about 2 beats per block. A
+block of 24 lines at Zc 64 therefore stays near 90 % in steady state, and the
+first line round trip of a run pulls the figure of a short run below that.
+Blocks of 15 lines or fewer are limited by the four contexts instead, because
+a block holds its context (and its soft buffer) for a header round trip plus a
+line round trip. More contexts would not help in the subsystem, since dispatch
+hands out one of the four soft buffers with each ``pf_req``.
 
 Write-back
 ----------
@@ -296,13 +303,17 @@ memory image at the end.
    * - stream_zc384, stream_zc64
      - Back-to-back combine blocks against priors of all 66 columns, R channel
        busy on at least 90 % of cycles
+   * - stream_zc64_24
+     - The same at Zc 64 with priors of 24 columns, a known failure
 
-The two stream cases use a fixed read latency of 100 cycles, keep ARREADY high
+The stream cases use a fixed read latency of 100 cycles, keep ARREADY high
 and send every R beat as soon as it is due, so that the figure measures the
-design and not the memory. The bench counts R beats from the first header beat
+design and not the memory. Their write-backs are flagged DTX, so a buffer is
+released as soon as write-back accepts the block and the next prefill is not
+held by write latency. The bench counts R beats from the first header beat
 to the last line beat and fails the case below 90 %. It also prints the span
-from the first header read issued. One header round trip and one line round
-trip pass before the first line beat, which is why the Zc 64 case runs 64
+from the first header read issued. Inside the window one line round trip
+passes before the first line beat, which is why the Zc 64 case runs 64
 blocks. A buffer is given to a new block only after write-back has released
 it, as dispatch does.
 
@@ -321,5 +332,12 @@ it, as dispatch does.
      - 12,736
      - 14,021
      - 90.8 %
+   * - stream_zc64_24, 40 blocks
+     - 2,920
+     - 3,341
+     - 87.3 %
 
-All 23 cases pass at seed 1.
+Cases listed in ``dv/unit/harq/known_failures.txt`` still run and are
+reported, but do not fail the bench. The list holds ``stream_zc64_24``, whose
+figure is below 90 % for the reasons given under Header read-ahead. The other
+23 cases pass at seed 1.

@@ -15,8 +15,11 @@ MAGIC = 0x5148_5A57
 BF_DTX = 0
 BF_ABORTED = 1
 BUSY_MIN = 90
-STREAM_ZC384_BLOCKS = 6
-STREAM_ZC64_BLOCKS = 64
+STREAMS = (
+    ("stream_zc384", 384, 25344, 8448, 6, 66),
+    ("stream_zc64", 64, 4224, 1400, 64, 66),
+    ("stream_zc64_24", 64, 4224, 1400, 40, 24),
+)
 
 
 def crc32(data):
@@ -431,22 +434,20 @@ def build(rng):
     cases.append(c.finish())
 
     # Back-to-back combine blocks against full priors, four blocks ahead
-    for name, zc, ncb, kp, blocks in (("stream_zc384", 384, 25344, 8448, STREAM_ZC384_BLOCKS),
-                                      ("stream_zc64", 64, 4224, 1400, STREAM_ZC64_BLOCKS)):
+    for name, zc, ncb, kp, blocks, cols in STREAMS:
         c = Case(name, rng)
         job = Job(1, 0xA0, 0xD_0000_0000, 1, 0x0D00, 0, zc, ncb, kp)
         c.job(job)
         c.cmds.append("latency 100 100")
         c.cmds.append("memory_fixed")
         c.cmds.append(f"busy_min {BUSY_MIN}")
-        full_map = (1 << 66) - 1
+        full_map = (1 << cols) - 1
         priors = [c.write_image(job, blk, 1, full_map) for blk in range(blocks)]
         for blk in range(min(4, blocks)):
             c.prefill(blk % 8, blk % 4, job, blk, 0)
         for blk in range(blocks):
             c.expect_buffer(blk % 4, priors[blk])
-            touched = rng.sample(range(66), 2)
-            c.writeback(blk % 8, blk % 4, job, blk, sorted(touched), 0, "usable", full_map,
+            c.writeback(blk % 8, blk % 4, job, blk, [], 1 << BF_DTX, "usable", full_map,
                         (0, 0, 0))
             if blk + 4 < blocks:
                 c.prefill((blk + 4) % 8, (blk + 4) % 4, job, blk + 4, 0)

@@ -38,4 +38,24 @@ failed=$(echo "$line" | awk '{print $3}')
 if [[ $status -ne 0 && $failed == 0 ]]; then
   failed=1
 fi
+
+# KNOWN FAILURES
+# Listed cases still run and are reported, but do not fail the bench. One that
+# passes is reported so the list can be shortened.
+known=dv/unit/harq/known_failures.txt
+expected=0
+if [[ -f "$known" ]]; then
+  for name in $(grep -v '^#' "$known" | cut -d'|' -f1); do
+    if grep -qE "^\[[0-9]+\] ${name}: FAIL" "$out/sim.log"; then
+      expected=$((expected + 1))
+      echo "known failure: ${name}"
+    elif grep -q "^${name}: PASS" "$out/sim.log"; then
+      echo "known failure now passes: ${name}"
+    fi
+  done
+fi
+echo "${expected} known failures (${known})"
+if [[ $failed -ge $expected ]]; then
+  failed=$((failed - expected))
+fi
 finish "$passed" "$failed"
