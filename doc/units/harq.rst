@@ -80,11 +80,13 @@ beats, otherwise it finishes the block without a line read. The first line of
 a block is taken straight from the verdict's bitmap, so a block whose header is
 already in costs no AR cycle when the issuer moves on to it.
 
-Each burst is recorded in a 32-entry tracking FIFO when it is issued. The FIFO
-is the outstanding-read limit and is the buffer space that every read reserves
-before it is issued. A read can take the entry that RLAST frees in the same
-cycle, so the FIFO has one spare entry that is never filled. Because reads on
-one ID return in order, its head names every returning beat. Data beats go straight to ``pf_wr`` without any storage,
+Each burst is recorded in a tracking FIFO when it is issued, and its entry is
+the buffer space that the read reserves before it is issued. A read is issued
+only while fewer than 32 bursts are in the FIFO, or in the cycle that RLAST
+frees an entry, so exactly 32 reads can be outstanding. The FIFO has 33
+entries because its own ready does not see that cycle's pop, and the 33rd
+entry is never filled. Because reads on one ID return in order, its head names
+every returning beat. Data beats go straight to ``pf_wr`` without any storage,
 so nothing can hold off the R channel.
 
 The header verdict is taken in this order:
@@ -254,10 +256,11 @@ prior images and the expected final images from the interface specification
 with ``zlib.crc32``. The testbench drives a hand-built job table, an AXI4
 memory with random latency, random ready and SLVERR on chosen addresses (or on
 one numbered write to an address), and a behavioural soft buffer. It checks
-``pf_done``, the buffer after prefill, ``done`` flags, ``harq_err`` pulses,
-buffer release, that no line is written before the invalid header is answered,
-that no valid header is written with line responses outstanding, and the whole
-memory image at the end.
+that no more than 32 reads are outstanding, ``pf_done``, the buffer after
+prefill, ``done`` flags, ``harq_err`` pulses, buffer release, that no line is
+written before the invalid header is answered, that no valid header is written
+with line responses outstanding, and the whole memory image at the end. The
+two_blocks and stream cases also require 32 reads outstanding at some point.
 
 .. list-table::
    :header-rows: 1

@@ -298,6 +298,7 @@ def build(rng):
     prior0 = c.write_image(job, 0, 1, prior0_map)
     c.write_image(job, 1, 0, 0)
     c.cmds.append("latency 60 120")
+    c.cmds.append("reads_required 32")
     c.prefill(2, 0, job, 0, 0, prior0)
     c.prefill(3, 1, job, 1, 1)
     c.writeback(2, 0, job, 0, list(range(0, 24)), 0, "usable", prior0_map, (0, 0, 0))
@@ -441,6 +442,7 @@ def build(rng):
         c.cmds.append("latency 100 100")
         c.cmds.append("memory_fixed")
         c.cmds.append(f"busy_min {BUSY_MIN}")
+        c.cmds.append("reads_required 32")
         full_map = (1 << cols) - 1
         priors = [c.write_image(job, blk, 1, full_map) for blk in range(blocks)]
         for blk in range(min(4, blocks)):

@@ -89,6 +89,7 @@ module tb_harq;
   int lat_hi = 30;
   bit memory_fixed = 0;  // AR always ready and R beats sent as soon as due
   int busy_min = 0;  // percent of R cycles the case requires, 0 for none
+  int reads_required = 0;  // reads outstanding the case must reach, 0 for none
 
   task automatic fail(string msg);
     $display("[%0d] %s: FAIL %s", cycle, case_name, msg);
@@ -192,6 +193,7 @@ module tb_harq;
         if (issue_start == 0 && axi_req.ar.len == 0) issue_start = cycle;
         rd_q.push_back(burst);
         if (rd_q.size() > rd_outstanding_max) rd_outstanding_max = rd_q.size();
+        if (rd_q.size() > 32) fail("more than 32 reads outstanding");
       end
       ar_ready <= memory_fixed || ($urandom_range(3, 0) != 0);
       if (!(r_valid && !axi_req.r_ready)) begin
@@ -540,6 +542,10 @@ module tb_harq;
       if (!expected.exists(a)) fail($sformatf("unexpected write at %h", a));
     end
     final_count = expected.num();
+    if (reads_required != 0 && rd_outstanding_max < reads_required) begin
+      fail($sformatf(
+           "%0d reads outstanding at most, expected %0d", rd_outstanding_max, reads_required));
+    end
     if (busy_min != 0) begin
       int unsigned window;
       int unsigned span;
@@ -588,6 +594,7 @@ module tb_harq;
     lat_hi = 30;
     memory_fixed = 0;
     busy_min = 0;
+    reads_required = 0;
     window_open = 0;
     issue_start = 0;
     busy_count = 0;
@@ -654,6 +661,8 @@ module tb_harq;
         void'($fscanf(fd, "%d %d", lat_lo, lat_hi));
       end else if (cmd == "memory_fixed") begin
         memory_fixed = 1;
+      end else if (cmd == "reads_required") begin
+        void'($fscanf(fd, "%d", reads_required));
       end else if (cmd == "busy_min") begin
         void'($fscanf(fd, "%d", busy_min));
       end else if (cmd == "job") begin
