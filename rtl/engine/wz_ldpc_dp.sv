@@ -298,6 +298,8 @@ module wz_ldpc_dp
   rec_vec_t                            rec_rd_data;
   rec_t     [    LANES-1:0]            acc_q;
   rec_t     [ROW_BANKS-1:0][LANES-1:0] rec_fin_q;  // finished rows, one per bank
+  rec_t     [    LANES-1:0]            rec_fin_next;
+  rec_t     [    LANES-1:0]            rec_fin_wb;
 
   assign rec_we = rd_s6_q.valid && rd_s6_q.last && !rd_s6_q.check && !rd_s6_q.readout;
 
@@ -525,14 +527,18 @@ module wz_ldpc_dp
       end
     end
     if (rec_we) begin
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        rec_fin_q[rd_s6_q.bank][lane] <= '{
-            sign_xor: acc_q[lane].sign_xor,
-            idx: acc_q[lane].idx,
-            min2: less_offset(acc_q[lane].min2, offset_i),
-            min1: less_offset(acc_q[lane].min1, offset_i)
-        };
-      end
+      rec_fin_q[rd_s6_q.bank] <= rec_fin_next;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      rec_fin_next[lane] = '{
+          sign_xor: acc_q[lane].sign_xor,
+          idx: acc_q[lane].idx,
+          min2: less_offset(acc_q[lane].min2, offset_i),
+          min1: less_offset(acc_q[lane].min1, offset_i)
+      };
     end
   end
 
@@ -592,6 +598,8 @@ module wz_ldpc_dp
   logic [GROUPS-1:0]             changed_group_q;
   logic                          changed_q;
 
+  assign rec_fin_wb = rec_fin_q[wr_s2_q.bank];
+
   always_ff @(posedge clk_i) begin
     qbuf_s2_q <= qbuf_rd_data;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
@@ -599,7 +607,7 @@ module wz_ldpc_dp
       msg_t r_new;
       logic signed [Q_W-1:0] sum;
       q = qbuf_s2_q[lane][Q_W-1:0];
-      r_new = check_msg(rec_fin_q[wr_s2_q.bank][lane], wr_s2_q.edge_idx, q[Q_W-1], '0);
+      r_new = check_msg(rec_fin_wb[lane], wr_s2_q.edge_idx, q[Q_W-1], '0);
       sum = $signed(q) + Q_W'($signed(r_new));
       hd_old_s3_q[lane] <= qbuf_s2_q[lane][Q_W];
       if (sum > 511) begin
