@@ -567,7 +567,15 @@ order. The last beat carries G mod 16 LLRs in its low lanes when G is not a
 multiple of 16, and the other lanes are ignored. LLRs are 8-bit two's
 complement, positive meaning bit 0.
 
-TREADY is low until the current job is in the job table and has been
+TREADY is driven from a register and never depends on TVALID, TUSER or TLAST
+in the same cycle. A two-beat input buffer sits ahead of the policing, and
+TREADY is high whenever that buffer has room, whether or not a beat is
+presented. It rises in the cycle after the reset synchronizer releases. The
+rules below apply to the beat at the head of the buffer. Where a beat is said
+to wait with TREADY low, it waits at the head of the buffer, and TREADY falls
+once the buffer holds two beats.
+
+No beat is taken by a job until that job is in the job table and has been
 validated. A rejected or descriptor-error job takes no LLRs (see below).
 
 Policing rules, applied per beat in this order:
@@ -593,12 +601,14 @@ Within the current accepted job:
   above.
 * The inactivity timeout: while the current job (accepted or rejected) still
   expects beats and TIMEOUT is nonzero, a counter advances in every cycle in
-  which TREADY is high and the current job consumes no beat (no beat is
-  presented, or the beat is dropped by rule 3 or 4). It restarts when the
-  current job consumes a beat and when a job becomes current. When it reaches
-  TIMEOUT the job is zero-filled, flagged TIMEOUT and TRUNCATED, and closed.
-  Cycles with TREADY low never advance it, so the block's own back-pressure
-  cannot fire it.
+  which the current job consumes no beat although the block could take one
+  (the input buffer is empty and the block's own output has room, or the head
+  beat is dropped by rule 3 or 4). It restarts when the current job consumes a
+  beat and when a job becomes current. When it reaches TIMEOUT the job is
+  zero-filled, flagged TIMEOUT and TRUNCATED, and closed. Cycles in which the
+  block holds a beat back never advance it, so the block's own back-pressure
+  cannot fire it. Because the counter sees the stream through the input
+  buffer, a beat presented at the port reaches it one cycle later.
 
 A beat that rules 1 to 3 do not match waits with TREADY low while a job in the
 job table has been fetched but not yet validated, and is judged once that job

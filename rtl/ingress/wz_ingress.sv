@@ -125,33 +125,33 @@ module wz_ingress
   assign cur_abort = job_table_i[cur_slot].abort && !job_table_i[cur_slot].closing;
 
   // CONTROL STATE
-  state_e                 state_q;
-  state_e                 state_d;
-  tag_t                   cur_tag_q;
-  logic   [      G_W-1:0] rem_q;  // LLRs the job still expects
-  logic                   rem_short_q;  // rem_q <= 16
-  logic                   abort_q;
-  logic                   overrun_seen_q;
-  logic   [TIMEOUT_W-1:0] idle_cnt_q;
-  logic   [TIMEOUT_W-1:0] idle_limit_q;
-  logic                   idle_en_q;
-  tag_t   [  HISTORY-1:0] hist_tag_q;
-  logic   [  HISTORY-1:0] hist_valid_q;
+  state_e                   state_q;
+  state_e                   state_d;
+  tag_t                     cur_tag_q;
+  logic     [      G_W-1:0] rem_q;  // LLRs the job still expects
+  logic                     rem_short_q;  // rem_q <= 16
+  logic                     abort_q;
+  logic                     overrun_seen_q;
+  logic     [TIMEOUT_W-1:0] idle_cnt_q;
+  logic     [TIMEOUT_W-1:0] idle_limit_q;
+  logic                     idle_en_q;
+  tag_t     [  HISTORY-1:0] hist_tag_q;
+  logic     [  HISTORY-1:0] hist_valid_q;
 
   // STREAM SIDE
-  logic                   tvalid;
-  logic                   tlast;
-  tag_t                   tuser;
-  logic                   issue_ok;
-  logic                   match_cur;
-  logic                   match_later;
-  logic                   match_next;
-  logic                   match_hist;
-  logic                   tready;
-
-  assign tvalid = llr_req_i.tvalid;
-  assign tlast  = llr_req_i.tlast;
-  assign tuser  = llr_req_i.tuser;
+  llr_req_t                 stream;  // head of the input slice
+  logic                     tvalid;
+  logic                     tlast;
+  tag_t                     tuser;
+  logic                     issue_ok;
+  logic                     match_cur;
+  logic                     match_later;
+  logic                     match_next;
+  logic                     match_hist;
+  logic                     tready;
+  assign tvalid = stream.tvalid;
+  assign tlast  = stream.tlast;
+  assign tuser  = stream.tuser;
 
   always_comb begin
     match_later = 1'b0;
@@ -425,6 +425,22 @@ module wz_ingress
     end
   end
 
+  // INPUT SLICE
+  // Policing sees the beat at the head of the slice, and tready pops it. The
+  // port's TREADY comes from the slice's own register.
+  logic port_ready;
+
+  wz_ingress_skid #(
+      .llr_req_t(llr_req_t)
+  ) u_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_i       (llr_req_i),
+      .in_ready_o (port_ready),
+      .out_o      (stream),
+      .out_ready_i(tready)
+  );
+
   // SCRAMBLING SEQUENCE
   logic [BEAT_LLRS-1:0] gold_bits;
 
@@ -460,7 +476,7 @@ module wz_ingress
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      issue_data_q <= lanes_t'((issue_kind == CHUNK_DATA) ? llr_req_i.tdata : '0);
+      issue_data_q <= lanes_t'((issue_kind == CHUNK_DATA) ? stream.tdata : '0);
       issue_bits_q <= gold_bits;
     end
   end
@@ -553,7 +569,7 @@ module wz_ingress
 
   always_comb begin
     llr_rsp_o        = '0;
-    llr_rsp_o.tready = tready;
+    llr_rsp_o.tready = port_ready;
   end
 
 `ifndef SYNTHESIS
