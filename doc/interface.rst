@@ -95,7 +95,10 @@ Register map
 ------------
 
 Registers are 32 bits wide at word-aligned offsets. An APB access completes in
-two cycles (PREADY high in the access phase). PSTRB is ignored and whole words
+two cycles (PREADY high in the access phase). PREADY and PRDATA are driven from
+registers loaded in the setup phase, so no APB input reaches them in the same
+cycle. An access phase that has no setup phase before it (the setup fell in
+reset) gets one wait state. PSTRB is ignored and whole words
 are written. A read of an unmapped offset returns 0 with PSLVERR low. A write to
 a read-only register is ignored. The C header ``include/wz_regs.h`` carries the
 same map.

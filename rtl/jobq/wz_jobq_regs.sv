@@ -79,7 +79,6 @@ module wz_jobq_regs
   localparam int unsigned IRQ_REJECT = 6;
   localparam int unsigned IRQ_W = 7;
 
-  logic active_q;  // low in reset so that PREADY stays low
   logic ring_en_q;
   logic cmpl_ie_q;
   logic halted_q;
@@ -102,6 +101,7 @@ module wz_jobq_regs
   logic [31:0] cnt_blk_fail_q;
   logic [31:0] cnt_harq_err_q;
   logic [31:0] rdata_q;
+  logic pready_q;
   logic irq_q;
 
   // APB DECODE
@@ -111,8 +111,8 @@ module wz_jobq_regs
   logic [APB_ADDR_W-1:0] addr;
   logic [31:0] wdata;
 
-  assign setup = apb_req_i.psel && !apb_req_i.penable;
-  assign access = active_q && apb_req_i.psel && apb_req_i.penable;
+  assign setup = apb_req_i.psel && !pready_q;
+  assign access = apb_req_i.psel && apb_req_i.penable && pready_q;
   assign wr = access && apb_req_i.pwrite;
   assign addr = {apb_req_i.paddr[APB_ADDR_W-1:2], 2'b00};
   assign wdata = apb_req_i.pwdata;
@@ -148,7 +148,6 @@ module wz_jobq_regs
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q <= 1'b0;
       ring_en_q <= 1'b0;
       cmpl_ie_q <= 1'b0;
       halted_q <= 1'b0;
@@ -171,8 +170,6 @@ module wz_jobq_regs
       cnt_blk_fail_q <= '0;
       cnt_harq_err_q <= '0;
     end else begin
-      active_q <= 1'b1;
-
       // software writes
       if (wr) begin
         case (addr)
@@ -274,23 +271,27 @@ module wz_jobq_regs
     endcase
   end
 
-  // Read data is taken in the setup phase and returned in the access phase.
+  // Read data and PREADY are registered in the setup phase, so that no APB
+  // input reaches an APB output in the same cycle. A transfer whose setup
+  // phase fell in reset gets one wait state instead of hanging.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rdata_q <= '0;
-      irq_q   <= 1'b0;
+      rdata_q  <= '0;
+      pready_q <= 1'b0;
+      irq_q    <= 1'b0;
     end else begin
-      if (setup && !apb_req_i.pwrite) begin
-        rdata_q <= rdata;
+      if (setup) begin
+        rdata_q <= apb_req_i.pwrite ? '0 : rdata;
       end
-      irq_q <= (cmpl_level && cmpl_ie_q) || |(irq_status_q & irq_enable_q);
+      pready_q <= setup;
+      irq_q    <= (cmpl_level && cmpl_ie_q) || |(irq_status_q & irq_enable_q);
     end
   end
 
   always_comb begin
     apb_rsp_o = '0;
-    apb_rsp_o.pready = access;
-    apb_rsp_o.prdata = (access && !apb_req_i.pwrite) ? rdata_q : '0;
+    apb_rsp_o.pready = pready_q;
+    apb_rsp_o.prdata = pready_q ? rdata_q : '0;
     apb_rsp_o.pslverr = 1'b0;
   end
 
