@@ -1,6 +1,5 @@
-# Whole-design read and structural checks, at 64 lanes
-read_slang -D SYNTHESIS -f rtl/wz.f syn/wz_elab_top.sv --top wz_elab_top
-hierarchy -check -top wz_elab_top
+read_slang -D SYNTHESIS -f rtl/wz.f --top wz_top
+hierarchy -check -top wz_top
 proc
 opt_clean
 check -assert
