@@ -5,7 +5,7 @@ export DESIGN_NICKNAME        ?= $(DESIGN_NAME)
 export WZ_ROOT                ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export VERILOG_FILES          ?= $(WZ_ROOT)/rtl/common/wz_pkg.sv
 export SDC_FILE               = $(WZ_ROOT)/syn/constraints.sdc
-export VERILOG_DEFINES        = -D SYNTHESIS
+export VERILOG_DEFINES        = -D SYNTHESIS -D WZ_ASAP7_MACROS
 
 export SYNTH_HDL_FRONTEND     = slang
 export SYNTH_ARGS             = -noabc
@@ -23,3 +23,9 @@ export SKIP_LAST_GASP         = 1
 
 # Hold is repaired with margin because only the slow corner drives repair.
 export HOLD_SLACK_MARGIN      = 20
+
+# Register-file and one-port SRAM macros used by the RAM wrappers
+WZ_MACROS                     = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
+                                fakeram7_256x32 fakeram7_128x64 fakeram7_64x256
+export ADDITIONAL_LEFS        = $(foreach m,$(WZ_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
+export ADDITIONAL_LIBS        = $(foreach m,$(WZ_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)

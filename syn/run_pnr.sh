@@ -2,17 +2,82 @@
 # Places and routes each unit listed below with the stock OpenROAD flow.
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
-units=(${PNR_UNITS:-wz_seg})
+units=(${PNR_UNITS:-wz_crc wz_seg wz_ingress wz_dispatch wz_out wz_rr wz_harq wz_engine wz_jobq})
+cores=${NUM_CORES:-4}
+max_cells=${PNR_MAX_CELLS:-35000}
+max_utilization=${PNR_MAX_UTILIZATION:-40}
+
+# FILE LISTS
+unit_files() {
+  local unit=$1 dir=${1#wz_}
+  local lists=("$root/rtl/common/common.f")
+  case "$unit" in
+    wz_out | wz_engine) lists+=("$root/rtl/crc/crc.f") ;;
+  esac
+  [[ -f "$root/rtl/$dir/$dir.f" ]] || { echo "no file list for $unit" >&2; return 1; }
+  lists+=("$root/rtl/$dir/$dir.f")
+  cat "$root/syn/macros.f" "${lists[@]}" | awk '!seen[$0]++' | sed "s|^|$root/|" | tr '\n' ' '
+}
+
+# Keeps the IO ring long enough for the ports. The placer needs about one
+# position per 0.1 um of die edge at two tracks apart, so the core side is
+# set from the port bits and the utilization lowered to match it.
+core_utilization() {
+  local stat=$1
+  python3 - "$stat" "$max_utilization" <<'PY'
+import re, sys
+text = open(sys.argv[1]).read()
+area = float(re.search(r"Chip area for module '\\?[\w$]+': ([0-9.]+)", text).group(1))
+pins = int(re.search(r"^\s*(\d+)\s+-?\s*port bits", text, re.M).group(1))
+side = pins * 0.11 / 4.0
+print(max(1, min(int(sys.argv[2]), int(100.0 * area / (side * side)))))
+PY
+}
+
+run_flow() {
+  (cd "$work" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+    DESIGN_NAME="$top" DESIGN_NICKNAME="$unit" VERILOG_FILES="$files" WORK_HOME="$work" \
+    WZ_ROOT="$root" NUM_CORES="$cores" "$@" ${PNR_FLOW_ARGS:-} >> "$work/flow.log" 2>&1)
+}
+
+status=0
 for unit in "${units[@]}"; do
   work="$root/build/pnr/$unit"
+  rm -rf "$work"
   mkdir -p "$work"
-  case "$unit" in
-    wz_seg) files="$root/rtl/common/wz_pkg.sv $(sed "s|^|$root/|" "$root/rtl/seg/seg.f" | tr '\n' ' ')" ;;
-    wz_crc) files="$root/rtl/common/wz_pkg.sv $root/rtl/crc/wz_crc.sv" ;;
-    *) echo "no file list for $unit"; exit 1 ;;
-  esac
-  (cd "$work" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
-    DESIGN_NAME="$unit" VERILOG_FILES="$files" WORK_HOME="$work" WZ_ROOT="$root" \
-    NUM_CORES="$(nproc)" finish > "$work/flow.log" 2>&1) || { echo "$unit: flow failed, see $work/flow.log"; exit 1; }
-  echo "$unit: flow finished"
+  files=$(unit_files "$unit")
+  top=$unit
+  if [[ -f "$root/syn/${unit}_pnr_top.sv" ]]; then
+    files="$files $root/syn/${unit}_pnr_top.sv"
+    top=${unit}_pnr_top
+  fi
+  git -C "$root" rev-parse --short HEAD > "$work/commit.txt"
+  git -C "$root" status --porcelain -- rtl syn >> "$work/commit.txt"
+  start=$(date +%s)
+
+  # SYNTHESIS AND SIZE CHECK
+  if ! run_flow synth; then
+    echo "$unit: synthesis failed, see $work/flow.log"
+    status=1
+    continue
+  fi
+  stat="$work/reports/asap7/$unit/base/synth_stat.txt"
+  cells=$(awk '/ cells$/ {print $1; exit}' "$stat")
+  if (( cells > max_cells )); then
+    echo "$unit: $cells cells exceed the layout budget of $max_cells, not placed"
+    status=1
+    continue
+  fi
+  utilization=$(core_utilization "$stat")
+  echo "$utilization" > "$work/utilization.txt"
+
+  # LAYOUT
+  if run_flow CORE_UTILIZATION="$utilization" finish; then
+    echo "$unit: flow finished at $utilization % utilization"
+  else
+    echo "$unit: flow failed, see $work/flow.log"
+    status=1
+  fi
+  echo "$(($(date +%s) - start))" > "$work/runtime_s.txt"
 done
+exit $status
