@@ -2,7 +2,7 @@
 # Places and routes each unit listed below with the stock OpenROAD flow.
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
-units=(${PNR_UNITS:-wz_crc wz_seg wz_ingress wz_dispatch wz_out wz_rr wz_harq wz_engine wz_jobq})
+units=(${PNR_UNITS:-wz_crc wz_ingress wz_out wz_dispatch wz_engine wz_rr wz_harq wz_seg wz_jobq})
 cores=${NUM_CORES:-4}
 max_cells=${PNR_MAX_CELLS:-35000}
 max_utilization=${PNR_MAX_UTILIZATION:-40}
@@ -72,7 +72,9 @@ for unit in "${units[@]}"; do
   echo "$utilization" > "$work/utilization.txt"
 
   # LAYOUT
-  if run_flow CORE_UTILIZATION="$utilization" finish; then
+  if run_flow CORE_UTILIZATION="$utilization" finish &&
+    run_flow CORE_UTILIZATION="$utilization" run RUN_SCRIPT="$root/syn/corner_slack.tcl" \
+      CORNER_SLACK_FILE="$work/corner_slack.txt"; then
     echo "$unit: flow finished at $utilization % utilization"
   else
     echo "$unit: flow failed, see $work/flow.log"
