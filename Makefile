@@ -9,7 +9,7 @@ TOP         := wz_top
 PYTHON      ?= python3
 export PYTHONDONTWRITEBYTECODE := 1
 
-.PHONY: ci all lint elab test test-unit test-model test-top slot fxp faults mutants formal coverage synth pnr clean
+.PHONY: ci all lint elab test test-unit test-model test-top slot fxp faults mutants formal coverage synth pnr pnr-report gl clean
 
 all: lint elab test
 
@@ -60,6 +60,15 @@ synth:
 
 pnr:
 	syn/run_pnr.sh
+	$(PYTHON) scripts/pnr_report.py
+
+pnr-report:
+	$(PYTHON) scripts/pnr_report.py
+
+# GATE LEVEL
+gl:
+	dv/macros/run.sh
+	dv/gl/run.sh
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,99 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_json(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    return json.loads(path.read_text())
+
+
+def metric(data, key, path):
+    if key not in data:
+        raise ReportError(f"no {key} in {path}")
+    return data[key]
+
+
+def corner_slacks(path, corners):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    found = {}
+    for line in path.read_text().splitlines():
+        match = re.fullmatch(r"corner (\w+) setup (-?[0-9.]+) hold (-?[0-9.]+)", line.strip())
+        if match:
+            found[match.group(1)] = (float(match.group(2)), float(match.group(3)))
+        elif not line.startswith("parasitics "):
+            raise ReportError(f"unparsed line '{line}' in {path}")
+    for corner in corners:
+        if corner not in found:
+            raise ReportError(f"no corner {corner} in {path}")
+    return found
+
+
+def unit_row(work, unit, corners):
+    logs = work / "logs" / "asap7" / unit / "base"
+    finish_path = logs / "6_report.json"
+    route_path = logs / "5_2_route.json"
+    finish = read_json(finish_path)
+    route = read_json(route_path)
+    row = {
+        "unit": unit,
+        "commit": (work / "commit.txt").read_text().split()[0] if (work / "commit.txt").is_file() else None,
+        "cells": metric(finish, "finish__design__instance__count__stdcell", finish_path),
+        "macros": metric(finish, "finish__design__instance__count__macros", finish_path),
+        "area": metric(finish, "finish__design__instance__area", finish_path),
+        "drc": metric(route, "detailedroute__route__drc_errors", route_path),
+        "wire": metric(route, "detailedroute__route__wirelength", route_path),
+        "slack": corner_slacks(work / "corner_slack.txt", corners),
+    }
+    runtime = work / "runtime_s.txt"
+    row["minutes"] = round(int(runtime.read_text()) / 60) if runtime.is_file() else None
+    if row["commit"] is None:
+        raise ReportError(f"missing {work / 'commit.txt'}")
+    return row
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("units", nargs="*", help="units to report, every unit under --build by default")
+    parser.add_argument("--build", default="build/pnr")
+    parser.add_argument("--corners", default="WC BC")
+    args = parser.parse_args()
+    build = Path(args.build)
+    corners = args.corners.split()
+    units = args.units
+    if not units and build.is_dir():
+        units = sorted(p.name for p in build.iterdir() if p.is_dir())
+    if not units:
+        print(f"no units under {build}")
+        return 1
+
+    slack_heads = [f"{c} {kind}" for c in corners for kind in ("setup", "hold")]
+    heads = ["unit", "commit", "cells", "macros", "area um2", *slack_heads, "DRC", "wire um", "minutes"]
+    print(" | ".join(heads))
+    failed = 0
+    for unit in units:
+        try:
+            row = unit_row(build / unit, unit, corners)
+        except (ReportError, ValueError, json.JSONDecodeError) as error:
+            print(f"{unit} | FAIL: {error}")
+            failed += 1
+            continue
+        slacks = [f"{row['slack'][c][i]:.1f}" for c in corners for i in (0, 1)]
+        print(" | ".join(str(v) for v in [unit, row["commit"], row["cells"], row["macros"], f"{row['area']:.1f}",
+                                          *slacks, row["drc"], row["wire"], row["minutes"]]))
+        if row["drc"] != 0 or min(min(s) for s in row["slack"].values()) < 0:
+            failed += 1
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
