@@ -14,8 +14,8 @@ module wz_ram_1rw #(
 
   // Arrays above the flow's memory limit go to one-port SRAM macros when the
   // layout define is set. Simulation keeps the behavioural model by default.
-  localparam int unsigned MacroMinBits = 4096;
 `ifdef WZ_ASAP7_MACROS
+  localparam int unsigned MacroMinBits = 4096;
   localparam bit UseMacros = (WIDTH * DEPTH) > MacroMinBits;
 `else
   localparam bit UseMacros = 1'b0;
