@@ -22,20 +22,26 @@ def metric(data, key, path):
     return data[key]
 
 
-def corner_slacks(path, corners):
+def signoff(path, corners):
     if not path.is_file():
         raise ReportError(f"missing {path}")
     found = {}
+    unrouted = None
     for line in path.read_text().splitlines():
-        match = re.fullmatch(r"corner (\w+) setup (-?[0-9.]+) hold (-?[0-9.]+)", line.strip())
-        if match:
-            found[match.group(1)] = (float(match.group(2)), float(match.group(3)))
-        elif not line.startswith("parasitics "):
+        corner = re.fullmatch(r"corner (\w+) setup (-?[0-9.]+) hold (-?[0-9.]+)", line.strip())
+        nets = re.fullmatch(r"unrouted (\d+)", line.strip())
+        if corner:
+            found[corner.group(1)] = (float(corner.group(2)), float(corner.group(3)))
+        elif nets:
+            unrouted = int(nets.group(1))
+        elif line != "parasitics spef":
             raise ReportError(f"unparsed line '{line}' in {path}")
     for corner in corners:
         if corner not in found:
             raise ReportError(f"no corner {corner} in {path}")
-    return found
+    if unrouted is None:
+        raise ReportError(f"no unrouted net count in {path}")
+    return found, unrouted
 
 
 def unit_row(work, unit, corners):
@@ -52,8 +58,8 @@ def unit_row(work, unit, corners):
         "area": metric(finish, "finish__design__instance__area", finish_path),
         "drc": metric(route, "detailedroute__route__drc_errors", route_path),
         "wire": metric(route, "detailedroute__route__wirelength", route_path),
-        "slack": corner_slacks(work / "corner_slack.txt", corners),
     }
+    row["slack"], row["unrouted"] = signoff(work / "corner_slack.txt", corners)
     runtime = work / "runtime_s.txt"
     row["minutes"] = round(int(runtime.read_text()) / 60) if runtime.is_file() else None
     if row["commit"] is None:
@@ -77,7 +83,7 @@ def main():
         return 1
 
     slack_heads = [f"{c} {kind}" for c in corners for kind in ("setup", "hold")]
-    heads = ["unit", "commit", "cells", "macros", "area um2", *slack_heads, "DRC", "wire um", "minutes"]
+    heads = ["unit", "commit", "cells", "macros", "area um2", *slack_heads, "DRC", "unrouted", "wire um", "minutes"]
     print(" | ".join(heads))
     failed = 0
     for unit in units:
@@ -89,8 +95,9 @@ def main():
             continue
         slacks = [f"{row['slack'][c][i]:.1f}" for c in corners for i in (0, 1)]
         print(" | ".join(str(v) for v in [unit, row["commit"], row["cells"], row["macros"], f"{row['area']:.1f}",
-                                          *slacks, row["drc"], row["wire"], row["minutes"]]))
-        if row["drc"] != 0 or min(min(s) for s in row["slack"].values()) < 0:
+                                          *slacks, row["drc"], row["unrouted"], row["wire"],
+                                          row["minutes"]]))
+        if row["drc"] != 0 or row["unrouted"] != 0 or min(min(s) for s in row["slack"].values()) < 0:
             failed += 1
     return 1 if failed else 0
 

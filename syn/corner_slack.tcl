@@ -17,4 +17,19 @@ foreach corner $::env(CORNERS) {
   set hold [sta::worst_slack -min -corner $corner]
   puts $out [format "corner %s setup %.1f hold %.1f" $corner $setup $hold]
 }
+
+# NETS WITHOUT ROUTING
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $out "unrouted $unrouted"
 close $out
