@@ -909,6 +909,71 @@ report and HARQ write response of the job. Hard bits of block r may be written
 before or after reports of earlier blocks; software must read neither until the
 completion is seen.
 
+Completion time
+---------------
+
+Every job is bounded in time, so that a fault at the inputs can never hold the
+rings. The completion of job *j* has its address accepted within T_job cycles
+of the later of two events: job *j* closing at the stream, and the address
+handshake of the completion of job *j* - 1. A job closes at the stream with the
+beat that gives it its last LLR, with its early TLAST, with the beat that closes
+it by policing rule 2, or when the inactivity timeout fires. The bound holds
+when both memories return read data and write responses within 100 cycles and
+accept a beat in at least four cycles of five on average.
+
+.. code-block:: text
+
+   T_job   = ceil(G / 16) + sum over blocks r of T_block(r) + 1000
+   T_block = MAX_ITER T_iter(r) + T_load + T_pass(r) + T_read + T_harq
+   T_iter  = T_rows(r) + 36 (ET syndrome or CRC) + T_read (ET CRC)
+   T_rows  = sum over the active rows m of block r of (d_m + 7)
+   T_pass  = T_rows(r) + 36
+   T_load  = N / Zc + 10
+   T_read  = K / Zc + ceil(K / 128) + 16
+   T_harq  = ceil(5/2 ceil(Ncb / Zc) (ceil(Zc / 32) + 1))
+
+For a rejected or DESC_ERR job T_job is 1,000 cycles. The terms are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Covers
+   * - ceil(G / 16)
+     - Zero fill of a job that closed early, at one beat of LLRs per cycle
+   * - d_m + 7
+     - Row m reads its d_m circulants at one per cycle (d_m is the number of
+       entries of the row in the base graph). A row can wait for the row ahead
+       to write back a column they share, and the loop from the last read of
+       one row to the first read of that column is seven cycles.
+   * - 36
+     - An iteration whose end must be decided drains the row pipeline. The 14
+       stages from the edge ROM to the hard-decision reduction, the write-back
+       of up to 19 circulants of the last row, one decision cycle and two
+       spare cycles.
+   * - T_pass
+     - The check-only pass, charged whether or not the last iteration
+       converged
+   * - T_load
+     - Eight cycles of setup and the load of N / Zc + 2 columns
+   * - T_read
+     - The K / Zc systematic columns at one per cycle, the CRC over K bits at
+       128 bits per cycle and 16 cycles of shifter, FIFO and CRC latency. It
+       is charged once for the final readout and per iteration for ET CRC.
+   * - T_harq
+     - Every line of the circular buffer read and written once, at four beats
+       in five cycles
+   * - 1,000
+     - The tail of the last block. Six dependent memory exchanges in combine
+       mode (header read, line reads, header with VALID 0, line writes, final
+       header, hard-bit and report writes) of at most 116 cycles each (100
+       cycles of latency and 16 of handshakes and internal latency), the last
+       block's hard bits and report at four beats in five cycles (84 cycles)
+       and the completion issue, rounded up.
+
+The sum over blocks charges every block to one engine and ignores the overlap
+of write-back with decoding, so the bound is loose for jobs of several blocks.
+
 Requests that meet
 ------------------
 

@@ -42,6 +42,7 @@ module wz_axi_mem
   int unsigned lat_min = 1;
   int unsigned lat_max = 1;
   int unsigned ready_pct = 100;
+  bit hold_writes = 0;  // AWREADY and WREADY low and no new write response
   int errors = 0;
 
   // COVERAGE COUNTERS
@@ -309,7 +310,7 @@ module wz_axi_mem
         void'(responses.pop_front());
       end
       if (!(rsp_o.b_valid && !req_i.b_ready)) begin
-        if (responses.size() > 0 && responses[0].ready_cycle <= cycle) begin
+        if (!hold_writes && responses.size() > 0 && responses[0].ready_cycle <= cycle) begin
           rsp_o.b_valid <= 1'b1;
           rsp_o.b.id    <= responses[0].id;
           rsp_o.b.resp  <= responses[0].resp;
@@ -320,10 +321,9 @@ module wz_axi_mem
 
       // Address and data acceptance
       rsp_o.ar_ready <= reads.size() < MAX_OUTSTANDING && $urandom_range(99) < ready_pct;
-      rsp_o.aw_ready <= writes.size() + responses.size() < MAX_OUTSTANDING && $urandom_range(
-          99
-      ) < ready_pct;
-      rsp_o.w_ready <= writes.size() > 0 && $urandom_range(99) < ready_pct;
+      rsp_o.aw_ready <= !hold_writes && writes.size() + responses.size() < MAX_OUTSTANDING &&
+          $urandom_range(99) < ready_pct;
+      rsp_o.w_ready <= !hold_writes && writes.size() > 0 && $urandom_range(99) < ready_pct;
     end
   end
 

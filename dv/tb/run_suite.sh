@@ -37,10 +37,19 @@ while read -r line; do
   fi
 done < "$list"
 
-if ! dv/tb/run_top.sh --build; then
-  echo "0 passed, ${#runs[@]} failed"
-  exit 1
+# BUILDS
+# Runs with +engines=1 use a second build with a one-engine design.
+builds=("")
+if printf '%s\n' "${runs[@]}" | grep -q -- '+engines=1'; then
+  builds+=(+engines=1)
 fi
+for variant in "${builds[@]}"; do
+  # shellcheck disable=SC2086
+  if ! dv/tb/run_top.sh --build $variant; then
+    echo "0 passed, ${#runs[@]} failed"
+    exit 1
+  fi
+done
 
 # RUNS
 run_one() {

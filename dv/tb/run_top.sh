@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Usage: dv/tb/run_top.sh TEST SEED [plusargs...]   or   dv/tb/run_top.sh --build
+# Usage: dv/tb/run_top.sh TEST SEED [plusargs...]   or   dv/tb/run_top.sh --build [+engines=1]
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
@@ -14,7 +14,19 @@ if [[ -n "${WZ_COVERAGE:-}" ]]; then
   coverage_flags=(--coverage-line --coverage-user)
   coverage_dirs=(dv/cov)
 fi
+# +engines=1 selects a second build of the testbench with a one-engine design.
+engines=2
+for argument in "$@"; do
+  [[ "$argument" == +engines=* ]] && engines=${argument#+engines=}
+done
 obj=$base/obj
+variant_flags=()
+if [[ "$engines" != 2 ]]; then
+  obj=$base/obj_engines$engines
+  # wz_dispatch gives WIDTHTRUNC warnings with one engine, and make lint covers only the
+  # default configuration, so they are waived in this build alone.
+  variant_flags=(-Wno-WIDTHTRUNC)
+fi
 binary=$obj/Vwz_tb
 sim_timeout=${TOP_TIMEOUT:-3600}
 
@@ -35,7 +47,7 @@ fi
 # SYMRSVDWORD: wz_pkg has a job table field named abort, which Verilator renames in C++.
 build() {
   mkdir -p "$obj"
-  exec 9> "$base/build.lock"
+  exec 9> "$obj.lock"
   flock 9
   if [[ -x "$binary" ]] && [[ -z "$(find rtl dv/tb dv/bfm "${coverage_dirs[@]}" -newer "$binary" -name '*.s[v]*' -print -quit)" ]] \
     && [[ -z "$(find rtl -newer "$binary" -name '*.f' -print -quit)" ]]; then
@@ -44,13 +56,13 @@ build() {
   echo "building $binary"
   verilator --binary --timing --assert \
     --x-assign unique --x-initial unique \
-    -Wno-SYMRSVDWORD "${coverage_flags[@]}" \
-    -j "$(nproc)" -Mdir "$obj" -o Vwz_tb \
-    -f rtl/wz.f "${sources[@]}" --top-module wz_tb > "$base/build.log" 2>&1
+    -Wno-SYMRSVDWORD -GENGINES="$engines" "${variant_flags[@]}" "${coverage_flags[@]}" \
+    -j "${JOBS:-$(nproc)}" -Mdir "$obj" -o Vwz_tb \
+    -f rtl/wz.f "${sources[@]}" --top-module wz_tb > "$obj.log" 2>&1
   local status=$?
   if [[ $status -ne 0 ]]; then
-    grep -E '^%(Error|Warning)' "$base/build.log" | head -20
-    echo "build failed, see $base/build.log"
+    grep -E '^%(Error|Warning)' "$obj.log" | head -20
+    echo "build failed, see $obj.log"
     return 1
   fi
   return 0

@@ -1,8 +1,18 @@
 // Top-level testbench that replays one model vector directory against wz_top.
-module wz_tb;
+module wz_tb #(
+    parameter int unsigned ENGINES = 2
+);
 
   import wz_pkg::*;
   import wz_tb_pkg::*;
+
+  function automatic wz_cfg_t design_cfg();
+    wz_cfg_t cfg = WZ_CFG_DEFAULT;
+    cfg.engines = $bits(cfg.engines)'(ENGINES);
+    return cfg;
+  endfunction
+
+  localparam wz_cfg_t CFG = design_cfg();
 
   localparam time HALF_PERIOD = 1302ps;
   localparam time QUARTER_PERIOD = 651ps;
@@ -59,6 +69,7 @@ module wz_tb;
   int            completion_fault = -1;  // completion entry whose first write fails
   bit            incremental;  // doorbell and CMPL_TAIL advanced during the run
   bit            check_balance;  // config key engine_balance
+  int unsigned   sys_write_hold;  // config key, cycles
 
   // TESTBENCH STATE
   logic          clk = 1'b0;
@@ -87,7 +98,7 @@ module wz_tb;
 
   // DESIGN
   wz_top #(
-      .CFG       (WZ_CFG_DEFAULT),
+      .CFG       (CFG),
       .llr_req_t (llr_req_t),
       .llr_rsp_t (llr_rsp_t),
       .sys_req_t (axi_sys_req_t),
@@ -352,6 +363,7 @@ module wz_tb;
         "harq_lat_max": harq_lat_max = value.atoi();
         "gap_pct": gap_pct = value.atoi();
         "engine_balance": check_balance = value.atoi() != 0;
+        "sys_write_hold": sys_write_hold = value.atoi();
         default: ;
       endcase
     end
@@ -691,30 +703,37 @@ module wz_tb;
 
   // ENGINE BALANCE
   // The one check that looks inside the design: block start and result handshakes of the
-  // two engines, to see that a two-block job uses both.
-  int unsigned engine_blocks         [2];
-  longint      engine_started        [2];
-  longint      block_cycles_max = 0;
-  longint      first_beat_cycle = -1;
-  longint      last_beat_cycle = -1;
-  longint      completion_cycle = -1;
+  // engines, to see that a two-block job uses both.
+  logic        [ENGINES-1:0] engine_start_fire;
+  logic        [ENGINES-1:0] engine_result_fire;
+  int unsigned               engine_blocks          [ENGINES];
+  longint                    engine_started         [ENGINES];
+  int unsigned               results_while_held = 0;
+  longint                    block_cycles_max = 0;
+  longint                    first_beat_cycle = -1;
+  longint                    last_beat_cycle = -1;
+  longint                    completion_cycle = -1;
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine_probe
+    assign engine_start_fire[e] = u_dut.g_engine[e].u_engine.start_valid_i &&
+        u_dut.g_engine[e].u_engine.start_ready_o;
+    assign engine_result_fire[e] = u_dut.g_engine[e].u_engine.res_valid_o &&
+        u_dut.g_engine[e].u_engine.res_ready_i;
+  end
 
   always @(posedge clk) begin
     if (release_sync[1]) begin
-      if (u_dut.g_engine[0].u_engine.start_valid_i && u_dut.g_engine[0].u_engine.start_ready_o) begin
-        engine_blocks[0]++;
-        engine_started[0] = cycle;
+      for (int e = 0; e < ENGINES; e++) begin
+        if (engine_start_fire[e]) begin
+          engine_blocks[e]++;
+          engine_started[e] = cycle;
+        end
+        if (engine_result_fire[e]) begin
+          if (cycle - engine_started[e] > block_cycles_max)
+            block_cycles_max = cycle - engine_started[e];
+          if (u_sys_mem.hold_writes) results_while_held++;
+        end
       end
-      if (u_dut.g_engine[1].u_engine.start_valid_i && u_dut.g_engine[1].u_engine.start_ready_o) begin
-        engine_blocks[1]++;
-        engine_started[1] = cycle;
-      end
-      if (u_dut.g_engine[0].u_engine.res_valid_o && u_dut.g_engine[0].u_engine.res_ready_i &&
-          cycle - engine_started[0] > block_cycles_max)
-        block_cycles_max = cycle - engine_started[0];
-      if (u_dut.g_engine[1].u_engine.res_valid_o && u_dut.g_engine[1].u_engine.res_ready_i &&
-          cycle - engine_started[1] > block_cycles_max)
-        block_cycles_max = cycle - engine_started[1];
       if (llr_req.tvalid && llr_rsp.tready) begin
         if (first_beat_cycle < 0) first_beat_cycle = cycle;
         last_beat_cycle = cycle;
@@ -731,19 +750,40 @@ module wz_tb;
     longint stream_cycles = last_beat_cycle - first_beat_cycle;
     longint job_cycles = completion_cycle - first_beat_cycle;
     longint bound = stream_cycles + 3 * block_cycles_max / 2;
+    if (ENGINES < 2) begin
+      fail("engine_balance needs a build with two engines");
+      return;
+    end
     $display("cover: engine blocks %0d and %0d, block %0d cycles, stream %0d, job %0d, bound %0d",
-             engine_blocks[0], engine_blocks[1], block_cycles_max, stream_cycles, job_cycles,
-             bound);
-    if (engine_blocks[0] != 1 || engine_blocks[1] != 1)
+             engine_blocks[0], engine_blocks[ENGINES-1], block_cycles_max, stream_cycles,
+             job_cycles, bound);
+    if (engine_blocks[0] != 1 || engine_blocks[ENGINES-1] != 1)
       fail("the two blocks did not go to different engines");
     if (completion_cycle < 0 || job_cycles >= bound)
       fail($sformatf("completion %0d cycles after the first beat, bound %0d", job_cycles, bound));
+  endtask
+
+  // OUTPUT BACK-PRESSURE
+  // The system write channel is held from its first address for sys_write_hold cycles,
+  // so that finished blocks pile up in the reorder buffer.
+  task automatic hold_system_writes();
+    if (sys_write_hold == 0) return;
+    while (!sys_req.aw_valid && !aborting) @(posedge clk);
+    u_sys_mem.hold_writes = 1;
+    $display("system writes held at cycle %0d for %0d cycles", cycle, sys_write_hold);
+    repeat (sys_write_hold) begin
+      if (aborting) break;
+      @(posedge clk);
+    end
+    u_sys_mem.hold_writes = 0;
+    $display("cover: %0d block results taken while system writes were held", results_while_held);
   endtask
 
   // MAIN SEQUENCE
   initial begin
     string expect_path;
     string timing_path;
+    int unsigned engines_asked;
 
     // Random initial state can leave the synchronized reset low from time zero, so a flop
     // with an asynchronous reset sees no falling edge and keeps its random value until the
@@ -757,6 +797,10 @@ module wz_tb;
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("axi_ready_pct=%d", axi_ready_pct));
     void'($value$plusargs("cmpl_fault=%d", completion_fault));
+    if ($value$plusargs("engines=%d", engines_asked) && engines_asked != ENGINES) begin
+      fail($sformatf("+engines=%0d given to a build with %0d engines", engines_asked, ENGINES));
+      finish_run(1);
+    end
     incremental = $test$plusargs("incremental");
     reset_mode  = $test$plusargs("reset_mid_traffic");
     if ($value$plusargs("timing_log=%s", timing_path)) begin
@@ -774,9 +818,10 @@ module wz_tb;
     read_config({vector_dir, "/config.txt"});
     load_vectors();
     if (errors > 0) finish_run(1);
-    $display("%s: %0d jobs, ring 2^%0d, gap %0d%%, sys latency %0d..%0d, harq latency %0d..%0d",
-             test_name, job_count, ring_log2, gap_pct, sys_lat_min, sys_lat_max, harq_lat_min,
-             harq_lat_max);
+    $display(
+        "%s: %0d jobs, ring 2^%0d, gap %0d%%, sys latency %0d..%0d, harq latency %0d..%0d, %0d engines",
+        test_name, job_count, ring_log2, gap_pct, sys_lat_min, sys_lat_max, harq_lat_min,
+        harq_lat_max, ENGINES);
 
     assert_reset(8);
     release_reset();
@@ -798,6 +843,7 @@ module wz_tb;
     fork
       run_job_set();
       run_aborts();
+      hold_system_writes();
     join
     if (check_balance) check_engine_balance();
     errors += u_checker.check_completions(u_sys_mem.write_log, job_count);

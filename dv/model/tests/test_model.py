@@ -222,6 +222,52 @@ def test_top_aborts():
     assert not head["valid"] and head["bitmap"] == 0
 
 
+def test_top_harq_write_errors():
+    for name in ("harq_wr_err_line", "harq_wr_err_header"):
+        run = gen_top.build(name, 1)
+        _, results, _, _ = run.evaluate()
+        flush, retx = results
+        assert [b["flags"] & top.BF_HARQ_WR_ERR for b in flush.reports] == [0, top.BF_HARQ_WR_ERR, 0]
+        assert flush.flags & top.JF_HARQ_WR_ERR
+        assert [b["flags"] & top.BF_PRIOR_ABSENT for b in retx.reports] == [0, top.BF_PRIOR_ABSENT, 0]
+
+
+def test_top_combine_dtx_keeps_image():
+    run = gen_top.build("combine_dtx", 1)
+    _, results, _, _ = run.evaluate()
+    image = harq.image_base(run.descriptors[0].harq_base, 1)
+    assert results[0].reports[1]["flags"] == top.BF_DTX | top.BF_NOT_DECODED
+    assert not any(image <= a < image + harq.STRIDE for a, _ in results[0].harq_writes)
+    assert not results[1].reports[1]["flags"] & top.BF_PRIOR_ABSENT
+
+
+def test_top_abort_rejected_and_mid_writeback():
+    run = gen_top.build("abort_rejected", 1)
+    _, results, dropped, _ = run.evaluate()
+    assert results[1].status == seg.ST_BAD_QM and results[1].flags == top.JF_ABORT_SEEN
+    assert dropped == {"recent": 7, "stray": 0} and results[2].status == seg.ST_OK
+
+    run = gen_top.build("abort_mid_writeback", 1)
+    mem, results, _, _ = run.evaluate()
+    assert results[0].status == seg.ST_ABORTED and results[0].masked_iterations
+    head = harq.unpack_header(mem.read(run.descriptors[0].harq_base, 32))
+    assert head["valid"] and not results[1].reports[0]["flags"] & top.BF_PRIOR_ABSENT
+
+
+def test_completion_bound():
+    assert top.row_degrees(0)[:5] == [19, 19, 19, 19, 3] and sum(top.row_degrees(0)) == 316
+    assert top.rows_cycles(0, (1 << 66) - 1) == 316 + 7 * 46
+    assert top.rows_cycles(0, 0) == 4 * (19 + 7)
+    desc = _good(et_mode=seg.ET_CRC, max_iter=2)
+    _, sg, _ = seg.validate(desc)
+    rows = top.rows_cycles(0, 0)
+    readout = sg.k // sg.zc + -(-sg.k // 128) + 16
+    lines = -(-sg.ncb // sg.zc) * (-(-sg.zc // 32) + 1)
+    expected = 2 * (rows + 36 + readout) + 8 + sg.n // sg.zc + 2 + rows + 36 + readout + -(-5 * lines // 2)
+    assert top.block_allowance(desc, sg, 0) == expected
+    assert top.job_allowance(desc, sg, [{"has_data": 0}]) == expected + desc.g // 16
+
+
 def test_engine_and_rr_generators():
     with tempfile.TemporaryDirectory() as out:
         summary = gen_engine.write_vectors(5, 40, out)

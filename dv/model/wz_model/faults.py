@@ -63,9 +63,8 @@ DTX_THRESH = 8
 TIMEOUT = 4000
 FOREIGN_TAG = 0x7F00
 
-# Completion-time bound per job, in cycles
-ITERATION_CYCLES = 500
-DRAIN_CYCLES = 4000
+# Completion-time bound per job, in cycles, without the decode allowance
+DRAIN_CYCLES = top.FIXED_DRAIN
 
 
 # JOB SPECIFICATIONS
@@ -361,15 +360,16 @@ def generate_batch(arguments):
     lines = []
     for index, (spec, res) in enumerate(zip(specs, results)):
         desc = faulted.descriptors[index]
-        decode = 0
+        allowance = 0
         if res.status in (seg.ST_OK, seg.ST_DECODE_FAIL, seg.ST_OUTPUT_ERR):
-            decode = len(res.reports) * desc.max_iter
+            _, sg, _ = seg.validate(desc, faulted.cfg.lanes)
+            allowance = top.job_allowance(desc, sg, res.reports)
         close = "timeout" if closing[index] is None else str(closing[index])
         lines.append(
-            f"{index} {spec['kind']} {spec['variant'] or '-'} {res.status:02x} {close} {decode}"
+            f"{index} {spec['kind']} {spec['variant'] or '-'} {res.status:02x} {close} {allowance}"
         )
     with open(os.path.join(out, "jobs.txt"), "w", encoding="ascii") as handle:
-        handle.write("# index kind variant status closing_beat decode_iterations\n")
+        handle.write("# index kind variant status closing_beat allowance_cycles\n")
         handle.write("".join(line + "\n" for line in lines))
     with open(os.path.join(out, "neighbours.txt"), "w", encoding="ascii") as handle:
         handle.write("# faulted_parity job_with_different_output\n")
@@ -409,9 +409,11 @@ def read_jobs(path):
         for line in handle:
             if line.startswith("#"):
                 continue
-            index, kind, variant, status, close, decode = line.split()
+            index, kind, variant, status, close, allowance = line.split()
             jobs.append(
-                dict(index=int(index), kind=kind, variant=variant, status=status, close=close, decode=int(decode))
+                dict(
+                    index=int(index), kind=kind, variant=variant, status=status, close=close, allowance=int(allowance)
+                )
             )
     return jobs
 
@@ -479,7 +481,7 @@ def check_batch(directory):
         else:
             reference = previous_reference
         previous_reference = reference
-        bound = job["decode"] * ITERATION_CYCLES + DRAIN_CYCLES
+        bound = job["allowance"] + DRAIN_CYCLES
         latency = None
         if index in completions:
             latency = completions[index] - max(reference, previous_completion)

@@ -29,6 +29,7 @@ class TopRun:
         self.aborts = []  # (tag, when, arg)
         self.hold = None  # stream position held until every abort is written
         self.engine_balance = False
+        self.sys_write_hold = 0  # cycles the system write channel is held from its first address
 
     # JOBS
 
@@ -209,7 +210,7 @@ class TopRun:
             if status == seg.ST_OK:
                 cycles += 2 * desc.g // top.BEAT_LLRS
                 cycles += sg.c * (desc.max_iter * 2500 + 40 * lat + 2000)
-        return cycles
+        return cycles + self.sys_write_hold
 
     def write(self, out):
         mem, results, dropped, beats = self.evaluate()
@@ -239,6 +240,8 @@ class TopRun:
             emit("config.txt", f"{key} {value}")
         if self.engine_balance:
             emit("config.txt", "engine_balance 1")
+        if self.sys_write_hold:
+            emit("config.txt", f"sys_write_hold {self.sys_write_hold}")
 
         files["mem_init.txt"] = []
         for index, desc in enumerate(self.descriptors):
@@ -588,6 +591,59 @@ def t_engine_balance(run):
     run.engine_balance = True
 
 
+def t_harq_wr_err_line(run):
+    desc, bits, _ = run.add_job(20496, rate=0.7, qm=4, process=0, ebn0=2.0)
+    run.faults.append(("slverr_harq", harq.image_base(desc.harq_base, 1) + harq.line_offset(5) + 40))
+    run.reprocess(desc, bits, rv=2, combine=1, qm=4, ebn0=3.0)
+    run.notes.append("a line write of block 1 fails, so job 1 must find block 1 without a valid prior")
+
+
+def t_harq_wr_err_header(run):
+    desc, bits, _ = run.add_job(20496, rate=0.7, qm=4, process=0, ebn0=2.0)
+    run.faults.append(("slverr_harq", harq.image_base(desc.harq_base, 1) + 8))
+    run.reprocess(desc, bits, rv=2, combine=1, qm=4, ebn0=3.0)
+    run.notes.append("the first header write of block 1 fails, so job 1 must find block 1 without a valid prior")
+
+
+def t_combine_dtx(run):
+    run.cfg.dtx_thresh = 12
+    bits = run.rng.integers(0, 2, 20496).astype(np.uint8)
+    desc, _, llrs = run.add_job(20496, rate=0.8, rv=2, combine=1, tb_bits=bits, process=0, amplitude=24.0)
+    run.preload_prior(desc, bits)
+    _, sg, _ = seg.validate(desc)
+    start = sg.e[0]
+    scaled = llrs.copy()
+    scaled[start : start + sg.e[1]] = np.round(scaled[start : start + sg.e[1]] / 8)
+    run.streams[-1] = run.beats(desc.tag, scaled)
+    run.reprocess(desc, bits, rv=3, combine=1, amplitude=24.0)
+    run.notes.append("block 1 of job 0 is DTX and keeps the preloaded image, which job 1 combines with")
+
+
+def t_rob_full(run):
+    run.latency = {"sys": (10, 40), "harq": (20, 60)}
+    run.add_job(100008, qm=8, rate=0.85, max_iter=3, et=seg.ET_OFF, ebn0=5.0)
+    run.sys_write_hold = 30000
+    run.notes.append("the system write channel is held from its first address, so finished blocks fill the reorder buffer")
+
+
+def t_abort_mid_writeback(run):
+    run.latency = {"sys": (10, 40), "harq": (150, 250)}
+    desc, bits, _ = run.add_job(8192, rate=0.5, max_iter=32, et=seg.ET_OFF, process=0)
+    run.abort(desc.tag, "harq_writes", 1)
+    run.reprocess(desc, bits, rv=2, combine=1)
+    run.notes.append("job 0 is aborted once its first header write is answered, with its line writes in flight")
+
+
+def t_abort_rejected(run):
+    run.add_job(8192, rate=0.6, max_iter=32, et=seg.ET_OFF)
+    rejected, _, _ = run.add_job(1000, override={"qm": 3}, expect_ok=False)
+    run.streams[-1] = run.beats(rejected.tag, run.rng.integers(-128, 128, 160))
+    run.add_job(2000, bg2=1, rate=0.5)
+    run.hold = run.stream_offset(1) + 3
+    run.abort(rejected.tag, "beats", run.hold)
+    run.notes.append("job 1 is rejected and aborted after 3 of its 10 beats, the rest are dropped")
+
+
 TESTS = {
     "smoke": t_smoke,
     "qm_layers_rv": t_qm_layers_rv,
@@ -621,6 +677,12 @@ TESTS = {
     "abort_unknown_tag": t_abort_unknown_tag,
     "r2_4_same_base_flush": t_r2_4_same_base_flush,
     "engine_balance": t_engine_balance,
+    "harq_wr_err_line": t_harq_wr_err_line,
+    "harq_wr_err_header": t_harq_wr_err_header,
+    "combine_dtx": t_combine_dtx,
+    "rob_full": t_rob_full,
+    "abort_mid_writeback": t_abort_mid_writeback,
+    "abort_rejected": t_abort_rejected,
 }
 
 

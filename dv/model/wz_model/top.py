@@ -4,7 +4,7 @@ import struct
 
 import numpy as np
 
-from . import crc, harq, ldpc, rm, scramble, seg
+from . import crc, harq, ldpc, rm, scramble, seg, tables
 
 # Job flags
 JF_TRUNCATED = 1 << 0
@@ -32,6 +32,14 @@ BEAT_LLRS = 16
 MASK_NO_ITERATIONS = 0xC0  # ITERATIONS sits in bits [5:0] of report byte 0 and completion byte 6
 JOB_SLOTS = 8
 RECENT_TAGS = 8
+
+# Completion-time bound, interface specification section "Completion time"
+ROW_OVERHEAD = 7
+DECISION_DRAIN = 36
+READOUT_LATENCY = 16
+SETUP_CYCLES = 8
+CRC_BITS_PER_CYCLE = 128
+FIXED_DRAIN = 1000
 
 
 @dataclasses.dataclass
@@ -301,7 +309,7 @@ def decode_job(desc, sg, stream, cfg, mem, faults, result, aborted=False):
         if aborted:
             blocks_hard.append(np.zeros(sg.kp - sg.l_cb, dtype=np.uint8))
             flags |= BF_ABORTED | BF_NOT_DECODED
-            result.reports.append(report(0, 0, 0, flags, r, sat_cnt, mag_sum, e, False))
+            result.reports.append(report(0, 0, 0, flags, r, sat_cnt, mag_sum, e, False, has_data))
             result.reports[-1]["masked"] = bool(received.all())
             passed_all = False
             continue
@@ -326,7 +334,9 @@ def decode_job(desc, sg, stream, cfg, mem, faults, result, aborted=False):
         else:
             passed = res.crc_ok
         passed_all &= bool(passed)
-        result.reports.append(report(res.iterations, res.syn_ok, res.crc_ok, flags, r, sat_cnt, mag_sum, e, passed))
+        result.reports.append(
+            report(res.iterations, res.syn_ok, res.crc_ok, flags, r, sat_cnt, mag_sum, e, passed, has_data)
+        )
         blocks_hard.append(res.hard[: sg.kp - sg.l_cb])
 
     tb_bits = np.concatenate(blocks_hard)
@@ -339,7 +349,7 @@ def decode_job(desc, sg, stream, cfg, mem, faults, result, aborted=False):
     return tb_pass
 
 
-def report(iterations, syn_ok, crc_ok, flags, r, sat_cnt, mag_sum, e, passed):
+def report(iterations, syn_ok, crc_ok, flags, r, sat_cnt, mag_sum, e, passed, has_data=0):
     word0 = (iterations & 0x3F) | syn_ok << 6 | crc_ok << 7 | (flags & 0xFF) << 8 | (r & 0xFF) << 16
     return {
         "iterations": iterations,
@@ -348,6 +358,7 @@ def report(iterations, syn_ok, crc_ok, flags, r, sat_cnt, mag_sum, e, passed):
         "flags": flags,
         "passed": bool(passed),
         "masked": False,
+        "has_data": has_data,
         "bytes": struct.pack("<4I", word0, sat_cnt & 0xFFFFFF, mag_sum & 0xFFFFFFFF, e & 0xFFFFFF),
     }
 
@@ -400,6 +411,50 @@ def write_header(desc, sg, r, valid, bitmap, mem, faults, result):
     addr = harq.image_base(desc.harq_base, r)
     mem.headers.add(addr)
     return write_harq(addr, raw, mem, faults, result)
+
+
+# COMPLETION TIME
+
+
+def row_degrees(bg2):
+    degrees = collections.Counter(row for row, _, _ in tables.base_graph(bg2))
+    return [degrees[row] for row in range(tables.graph_dims(bg2)[0])]
+
+
+def rows_cycles(bg2, has_data):
+    """Cycles of one pass over the active rows."""
+    degrees = row_degrees(bg2)
+    return sum(degrees[row] + ROW_OVERHEAD for row in ldpc.active_rows(bg2, has_data))
+
+
+def readout_cycles(sg):
+    return sg.k // sg.zc + -(-sg.k // CRC_BITS_PER_CYCLE) + READOUT_LATENCY
+
+
+def harq_cycles(sg):
+    """Every line of the circular buffer read and written at four beats in five cycles."""
+    lines = -(-sg.ncb // sg.zc)
+    beats = -(-sg.zc // harq.BEAT_BYTES) + 1
+    return -(-5 * 2 * lines * beats // 4)
+
+
+def block_allowance(desc, sg, has_data):
+    """Allowance of one block: iterations, load, check pass, readout and HARQ lines."""
+    rows = rows_cycles(desc.bg2, has_data)
+    iteration = rows
+    if desc.et_mode != seg.ET_OFF:
+        iteration += DECISION_DRAIN
+    if desc.et_mode == seg.ET_CRC:
+        iteration += readout_cycles(sg)
+    load = SETUP_CYCLES + sg.n // sg.zc + 2
+    check = rows + DECISION_DRAIN
+    return desc.max_iter * iteration + load + check + readout_cycles(sg) + harq_cycles(sg)
+
+
+def job_allowance(desc, sg, reports):
+    """The completion-time bound of an accepted job without the fixed drain."""
+    stream = -(-desc.g // BEAT_LLRS)
+    return stream + sum(block_allowance(desc, sg, b["has_data"]) for b in reports)
 
 
 # JOB LEVEL
