@@ -12,8 +12,10 @@ Testbench
 ---------
 
 The testbench is module-based SystemVerilog with tasks and runs on Verilator
-with ``--timing --assert``. It is built once into ``build/top/obj`` from
-``rtl/wz.f`` and the files below.
+with ``--timing --assert``. It is built into ``build/top/obj`` from
+``rtl/wz.f`` and the files below. A second build in ``build/top/obj_engines1``
+sets the testbench parameter ``ENGINES`` to 1, which gives ``wz_top`` a
+configuration with ``CFG.engines`` = 1. Runs with ``+engines=1`` use it.
 
 .. list-table::
    :header-rows: 1
@@ -88,7 +90,10 @@ each high with probability ``axi_ready_pct`` (80 by default). WREADY is held
 low until the burst's address has been accepted. A burst that holds a
 ``faults.txt`` address is answered with SLVERR on its first access only. An
 errored read returns random data, and an errored write still stores its data,
-as the model assumes for HARQ lines.
+as the model assumes for HARQ lines. With ``sys_write_hold N`` in
+``config.txt`` the system memory holds AWREADY and WREADY low and raises no
+write response for N cycles, counted from the first write address the block
+offers.
 
 Memory is a sparse byte array. Every burst is recorded with its address, beat
 and byte counts, response and the cycles of its address handshake and, for
@@ -298,6 +303,30 @@ and the reset test.
        second that must report PRIOR_ABSENT
    * - ``engine_balance``
      - Two-block job split over both engines, completion time bound
+   * - ``harq_wr_err_line``, ``harq_wr_err_header``
+     - Three-block flush job with SLVERR on a line write or on the first header
+       write of block 1, so block 1 reports HARQ_WR_ERR and ends with an
+       invalid header. A combine retransmission then finds no prior for
+       block 1 (PRIOR_ABSENT) and combines blocks 0 and 2.
+   * - ``combine_dtx``
+     - Three-block combine job against a valid prior whose block 1 is DTX. The
+       block is not decoded and its image is kept, and a second retransmission
+       combines with that image.
+   * - ``rob_full``
+     - Twelve-block job with the system write channel held for 30,000 cycles
+       from its first address, so finished blocks take every reorder entry
+       before any output leaves. Order and content are checked after release.
+   * - ``abort_mid_writeback``
+     - Single-block flush job at 32 iterations aborted once its first header
+       write is answered, with its line writes in flight. A combine job on the
+       same HARQ base follows and must find the image complete.
+   * - ``abort_rejected``
+     - A job rejected with BAD_QM, aborted after 3 of its 10 beats while the
+       job before it decodes. It keeps its status, gets ABORT_SEEN, and its
+       remaining beats are dropped without counting.
+   * - ``+engines=1`` on ``smoke``, ``dr1_combine_load`` and ``abort_mid_block``
+     - The one-engine build: a single block, a three-block combine job under
+       HARQ latency and an abort in mid-block
    * - ``reset_mid_traffic``
      - Reset during traffic, then a clean replay
    * - ``+incremental`` on tests with complete streams
@@ -384,6 +413,10 @@ It writes the vectors to ``build/top/TEST_SEED`` through
      - Adds a fault on completion entry N to the system memory. The expected
        memory is unchanged, because the completion is written again after
        RESTART. Exactly one restart is required.
+   * - ``+engines=1``
+     - off
+     - Selects the one-engine build. A binary of the other build stops at once
+       when given this setting.
    * - ``+timing_log=FILE``
      - off
      - Writes ``beat N CYCLE`` for every accepted stream beat and ``cmpl N
@@ -773,13 +806,15 @@ bound is taken from the later of that beat and the previous completion:
 
 .. code-block:: text
 
-   T_cmpl(j) - max(T_close(j), T_cmpl(j - 1)) <= C * MAX_ITER * 500 + 4000 cycles
+   T_cmpl(j) - max(T_close(j), T_cmpl(j - 1)) <= T_job(j)
 
-The decode term is zero for a rejected or DESC_ERR job. 500 cycles per
-iteration covers the 425 measured on the engine for BG1 with every row
-active. The drain of 4,000 cycles covers the HARQ reads and writes, the load
-and readout, the output writes and the completion write at the longest memory
-latencies of the testbench.
+T_job is the completion-time bound of the interface specification (section
+*Completion time*). The generator computes it per job with
+``top.job_allowance``, which takes the active rows of every block from the
+model, and writes the allowance without the fixed drain of 1,000 cycles to
+``jobs.txt``. The testbench memories stay inside the conditions of the bound,
+with latencies of 10 to 40 cycles on the system port and 20 to 100 on the
+HARQ port and READY or RVALID in 80 % of cycles.
 
 The neighbour property is checked in the model. Each batch is built once
 without faults and twice with faults on the even or on the odd jobs only.
@@ -823,11 +858,15 @@ BATCHES x 20 jobs are checked.
 Result
 ~~~~~~
 
-``dv/tb/run_faults.sh`` at the defaults ends with ``2000 passed, 0 failed``
-(100 %). Every job completed with the model's status and bytes within the
-bound, and the longest completion time beyond the decode allowance was 782
-cycles. The model shows no neighbour difference. The latency column is the
-largest completion time minus the decode allowance, in cycles.
+We ran ``make faults`` (``dv/tb/run_faults.sh`` with ``JOBS=3``) at the
+defaults. It ends with ``2000 passed, 0 failed`` (100 %). Every job completed
+with the model's status and bytes within its bound T_job. The latency column
+is the largest completion time minus the allowance, that is the part of the
+fixed drain of 1,000 cycles that a job used, so a negative value means the job
+finished inside its allowance alone. The closest job used 66 % of its bound
+(an ``early_tlast`` job of batch 64, 1,868 of 2,811 cycles), and the longest
+tail beyond the allowance was 127 cycles, on a DESC_ERR job. The model shows no
+neighbour difference.
 
 .. list-table::
    :header-rows: 1
@@ -847,43 +886,43 @@ largest completion time minus the decode allowance, in cycles.
    * - ``dtx``
      - 164
      - 164
-     - -834
+     - -558
    * - ``early_tlast``
      - 171
      - 171
-     - 175
+     - 57
    * - ``foreign_tag``
      - 184
      - 184
-     - 402
+     - -350
    * - ``lost_stream``
      - 36
      - 36
-     - -954
+     - -559
    * - ``overrun``
      - 194
      - 194
-     - 330
+     - -470
    * - ``slverr_hard_bits``
      - 175
      - 175
-     - 414
+     - -434
    * - ``slverr_harq_read``
      - 149
      - 149
-     - 60
+     - -624
    * - ``stale_harq_id``
      - 175
      - 175
-     - 687
+     - -693
    * - ``stale_header_crc``
      - 181
      - 181
-     - 782
+     - -645
    * - ``stale_line_crc``
      - 198
      - 198
-     - 289
+     - -607
 
 Before the fix of the HARQ line issuer after a context ring wrap, the same
 batches stopped at design assertions in 18 of 100 batches (``wz_dispatch``:

@@ -322,7 +322,9 @@ module wz_axi_mem
       // Address and data acceptance
       rsp_o.ar_ready <= reads.size() < MAX_OUTSTANDING && $urandom_range(99) < ready_pct;
       rsp_o.aw_ready <= !hold_writes && writes.size() + responses.size() < MAX_OUTSTANDING &&
-          $urandom_range(99) < ready_pct;
+          $urandom_range(
+          99
+      ) < ready_pct;
       rsp_o.w_ready <= !hold_writes && writes.size() > 0 && $urandom_range(99) < ready_pct;
     end
   end

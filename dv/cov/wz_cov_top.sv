@@ -1,7 +1,9 @@
 // Cover points of the test plan, bound into wz_top in the coverage build only.
 module wz_cov_top
   import wz_pkg::*;
-(
+#(
+    parameter int unsigned ENGINES = 2
+) (
     input logic clk,
     input logic rst_sync_n,
     input wz_job_t [NUM_SLOTS-1:0] job_table,
@@ -15,11 +17,11 @@ module wz_cov_top
     input logic irq_o,
     input logic [SLOT_W-1:0] cmpl_start_slot,
     input logic cmpl_start_valid,
-    input logic [1:0] eng_start_valid,
-    input logic [1:0] eng_start_ready,
-    input wz_eng_result_t [1:0] res,
-    input logic [1:0] res_valid,
-    input logic [1:0] res_ready,
+    input logic [ENGINES-1:0] eng_start_valid,
+    input logic [ENGINES-1:0] eng_start_ready,
+    input wz_eng_result_t [ENGINES-1:0] res,
+    input logic [ENGINES-1:0] res_valid,
+    input logic [ENGINES-1:0] res_ready,
     input wz_blk_ready_t wb_req,
     input logic wb_req_valid,
     input logic wb_req_ready,
@@ -44,17 +46,17 @@ module wz_cov_top
   assign cmpl_accepted = cmpl_start_valid && cmpl_job.accepted;
 
   // BLOCK RESULTS AND HARQ OUTCOMES
-  logic [1:0] result_fire;
-  logic [1:0] early_stop;
-  logic       harq_fire;
-  logic       harq_combine;
-  logic       wb_fire;
-  logic       wb_combine;
-  logic       wb_dtx;
-  logic       wb_skip;
-  logic       jobs_full;
+  logic [ENGINES-1:0] result_fire;
+  logic [ENGINES-1:0] early_stop;
+  logic               harq_fire;
+  logic               harq_combine;
+  logic               wb_fire;
+  logic               wb_combine;
+  logic               wb_dtx;
+  logic               wb_skip;
+  logic               jobs_full;
 
-  for (genvar e = 0; e < 2; e++) begin : g_result
+  for (genvar e = 0; e < ENGINES; e++) begin : g_result
     wz_job_t job;
     assign job = job_table[res[e].info.tag.slot];
     assign result_fire[e] = res_valid[e] && res_ready[e];
@@ -155,8 +157,10 @@ module wz_cov_top
 
   // ENGINES, QUEUES AND RING
   `WZ_COVER(cover_engine_0, eng_start_valid[0] && eng_start_ready[0])
-  `WZ_COVER(cover_engine_1, eng_start_valid[1] && eng_start_ready[1])
-  `WZ_COVER(cover_engines_together, !eng_start_ready[0] && !eng_start_ready[1])
+  if (ENGINES > 1) begin : g_second_engine
+    `WZ_COVER(cover_engine_1, eng_start_valid[1] && eng_start_ready[1])
+    `WZ_COVER(cover_engines_together, !eng_start_ready[0] && !eng_start_ready[1])
+  end
   `WZ_COVER(cover_rob_full, &rob_allocated)
   `WZ_COVER(cover_job_table_full, jobs_full)
   `WZ_COVER(cover_ring_halted, $fell(regs.rings_running))
@@ -166,7 +170,9 @@ module wz_cov_top
 
 endmodule
 
-bind wz_top wz_cov_top u_cov_top (
+bind wz_top wz_cov_top #(
+    .ENGINES(CFG.engines)
+) u_cov_top (
     .*,
     .cmpl_status  (u_out.u_cmpl.status),
     .rob_allocated(u_out.u_rob.allocated_q),
