@@ -42,8 +42,9 @@ slot:
 faults:
 	dv/tb/run_faults.sh
 
+# One BLAS thread per worker, because the script runs its own four processes
 fxp:
-	cd dv/model && $(PYTHON) -m wz_model.fxp --out ../../build/fxp
+	cd dv/model && OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1 $(PYTHON) -m wz_model.fxp --out $(abspath $(BUILD))/fxp
 
 formal:
 	dv/formal/run.sh

@@ -5,9 +5,11 @@ import pathlib
 import re
 import subprocess
 
+from run_mutants import locate, neighbours
+
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants/mutants.tsv"
-HEADER = "id\tfile\tline\tclass\told\tnew\ttest\n"
+HEADER = "id\tfile\tline\tclass\told\tnew\ttest\tabove1\tabove2\tbelow1\tbelow2\n"
 
 # Fixed operator list, tried in this order on each drawn line.
 OPERATORS = [
@@ -51,6 +53,7 @@ def candidates():
             text = path.read_text().splitlines()
             if text and "generated" in text[0].lower():
                 continue
+            rel = str(path.relative_to(ROOT))
             in_checks = False
             for number, line in enumerate(text, start=1):
                 if "ifndef SYNTHESIS" in line:
@@ -64,9 +67,13 @@ def candidates():
                 code = line.split("//")[0]
                 for old, new in OPERATORS:
                     if old in code:
+                        above, below = neighbours(text, number - 1)
+                        row = [rel, str(number), "", line.strip(), "", "", *above, *below]
+                        # A line that its runner could not tell from a twin is never drawn.
+                        if locate(text, ["", *row]) != (number - 1, ""):
+                            break
                         kind = "control" if CONTROL.search(code) else "data"
-                        rel = path.relative_to(ROOT)
-                        rows.append((str(rel), number, kind, old, new, UNIT_TEST[unit]))
+                        rows.append((rel, number, kind, old, new, UNIT_TEST[unit], above, below))
                         break
     return rows
 
@@ -79,34 +86,42 @@ def shuf_pick(items, count, seed):
     return [items[int(i)] for i in picked]
 
 
+def drawn_lines():
+    """Files and present line numbers of the rows already in the table."""
+    taken = set()
+    next_id = 1
+    for row in TABLE.read_text().splitlines()[1:]:
+        fields = row.split("\t")
+        next_id = max(next_id, int(fields[0][1:]) + 1)
+        path = ROOT / fields[1]
+        if path.is_file():
+            index, _ = locate(path.read_text().split("\n"), fields)
+            if index is not None:
+                taken.add((fields[1], index + 1))
+    return taken, next_id
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--seed", type=int, default=20261220)
-    parser.add_argument("--control", type=int, default=15)
-    parser.add_argument("--data", type=int, default=15)
+    parser.add_argument("--seed", type=int, required=True, help="new for every draw, given in the commit message")
+    parser.add_argument("--count", type=int, default=6, help="rows to add, half of them control")
     args = parser.parse_args()
 
-    existing = set()
-    next_id = 1
-    if TABLE.exists():
-        for row in TABLE.read_text().splitlines()[1:]:
-            fields = row.split("\t")
-            existing.add((fields[1], int(fields[2])))
-            next_id = max(next_id, int(fields[0][1:]) + 1)
-    else:
+    if not TABLE.exists():
         TABLE.write_text(HEADER)
-
-    rows = [r for r in candidates() if (r[0], r[1]) not in existing]
+    taken, next_id = drawn_lines()
+    rows = [r for r in candidates() if (r[0], r[1]) not in taken]
     control = [r for r in rows if r[2] == "control"]
     data = [r for r in rows if r[2] == "data"]
-    chosen = shuf_pick(control, args.control, args.seed) + shuf_pick(data, args.data, args.seed + 1)
+    chosen = shuf_pick(control, args.count // 2, args.seed) + shuf_pick(data, args.count - args.count // 2, args.seed + 1)
 
+    # APPEND
     with TABLE.open("a") as table:
-        for file, number, kind, old, new, test in chosen:
+        for file, number, kind, old, new, test, above, below in chosen:
             line = (ROOT / file).read_text().splitlines()[number - 1]
-            old_text = line.strip()
-            new_text = line.replace(old, new, 1).strip()
-            table.write(f"M{next_id:02d}\t{file}\t{number}\t{kind}\t{old_text}\t{new_text}\t{test}\n")
+            fields = [f"M{next_id:02d}", file, str(number), kind, line.strip(), line.replace(old, new, 1).strip(), test]
+            table.write("\t".join(fields + above + below) + "\n")
+            print("\t".join(fields[:4]))
             next_id += 1
 
 

@@ -12,6 +12,49 @@ TABLE = ROOT / "dv/mutants/mutants.tsv"
 WAIVERS = ROOT / "dv/mutants/waivers.tsv"
 WORK = ROOT / "build/mutants"
 RESULT = re.compile(r"^(\d+) passed, (\d+) failed", re.M)
+COLUMNS = 11  # id, file, line, class, old, new, test, two lines above, two below
+CONTEXT = 2  # code lines compared above and below a row's line
+
+
+def is_code(text):
+    stripped = text.strip()
+    return bool(stripped) and not stripped.startswith("//")
+
+
+def neighbours(lines, index):
+    """Nearest code lines above (nearest first) and below a line, stripped."""
+    above = [t.strip() for t in reversed(lines[:index]) if is_code(t)][:CONTEXT]
+    below = [t.strip() for t in lines[index + 1 :] if is_code(t)][:CONTEXT]
+    above += [""] * (CONTEXT - len(above))
+    below += [""] * (CONTEXT - len(below))
+    return above, below
+
+
+def locate(lines, row):
+    """Index of a row's line in the present file, or None with the reason.
+
+    A line counts as the drawn one when its text and its four neighbouring
+    code lines match those recorded for the row. One neighbour may differ when
+    the text occurs only once in the file. The text alone is not enough because
+    lines such as `tready = 1'b1;` repeat within one file.
+    """
+    recorded = row[7:11]
+    best, chosen, count = -1, [], 0
+    for index, text in enumerate(lines):
+        if text.strip() != row[4]:
+            continue
+        count += 1
+        above, below = neighbours(lines, index)
+        score = sum(a == b for a, b in zip(above + below, recorded))
+        if score > best:
+            best, chosen = score, [index]
+        elif score == best:
+            chosen.append(index)
+    if best < (2 * CONTEXT if count > 1 else 2 * CONTEXT - 1):
+        return None, "line gone"
+    if len(chosen) > 1:
+        return None, "line ambiguous"
+    return chosen[0], ""
 
 
 def copy_tree(dest):
@@ -36,18 +79,17 @@ def command_for(test):
 
 
 def run_one(row, timeout):
-    ident, file, line, _kind, old, new, test = row
+    ident, file, _line, _kind, _old, new, test = row[:7]
     dest = WORK / ident
     shutil.rmtree(dest, ignore_errors=True)
     copy_tree(dest)
     path = dest / file
+    if not path.is_file():
+        return ident, "line gone", "file gone"
     lines = path.read_text().split("\n")
-    # Edits above a row move its line, so the row follows its text to the
-    # nearest place where it still stands.
-    matches = [i for i, text in enumerate(lines) if text.strip() == old]
-    if not matches:
-        return ident, "line gone", ""
-    index = min(matches, key=lambda i: abs(i - (int(line) - 1)))
+    index, reason = locate(lines, row)
+    if index is None:
+        return ident, reason, ""
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new
     path.write_text("\n".join(lines))
@@ -73,16 +115,39 @@ def run_one(row, timeout):
     return ident, "survived", "no result line"
 
 
+def read_table():
+    rows = [r.split("\t") for r in TABLE.read_text().splitlines()[1:] if r.strip()]
+    for row in rows:
+        if len(row) != COLUMNS:
+            raise SystemExit(f"{TABLE.name}: row {row[0]} has {len(row)} columns, not {COLUMNS}")
+    return rows
+
+
+def show_locations(rows):
+    for row in rows:
+        path = ROOT / row[1]
+        if not path.is_file():
+            print(f"{row[0]} line gone file gone")
+            continue
+        index, reason = locate(path.read_text().split("\n"), row)
+        print(f"{row[0]} {row[1]}:{index + 1}" if index is not None else f"{row[0]} {reason}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="", help="comma list of tests to run, e.g. unit:seg,unit:crc")
+    parser.add_argument("--ids", default="", help="comma list of rows to run, e.g. M19,M28")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--locate", action="store_true", help="print where each row applies and run nothing")
     args = parser.parse_args()
     enabled = set(filter(None, args.units.split(",")))
+    idents = set(filter(None, args.ids.split(",")))
 
-    rows = [r.split("\t") for r in TABLE.read_text().splitlines()[1:] if r.strip()]
-    rows = [r for r in rows if not enabled or r[6] in enabled]
+    rows = [r for r in read_table() if (not enabled or r[6] in enabled) and (not idents or r[0] in idents)]
+    if args.locate:
+        show_locations(rows)
+        return 0
     waived = set()
     if WAIVERS.exists():
         waived = {r.split("\t")[0] for r in WAIVERS.read_text().splitlines()[1:] if r.strip()}
@@ -94,6 +159,12 @@ def main():
                 outcome = "waived"
             print(f"{ident} {outcome} {detail}".rstrip(), flush=True)
             results.append(outcome)
+
+    # SUMMARY
+    # A row whose line is gone or ambiguous was not run, so it counts against the
+    # table until it is removed, like a build error or a time-out.
+    counts = {outcome: results.count(outcome) for outcome in dict.fromkeys(results)}
+    print(", ".join(f"{count} {outcome}" for outcome, count in counts.items()))
     killed = results.count("killed") + results.count("waived")
     other = len(results) - killed
     print(f"{killed} passed, {other} failed")

@@ -24,13 +24,23 @@ ITERATIONS = 8
 LLR_SCALE = 8  # int8 LSBs per unit of LLR
 OFFSET = 2  # model offset, in LSBs (0.25 in LLR units)
 FILLER_LLR = 1000.0
-FLOAT_ALGORITHM = None  # py3gpp default unless --algorithm is given
 TARGET_BLER = 0.1
 MAX_LOSS_DB = 0.3
 PILOT_STEP_DB = 0.5
-PILOT_POINTS = 8
+PILOT_POINTS = 5
 SWEEP_STEP_DB = 0.2
-SWEEP_POINTS = 5
+EXTEND_ROUNDS = 4
+MAX_JOBS = 4
+
+# py3gpp 0.6.0 runs the same layered min-sum for every option except that
+# "Normalized min-sum" scales both minima by ScalingFactor. "Offset min-sum"
+# never applies its Offset, so it is run and reported but matches the default.
+REFERENCES = {
+    "default": {},
+    "normalized": {"Algorithm": "Normalized min-sum"},
+    "offset": {"Algorithm": "Offset min-sum"},
+}
+DECODERS = ("model",) + tuple(REFERENCES)
 
 
 class Link:
@@ -81,13 +91,12 @@ class Link:
             llrs.append(llr)
         return block[: self.kp].astype(np.uint8), llrs
 
-    def decode_float(self, llrs):
+    def decode_float(self, llrs, reference):
         soft = np.zeros(self.n)
         for positions, llr in zip(self.positions, llrs):
             np.add.at(soft, positions, llr)
         soft[self.filler[0] : self.filler[1]] = FILLER_LLR
-        options = {"Algorithm": FLOAT_ALGORITHM} if FLOAT_ALGORITHM else {}
-        hard, _ = nrLDPCDecode(soft[:, None], 2 if self.bg2 else 1, ITERATIONS, **options)
+        hard, _ = nrLDPCDecode(soft[:, None], 2 if self.bg2 else 1, ITERATIONS, **REFERENCES[reference])
         return hard[: self.kp, 0]
 
     def decode_fixed(self, llrs):
@@ -111,28 +120,51 @@ def run_chunk(task):
     link = _LINKS.setdefault(name, Link(name))
     rng = np.random.default_rng([seed, int(round(snr_db * 1000)) + 100000])
     errors = {decoder: 0 for decoder in decoders}
+    differ = 0
     for _ in range(count):
         sent, llrs = link.transmit(rng, snr_db)
-        if "model" in decoders:
-            errors["model"] += int(not np.array_equal(link.decode_fixed(llrs), sent))
-        if "py3gpp" in decoders:
-            errors["py3gpp"] += int(not np.array_equal(link.decode_float(llrs), sent))
-    return name, snr_db, errors, count
+        hard = {}
+        for decoder in decoders:
+            if decoder == "model":
+                hard[decoder] = link.decode_fixed(llrs)
+            else:
+                hard[decoder] = link.decode_float(llrs, decoder)
+            errors[decoder] += int(not np.array_equal(hard[decoder], sent))
+        if "default" in hard and "offset" in hard:
+            differ += int(not np.array_equal(hard["default"], hard["offset"]))
+    return name, snr_db, errors, differ, count
 
 
-def sweep(pool, points, blocks, chunk, seed):
-    """points: {(config, snr): decoders}. Returns {(config, snr, decoder): (errors, blocks)}."""
+def sweep(pool, points, blocks, chunk, seed, log=None, label=""):
+    """points: {(config, snr): decoders}. Returns {(config, snr, decoder): (errors, blocks)}.
+
+    The blocks of a point depend only on the seed and the SNR, so every decoder
+    at a point sees the same blocks, also when it is added in a later round.
+    """
     tasks = []
     for (name, snr_db), decoders in points.items():
         for start in range(0, blocks, chunk):
             tasks.append((name, snr_db, seed + start, min(chunk, blocks - start), tuple(sorted(decoders))))
+    # Points of the model and the normalized reference go first, because they
+    # decide the verdict when a run is cut short.
+    tasks.sort(key=lambda task: not {"model", "normalized"} & set(task[4]))
     totals = {}
-    for name, snr_db, errors, count in pool.imap_unordered(run_chunk, tasks):
+    differ = {}
+    for name, snr_db, errors, count_differ, count in pool.imap_unordered(run_chunk, tasks):
+        if log:
+            for decoder, value in errors.items():
+                log.write(f"{label} {name} {snr_db:.2f} {decoder} {value} {count}\n")
+            if "default" in errors and "offset" in errors:
+                log.write(f"{label} {name} {snr_db:.2f} differ {count_differ} {count}\n")
+            log.flush()
         for decoder, value in errors.items():
             key = (name, snr_db, decoder)
             old = totals.get(key, (0, 0))
             totals[key] = (old[0] + value, old[1] + count)
-    return totals
+        if "default" in errors and "offset" in errors:
+            old = differ.get((name, snr_db), (0, 0))
+            differ[(name, snr_db)] = (old[0] + count_differ, old[1] + count)
+    return totals, differ
 
 
 def crossing(curve):
@@ -152,85 +184,194 @@ def crossing(curve):
     return None, False
 
 
+def curve_of(totals, name, decoder):
+    return sorted((s, e / n) for (c, s, d), (e, n) in totals.items() if c == name and d == decoder)
+
+
 def pilot_start(name):
-    # Starting SNRs a little below the expected waterfall of each configuration
-    return {"bg1_r13": -1.0, "bg2_r15": -4.0, "bg1_rv0_rv2": -1.0}[name]
+    # Lowest pilot SNR, about 0.5 dB below the waterfall of the best decoder
+    return {"bg1_r13": -1.0, "bg2_r15": -3.5, "bg1_rv0_rv2": -1.0}[name]
+
+
+def on_grid(snr_db, step):
+    return float(np.round(np.round(snr_db / step) * step, 2))
+
+
+def py3gpp_decodes(points, blocks):
+    return blocks * sum(len(set(decoders) - {"model"}) for decoders in points.values())
+
+
+def report(args, names, totals, differ, pilot_failed, wall):
+    lines = [
+        f"blocks per point {args.blocks}, {ITERATIONS} iterations for every decoder, ET off, "
+        f"LLR scale {LLR_SCALE} LSB per unit, model offset {OFFSET}",
+        "py3gpp 0.6.0 nrLDPCDecode: default = layered min-sum, normalized = layered min-sum "
+        "with both minima times 0.75, offset = layered min-sum (Offset not applied)",
+        "",
+        "SNR (Es/N0 dB) at BLER 0.1",
+        f"{'config':14} {'rate':>6} {'Zc':>4} " + " ".join(f"{d:>10}" for d in DECODERS),
+    ]
+    failed = bool(pilot_failed)
+    short = sorted(key for key, (_, count) in totals.items() if count < args.blocks)
+    for name, snr_db, decoder in short:
+        failed = True
+        count = totals[(name, snr_db, decoder)][1]
+        lines.insert(3, f"{name} {snr_db:.2f} {decoder}: {count} blocks, short of {args.blocks}")
+    snr = {}
+    for name in names:
+        link = Link(name)
+        cells = []
+        for decoder in DECODERS:
+            snr[(name, decoder)], _ = crossing(curve_of(totals, name, decoder))
+            value = snr[(name, decoder)]
+            cells.append(f"{value:10.2f}" if value is not None else f"{'none':>10}")
+        lines.append(f"{name:14} {link.rate:6.3f} {link.zc:4} " + " ".join(cells))
+
+    lines += [
+        "",
+        f"Loss of the model (dB) and margin to the {MAX_LOSS_DB} dB target against the best reference",
+        f"{'config':14} " + " ".join(f"{'vs ' + d:>14}" for d in REFERENCES) + f" {'best':>11} {'margin':>7}  result",
+    ]
+    for name in names:
+        model = snr[(name, "model")]
+        losses = {}
+        for reference in REFERENCES:
+            value = snr[(name, reference)]
+            losses[reference] = model - value if model is not None and value is not None else None
+        cells = " ".join(f"{v:14.2f}" if v is not None else f"{'none':>14}" for v in losses.values())
+        if None in losses.values():
+            failed = True
+            lines.append(f"{name:14} {cells} {'none':>11} {'none':>7}  FAIL (a sweep does not bracket BLER 0.1)")
+            continue
+        best = min(REFERENCES, key=lambda reference: snr[(name, reference)])
+        margin = MAX_LOSS_DB - losses[best]
+        verdict = "pass" if margin >= 0 else "FAIL"
+        failed |= verdict != "pass"
+        lines.append(f"{name:14} {cells} {best:>11} {margin:7.2f}  {verdict}")
+    if pilot_failed:
+        lines += ["", "pilot grid does not bracket BLER 0.1 for " + ", ".join(pilot_failed)]
+
+    lines += ["", "Blocks where default and offset hard decisions differ:"]
+    for (name, snr_db), (count_differ, count) in sorted(differ.items()):
+        lines.append(f"{name:14} {snr_db:6.2f} {count_differ:5} of {count:5}")
+    lines += ["", "Points (SNR dB, decoder, block errors, blocks):"]
+    for (name, snr_db, decoder), (errors, count) in sorted(totals.items()):
+        lines.append(f"{name:14} {snr_db:6.2f} {decoder:10} {errors:5} {count:5}  BLER {errors / count:.4f}")
+    lines.append(f"wall time {wall:.0f} s on {args.jobs} processes")
+    result_name = "partial.txt" if args.from_chunks else "result.txt"
+    with open(os.path.join(args.out, result_name), "w", encoding="ascii") as handle:
+        handle.write("\n".join(lines) + "\n")
+    print("\n".join(lines), flush=True)
+    return failed
+
+
+def measure(pool, wanted, blocks, chunk, seed, step, started, label, out):
+    """Runs the wanted points, then adds one point beyond the edge of every
+    curve that misses BLER 0.1, for at most EXTEND_ROUNDS more rounds.
+
+    wanted: {(config, snr): decoders}. The blocks of a point depend only on the
+    seed and the SNR, so every decoder at a point sees the same blocks, also
+    when it is added in a later round. Every finished chunk is also appended to
+    chunks.txt, so that a run cut short still leaves its counts.
+    """
+    totals, differ = {}, {}
+    curves = {(name, d) for (name, _), decoders in wanted.items() for d in decoders}
+    for round_index in range(EXTEND_ROUNDS + 1):
+        points = {}
+        for key, decoders in wanted.items():
+            missing = {d for d in decoders if (key[0], key[1], d) not in totals}
+            if missing:
+                points[key] = missing
+        if not points:
+            break
+        print(
+            f"{label} round {round_index}: {len(points)} points, {py3gpp_decodes(points, blocks)} py3gpp decodes, "
+            f"{time.time() - started:.0f} s so far",
+            flush=True,
+        )
+        with open(os.path.join(out, "chunks.txt"), "a", encoding="ascii") as log:
+            found, found_differ = sweep(pool, points, blocks, chunk, seed, log, label)
+        totals.update(found)
+        for key, (count_differ, count) in found_differ.items():
+            old = differ.get(key, (0, 0))
+            differ[key] = (old[0] + count_differ, old[1] + count)
+        for name, decoder in sorted(curves):
+            curve = curve_of(totals, name, decoder)
+            if crossing(curve)[1]:
+                continue
+            edge = curve[-1][0] + step if curve[-1][1] > TARGET_BLER else curve[0][0] - step
+            wanted.setdefault((name, on_grid(edge, step)), set()).add(decoder)
+    return totals, differ
+
+
+def read_chunks(out, names):
+    """Sweep counts of a run that was cut short, from its chunks.txt."""
+    totals, differ = {}, {}
+    with open(os.path.join(out, "chunks.txt"), encoding="ascii") as handle:
+        for line in handle:
+            label, name, snr_db, decoder, errors, count = line.split()
+            if label != "sweep" or name not in names:
+                continue
+            if decoder == "differ":
+                table, key = differ, (name, float(snr_db))
+            else:
+                table, key = totals, (name, float(snr_db), decoder)
+            old = table.get(key, (0, 0))
+            table[key] = (old[0] + int(errors), old[1] + int(count))
+    return totals, differ
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Fixed-point loss against py3gpp")
+    parser = argparse.ArgumentParser(description="Fixed-point loss against the py3gpp decoders")
     parser.add_argument("--out", default="../../build/fxp")
     parser.add_argument("--blocks", type=int, default=2000)
     parser.add_argument("--pilot-blocks", type=int, default=100)
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--jobs", type=int, default=MAX_JOBS)
     parser.add_argument("--seed", type=int, default=7)
     parser.add_argument("--configs", default=",".join(CONFIGS))
-    parser.add_argument("--algorithm", help="py3gpp decoder algorithm instead of its default")
+    parser.add_argument("--from-chunks", action="store_true", help="report the sweep counts in OUT/chunks.txt only")
     args = parser.parse_args()
-    global FLOAT_ALGORITHM
-    FLOAT_ALGORITHM = args.algorithm
+    if not 1 <= args.jobs <= MAX_JOBS:
+        parser.error(f"--jobs must be 1 to {MAX_JOBS}")
     os.makedirs(args.out, exist_ok=True)
     names = args.configs.split(",")
     started = time.time()
+    if args.from_chunks:
+        totals, differ = read_chunks(args.out, names)
+        return 1 if report(args, names, totals, differ, [], 0.0) else 0
+    open(os.path.join(args.out, "chunks.txt"), "w", encoding="ascii").close()
 
     with multiprocessing.Pool(args.jobs) as pool:
         # PILOT
-        # A coarse grid with both decoders places each decoder's sweep.
-        grids = {name: [pilot_start(name) + PILOT_STEP_DB * step for step in range(PILOT_POINTS)] for name in names}
-        pilot = {(name, s): ("model", "py3gpp") for name in names for s in grids[name]}
-        found = sweep(pool, pilot, args.pilot_blocks, 20, args.seed + 500000)
+        pilot = {
+            (name, on_grid(pilot_start(name) + PILOT_STEP_DB * i, PILOT_STEP_DB)): set(DECODERS)
+            for name in names
+            for i in range(PILOT_POINTS)
+        }
+        pilot_seed = args.seed + 500000
+        found, _ = measure(pool, pilot, args.pilot_blocks, 20, pilot_seed, PILOT_STEP_DB, started, "pilot", args.out)
         centre = {}
+        pilot_failed = []
         for name in names:
-            for decoder in ("model", "py3gpp"):
-                curve = [(s, found[(name, s, decoder)][0] / found[(name, s, decoder)][1]) for s in grids[name]]
-                value, ok = crossing(curve)
+            for decoder in DECODERS:
+                value, ok = crossing(curve_of(found, name, decoder))
                 print(f"pilot {name} {decoder}: {value}", flush=True)
-                if not ok:
-                    print(f"{name} {decoder}: pilot grid does not bracket {TARGET_BLER} ({curve})")
-                    return 1
-                centre[(name, decoder)] = value
+                if ok:
+                    centre[(name, decoder)] = value
+                else:
+                    pilot_failed.append(f"{name} {decoder}")
 
         # SWEEP
-        points = {}
+        # Every decoder starts on the two points of a shared 0.2 dB grid that
+        # enclose its pilot estimate.
+        wanted = {}
         for (name, decoder), value in centre.items():
-            base = np.round(value / 0.1) * 0.1 - SWEEP_STEP_DB * (SWEEP_POINTS - 1) / 2
-            for step in range(SWEEP_POINTS):
-                snr_db = float(np.round(base + SWEEP_STEP_DB * step, 2))
-                points.setdefault((name, snr_db), set()).add(decoder)
-        totals = sweep(pool, points, args.blocks, 50, args.seed)
+            lower = on_grid(np.floor(value / SWEEP_STEP_DB) * SWEEP_STEP_DB, SWEEP_STEP_DB)
+            for snr_db in (lower, on_grid(lower + SWEEP_STEP_DB, SWEEP_STEP_DB)):
+                wanted.setdefault((name, snr_db), set()).add(decoder)
+        totals, differ = measure(pool, wanted, args.blocks, 50, args.seed, SWEEP_STEP_DB, started, "sweep", args.out)
 
-    lines = [
-        f"blocks per point {args.blocks}, {ITERATIONS} iterations for both decoders, ET off, "
-        f"LLR scale {LLR_SCALE} LSB per unit, model offset {OFFSET}, "
-        f"py3gpp algorithm {FLOAT_ALGORITHM or 'default'}",
-        "",
-        f"{'config':14} {'rate':>6} {'Zc':>4} {'model dB':>9} {'py3gpp dB':>10} {'loss dB':>8}  result",
-    ]
-    failed = False
-    for name in names:
-        link = Link(name)
-        snr = {}
-        for decoder in ("model", "py3gpp"):
-            curve = [(s, e / n) for (c, s, d), (e, n) in totals.items() if c == name and d == decoder]
-            snr[decoder], ok = crossing(curve)
-            failed |= not ok
-        if snr["model"] is None or snr["py3gpp"] is None:
-            lines.append(f"{name:14} sweep does not bracket BLER {TARGET_BLER}")
-            continue
-        loss = snr["model"] - snr["py3gpp"]
-        verdict = "pass" if loss <= MAX_LOSS_DB else "FAIL"
-        failed |= verdict != "pass"
-        lines.append(
-            f"{name:14} {link.rate:6.3f} {link.zc:4} {snr['model']:9.2f} {snr['py3gpp']:10.2f} {loss:8.2f}  {verdict}"
-        )
-    lines += ["", "SNR is Es/N0 of QPSK. Points (SNR dB, decoder, block errors, blocks):"]
-    for (name, snr_db, decoder), (errors, count) in sorted(totals.items()):
-        lines.append(f"{name:14} {snr_db:6.2f} {decoder:7} {errors:5} {count:5}  BLER {errors / count:.4f}")
-    lines.append(f"wall time {time.time() - started:.0f} s on {args.jobs} processes")
-    result_name = "result.txt" if not FLOAT_ALGORITHM else f"result_{FLOAT_ALGORITHM.replace(' ', '_').lower()}.txt"
-    with open(os.path.join(args.out, result_name), "w", encoding="ascii") as handle:
-        handle.write("\n".join(lines) + "\n")
-    print("\n".join(lines))
+    failed = report(args, names, totals, differ, pilot_failed, time.time() - started)
     return 1 if failed else 0
 
 
