@@ -113,7 +113,8 @@ def main():
     rows = [r for r in candidates() if (r[0], r[1]) not in taken]
     control = [r for r in rows if r[2] == "control"]
     data = [r for r in rows if r[2] == "data"]
-    chosen = shuf_pick(control, args.count // 2, args.seed) + shuf_pick(data, args.count - args.count // 2, args.seed + 1)
+    half = args.count // 2
+    chosen = shuf_pick(control, half, args.seed) + shuf_pick(data, args.count - half, args.seed + 1)
 
     # APPEND
     with TABLE.open("a") as table:
