@@ -82,15 +82,70 @@ is served at most every second cycle.
 Word selection
 --------------
 
-We use two modes, chosen per block.
+The rows are served round robin. A row is served once its queue holds a whole
+run (or at the end of the block), and one bank word of up to 32 LLRs leaves
+per cycle. Without repetition (E <= Ncb - F) every position receives at most
+one LLR, so the order of service does not matter. With Qm 1 a position can
+receive several LLRs, but all from the single row, which pops them in stream
+order.
 
-* Without repetition (E <= Ncb - F), or with Qm 1, a position receives its
-  LLRs in stream order from one row or receives one LLR only. The rows are then
-  served round robin, and a row is served once its queue holds a whole run (or
-  at the end of the block). One bank word of up to 32 LLRs leaves per cycle.
-* With repetition and Qm above 1, two rows can reach one position, and the
-  order of the additions decides the result. The unit then applies one LLR per
-  cycle in stream order, taking rows 0, 1, .., Qm - 1 in turn.
+Repetition order
+----------------
+
+With repetition and Qm above 1, two rows can reach one position, and the
+interface specification requires the additions in stream order. We keep the
+round robin and limit how far each row may run ahead of the others.
+
+Let L = Ncb - F be the buffer length and o_r the start of row r as an index
+among the L kept positions. All rows advance in lockstep, one element per Qm
+stream LLRs, so row r reaches kept position v at element (v - o_r) mod L, and
+row y reaches every position exactly d(x, y) = (o_x - o_y) mod L elements
+after row x. When o_x = o_y we take d(x, y) = 0 for x < y, because row x comes
+first within a stream step, and d(x, y) = L for x > y. Element j of row x then
+precedes element j + d(x, y) of row y in the stream, for every pair of rows.
+
+The unit counts the elements each row has popped (p_r). Row y may pop element
+t only when row x has already popped element t - d(x, y), that is when
+t < p_x + d(x, y). The allowance of row y is the smallest p_x + d(x, y) - p_y
+over the checked rows x, capped at 32, and the pop of row y is limited to
+min(run, allowance). A row with allowance 0 is not served.
+
+Only pairs with d(x, y) <= 64 are checked. A row queue holds at most 64 LLRs,
+and the rows receive the stream in turn, so no row has been given more than
+one element beyond another. The newest element of row y is therefore below
+p_x + 65, and pairs further apart than the reorder window of 64 elements are
+in order without a check. Because d depends only on (x - y) mod Qm, setup
+computes the distance of row k from row 0 for k = 1 .. Qm - 1 and derives every
+pair from it. The checks are enabled only with repetition and Qm above 1.
+
+Some distances deserve a closer look.
+
+* Distance zero (E / Qm a multiple of L). Every row walks the same positions
+  in the same step. Row y waits for every lower row, so each bank word is
+  written by row 0, then row 1 and so on, and the forwarding in the
+  read-add-write pipeline applies them in that order.
+* Distance one. Row x runs one element behind row x + 1 and pops at most one
+  element past it.
+* Distance 64 or less. The rows are checked as above.
+* Distance 65 or more, and its complement 65 or more. No check, and the
+  queue bound keeps the order.
+
+The popped counters are 8 bits wide and compared modulo 256. For a checked
+pair p_y - p_x is at most 64 by the allowance and p_x - p_y at most 65 by the
+queue bound, which is within the range of the comparison.
+
+The allowance is computed from registered counters and registered itself.
+The counter of another row can be one pop stale, which only makes the
+allowance smaller. The counter of the row itself is always current, because a
+row is never served in the cycle after its own pop (its run is recomputed
+then).
+
+The scheme cannot stall for good. Take the row m with the smallest p_m, the
+lowest index among equals. Every checked d(x, m) is positive, or zero only for
+x < m, which then has a larger count. Its allowance is therefore positive. When
+beats are refused for lack of room some queue holds more than 48 LLRs, and row
+m holds at most one fewer, which is more than a whole run. Row m can then be
+served.
 
 Read-add-write
 --------------

@@ -43,6 +43,10 @@ module wz_rr
   localparam int unsigned ROW_IDX_W = $clog2(ROW_STREAMS);
   localparam int unsigned LANE_IN_BANK_W = $clog2(BANK_LANES);
   localparam int unsigned SPREAD_W = 7;  // beat lane index before the row stride wraps
+  localparam int unsigned WINDOW = QUEUE_DEPTH;  // furthest row distance that is checked
+  localparam int unsigned DIST_W = $clog2(WINDOW + 1);
+  localparam int unsigned ELEM_W = 8;  // popped-element counters, compared modulo 256
+  localparam int unsigned ALLOW_W = ELEM_W + 2;
   // A beat is taken only while every row has room for a whole beat besides the
   // one being distributed, counting the word leaving in the same cycle.
   localparam int unsigned ROOM_LIMIT = QUEUE_DEPTH - BEAT_LLRS;
@@ -51,6 +55,8 @@ module wz_rr
     StIdle,
     StSetup,
     StStart,
+    StOrder,
+    StCheck,
     StStream,
     StDrain,
     StDone
@@ -91,7 +97,9 @@ module wz_rr
   logic [NCB_W-1:0] fill_start_q;
   logic [NCB_W-1:0] fill_end_q;
   logic [COL_W-1:0] fill_end_col_q;
-  logic repeat_q;  // E above Ncb - F with several rows, stream-order mode
+  logic [NCB_W-1:0] kept_q;  // buffer length Ncb - F
+  logic [NCB_W-1:0] fill_len_q;
+  logic repeat_q;  // E above Ncb - F with several rows
   logic [ROW_STREAMS-1:0][COL_W-1:0] start_col_q;
   logic [ROW_STREAMS-1:0][ZC_W-1:0] start_lane_q;
   logic [ROW_STREAMS-1:0][NCB_W-1:0] start_pos;
@@ -110,7 +118,9 @@ module wz_rr
     unique case (state_q)
       StIdle:   if (blk_fire) state_d = StSetup;
       StSetup:  state_d = StStart;
-      StStart:  state_d = StStream;
+      StStart:  state_d = StOrder;
+      StOrder:  state_d = StCheck;
+      StCheck:  state_d = StStream;
       StStream: if (beat_fire && beat_i.last) state_d = StDrain;
       StDrain:  if (drained) state_d = StDone;
       StDone:   if (done_ready_i) state_d = StIdle;
@@ -150,6 +160,8 @@ module wz_rr
       fill_start_q   <= NCB_W'(job.seg.kp) - NCB_W'({job.seg.zc, 1'b0});
       fill_end_q     <= NCB_W'(job.seg.k) - NCB_W'({job.seg.zc, 1'b0});
       fill_end_col_q <= job.desc.bg2 ? COL_W'(BG2_SYS_COLS - 2) : COL_W'(BG1_SYS_COLS - 2);
+      kept_q         <= kept;
+      fill_len_q     <= NCB_W'(job.seg.f);
       repeat_q       <= (job.desc.qm != QM_W'(1)) && (e_len > E_W'(kept));
       for (int unsigned row = 0; row < ROW_STREAMS; row++) begin
         if (QM_W'(row) < job.desc.qm) begin
@@ -298,14 +310,101 @@ module wz_rr
     );
   end
 
+  // REPETITION ORDER
+  // Row y reaches every position d(x, y) = (o_x - o_y) mod L elements after
+  // row x, and d depends only on (x - y) mod Qm. Pairs closer than the window
+  // are checked, so row y pops element t only after row x popped t - d(x, y).
+  logic [ROW_STREAMS-1:0][NCB_W-1:0] kept_index_q;  // row start among the kept positions
+  logic [ROW_STREAMS-1:0][NCB_W-1:0] ahead_q;  // d(k, 0)
+  logic [ROW_STREAMS-1:0][NCB_W-1:0] behind_q;  // d(0, k)
+  logic [ROW_STREAMS-1:0][DIST_W-1:0] ahead_dist_q;
+  logic [ROW_STREAMS-1:0][DIST_W-1:0] behind_dist_q;
+  logic [ROW_STREAMS-1:0] ahead_check_q;
+  logic [ROW_STREAMS-1:0] behind_check_q;
+  logic [ROW_STREAMS-1:0][ELEM_W-1:0] popped_q;
+  logic [ROW_STREAMS-1:0][RUN_W-1:0] allow_q;
+  logic [ROW_STREAMS-1:0][RUN_W-1:0] allow;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StStart) begin
+      for (int unsigned row = 0; row < ROW_STREAMS; row++) begin
+        kept_index_q[row] <= (load_pos[row] >= fill_end_q) ? load_pos[row] - fill_len_q :
+                             load_pos[row];
+      end
+    end
+    if (state_q == StOrder) begin
+      for (int unsigned k = 0; k < ROW_STREAMS; k++) begin
+        logic [NCB_W-1:0] forward;
+        logic [NCB_W-1:0] backward;
+        forward  = kept_index_q[k] - kept_index_q[0];
+        backward = kept_index_q[0] - kept_index_q[k];
+        ahead_q[k]  <= (kept_index_q[k] >= kept_index_q[0]) ? forward : forward + kept_q;
+        behind_q[k] <= (kept_index_q[0] >= kept_index_q[k]) ? backward : backward + kept_q;
+      end
+    end
+    if (state_q == StCheck) begin
+      for (int unsigned k = 0; k < ROW_STREAMS; k++) begin
+        ahead_dist_q[k]   <= DIST_W'(ahead_q[k]);
+        behind_dist_q[k]  <= DIST_W'(behind_q[k]);
+        ahead_check_q[k]  <= repeat_q && ahead_q[k] != '0 && ahead_q[k] <= NCB_W'(WINDOW);
+        behind_check_q[k] <= repeat_q && behind_q[k] <= NCB_W'(WINDOW);
+      end
+    end
+  end
+
+  // A tie (distance zero) lets the lower row go first, as in the stream.
+  always_comb begin
+    for (int unsigned y = 0; y < ROW_STREAMS; y++) begin
+      logic signed [ALLOW_W-1:0] limit;
+      limit = ALLOW_W'(BANK_LANES);
+      for (int unsigned x = 0; x < ROW_STREAMS; x++) begin
+        logic check;
+        logic [DIST_W-1:0] distance;
+        logic signed [ELEM_W-1:0] lead;
+        logic signed [ALLOW_W-1:0] room_left;
+        if (x > y) begin
+          check = ahead_check_q[x-y];
+          distance = ahead_dist_q[x-y];
+        end else if (x < y) begin
+          check = behind_check_q[y-x];
+          distance = behind_dist_q[y-x];
+        end else begin
+          check = 1'b0;
+          distance = '0;
+        end
+        lead = popped_q[x] - popped_q[y];
+        room_left = ALLOW_W'(lead) + $signed(ALLOW_W'(distance));
+        if (check && QM_W'(x) < qm_q && QM_W'(y) < qm_q && room_left < limit) begin
+          limit = room_left;
+        end
+      end
+      allow[y] = (limit < 0) ? '0 : RUN_W'(limit);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      popped_q <= '0;
+      allow_q  <= '0;
+    end else begin
+      for (int unsigned row = 0; row < ROW_STREAMS; row++) begin
+        if (state_q == StStart) begin
+          popped_q[row] <= '0;
+        end else if (row_pop[row]) begin
+          popped_q[row] <= popped_q[row] + ELEM_W'(pop_count);
+        end
+      end
+      allow_q <= (state_q inside {StStream, StDrain}) ? allow : '0;
+    end
+  end
+
   // WORD SELECTION
-  // Without repetition, or with a single row, no two rows add to one position,
-  // so rows are served in any order, one bank word per cycle. With repetition
-  // and several rows, LLRs are applied one per cycle in stream order.
+  // Rows are served round robin, each once its queue holds a whole run (or
+  // at the end of the block), limited by its allowance.
   logic flush;
   logic [ROW_STREAMS-1:0] eligible;
+  logic [ROW_STREAMS-1:0][RUN_W-1:0] take;
   logic [ROW_IDX_W-1:0] rr_ptr_q;
-  logic [ROW_IDX_W-1:0] order_q;  // row of the next LLR in repetition mode
   logic [ROW_IDX_W-1:0] pick;
   logic pick_valid;
 
@@ -313,14 +412,11 @@ module wz_rr
 
   always_comb begin
     for (int unsigned row = 0; row < ROW_STREAMS; row++) begin
-      logic has_run;
-      has_run = row_count[row] >= QCNT_W'(row_run[row]);
-      if (repeat_q) begin
-        eligible[row] = (ROW_IDX_W'(row) == order_q) && row_run_valid[row] &&
-                        (row_count[row] != '0);
-      end else begin
-        eligible[row] = row_run_valid[row] && (has_run || (flush && row_count[row] != '0));
-      end
+      logic [RUN_W-1:0] want;
+      want = (allow_q[row] < row_run[row]) ? allow_q[row] : row_run[row];
+      take[row] = (row_count[row] < QCNT_W'(want)) ? RUN_W'(row_count[row]) : want;
+      eligible[row] = row_run_valid[row] && want != '0 &&
+                      (row_count[row] >= QCNT_W'(want) || (flush && row_count[row] != '0));
     end
     pick = rr_ptr_q;
     pick_valid = 1'b0;
@@ -335,12 +431,7 @@ module wz_rr
   end
 
   always_comb begin
-    pop_count = row_run[pick];
-    if (repeat_q) begin
-      pop_count = RUN_W'(1);
-    end else if (row_count[pick] < QCNT_W'(row_run[pick])) begin
-      pop_count = RUN_W'(row_count[pick]);
-    end
+    pop_count = take[pick];
     row_pop = '0;
     row_pop[pick] = pick_valid && (state_q inside {StStream, StDrain});
   end
@@ -348,13 +439,10 @@ module wz_rr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rr_ptr_q <= '0;
-      order_q  <= '0;
     end else if (state_q == StStart) begin
       rr_ptr_q <= '0;
-      order_q  <= '0;
     end else if (row_pop != '0) begin
       rr_ptr_q <= pick + 1'b1;
-      order_q  <= row_wrap(5'(order_q) + 5'd1, qm_q);
     end
   end
 
