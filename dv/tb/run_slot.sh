@@ -1,32 +1,51 @@
 #!/usr/bin/env bash
-# Slot-time measurement at RV0 to RV3 against the requirement's bound.
+# Slot-time measurement at RV0 to RV3 and on the low-rate QPSK slot against the requirement's bound.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 bound=172800
+jobs=${SLOT_JOBS:-1}
 out=build/slot
 mkdir -p "$out"
 dv/tb/run_top.sh --build || exit 1
 (cd dv/model && python3 -m wz_model.slot --seed 1 --out "$root/$out") > "$out/gen.log" 2>&1 || {
   echo "slot vector generation failed"; tail -5 "$out/gen.log"; echo "0 passed, 1 failed"; exit 1; }
+
+# RUNS
+cases=(rv0 rv1 rv2 rv3 low_rate)
+for name in "${cases[@]}"; do
+  dir=$out/$name
+  [[ -d "$dir" ]] || continue
+  while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
+  timeout 7200 build/top/obj/Vwz_tb +dir="$dir" +test=slot_${name} +verilator+seed+1 \
+    +verilator+rand+reset+2 > "$dir/run.log" 2>&1 &
+done
+wait
+
+# RESULTS
 worst=0
 failed=0
-for rv in 0 1 2 3; do
-  dir=$(ls -d "$out"/*rv${rv}* 2>/dev/null | head -n 1)
-  if [[ -z "$dir" ]]; then
-    echo "RV${rv}: no vectors"; failed=$((failed + 1)); continue
+: > "$out/result.txt"
+for name in "${cases[@]}"; do
+  dir=$out/$name
+  if [[ ! -d "$dir" ]]; then
+    echo "${name}: no vectors" | tee -a "$out/result.txt"; failed=$((failed + 1)); continue
   fi
-  timeout 7200 build/top/obj/Vwz_tb +dir="$dir" +test=slot_rv${rv} +verilator+seed+1 \
-    +verilator+rand+reset+2 > "$dir/run.log" 2>&1
   cycles=$(sed -n 's/^slot time: .* \([0-9]*\) cycles$/\1/p' "$dir/run.log")
   if ! grep -q '^PASS ' "$dir/run.log" || [[ -z "$cycles" ]]; then
-    echo "RV${rv}: run failed (see $dir/run.log)"; failed=$((failed + 1)); continue
+    echo "${name}: run failed (see $dir/run.log)" | tee -a "$out/result.txt"
+    failed=$((failed + 1)); continue
   fi
-  echo "RV${rv}: ${cycles} cycles"
+  verdict=met
+  if ((cycles > bound)); then
+    verdict="over the bound"
+    failed=$((failed + 1))
+  fi
+  echo "${name}: ${cycles} cycles, ${verdict}" | tee -a "$out/result.txt"
   ((cycles > worst)) && worst=$cycles
 done
-echo "worst RV: ${worst} cycles, bound ${bound}" | tee "$out/result.txt"
-if ((failed == 0 && worst <= bound)); then
+echo "worst case: ${worst} cycles, bound ${bound}" | tee -a "$out/result.txt"
+if ((failed == 0)); then
   echo "1 passed, 0 failed"
   exit 0
 fi

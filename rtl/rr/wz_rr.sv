@@ -55,8 +55,6 @@ module wz_rr
     StIdle,
     StSetup,
     StStart,
-    StOrder,
-    StCheck,
     StStream,
     StDrain,
     StDone
@@ -118,9 +116,7 @@ module wz_rr
     unique case (state_q)
       StIdle:   if (blk_fire) state_d = StSetup;
       StSetup:  state_d = StStart;
-      StStart:  state_d = StOrder;
-      StOrder:  state_d = StCheck;
-      StCheck:  state_d = StStream;
+      StStart:  state_d = StStream;
       StStream: if (beat_fire && beat_i.last) state_d = StDrain;
       StDrain:  if (drained) state_d = StDone;
       StDone:   if (done_ready_i) state_d = StIdle;
@@ -324,6 +320,24 @@ module wz_rr
   logic [ROW_STREAMS-1:0][ELEM_W-1:0] popped_q;
   logic [ROW_STREAMS-1:0][RUN_W-1:0] allow_q;
   logic [ROW_STREAMS-1:0][RUN_W-1:0] allow;
+  logic [1:0] order_step_q;
+  logic order_ready_q;
+
+  // The distances are settled in the two cycles after StStart, while the
+  // first beats arrive. With repetition the allowance stays zero until then.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_step_q  <= '0;
+      order_ready_q <= 1'b0;
+    end else begin
+      order_step_q <= {order_step_q[0], state_q == StStart};
+      if (state_q == StStart) begin
+        order_ready_q <= 1'b0;
+      end else if (order_step_q[1]) begin
+        order_ready_q <= 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (state_q == StStart) begin
@@ -332,7 +346,7 @@ module wz_rr
                              load_pos[row];
       end
     end
-    if (state_q == StOrder) begin
+    if (order_step_q[0]) begin
       for (int unsigned k = 0; k < ROW_STREAMS; k++) begin
         logic [NCB_W-1:0] forward;
         logic [NCB_W-1:0] backward;
@@ -342,7 +356,7 @@ module wz_rr
         behind_q[k] <= (kept_index_q[0] >= kept_index_q[k]) ? backward : backward + kept_q;
       end
     end
-    if (state_q == StCheck) begin
+    if (order_step_q[1]) begin
       for (int unsigned k = 0; k < ROW_STREAMS; k++) begin
         ahead_dist_q[k]   <= DIST_W'(ahead_q[k]);
         behind_dist_q[k]  <= DIST_W'(behind_q[k]);
@@ -394,7 +408,13 @@ module wz_rr
           popped_q[row] <= popped_q[row] + ELEM_W'(pop_count);
         end
       end
-      allow_q <= (state_q inside {StStream, StDrain}) ? allow : '0;
+      if (!repeat_q) begin
+        allow_q <= {ROW_STREAMS{RUN_W'(BANK_LANES)}};
+      end else if (order_ready_q && state_q inside {StStream, StDrain}) begin
+        allow_q <= allow;
+      end else begin
+        allow_q <= '0;
+      end
     end
   end
 
@@ -533,6 +553,12 @@ module wz_rr
       done_o
   ))
   else $error("wz_rr: done dropped or changed while stalled");
+  // The allowance of a row uses its own counter of the previous cycle.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (row_pop & $past(row_pop)) == '0)
+  else $error("wz_rr: row served in two consecutive cycles");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   row_pop != '0 |-> QCNT_W'(pop_count) <= QCNT_W'(allow_q[pick]))
+  else $error("wz_rr: row popped beyond its allowance");
   assert property (@(posedge clk_i) disable iff (!rst_ni) blk_fire |-> state_q == StIdle)
   else $error("wz_rr: block accepted while busy");
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -8,6 +8,11 @@ from . import gen_top, seg
 SLOT_TBS = 1179864
 SLOT_G = 1257984
 
+# QPSK at code rate 0.1 on the same slot geometry, so E is about three
+# times the buffer length and every block repeats.
+LOW_RATE_TBS = 31432
+LOW_RATE_G = 273 * 12 * 12 * 4 * 2
+
 
 def build(seed, rv, bits=None, preload=None):
     run = gen_top.TopRun(seed)
@@ -39,11 +44,36 @@ def build(seed, rv, bits=None, preload=None):
     return run, bits
 
 
+def build_low_rate(seed):
+    run = gen_top.TopRun(seed)
+    run.latency = {"sys": (100, 100), "harq": (100, 100)}
+    run.gap_pct = 0
+    bits = np.random.default_rng(seed).integers(0, 2, LOW_RATE_TBS).astype(np.uint8)
+    run.add_job(
+        LOW_RATE_TBS,
+        crc_type=seg.CRC_24A,
+        qm=2,
+        layers=4,
+        rv=0,
+        combine=0,
+        g=LOW_RATE_G,
+        max_iter=8,
+        et=seg.ET_OFF,
+        offset=1,
+        process=0,
+        tb_bits=bits,
+        ebn0=4.0,
+    )
+    run.notes.append("low-rate slot case, QPSK at code rate 0.1 with repetition, flush")
+    return run
+
+
 def main():
     parser = argparse.ArgumentParser(description="Slot-target vectors, one directory per RV")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     parser.add_argument("--rv", type=int, nargs="*", default=[0, 1, 2, 3])
+    parser.add_argument("--no-low-rate", action="store_true", help="skip the low-rate QPSK case")
     args = parser.parse_args()
     bits = preload = None
     for rv in args.rv:
@@ -52,6 +82,9 @@ def main():
         results = run.write(os.path.join(args.out, f"rv{rv}"))
         res = results[0]
         print(f"rv{rv}: status {res.status:02x} flags {res.flags:03x} blocks {len(res.reports)} failed {res.failed_blocks}")
+    if not args.no_low_rate:
+        res = build_low_rate(args.seed).write(os.path.join(args.out, "low_rate"))[0]
+        print(f"low_rate: status {res.status:02x} flags {res.flags:03x} blocks {len(res.reports)} failed {res.failed_blocks}")
 
 
 if __name__ == "__main__":
