@@ -47,9 +47,6 @@ module wz_rr
   localparam int unsigned DIST_W = $clog2(WINDOW + 1);
   localparam int unsigned ELEM_W = 8;  // popped-element counters, compared modulo 256
   localparam int unsigned ALLOW_W = ELEM_W + 2;
-  // A beat is taken only while every row has room for a whole beat besides the
-  // one being distributed, counting the word leaving in the same cycle.
-  localparam int unsigned ROOM_LIMIT = QUEUE_DEPTH - BEAT_LLRS;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -98,6 +95,7 @@ module wz_rr
   logic [NCB_W-1:0] kept_q;  // buffer length Ncb - F
   logic [NCB_W-1:0] fill_len_q;
   logic repeat_q;  // E above Ncb - F with several rows
+  logic [QCNT_W-1:0] room_limit_q;
   logic [ROW_STREAMS-1:0][COL_W-1:0] start_col_q;
   logic [ROW_STREAMS-1:0][ZC_W-1:0] start_lane_q;
   logic [ROW_STREAMS-1:0][NCB_W-1:0] start_pos;
@@ -159,6 +157,13 @@ module wz_rr
       kept_q         <= kept;
       fill_len_q     <= NCB_W'(job.seg.f);
       repeat_q       <= (job.desc.qm != QM_W'(1)) && (e_len > E_W'(kept));
+      unique case (job.desc.qm)
+        4'd2: room_limit_q <= QCNT_W'(QUEUE_DEPTH - 8);
+        4'd4: room_limit_q <= QCNT_W'(QUEUE_DEPTH - 4);
+        4'd6: room_limit_q <= QCNT_W'(QUEUE_DEPTH - 3);
+        4'd8: room_limit_q <= QCNT_W'(QUEUE_DEPTH - 2);
+        default: room_limit_q <= QCNT_W'(QUEUE_DEPTH - BEAT_LLRS);
+      endcase
       for (int unsigned row = 0; row < ROW_STREAMS; row++) begin
         if (QM_W'(row) < job.desc.qm) begin
           start_col_q[row]  <= job.seg.row_start[e_sel][row].col - COL_W'(2);
@@ -190,13 +195,15 @@ module wz_rr
 
   assign beat_llr = beat_i.data;
 
+  // A beat is taken only while every row has room for its share of one
+  // more beat, counting the beat being spread and the word leaving now.
   always_comb begin
     room = 1'b1;
     for (int unsigned row = 0; row < ROW_STREAMS; row++) begin
       logic [QCNT_W-1:0] pending;
       pending = row_count[row] + (dist_valid_q ? QCNT_W'(dist_count_q[row]) : '0) -
                 (row_pop[row] ? QCNT_W'(pop_count) : '0);
-      if (pending > QCNT_W'(ROOM_LIMIT)) begin
+      if (pending > room_limit_q) begin
         room = 1'b0;
       end
     end

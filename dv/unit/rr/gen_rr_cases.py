@@ -1,11 +1,15 @@
 #!/usr/bin/env python3
 
 import argparse
+import os
 import sys
 
 import numpy as np
 from py3gpp.nrRateMatchLDPC import nrRateMatchLDPC
 from py3gpp.nrRateRecoverLDPC import _rateRecover
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "../../model"))
+from wz_model import rm  # noqa: E402
 
 SB_COLS = 66
 MAX_LANES = 384
@@ -61,6 +65,29 @@ def recover(case, llrs, prior):
         image[pos] = max(-127, min(127, total))
         touched.add(pos // zc)
     return image, touched, saturated
+
+
+def model_image(case, llrs, prior):
+    """Expected image and touched mask from the reference model."""
+    zc, kp, k = case["zc"], case["kp"], case["k"]
+    soft, touched = rm.recover(llrs, prior, case["qm"], case["k0"], case["ncb"], kp - 2 * zc,
+                               k - 2 * zc, zc)
+    return {pos: int(v) for pos, v in enumerate(soft)}, touched
+
+
+def reversed_image(case, llrs, prior):
+    """The image with the LLRs applied in reverse stream order."""
+    image = list(prior[:case["ncb"]])
+    for pos, llr in zip(reversed(positions(case)), reversed(list(llrs))):
+        image[pos] = max(-127, min(127, image[pos] + int(llr)))
+    return image
+
+
+def row_distances(case):
+    """Distance of every row from row 0 among the kept positions."""
+    kept = case["ncb"] - case["f"]
+    rows = case["e"] // case["qm"]
+    return [(r * rows) % kept for r in range(case["qm"])]
 
 
 def crosscheck(case, llrs, saturated):
@@ -132,6 +159,38 @@ def make_case(rng, bg2, zc, qm, layers, rv, e_groups, kp=None, nref=None,
     case["llrs"] = llrs
     case["prior_vals"] = prior_vals
     return case
+
+
+def closest_rows(kept, qm, rows):
+    """Smallest circular distance between two rows, and whether it is row 0 ahead."""
+    dist = (np.arange(1, qm)[:, None] * rows[None, :]) % kept
+    return np.minimum(dist, kept - dist).min(axis=0)
+
+
+def distance_case(rng, bg2, zc, qm, target, ratio=(1.5, 8.5)):
+    """Repetition case whose closest pair of rows is exactly target positions apart.
+
+    A negative target asks for the pair where the higher row trails.
+    """
+    k, n = code_sizes(bg2, zc)
+    for _ in range(200):
+        kp = int(rng.integers(max(2 * zc + 1, k - 3 * zc), k + 1))
+        kept = n - (k - kp)
+        rows = np.arange(int(ratio[0] * kept / qm) + 1, int(ratio[1] * kept / qm) + 1)
+        close = closest_rows(kept, qm, rows)
+        dist = (np.arange(1, qm)[:, None] * rows[None, :]) % kept
+        if target >= 0:
+            fits = (close == target) & (dist == target).any(axis=0)
+        else:
+            fits = (close == -target) & (dist == kept + target).any(axis=0)
+        if fits.any():
+            choice = rows[np.flatnonzero(fits)]
+            groups = int(choice[int(rng.integers(0, len(choice)))])
+            case = make_case(rng, bg2, zc, qm, 1, int(rng.integers(0, 4)), groups, kp=kp,
+                             prior=True, pattern="saturate")
+            case["order_matters"] = True
+            return case
+    raise RuntimeError(f"no E gives rows {target} apart at Zc {zc} Qm {qm}")
 
 
 def build_cases(rng):
@@ -207,6 +266,28 @@ def build_cases(rng):
     # throughput, Zc 384 without repetition
     for qm in (1, 2, 8):
         cases.append(make_case(rng, False, 384, qm, 1, 0, 8448 // qm))
+    # throughput with repetition, E from 1.5 to 4 times the buffer length
+    for zc in (384, 36):
+        for qm in (2, 4, 6, 8):
+            for low, high in ((1.5, 2.0), (3.0, 4.0)):
+                bg2 = bool(rng.integers(0, 2))
+                k, n = code_sizes(bg2, zc)
+                kp = int(rng.integers(k - 2 * zc, k + 1))
+                kept = n - (k - kp)
+                groups = int(rng.integers(int(low * kept) // qm + 1, int(high * kept) // qm + 1))
+                case = make_case(rng, bg2, zc, qm, 1, int(rng.integers(0, 4)), groups, kp=kp,
+                                 prior=True, pattern="saturate")
+                case["order_matters"] = True
+                cases.append(case)
+    # rows zero, one, 64 (checked) and 65 (not checked) positions apart
+    for qm, targets in ((2, (0, 1, -1, 64, 65, -64, -65)), (4, (0, 1)), (6, (0, 64)),
+                        (8, (0, 65))):
+        for target in targets:
+            cases.append(distance_case(rng, False, 384, qm, target))
+    for zc in (36, 15):
+        for qm in (2, 4, 6, 8):
+            for target in (0, 1, -1, 64, 65, -64, -65):
+                cases.append(distance_case(rng, bool(rng.integers(0, 2)), zc, qm, target))
     return cases
 
 
@@ -224,7 +305,24 @@ def main():
          open(f"{args.out}/rr_exp.txt", "w") as f_exp:
         f_case.write("# case bg2 zc kp k f ncb k0 qm e prior_present\n")
         for index, case in enumerate(cases):
-            image, touched, saturated = recover(case, case["llrs"], case["prior_vals"])
+            image, touched = model_image(case, case["llrs"], case["prior_vals"])
+            loop_image, loop_touched, saturated = recover(case, case["llrs"], case["prior_vals"])
+            if loop_image != image or sum(1 << col for col in loop_touched) != touched:
+                print(f"case {index}: model and per-LLR loop disagree", file=sys.stderr)
+                return 1
+            if case.get("order_matters"):
+                reordered = reversed_image(case, case["llrs"], case["prior_vals"])
+                moved = sum(1 for pos in range(case["ncb"]) if reordered[pos] != image[pos])
+                if moved == 0:
+                    print(f"case {index}: order of the additions does not change the result",
+                          file=sys.stderr)
+                    return 1
+                kept = case["ncb"] - case["f"]
+                dist = row_distances(case)[1:]
+                closest = min(min(d, kept - d) for d in dist)
+                print(f"case {index}: zc {case['zc']} qm {case['qm']} e {case['e']} "
+                      f"e/buffer {case['e'] / kept:.2f} closest rows {closest}, "
+                      f"{moved} positions change in reverse order")
             result = crosscheck(case, case["llrs"], saturated)
             if result is not None:
                 if result not in checks:
@@ -238,8 +336,7 @@ def main():
             prior = {pos: v for pos, v in enumerate(case["prior_vals"])}
             f_prior.write("\n".join(column_lines(prior, case["zc"], case["ncb"])) + "\n")
             f_exp.write("\n".join(column_lines(image, case["zc"], case["ncb"])) + "\n")
-            mask = sum(1 << col for col in touched)
-            f_exp.write(f"{mask:017x}\n")
+            f_exp.write(f"{touched:017x}\n")
     print(f"{len(cases)} cases, py3gpp checked positions of "
           f"{checks['positions'] + checks['positions and values']} "
           f"and values of {checks['positions and values']}")

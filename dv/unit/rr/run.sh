@@ -68,7 +68,8 @@ grep -E '^FAIL' "$build/dispatch.log" | head -n 20
 tally "$build/dispatch.log" $status
 
 run gaps +vec="$build/vec" +gap=30 +ready=70 +seed="$seed"
-run full_rate +vec="$build/vec" +gap=0 +ready=100 +min_rate=15.5 +seed="$((seed + 1))"
+run full_rate +vec="$build/vec" +gap=0 +ready=100 +min_rate=15.5 +min_repeat_rate=15 \
+  +seed="$((seed + 1))"
 
 if [[ -f dv/model/wz_model/gen_rr.py ]]; then
   mkdir -p "$build/model"

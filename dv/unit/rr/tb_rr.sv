@@ -125,6 +125,7 @@ module tb_rr;
   int f_exp;
   int gap_pct;
   real min_rate;
+  real min_repeat_rate;
   int ready_pct;
   int passed = 0;
   int failed = 0;
@@ -382,6 +383,8 @@ module tb_rr;
     longint unsigned last_cycle;
     longint unsigned done_cycle;
     int errors;
+    bit repeated;
+    real rate;
     read_data();
     setup_job(seq % NUM_SLOTS, seq, tag);
     preload(cur.prior);
@@ -406,11 +409,12 @@ module tb_rr;
       $display("  done info differs from the last beat");
       errors++;
     end
-    // Without repetition at Zc 384 the stream must run at 16 LLRs per cycle,
-    // apart from the few cycles lost at column, filler and Ncb crossings.
-    if (min_rate > 0.0 && cur.zc == int'(MAX_LANES) && cur.e >= 1000 &&
-        !(cur.qm > 1 && cur.e > cur.ncb - cur.f) &&
-        real'(cur.e) < min_rate * real'(last_cycle - first_cycle + 1)) begin
+    // At Zc 384 the stream must run near 16 LLRs per cycle, apart from the
+    // few cycles lost at column, filler and Ncb crossings.
+    repeated = cur.qm > 1 && cur.e > cur.ncb - cur.f;
+    rate = real'(cur.e) / real'(last_cycle - first_cycle + 1);
+    if (cur.zc == int'(MAX_LANES) && cur.e >= 1000 &&
+        rate < (repeated ? min_repeat_rate : min_rate)) begin
       $display("  %0d LLRs took %0d stream cycles", cur.e, last_cycle - first_cycle + 1);
       errors++;
     end
@@ -421,9 +425,10 @@ module tb_rr;
       $display("FAIL case %0d (bg2 %0d zc %0d qm %0d e %0d ncb %0d f %0d k0 %0d)", cur.index,
                cur.bg2, cur.zc, cur.qm, cur.e, cur.ncb, cur.f, cur.k0);
     end
-    $display("case %0d zc %0d qm %0d e %0d repeat %0d: %0d stream cycles, %0d to done", cur.index,
-             cur.zc, cur.qm, cur.e, (cur.qm > 1 && cur.e > cur.ncb - cur.f),
-             last_cycle - first_cycle + 1, done_cycle - first_cycle + 1);
+    $display(
+        "case %0d zc %0d qm %0d e %0d repeat %0d: %0d stream cycles, %0d to done, %0.2f LLRs per cycle",
+        cur.index, cur.zc, cur.qm, cur.e, repeated, last_cycle - first_cycle + 1,
+        done_cycle - first_cycle + 1, rate);
   endtask
 
   // An empty block marker passes to done without touching the buffer.
@@ -464,6 +469,7 @@ module tb_rr;
     if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 0;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 100;
     if (!$value$plusargs("min_rate=%f", min_rate)) min_rate = 0.0;
+    if (!$value$plusargs("min_repeat_rate=%f", min_repeat_rate)) min_repeat_rate = 0.0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     f_case  = $fopen({dir, "/rr_cases.txt"}, "r");
     f_llr   = $fopen({dir, "/rr_llr.txt"}, "r");
