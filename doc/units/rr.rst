@@ -69,8 +69,9 @@ Row streams
 Beat lane k holds stream LLR n = n0 + k, which belongs to row n mod Qm. The
 unit keeps n0 mod Qm as a phase, so row i takes lanes (i - phase) mod Qm,
 Qm lanes apart, and appends them to its queue in one cycle. A beat is taken
-only when every row has room for 16 more LLRs after the beat that is still
-being spread and the word leaving in the same cycle.
+only when every row has room for its share of one more beat (16 / Qm LLRs,
+rounded up) after the beat that is still being spread and the word leaving in
+the same cycle. A queue therefore never holds more than 64 LLRs.
 
 Each row walks its own pointer. The run of a row is the number of LLRs that
 fit in the current bank word before the next bank boundary, the column end
@@ -114,7 +115,9 @@ Only pairs with d(x, y) <= 64 are checked. A row queue holds at most 64 LLRs,
 and the rows receive the stream in turn, so no row has been given more than
 one element beyond another. The newest element of row y is therefore below
 p_x + 65, and pairs further apart than the reorder window of 64 elements are
-in order without a check. Because d depends only on (x - y) mod Qm, setup
+in order without a check. A buffer shorter than the window (limited-buffer
+rate matching with a small Zc) needs no special case, because every pair is
+checked on its own distance, including d = L for a tie. Because d depends only on (x - y) mod Qm, setup
 computes the distance of row k from row 0 for k = 1 .. Qm - 1 and derives every
 pair from it. The checks are enabled only with repetition and Qm above 1.
 
@@ -133,6 +136,11 @@ Some distances deserve a closer look.
 The popped counters are 8 bits wide and compared modulo 256. For a checked
 pair p_y - p_x is at most 64 by the allowance and p_x - p_y at most 65 by the
 queue bound, which is within the range of the comparison.
+
+Setup converts the row starts to kept indices in the StStart cycle and
+settles the distances and checks in the two cycles after it, while the first
+beats arrive. With repetition the allowance is held at zero until then, and
+without repetition it is always 32.
 
 The allowance is computed from registered counters and registered itself.
 The counter of another row can be one pop stale, which only makes the
@@ -163,7 +171,8 @@ Measured rate
 
 Rates are LLRs accepted per cycle with a gap-free stream and no back-pressure
 on ``done``, from the unit testbench run ``full_rate`` (seed 1). The block
-overhead is the time from the last beat to ``done``.
+overhead is the time from the last beat to ``done``. The figures are printed
+per case in ``build/rr/full_rate.log``.
 
 .. list-table::
    :header-rows: 1
@@ -176,32 +185,51 @@ overhead is the time from the last beat to ``done``.
      - 30
      - 15.74 to 16.00, 15.98 over all
      - 8 to 19
-   * - Repetition with Qm above 1, E >= 1000
+   * - Zc 384, repetition with Qm above 1, E >= 1000
      - 24
-     - 1.01 to 1.44, 1.03 over all
-     - 106 to 406
+     - 15.99 to 16.00, 16.00 over all
+     - 9 to 22
+   * - Zc 36, repetition, E 1.5 to 4 times the buffer, Qm 2 to 8
+     - 8
+     - 15.95 to 16.00
+     - 9 to 19
+   * - Zc 36, rows 0, 1, 64 and 65 apart, Qm 2 to 8
+     - 28
+     - 12.03 to 16.00, 15.36 over all
+     - 9 to 23
+   * - Zc 15, rows 0, 1, 64 and 65 apart, Qm 2 to 8
+     - 28
+     - 9.96 to 15.97, 14.50 over all
+     - 13 to 38
    * - Zc 36, no repetition, Qm above 1
      - 9
-     - 14.69 to 16.00
+     - 14.86 to 16.00
      - 10 to 16
    * - Zc 15, no repetition, Qm above 1
      - 8
      - 8.00 to 16.00
-     - 12 to 17
+     - 13 to 17
+   * - Zc 2 to 5, repetition with Qm above 1
+     - 17
+     - 2.81 to 16.00
+     - 40 to 181
    * - Zc 2 and 3, Qm 1
      - 6
      - 1.36 to 13.33
      - 37 to 62
 
-With Qm 1 and small Zc the single row is limited to one run of at most Zc
-LLRs every two cycles (Zc / 2 LLRs per cycle, 16 at most). Short blocks run
-faster than these limits because the queues absorb them.
+A row pops at most one run every second cycle, and a run never crosses a
+column, so a row moves at most min(32, Zc) LLRs per two cycles. With Qm 1 and
+small Zc this is the limit (Zc / 2 LLRs per cycle, 16 at most). Short blocks
+run faster than these limits because the queues absorb them.
 
-The repetition mode is the slow path of the unit. It is used whenever E
-exceeds Ncb - F with Qm above 1, which happens at code rates below about 1/3
-(BG1) or 1/5 (BG2) and with limited-buffer rate matching. Such a block takes
-about 16 times as long to recover as to stream, and wz_ingress is held off
-meanwhile.
+With repetition the rate is that of the same block without repetition, except
+where two rows are within a few positions of each other and Zc is small. A
+row that trails another by 0 or 1 position can pop only two cycles after the
+pop it waits for, so the pair shares the two-cycle slot. The slowest such
+cases measured are Qm 2 with rows 0 or 1 apart, at 12.0 LLRs per cycle with
+Zc 36 and 10.0 with Zc 15. At Zc 384 every repetition case ran at 15.99 LLRs
+per cycle or more.
 
 Verification
 ------------
@@ -212,21 +240,34 @@ touched columns and ``done`` after every block. Invalid words are filled with
 noise that must never be read back. ``run.sh`` builds into ``build/rr`` and
 prints ``N passed, N failed``.
 
-* ``gen_rr_cases.py`` writes 120 cases in the rate-recovery vector format.
-  Expected images come from a per-LLR loop written from the interface
-  specification. py3gpp cross-checks the positions of every one-layer case
-  with Ncb = N (``nrRateMatchLDPC``) and the values of those without saturation
-  or prior (its ``_rateRecover`` routine, skipped when E is an exact multiple
-  of the buffer length).
+* ``gen_rr_cases.py`` writes 205 cases in the rate-recovery vector format.
+  Expected images come from the reference model (``rm.recover``) and must
+  agree with a per-LLR loop written from the interface specification. py3gpp
+  cross-checks the positions of every one-layer case with Ncb = N
+  (``nrRateMatchLDPC``) and the values of those without saturation or prior
+  (its ``_rateRecover`` routine, skipped when E is an exact multiple of the
+  buffer length).
 * The cases cover Qm 1 to 8, layers 1 to 4, RV 0 to 3, BG1 and BG2, Zc 384, 64,
   36, 15, 5, 3 and 2, filler, repetition with saturating values, rows that walk
   the same positions side by side, limited-buffer RV3 wrapping across the
   filler, and nonzero priors.
+* Repetition throughput cases use Qm 2, 4, 6 and 8 with E from 1.5 to 4 times
+  the buffer length, at Zc 384 and 36, with saturating values and a prior.
+* Row-distance cases set the closest pair of rows 0, 1, 64 and 65 positions
+  apart (64 is checked, 65 relies on the queue bound), with the higher row
+  ahead and, for 1, 64 and 65, also behind. They run at Zc 384 (Qm 2, 4, 6
+  and 8, with E / Qm a multiple of the buffer for distance zero at Qm 2, 4
+  and 8) and at Zc 36 and 15 for every Qm above 1.
+* The generator fails a repetition or row-distance case whose image does not
+  change when the LLRs are applied in reverse order, so the order of the
+  saturating additions matters in each of them. It prints the number of
+  positions that change.
 * The bench puts E in E0 or E1 at random and fills the other entry with values
   that would misplace every LLR. Empty block markers are mixed in.
 * The ``gaps`` run uses 30 % input gaps and 70 % ready on ``done``. The
-  ``full_rate`` run has neither and fails a Zc 384 block without repetition
-  below 15.5 LLRs per cycle.
+  ``full_rate`` run has neither, prints the LLRs per cycle of every case, and
+  fails a Zc 384 block with E >= 1000 below 15.5 LLRs per cycle without
+  repetition and below 15 with repetition.
 * When the reference model provides ``wz_model.gen_rr``, its vectors run too.
 
 .. list-table::
@@ -235,11 +276,13 @@ prints ``N passed, N failed``.
    * - Run
      - Result
    * - ``gaps``
-     - 128 passed, 0 failed
+     - 219 passed, 0 failed
    * - ``full_rate``
-     - 128 passed, 0 failed
+     - 219 passed, 0 failed
    * - ``model`` (40 cases of ``wz_model.gen_rr``, seed 1)
      - 43 passed, 0 failed
+   * - ``model_long`` (100 cases of ``wz_model.gen_rr``, seed 2)
+     - 107 passed, 0 failed
    * - ``dispatch`` (see the wz_dispatch note)
      - 1 passed, 0 failed
 

@@ -318,7 +318,7 @@ module wz_rr
   // row x, and d depends only on (x - y) mod Qm. Pairs closer than the window
   // are checked, so row y pops element t only after row x popped t - d(x, y).
   logic [ROW_STREAMS-1:0][NCB_W-1:0] kept_index_q;  // row start among the kept positions
-  logic [ROW_STREAMS-1:0][NCB_W-1:0] ahead_q;  // d(k, 0)
+  logic [ROW_STREAMS-1:0][NCB_W-1:0] ahead_q;  // d(k, 0), L on a tie
   logic [ROW_STREAMS-1:0][NCB_W-1:0] behind_q;  // d(0, k)
   logic [ROW_STREAMS-1:0][DIST_W-1:0] ahead_dist_q;
   logic [ROW_STREAMS-1:0][DIST_W-1:0] behind_dist_q;
@@ -359,7 +359,7 @@ module wz_rr
         logic [NCB_W-1:0] backward;
         forward  = kept_index_q[k] - kept_index_q[0];
         backward = kept_index_q[0] - kept_index_q[k];
-        ahead_q[k]  <= (kept_index_q[k] >= kept_index_q[0]) ? forward : forward + kept_q;
+        ahead_q[k]  <= (kept_index_q[k] > kept_index_q[0]) ? forward : forward + kept_q;
         behind_q[k] <= (kept_index_q[0] >= kept_index_q[k]) ? backward : backward + kept_q;
       end
     end
@@ -367,13 +367,14 @@ module wz_rr
       for (int unsigned k = 0; k < ROW_STREAMS; k++) begin
         ahead_dist_q[k]   <= DIST_W'(ahead_q[k]);
         behind_dist_q[k]  <= DIST_W'(behind_q[k]);
-        ahead_check_q[k]  <= repeat_q && ahead_q[k] != '0 && ahead_q[k] <= NCB_W'(WINDOW);
+        ahead_check_q[k]  <= repeat_q && ahead_q[k] <= NCB_W'(WINDOW);
         behind_check_q[k] <= repeat_q && behind_q[k] <= NCB_W'(WINDOW);
       end
     end
   end
 
-  // A tie (distance zero) lets the lower row go first, as in the stream.
+  // On a tie the lower row goes first, as in the stream, so the higher row
+  // is a whole lap ahead of it.
   always_comb begin
     for (int unsigned y = 0; y < ROW_STREAMS; y++) begin
       logic signed [ALLOW_W-1:0] limit;

@@ -167,10 +167,11 @@ def closest_rows(kept, qm, rows):
     return np.minimum(dist, kept - dist).min(axis=0)
 
 
-def distance_case(rng, bg2, zc, qm, target, ratio=(1.5, 8.5)):
+def distance_case(rng, bg2, zc, qm, target, ratio=(1.5, 8.5), whole=False):
     """Repetition case whose closest pair of rows is exactly target positions apart.
 
-    A negative target asks for the pair where the higher row trails.
+    A negative target asks for the pair where the higher row trails, and whole
+    asks for E / Qm to be a multiple of the buffer length.
     """
     k, n = code_sizes(bg2, zc)
     for _ in range(200):
@@ -183,6 +184,8 @@ def distance_case(rng, bg2, zc, qm, target, ratio=(1.5, 8.5)):
             fits = (close == target) & (dist == target).any(axis=0)
         else:
             fits = (close == -target) & (dist == kept + target).any(axis=0)
+        if whole:
+            fits &= rows % kept == 0
         if fits.any():
             choice = rows[np.flatnonzero(fits)]
             groups = int(choice[int(rng.integers(0, len(choice)))])
@@ -283,11 +286,21 @@ def build_cases(rng):
     for qm, targets in ((2, (0, 1, -1, 64, 65, -64, -65)), (4, (0, 1)), (6, (0, 64)),
                         (8, (0, 65))):
         for target in targets:
-            cases.append(distance_case(rng, False, 384, qm, target))
+            cases.append(distance_case(rng, False, 384, qm, target, whole=(target == 0 and qm != 6)))
     for zc in (36, 15):
         for qm in (2, 4, 6, 8):
             for target in (0, 1, -1, 64, 65, -64, -65):
                 cases.append(distance_case(rng, bool(rng.integers(0, 2)), zc, qm, target))
+    # limited buffer shorter than the window, rows level and one apart
+    for qm, laps, shift in ((2, 3, 0), (4, 2, 0), (8, 1, 0), (2, 3, 1), (6, 2, -1)):
+        k, n = code_sizes(True, 3)
+        kp = 20
+        nref = k + 1 + int(rng.integers(0, 8))
+        kept = nref - (k - kp)
+        case = make_case(rng, True, 3, qm, 1, int(rng.integers(0, 4)), laps * kept + shift, kp=kp,
+                         nref=nref, prior=True, pattern="saturate")
+        case["order_matters"] = True
+        cases.append(case)
     return cases
 
 
