@@ -117,16 +117,24 @@ one element beyond another. The newest element of row y is therefore below
 p_x + 65, and pairs further apart than the reorder window of 64 elements are
 in order without a check. A buffer shorter than the window (limited-buffer
 rate matching with a small Zc) needs no special case, because every pair is
-checked on its own distance, including d = L for a tie. Because d depends only on (x - y) mod Qm, setup
-computes the distance of row k from row 0 for k = 1 .. Qm - 1 and derives every
-pair from it. The checks are enabled only with repetition and Qm above 1.
+checked on its own distance, including d = L for a tie. The checks are
+enabled only with repetition and Qm above 1.
+
+Row starts are o_r = o_0 + r E / Qm (mod L), so d(x, y) depends only on the
+signed difference x - y. Setup computes d(k, 0) and d(0, k) for
+k = 1 .. Qm - 1. A pair with x > y uses d(x - y, 0) and a pair with x < y uses
+d(0, y - x). The two differ unless E is a multiple of L, so the table must
+never be indexed by (x - y) mod Qm.
 
 Some distances deserve a closer look.
 
 * Distance zero (E / Qm a multiple of L). Every row walks the same positions
   in the same step. Row y waits for every lower row, so each bank word is
   written by row 0, then row 1 and so on, and the forwarding in the
-  read-add-write pipeline applies them in that order.
+  read-add-write pipeline applies them in that order. Each link of this chain
+  costs two cycles (counter, then allowance), so the rows drift apart by a few
+  beats. The beat room is therefore sized by each row's share of a beat and
+  not by 16 LLRs, which would stall the stream with four or more rows.
 * Distance one. Row x runs one element behind row x + 1 and pops at most one
   element past it.
 * Distance 64 or less. The rows are checked as above.

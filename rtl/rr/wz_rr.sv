@@ -315,8 +315,9 @@ module wz_rr
 
   // REPETITION ORDER
   // Row y reaches every position d(x, y) = (o_x - o_y) mod L elements after
-  // row x, and d depends only on (x - y) mod Qm. Pairs closer than the window
-  // are checked, so row y pops element t only after row x popped t - d(x, y).
+  // row x, and d depends only on the signed difference x - y. Pairs closer
+  // than the window are checked, so row y pops element t only after row x
+  // popped t - d(x, y).
   logic [ROW_STREAMS-1:0][NCB_W-1:0] kept_index_q;  // row start among the kept positions
   logic [ROW_STREAMS-1:0][NCB_W-1:0] ahead_q;  // d(k, 0), L on a tie
   logic [ROW_STREAMS-1:0][NCB_W-1:0] behind_q;  // d(0, k)
@@ -373,12 +374,19 @@ module wz_rr
     end
   end
 
-  // On a tie the lower row goes first, as in the stream, so the higher row
-  // is a whole lap ahead of it.
+  // Each candidate is clamped to 0 .. 32 before a three-level minimum, to
+  // keep the path from the counters to the allowance short. On a tie the
+  // lower row goes first, as in the stream, so the higher row is a whole lap
+  // ahead of it.
+  if (ROW_STREAMS != 8) begin : g_tree_check
+    $error("wz_rr: the allowance minimum is built for eight rows");
+  end
+
   always_comb begin
     for (int unsigned y = 0; y < ROW_STREAMS; y++) begin
-      logic signed [ALLOW_W-1:0] limit;
-      limit = ALLOW_W'(BANK_LANES);
+      logic [  ROW_STREAMS-1:0][RUN_W-1:0] bound;
+      logic [ROW_STREAMS/2-1:0][RUN_W-1:0] level1;
+      logic [ROW_STREAMS/4-1:0][RUN_W-1:0] level2;
       for (int unsigned x = 0; x < ROW_STREAMS; x++) begin
         logic check;
         logic [DIST_W-1:0] distance;
@@ -396,11 +404,23 @@ module wz_rr
         end
         lead = popped_q[x] - popped_q[y];
         room_left = ALLOW_W'(lead) + $signed(ALLOW_W'(distance));
-        if (check && QM_W'(x) < qm_q && QM_W'(y) < qm_q && room_left < limit) begin
-          limit = room_left;
+        if (!check || QM_W'(x) >= qm_q || QM_W'(y) >= qm_q) begin
+          bound[x] = RUN_W'(BANK_LANES);
+        end else if (room_left < 0) begin
+          bound[x] = '0;
+        end else if (room_left > ALLOW_W'(BANK_LANES)) begin
+          bound[x] = RUN_W'(BANK_LANES);
+        end else begin
+          bound[x] = RUN_W'(room_left);
         end
       end
-      allow[y] = (limit < 0) ? '0 : RUN_W'(limit);
+      for (int unsigned i = 0; i < ROW_STREAMS / 2; i++) begin
+        level1[i] = (bound[2*i] < bound[2*i+1]) ? bound[2*i] : bound[2*i+1];
+      end
+      for (int unsigned i = 0; i < ROW_STREAMS / 4; i++) begin
+        level2[i] = (level1[2*i] < level1[2*i+1]) ? level1[2*i] : level1[2*i+1];
+      end
+      allow[y] = (level2[0] < level2[1]) ? level2[0] : level2[1];
     end
   end
 
@@ -443,8 +463,10 @@ module wz_rr
       logic [RUN_W-1:0] want;
       want = (allow_q[row] < row_run[row]) ? allow_q[row] : row_run[row];
       take[row] = (row_count[row] < QCNT_W'(want)) ? RUN_W'(row_count[row]) : want;
-      eligible[row] = row_run_valid[row] && want != '0 &&
-                      (row_count[row] >= QCNT_W'(want) || (flush && row_count[row] != '0));
+      eligible[row] = row_run_valid[row] && allow_q[row] != '0 &&
+                      (row_count[row] >= QCNT_W'(row_run[row]) ||
+                       row_count[row] >= QCNT_W'(allow_q[row]) ||
+                       (flush && row_count[row] != '0));
     end
     pick = rr_ptr_q;
     pick_valid = 1'b0;

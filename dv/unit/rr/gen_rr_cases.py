@@ -291,6 +291,16 @@ def build_cases(rng):
         for qm in (2, 4, 6, 8):
             for target in (0, 1, -1, 64, 65, -64, -65):
                 cases.append(distance_case(rng, bool(rng.integers(0, 2)), zc, qm, target))
+    # rows inside the window, where the round robin alone would misorder them
+    for qm, targets in ((4, (32, -32)), (8, (24, -24, 40, -40))):
+        for target in targets:
+            cases.append(distance_case(rng, False, 384, qm, target))
+    # rows 0 and 2 (and 1 and 3) two positions apart one way, L - 2 the other
+    k, n = code_sizes(False, 384)
+    case = make_case(rng, False, 384, 4, 1, 0, (2 * (n - 56) - 4) // 4, kp=k - 56, prior=True,
+                     pattern="saturate")
+    case["order_matters"] = True
+    cases.append(case)
     # limited buffer shorter than the window, rows level and one apart
     for qm, laps, shift in ((2, 3, 0), (4, 2, 0), (8, 1, 0), (2, 3, 1), (6, 2, -1)):
         k, n = code_sizes(True, 3)
