@@ -194,7 +194,7 @@ per case in ``build/rr/full_rate.log``.
      - 15.74 to 16.00, 15.98 over all
      - 8 to 19
    * - Zc 384, repetition with Qm above 1, E >= 1000
-     - 24
+     - 31
      - 15.99 to 16.00, 16.00 over all
      - 9 to 22
    * - Zc 36, repetition, E 1.5 to 4 times the buffer, Qm 2 to 8
@@ -203,12 +203,12 @@ per case in ``build/rr/full_rate.log``.
      - 9 to 19
    * - Zc 36, rows 0, 1, 64 and 65 apart, Qm 2 to 8
      - 28
-     - 12.03 to 16.00, 15.36 over all
+     - 11.98 to 16.00, 15.35 over all
      - 9 to 23
    * - Zc 15, rows 0, 1, 64 and 65 apart, Qm 2 to 8
      - 28
-     - 9.96 to 15.97, 14.50 over all
-     - 13 to 38
+     - 10.12 to 16.00, 14.89 over all
+     - 13 to 35
    * - Zc 36, no repetition, Qm above 1
      - 9
      - 14.86 to 16.00
@@ -221,6 +221,10 @@ per case in ``build/rr/full_rate.log``.
      - 17
      - 2.81 to 16.00
      - 40 to 181
+   * - Zc 3, limited buffer of 21 to 28 positions, rows 0 or 1 apart
+     - 5
+     - 5.29 to 15.67
+     - 64 to 106
    * - Zc 2 and 3, Qm 1
      - 6
      - 1.36 to 13.33
@@ -236,7 +240,7 @@ where two rows are within a few positions of each other and Zc is small. A
 row that trails another by 0 or 1 position can pop only two cycles after the
 pop it waits for, so the pair shares the two-cycle slot. The slowest such
 cases measured are Qm 2 with rows 0 or 1 apart, at 12.0 LLRs per cycle with
-Zc 36 and 10.0 with Zc 15. At Zc 384 every repetition case ran at 15.99 LLRs
+Zc 36 and 10.1 with Zc 15. At Zc 384 every repetition case ran at 15.99 LLRs
 per cycle or more.
 
 Verification
@@ -248,7 +252,7 @@ touched columns and ``done`` after every block. Invalid words are filled with
 noise that must never be read back. ``run.sh`` builds into ``build/rr`` and
 prints ``N passed, N failed``.
 
-* ``gen_rr_cases.py`` writes 205 cases in the rate-recovery vector format.
+* ``gen_rr_cases.py`` writes 217 cases in the rate-recovery vector format.
   Expected images come from the reference model (``rm.recover``) and must
   agree with a per-LLR loop written from the interface specification. py3gpp
   cross-checks the positions of every one-layer case with Ncb = N
@@ -265,7 +269,12 @@ prints ``N passed, N failed``.
   apart (64 is checked, 65 relies on the queue bound), with the higher row
   ahead and, for 1, 64 and 65, also behind. They run at Zc 384 (Qm 2, 4, 6
   and 8, with E / Qm a multiple of the buffer for distance zero at Qm 2, 4
-  and 8) and at Zc 36 and 15 for every Qm above 1.
+  and 8) and at Zc 36 and 15 for every Qm above 1. Further cases at Zc 384
+  put rows 24, 32 and 40 apart in both directions, and one case
+  (Qm 4, F 56, E = 2L - 4) has rows 0 and 2 two positions apart one way and
+  L - 2 the other, so a table indexed by (x - y) mod Qm would fail it.
+* Five cases use a limited buffer of 21 to 28 positions at Zc 3, shorter than
+  the window, with rows level or one apart.
 * The generator fails a repetition or row-distance case whose image does not
   change when the LLRs are applied in reverse order, so the order of the
   saturating additions matters in each of them. It prints the number of
@@ -284,9 +293,9 @@ prints ``N passed, N failed``.
    * - Run
      - Result
    * - ``gaps``
-     - 219 passed, 0 failed
+     - 232 passed, 0 failed
    * - ``full_rate``
-     - 219 passed, 0 failed
+     - 232 passed, 0 failed
    * - ``model`` (40 cases of ``wz_model.gen_rr``, seed 1)
      - 43 passed, 0 failed
    * - ``model_long`` (100 cases of ``wz_model.gen_rr``, seed 2)

@@ -162,7 +162,7 @@ def make_case(rng, bg2, zc, qm, layers, rv, e_groups, kp=None, nref=None,
 
 
 def closest_rows(kept, qm, rows):
-    """Smallest circular distance between two rows, and whether it is row 0 ahead."""
+    """Smallest circular distance between two rows, for every candidate row length."""
     dist = (np.arange(1, qm)[:, None] * rows[None, :]) % kept
     return np.minimum(dist, kept - dist).min(axis=0)
 
