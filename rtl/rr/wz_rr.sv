@@ -47,6 +47,7 @@ module wz_rr
   localparam int unsigned DIST_W = $clog2(WINDOW + 1);
   localparam int unsigned ELEM_W = 8;  // popped-element counters, compared modulo 256
   localparam int unsigned ALLOW_W = ELEM_W + 2;
+  localparam logic signed [ELEM_W-1:0] REACH_MAX = ELEM_W'(WINDOW + 1);
 
   typedef enum logic [2:0] {
     StIdle,
@@ -589,6 +590,19 @@ module wz_rr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    row_pop != '0 |-> QCNT_W'(pop_count) <= QCNT_W'(allow_q[pick]))
   else $error("wz_rr: row popped beyond its allowance");
+  // Pairs further apart than the window rely on this bound without a check.
+  for (genvar y = 0; y < ROW_STREAMS; y++) begin : g_window
+    for (genvar x = 0; x < ROW_STREAMS; x++) begin : g_other
+      if (x != y) begin : g_pair
+        logic signed [ELEM_W-1:0] reach;
+        assign reach = popped_q[y] + ELEM_W'(pop_count) - popped_q[x];
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+                         row_pop[y] && repeat_q && QM_W'(x) < qm_q |->
+                         reach <= REACH_MAX)
+        else $error("wz_rr: row %0d ran past the reorder window of row %0d", y, x);
+      end
+    end
+  end
   assert property (@(posedge clk_i) disable iff (!rst_ni) blk_fire |-> state_q == StIdle)
   else $error("wz_rr: block accepted while busy");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
