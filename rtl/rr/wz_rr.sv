@@ -43,9 +43,11 @@ module wz_rr
   localparam int unsigned ROW_IDX_W = $clog2(ROW_STREAMS);
   localparam int unsigned LANE_IN_BANK_W = $clog2(BANK_LANES);
   localparam int unsigned SPREAD_W = 7;  // beat lane index before the row stride wraps
-  // A beat is taken only while every row has room for a whole beat besides the
-  // one being distributed, counting the word leaving in the same cycle.
-  localparam int unsigned ROOM_LIMIT = QUEUE_DEPTH - BEAT_LLRS;
+  localparam int unsigned WINDOW = QUEUE_DEPTH;  // furthest row distance that is checked
+  localparam int unsigned DIST_W = $clog2(WINDOW + 1);
+  localparam int unsigned ELEM_W = 8;  // popped-element counters, compared modulo 256
+  localparam int unsigned ALLOW_W = ELEM_W + 2;
+  localparam logic signed [ELEM_W-1:0] REACH_MAX = ELEM_W'(WINDOW + 1);
 
   typedef enum logic [2:0] {
     StIdle,
@@ -91,7 +93,10 @@ module wz_rr
   logic [NCB_W-1:0] fill_start_q;
   logic [NCB_W-1:0] fill_end_q;
   logic [COL_W-1:0] fill_end_col_q;
-  logic repeat_q;  // E above Ncb - F with several rows, stream-order mode
+  logic [NCB_W-1:0] kept_q;  // buffer length Ncb - F
+  logic [NCB_W-1:0] fill_len_q;
+  logic repeat_q;  // E above Ncb - F with several rows
+  logic [QCNT_W-1:0] room_limit_q;
   logic [ROW_STREAMS-1:0][COL_W-1:0] start_col_q;
   logic [ROW_STREAMS-1:0][ZC_W-1:0] start_lane_q;
   logic [ROW_STREAMS-1:0][NCB_W-1:0] start_pos;
@@ -150,7 +155,16 @@ module wz_rr
       fill_start_q   <= NCB_W'(job.seg.kp) - NCB_W'({job.seg.zc, 1'b0});
       fill_end_q     <= NCB_W'(job.seg.k) - NCB_W'({job.seg.zc, 1'b0});
       fill_end_col_q <= job.desc.bg2 ? COL_W'(BG2_SYS_COLS - 2) : COL_W'(BG1_SYS_COLS - 2);
+      kept_q         <= kept;
+      fill_len_q     <= NCB_W'(job.seg.f);
       repeat_q       <= (job.desc.qm != QM_W'(1)) && (e_len > E_W'(kept));
+      unique case (job.desc.qm)
+        4'd2: room_limit_q <= QCNT_W'(QUEUE_DEPTH - 8);
+        4'd4: room_limit_q <= QCNT_W'(QUEUE_DEPTH - 4);
+        4'd6: room_limit_q <= QCNT_W'(QUEUE_DEPTH - 3);
+        4'd8: room_limit_q <= QCNT_W'(QUEUE_DEPTH - 2);
+        default: room_limit_q <= QCNT_W'(QUEUE_DEPTH - BEAT_LLRS);
+      endcase
       for (int unsigned row = 0; row < ROW_STREAMS; row++) begin
         if (QM_W'(row) < job.desc.qm) begin
           start_col_q[row]  <= job.seg.row_start[e_sel][row].col - COL_W'(2);
@@ -182,13 +196,15 @@ module wz_rr
 
   assign beat_llr = beat_i.data;
 
+  // A beat is taken only while every row has room for its share of one
+  // more beat, counting the beat being spread and the word leaving now.
   always_comb begin
     room = 1'b1;
     for (int unsigned row = 0; row < ROW_STREAMS; row++) begin
       logic [QCNT_W-1:0] pending;
       pending = row_count[row] + (dist_valid_q ? QCNT_W'(dist_count_q[row]) : '0) -
                 (row_pop[row] ? QCNT_W'(pop_count) : '0);
-      if (pending > QCNT_W'(ROOM_LIMIT)) begin
+      if (pending > room_limit_q) begin
         room = 1'b0;
       end
     end
@@ -298,14 +314,146 @@ module wz_rr
     );
   end
 
+  // REPETITION ORDER
+  // Row y reaches every position d(x, y) = (o_x - o_y) mod L elements after
+  // row x, and d depends only on the signed difference x - y. Pairs closer
+  // than the window are checked, so row y pops element t only after row x
+  // popped t - d(x, y).
+  logic [ROW_STREAMS-1:0][NCB_W-1:0] kept_index_q;  // row start among the kept positions
+  logic [ROW_STREAMS-1:0][NCB_W-1:0] ahead_q;  // d(k, 0), L on a tie
+  logic [ROW_STREAMS-1:0][NCB_W-1:0] behind_q;  // d(0, k)
+  logic [ROW_STREAMS-1:0][DIST_W-1:0] ahead_dist_q;
+  logic [ROW_STREAMS-1:0][DIST_W-1:0] behind_dist_q;
+  logic [ROW_STREAMS-1:0] ahead_check_q;
+  logic [ROW_STREAMS-1:0] behind_check_q;
+  logic [ROW_STREAMS-1:0][ELEM_W-1:0] popped_q;
+  logic [ROW_STREAMS-1:0][RUN_W-1:0] allow_q;
+  logic [ROW_STREAMS-1:0][RUN_W-1:0] allow;
+  logic [1:0] order_step_q;
+  logic order_ready_q;
+
+  // The distances are settled in the two cycles after StStart, while the
+  // first beats arrive. With repetition the allowance stays zero until then.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_step_q  <= '0;
+      order_ready_q <= 1'b0;
+    end else begin
+      order_step_q <= {order_step_q[0], state_q == StStart};
+      if (state_q == StStart) begin
+        order_ready_q <= 1'b0;
+      end else if (order_step_q[1]) begin
+        order_ready_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StStart) begin
+      for (int unsigned row = 0; row < ROW_STREAMS; row++) begin
+        kept_index_q[row] <= (load_pos[row] >= fill_end_q) ? load_pos[row] - fill_len_q :
+                             load_pos[row];
+      end
+    end
+    if (order_step_q[0]) begin
+      for (int unsigned k = 0; k < ROW_STREAMS; k++) begin
+        logic [NCB_W-1:0] forward;
+        logic [NCB_W-1:0] backward;
+        forward  = kept_index_q[k] - kept_index_q[0];
+        backward = kept_index_q[0] - kept_index_q[k];
+        ahead_q[k]  <= (kept_index_q[k] > kept_index_q[0]) ? forward : forward + kept_q;
+        behind_q[k] <= (kept_index_q[0] >= kept_index_q[k]) ? backward : backward + kept_q;
+      end
+    end
+    if (order_step_q[1]) begin
+      for (int unsigned k = 0; k < ROW_STREAMS; k++) begin
+        ahead_dist_q[k]   <= DIST_W'(ahead_q[k]);
+        behind_dist_q[k]  <= DIST_W'(behind_q[k]);
+        ahead_check_q[k]  <= repeat_q && ahead_q[k] <= NCB_W'(WINDOW);
+        behind_check_q[k] <= repeat_q && behind_q[k] <= NCB_W'(WINDOW);
+      end
+    end
+  end
+
+  // Each candidate is clamped to 0 .. 32 before a three-level minimum, to
+  // keep the path from the counters to the allowance short. On a tie the
+  // lower row goes first, as in the stream, so the higher row is a whole lap
+  // ahead of it.
+  if (ROW_STREAMS != 8) begin : g_tree_check
+    $error("wz_rr: the allowance minimum is built for eight rows");
+  end
+
+  always_comb begin
+    for (int unsigned y = 0; y < ROW_STREAMS; y++) begin
+      logic [  ROW_STREAMS-1:0][RUN_W-1:0] bound;
+      logic [ROW_STREAMS/2-1:0][RUN_W-1:0] level1;
+      logic [ROW_STREAMS/4-1:0][RUN_W-1:0] level2;
+      for (int unsigned x = 0; x < ROW_STREAMS; x++) begin
+        logic check;
+        logic [DIST_W-1:0] distance;
+        logic signed [ELEM_W-1:0] lead;
+        logic signed [ALLOW_W-1:0] room_left;
+        if (x > y) begin
+          check = ahead_check_q[x-y];
+          distance = ahead_dist_q[x-y];
+        end else if (x < y) begin
+          check = behind_check_q[y-x];
+          distance = behind_dist_q[y-x];
+        end else begin
+          check = 1'b0;
+          distance = '0;
+        end
+        lead = popped_q[x] - popped_q[y];
+        room_left = ALLOW_W'(lead) + $signed(ALLOW_W'(distance));
+        if (!check || QM_W'(x) >= qm_q || QM_W'(y) >= qm_q) begin
+          bound[x] = RUN_W'(BANK_LANES);
+        end else if (room_left < 0) begin
+          bound[x] = '0;
+        end else if (room_left > ALLOW_W'(BANK_LANES)) begin
+          bound[x] = RUN_W'(BANK_LANES);
+        end else begin
+          bound[x] = RUN_W'(room_left);
+        end
+      end
+      for (int unsigned i = 0; i < ROW_STREAMS / 2; i++) begin
+        level1[i] = (bound[2*i] < bound[2*i+1]) ? bound[2*i] : bound[2*i+1];
+      end
+      for (int unsigned i = 0; i < ROW_STREAMS / 4; i++) begin
+        level2[i] = (level1[2*i] < level1[2*i+1]) ? level1[2*i] : level1[2*i+1];
+      end
+      allow[y] = (level2[0] < level2[1]) ? level2[0] : level2[1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      popped_q <= '0;
+      allow_q  <= '0;
+    end else begin
+      for (int unsigned row = 0; row < ROW_STREAMS; row++) begin
+        if (state_q == StStart) begin
+          popped_q[row] <= '0;
+        end else if (row_pop[row]) begin
+          popped_q[row] <= popped_q[row] + ELEM_W'(pop_count);
+        end
+      end
+      if (!repeat_q) begin
+        allow_q <= {ROW_STREAMS{RUN_W'(BANK_LANES)}};
+      end else if (order_ready_q && state_q inside {StStream, StDrain}) begin
+        allow_q <= allow;
+      end else begin
+        allow_q <= '0;
+      end
+    end
+  end
+
   // WORD SELECTION
-  // Without repetition, or with a single row, no two rows add to one position,
-  // so rows are served in any order, one bank word per cycle. With repetition
-  // and several rows, LLRs are applied one per cycle in stream order.
+  // Rows are served round robin, each once its queue holds a whole run (or
+  // at the end of the block), limited by its allowance.
   logic flush;
   logic [ROW_STREAMS-1:0] eligible;
+  logic [ROW_STREAMS-1:0][RUN_W-1:0] take;
   logic [ROW_IDX_W-1:0] rr_ptr_q;
-  logic [ROW_IDX_W-1:0] order_q;  // row of the next LLR in repetition mode
   logic [ROW_IDX_W-1:0] pick;
   logic pick_valid;
 
@@ -313,14 +461,13 @@ module wz_rr
 
   always_comb begin
     for (int unsigned row = 0; row < ROW_STREAMS; row++) begin
-      logic has_run;
-      has_run = row_count[row] >= QCNT_W'(row_run[row]);
-      if (repeat_q) begin
-        eligible[row] = (ROW_IDX_W'(row) == order_q) && row_run_valid[row] &&
-                        (row_count[row] != '0);
-      end else begin
-        eligible[row] = row_run_valid[row] && (has_run || (flush && row_count[row] != '0));
-      end
+      logic [RUN_W-1:0] want;
+      want = (allow_q[row] < row_run[row]) ? allow_q[row] : row_run[row];
+      take[row] = (row_count[row] < QCNT_W'(want)) ? RUN_W'(row_count[row]) : want;
+      eligible[row] = row_run_valid[row] && allow_q[row] != '0 &&
+                      (row_count[row] >= QCNT_W'(row_run[row]) ||
+                       row_count[row] >= QCNT_W'(allow_q[row]) ||
+                       (flush && row_count[row] != '0));
     end
     pick = rr_ptr_q;
     pick_valid = 1'b0;
@@ -335,12 +482,7 @@ module wz_rr
   end
 
   always_comb begin
-    pop_count = row_run[pick];
-    if (repeat_q) begin
-      pop_count = RUN_W'(1);
-    end else if (row_count[pick] < QCNT_W'(row_run[pick])) begin
-      pop_count = RUN_W'(row_count[pick]);
-    end
+    pop_count = take[pick];
     row_pop = '0;
     row_pop[pick] = pick_valid && (state_q inside {StStream, StDrain});
   end
@@ -348,13 +490,10 @@ module wz_rr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rr_ptr_q <= '0;
-      order_q  <= '0;
     end else if (state_q == StStart) begin
       rr_ptr_q <= '0;
-      order_q  <= '0;
     end else if (row_pop != '0) begin
       rr_ptr_q <= pick + 1'b1;
-      order_q  <= row_wrap(5'(order_q) + 5'd1, qm_q);
     end
   end
 
@@ -445,6 +584,25 @@ module wz_rr
       done_o
   ))
   else $error("wz_rr: done dropped or changed while stalled");
+  // The allowance of a row uses its own counter of the previous cycle.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (row_pop & $past(row_pop)) == '0)
+  else $error("wz_rr: row served in two consecutive cycles");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   row_pop != '0 |-> QCNT_W'(pop_count) <= QCNT_W'(allow_q[pick]))
+  else $error("wz_rr: row popped beyond its allowance");
+  // Pairs further apart than the window rely on this bound without a check.
+  for (genvar y = 0; y < ROW_STREAMS; y++) begin : g_window
+    for (genvar x = 0; x < ROW_STREAMS; x++) begin : g_other
+      if (x != y) begin : g_pair
+        logic signed [ELEM_W-1:0] reach;
+        assign reach = popped_q[y] + ELEM_W'(pop_count) - popped_q[x];
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+                         row_pop[y] && repeat_q && QM_W'(x) < qm_q |->
+                         reach <= REACH_MAX)
+        else $error("wz_rr: row %0d ran past the reorder window of row %0d", y, x);
+      end
+    end
+  end
   assert property (@(posedge clk_i) disable iff (!rst_ni) blk_fire |-> state_q == StIdle)
   else $error("wz_rr: block accepted while busy");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
