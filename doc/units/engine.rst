@@ -112,11 +112,54 @@ the last word has left the FIFO, whichever comes later. With ``hd_ready_i``
 high the last word leaves well before the CRC settles, so this costs no
 cycles in normal operation.
 
-With ET CRC, every iteration except the last is followed by a CRC-only readout
-while the rows wait. The block stops at the first passing check, and the
-following output readout then reads the same posterior. A passing check whose
-bits are all zero counts only when that iteration converged, and a NO_DATA
-block never passes.
+CRC early termination
+~~~~~~~~~~~~~~~~~~~~~
+
+With ET CRC the CRC of iteration i is checked while iteration i+1 runs, so
+the rows never wait for a check. The iterations chain as with ET off.
+
+* Snapshot. Every write-back also stores the hard decisions of the column it
+  writes (the sign bits of P_new, still rotated) into a snapshot RAM of two
+  buffers of 68 columns, chosen by the parity of the row's iteration. The
+  control keeps the rotation of each snapshot column beside it. The last write
+  of a column in iteration i leaves that iteration's final hard decisions in
+  buffer i mod 2.
+* Check. Once the last write-back of iteration i has landed (``wr_done`` of
+  the iteration's last row), the control reads the systematic columns of
+  buffer i mod 2 at one column per cycle. A one-bit-per-lane rotator turns
+  each column back to natural order and feeds the readout FIFO with
+  ``hd_o`` disabled, so the packer and the CRC see the same words as in an
+  output readout. The posterior and its shifter stay with the rows.
+* Verdict. The check passes when the remainder is zero, the bits are not all
+  zero or iteration i converged, and the block is not NO_DATA. The
+  convergence flag of each iteration is latched per snapshot buffer when the
+  iteration's last row has been checked and written. A failing check lets
+  the next completed iteration be checked. A passing check stops the block.
+* Interlock. The first row of iteration i+2 overwrites buffer i mod 2, so it
+  may start only once iteration i has failed its check. With checks shorter
+  than an iteration this never holds the rows.
+* Stop. No further row starts, the rows in flight finish, and the block
+  reports i iterations with the convergence flag of iteration i. The control
+  then copies buffer i mod 2 into the posterior, one column per cycle, each
+  lane set to -1 or 0 by its hard decision, and restores the column
+  rotations from the snapshot. The check pass (when iteration i did not
+  converge) and the output readout then run unchanged on the posterior and
+  see exactly the hard decisions of iteration i. The output readout computes
+  CRC_OK again from the same bits.
+
+The last iteration is never checked early. Its result comes from the output
+readout as with ET off. When its rows end while the check of the iteration
+before it is still running, the control waits for that verdict first. A pass
+then stops the block at the previous iteration and the last iteration's
+updates are discarded by the restore. A failing check lets the block finish
+normally with MAX_ITER iterations, where the output readout may still find a
+passing CRC.
+
+An abort is seen at a row start as before. No check starts after it, a check
+already running is allowed to finish so that the CRC and the readout FIFO are
+empty for the next block, and its verdict is ignored. The block reports the
+completed iterations, ``decoded`` 0 and no hard bits. A NO_DATA block never
+starts a check and runs all its iterations.
 
 A block flagged DTX or ABORTED, or whose job is already aborted, reads nothing.
 It pulses ``load_done_o`` and reports ``decoded`` 0 with zero iterations. An

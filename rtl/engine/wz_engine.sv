@@ -67,6 +67,7 @@ module wz_engine
   logic                    dp_wr_first;
   logic                    dp_wr_last;
   logic     [         1:0] dp_wr_bank;
+  logic                    dp_wr_snap;
   logic                    wb_valid;
   logic     [   COL_W-1:0] wb_col;
   logic                    wr_done;
@@ -75,6 +76,25 @@ module wz_engine
   logic     [         4:0] ro_col;
   logic                    ro_last;
   logic     [   LANES-1:0] ro_bits;
+
+  // SNAPSHOT SIGNALS
+  logic                    snap_wr_valid;
+  logic     [     COL_W:0] snap_wr_addr;
+  logic     [   LANES-1:0] snap_wr_bits;
+  logic                    snap_rd_valid;
+  logic     [     COL_W:0] snap_rd_addr;
+  logic     [    ZC_W-1:0] snap_rd_shift;
+  logic                    snap_rd_last;
+  logic                    snap_rs_valid;
+  logic     [     COL_W:0] snap_rs_addr;
+  logic                    rs_valid;
+  logic     [   COL_W-1:0] rs_col;
+  logic     [   LANES-1:0] rs_bits;
+  logic                    snap_ro_valid;
+  logic     [         4:0] snap_ro_col;
+  logic                    snap_ro_last;
+  logic     [   LANES-1:0] snap_ro_bits;
+  logic                    fifo_push;
 
   // READOUT SINK STATE
   logic                    ro_start;
@@ -131,10 +151,17 @@ module wz_engine
       .dp_wr_first_o  (dp_wr_first),
       .dp_wr_last_o   (dp_wr_last),
       .dp_wr_bank_o   (dp_wr_bank),
+      .dp_wr_snap_o   (dp_wr_snap),
       .wr_done_i      (wr_done),
       .wr_changed_i   (wr_changed),
       .wb_valid_i     (wb_valid),
       .wb_col_i       (wb_col),
+      .snap_rd_valid_o(snap_rd_valid),
+      .snap_rd_addr_o (snap_rd_addr),
+      .snap_rd_shift_o(snap_rd_shift),
+      .snap_rd_last_o (snap_rd_last),
+      .snap_rs_valid_o(snap_rs_valid),
+      .snap_rs_addr_o (snap_rs_addr),
       .ro_start_o     (ro_start),
       .ro_emit_o      (ro_emit),
       .ro_crc_o       (ro_crc),
@@ -142,7 +169,7 @@ module wz_engine
       .ro_count_o     (ro_count),
       .rob_o          (rob),
       .ro_pop_i       (ro_pop),
-      .ro_push_i      (ro_valid),
+      .ro_push_i      (fifo_push),
       .ro_done_i      (ro_done_q),
       .ro_crc_zero_i  (crc_zero_q),
       .ro_all_zero_i  (ro_all_zero_q),
@@ -193,10 +220,41 @@ module wz_engine
       .wr_first_i  (dp_wr_first),
       .wr_last_i   (dp_wr_last),
       .wr_bank_i   (dp_wr_bank),
+      .wr_snap_i   (dp_wr_snap),
       .wr_done_o   (wr_done),
       .wr_changed_o(wr_changed),
       .wb_valid_o  (wb_valid),
-      .wb_col_o    (wb_col)
+      .wb_col_o    (wb_col),
+      .snap_valid_o(snap_wr_valid),
+      .snap_addr_o (snap_wr_addr),
+      .snap_bits_o (snap_wr_bits),
+      .rs_valid_i  (rs_valid),
+      .rs_col_i    (rs_col),
+      .rs_bits_i   (rs_bits)
+  );
+
+  wz_ldpc_snap #(
+      .LANES(LANES)
+  ) u_snap (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .zc_i      (zc),
+      .wr_valid_i(snap_wr_valid),
+      .wr_addr_i (snap_wr_addr),
+      .wr_bits_i (snap_wr_bits),
+      .rd_valid_i(snap_rd_valid),
+      .rd_addr_i (snap_rd_addr),
+      .rd_shift_i(snap_rd_shift),
+      .rd_last_i (snap_rd_last),
+      .ro_valid_o(snap_ro_valid),
+      .ro_col_o  (snap_ro_col),
+      .ro_last_o (snap_ro_last),
+      .ro_bits_o (snap_ro_bits),
+      .rs_valid_i(snap_rs_valid),
+      .rs_addr_i (snap_rs_addr),
+      .rs_valid_o(rs_valid),
+      .rs_col_o  (rs_col),
+      .rs_bits_o (rs_bits)
   );
 
   // READOUT FIFO
@@ -207,14 +265,23 @@ module wz_engine
   logic                              ro_in_ready;
   logic     [$clog2(RO_DEPTH+1)-1:0] ro_fill;
 
+  ro_word_t                          fifo_in;
+
+  // The output readout comes from the posterior and a CRC check from the
+  // snapshot, never both at once.
+  assign fifo_push = ro_valid || snap_ro_valid;
+  assign fifo_in = snap_ro_valid ?
+      '{col: snap_ro_col, last: snap_ro_last, bits: snap_ro_bits} :
+      '{col: ro_col, last: ro_last, bits: ro_bits};
+
   wz_fifo #(
       .data_t(ro_word_t),
       .DEPTH (RO_DEPTH)
   ) u_ro_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_data_i  ('{col: ro_col, last: ro_last, bits: ro_bits}),
-      .in_valid_i (ro_valid),
+      .in_data_i  (fifo_in),
+      .in_valid_i (fifo_push),
       .in_ready_o (ro_in_ready),
       .out_data_o (ro_head),
       .out_valid_o(ro_head_valid),
@@ -351,8 +418,10 @@ module wz_engine
     else $fatal(1, "wz_engine: lane count must be a multiple of 32 up to 384");
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_valid |-> ro_in_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_push |-> ro_in_ready)
   else $error("wz_engine: readout FIFO overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ro_valid && snap_ro_valid))
+  else $error("wz_engine: output readout and CRC check collide");
   assert property (@(posedge clk_i) disable iff (!rst_ni) hd_valid_o && !hd_ready_i |=>
                    hd_valid_o && $stable(
       hd_o

@@ -52,10 +52,18 @@ module wz_ldpc_ctl
     output logic                           dp_wr_first_o,
     output logic                           dp_wr_last_o,
     output logic           [          1:0] dp_wr_bank_o,
+    output logic                           dp_wr_snap_o,
     input  logic                           wr_done_i,
     input  logic                           wr_changed_i,
     input  logic                           wb_valid_i,
     input  logic           [    COL_W-1:0] wb_col_i,
+    // hard-decision snapshot
+    output logic                           snap_rd_valid_o,
+    output logic           [      COL_W:0] snap_rd_addr_o,
+    output logic           [     ZC_W-1:0] snap_rd_shift_o,
+    output logic                           snap_rd_last_o,
+    output logic                           snap_rs_valid_o,
+    output logic           [      COL_W:0] snap_rs_addr_o,
     // readout sink
     output logic                           ro_start_o,
     output logic                           ro_emit_o,
@@ -85,8 +93,8 @@ module wz_ldpc_ctl
     ST_PASS,
     ST_ITER,
     ST_FINISH,
+    ST_RESTORE,
     ST_RO_START,
-    ST_RO_WAIT,
     ST_RESULT
   } state_e;
 
@@ -125,6 +133,7 @@ module wz_ldpc_ctl
   logic         [         3:0] tz_q;  // trailing zeros of Zc
   logic         [         2:0] odd_idx_q;  // odd factor of Zc, halved
   logic         [MAX_ROWS-1:0] active_q;
+  logic         [   ROW_W-1:0] last_row_q;  // highest active row
   logic                        job_abort;
   // verilator lint_off UNUSEDSIGNAL
   // The engine takes a handful of fields from the job entry.
@@ -136,10 +145,11 @@ module wz_ldpc_ctl
   assign ld_zc_o   = zc_q;
   assign offset_o  = offset_q;
 
-  logic [6:0] sb_cols;  // circular-buffer columns, N / Zc
-  logic [4:0] sys_cols;  // K / Zc
-  logic       skip_block;
-  logic [3:0] zc_tz;
+  logic [      6:0] sb_cols;  // circular-buffer columns, N / Zc
+  logic [ROW_W-1:0] active_top;
+  logic [      4:0] sys_cols;  // K / Zc
+  logic             skip_block;
+  logic [      3:0] zc_tz;
 
   assign sb_cols = bg2_q ? 7'd50 : 7'd66;
   assign sys_cols = bg2_q ? 5'(BG2_SYS_COLS) : 5'(BG1_SYS_COLS);
@@ -151,6 +161,21 @@ module wz_ldpc_ctl
       if (zc_q[bit_idx]) begin
         zc_tz = 4'(bit_idx);
       end
+    end
+  end
+
+  always_comb begin
+    active_top = '0;
+    for (int row = 0; row < MAX_ROWS; row++) begin
+      if (active_q[row]) begin
+        active_top = ROW_W'(row);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_LOAD) begin
+      last_row_q <= active_top;
     end
   end
 
@@ -230,6 +255,12 @@ module wz_ldpc_ctl
   logic                              rd_end_q;  // no further row in this pass
   logic [     ITER_W-1:0]            rd_iter_q;  // iterations of this pass whose rows all started
   logic [            7:0]            iter_first_q;  // per started row, first row of an iteration
+  logic [            7:0]            iter_last_q;  // per started row, last row of an iteration
+  logic [  ROW_BANKS-1:0]            bank_snap_q;  // snapshot buffer of the row in each bank
+  logic                              row_snap;  // snapshot buffer of the row about to start
+  logic [     ITER_W-1:0]            wr_iters_q;  // iterations of this pass fully written
+  logic                              par_last_q;  // parity flag of the last checked iteration
+  logic [            1:0]            conv_iter_q;  // convergence per snapshot buffer
   logic [EDGE_ADDR_W-1:0]            rd_base_q;
   logic [     EDGE_W-1:0]            rd_deg_q;
   logic [     EDGE_W-1:0]            rd_edge_q;
@@ -265,6 +296,17 @@ module wz_ldpc_ctl
   logic                              rd_last_edge;
   logic                              chain;
   logic                              row_abort;
+  logic                              iter_hold;
+  logic                              et_crc_run;
+  logic [     ITER_W-1:0]            chk_done_q;  // iterations of this pass that failed their check
+  logic                              chk_busy_q;
+  logic                              chk_stop_q;  // a check passed
+  logic                              chk_buf_q;
+  logic                              chk_due;
+  logic                              chk_begin;
+  logic                              chk_pass;
+  logic                              iter_last_row;
+  logic                              iter_conv;
   logic                              start_row_first;
   logic                              pass_done;
   logic                              stall;
@@ -284,8 +326,15 @@ module wz_ldpc_ctl
 
   // With ET off the next iteration starts behind the last row of the current
   // one without a drain, since no decision is taken between them.
-  assign chain = !check_pass_q && (et_mode_q == ET_OFF) && (iter_q + rd_iter_q + 1'b1 < max_iter_q);
+  assign chain = !check_pass_q && (et_mode_q == ET_OFF || et_mode_q == ET_CRC) &&
+      (iter_q + rd_iter_q + 1'b1 < max_iter_q);
   assign row_abort = job_abort && !check_pass_q && (next_row_valid || chain);
+  assign row_snap = iter_q[0] ^ rd_iter_q[0] ^ (rd_started_q && !next_row_valid);
+
+  // The first row of iteration i + 2 overwrites the snapshot of iteration i,
+  // so it waits until that snapshot has failed its check.
+  assign iter_hold = et_crc_run && rd_started_q && !next_row_valid && chain && !chk_stop_q &&
+      (rd_iter_q > chk_done_q);
   assign start_row = next_row_valid ? next_row : '0;
   assign start_row_first = !rd_started_q || !next_row_valid;
   assign start_rom_idx = bg2_q ? 7'(start_row) + 7'(BG1_ROWS) : 7'(start_row);
@@ -294,7 +343,8 @@ module wz_ldpc_ctl
   assign wr_rom_idx = bg2_q ? 7'(wr_next_row) + 7'(BG1_ROWS) : 7'(wr_next_row);
   assign rd_room = check_pass_q || (rows_started_q - rows_issued_q < 3'(ROW_BANKS));
   assign rd_last_edge = (rd_edge_q == rd_deg_q - 1'b1);
-  assign rd_start = pass_q && !rd_end_q && rd_room && (!rd_active_q || (edge_issue && rd_last_edge));
+  assign rd_start = pass_q && !rd_end_q && rd_room && !iter_hold &&
+      (!rd_active_q || (edge_issue && rd_last_edge));
   assign edge_issue = rd_active_q && advance;
 
   // The first write-back slot of a row goes out in the cycle the row is
@@ -306,7 +356,7 @@ module wz_ldpc_ctl
   assign wr_deg = wr_start ? ROW_DEG[wr_rom_idx] : wr_deg_q;
   assign wr_slot = wr_start ? '0 : wr_slot_q;
   assign pass_done = pass_q && rd_end_q && !rd_active_q && (rows_checked_q == rows_started_q) &&
-      (check_pass_q || rows_written_q == rows_started_q);
+      (check_pass_q || rows_written_q == rows_started_q) && !chk_busy_q && !chk_due;
 
   // EDGE FRONT END
   // The edge control moves beside the ROM and shift stages and holds with
@@ -393,6 +443,14 @@ module wz_ldpc_ctl
   assign wr_edge = EDGE_WR[wr_edge_addr];
   assign wr_col = edge_col_q[wr_bank][wr_edge];
 
+  // Each snapshot column keeps the rotation its hard decisions were stored with.
+  logic [      1:0][CW_COLS-1:0][ZC_W-1:0] snap_rot_q;
+  logic [COL_W-1:0]                        rs_col_q;
+  logic                                    rs_buf_q;
+  logic                                    rs_issue;
+
+  assign rs_issue = (state_q == ST_RESTORE) && (rs_col_q < COL_W'(sb_cols) + COL_W'(2));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rot_q <= '0;
@@ -400,6 +458,28 @@ module wz_ldpc_ctl
       rot_q[load_col_q] <= '0;
     end else if (wr_issue) begin
       rot_q[wr_col] <= edge_shift_q[wr_bank][wr_edge];
+    end else if (rs_issue) begin
+      rot_q[rs_col_q] <= snap_rot_q[rs_buf_q][rs_col_q];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rs_col_q <= '0;
+      rs_buf_q <= 1'b0;
+    end else if (state_q == ST_RESTORE) begin
+      rs_col_q <= rs_col_q + 1'b1;
+    end else begin
+      rs_col_q <= '0;
+      rs_buf_q <= chk_buf_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_rot_q <= '0;
+    end else if (wr_issue) begin
+      snap_rot_q[bank_snap_q[wr_bank]][wr_col] <= edge_shift_q[wr_bank][wr_edge];
     end
   end
 
@@ -414,7 +494,6 @@ module wz_ldpc_ctl
   // A readout runs beside the main sequence, so the final one can overlap the
   // next block's setup and load. Its parameters are held until its result is
   // out, and the datapath keeps the lifting size of the last pass.
-  logic                 ro_final_q;  // output pass, otherwise a CRC check after an iteration
   logic     [      4:0] ro_col_q;
   logic     [      4:0] ro_last_col_q;
   logic                 ro_active_q;
@@ -426,12 +505,17 @@ module wz_ldpc_ctl
   logic     [ ZC_W-1:0] dp_zc_q;
   logic                 sink_emit_q;
   logic                 sink_crc_q;
+  logic                 sink_check_q;  // readout from the snapshot for a CRC check
+  logic                 sink_idle;
+  logic     [ ZC_W-1:0] snap_rot;
   crc_sel_e             sink_crc_sel_q;
   logic     [ROB_W-1:0] sink_rob_q;
   logic                 rd_cmd;
 
   assign ro_issue   = ro_active_q && (ro_outstanding_q < OUT_W'(RO_DEPTH));
   assign ro_rot     = rot_q[ro_col_q];
+  assign snap_rot   = snap_rot_q[chk_buf_q][ro_col_q];
+  assign sink_idle  = !ro_active_q && (ro_outstanding_q == '0) && (ro_inflight_q == '0);
   assign rd_cmd     = edge_f3_q.valid && !stall;
   assign zc_o       = dp_zc_q;
   assign ro_count_o = dp_zc_q;
@@ -454,16 +538,18 @@ module wz_ldpc_ctl
       ro_inflight_q  <= '0;
       sink_emit_q    <= 1'b0;
       sink_crc_q     <= 1'b0;
+      sink_check_q   <= 1'b0;
       sink_crc_sel_q <= CRC_SEL_24A;
       sink_rob_q     <= '0;
     end else begin
       ro_inflight_q <= ro_inflight_q + OUT_W'(ro_issue) - OUT_W'(ro_push_i);
-      if (ro_begin) begin
+      if (ro_begin || chk_begin) begin
         ro_col_q       <= '0;
         ro_last_col_q  <= sys_cols - 1'b1;
         ro_active_q    <= 1'b1;
-        sink_emit_q    <= ro_final_q;
+        sink_emit_q    <= ro_begin;
         sink_crc_q     <= crc_en_q;
+        sink_check_q   <= chk_begin;
         sink_crc_sel_q <= crc_sel_q;
         sink_rob_q     <= rob_q;
       end else if (ro_issue) begin
@@ -481,14 +567,18 @@ module wz_ldpc_ctl
     if (!rst_ni) begin
       dp_rd_valid_o   <= 1'b0;
       dp_rd_readout_o <= 1'b0;
+      snap_rd_valid_o <= 1'b0;
+      snap_rs_valid_o <= 1'b0;
       dp_rd_first_o   <= 1'b0;
       dp_rd_last_o    <= 1'b0;
       dp_wr_valid_o   <= 1'b0;
       dp_wr_first_o   <= 1'b0;
       dp_wr_last_o    <= 1'b0;
     end else begin
-      dp_rd_valid_o   <= rd_cmd || ro_issue;
-      dp_rd_readout_o <= ro_issue;
+      dp_rd_valid_o   <= rd_cmd || (ro_issue && !sink_check_q);
+      dp_rd_readout_o <= ro_issue && !sink_check_q;
+      snap_rd_valid_o <= ro_issue && sink_check_q;
+      snap_rs_valid_o <= rs_issue;
       dp_rd_first_o   <= rd_cmd && edge_f3_q.first;
       dp_rd_last_o    <= rd_cmd ? edge_f3_q.last : (ro_col_q == ro_last_col_q);
       dp_wr_valid_o   <= wr_issue;
@@ -510,19 +600,61 @@ module wz_ldpc_ctl
       dp_rd_col_o   <= COL_W'(ro_col_q);
       dp_rd_shift_o <= (ro_rot == '0) ? '0 : dp_zc_q - ro_rot;
     end
-    dp_wr_col_o  <= wr_col;
+    dp_wr_col_o <= wr_col;
     dp_wr_edge_o <= wr_edge;
     dp_wr_bank_o <= wr_bank;
+    dp_wr_snap_o <= bank_snap_q[wr_bank];
+    snap_rd_addr_o <= {chk_buf_q, COL_W'(ro_col_q)};
+    snap_rd_shift_o <= (snap_rot == '0) ? '0 : dp_zc_q - snap_rot;
+    snap_rd_last_o <= (ro_col_q == ro_last_col_q);
+    snap_rs_addr_o <= {rs_buf_q, rs_col_q};
   end
 
   // READOUT
   logic no_data;
   logic any_data_q;
   logic syn_ok_q;
-  logic crc_pass;
 
-  assign no_data  = !any_data_q;
-  assign crc_pass = ro_crc_zero_i && (!ro_all_zero_i || converged_q) && !no_data;
+  assign no_data = !any_data_q;
+
+  // CRC CHECKS
+  logic res_busy;
+
+  // The check of an iteration reads its snapshot while later iterations run.
+  // The last iteration is left to the output readout.
+  assign et_crc_run = (et_mode_q == ET_CRC) && crc_en_q && !no_data && !check_pass_q;
+  assign iter_last_row = !check_pass_q && iter_last_q[rows_written_q];
+  assign iter_conv = !par_last_q && !(wr_changed_i || (changed_q && !iter_first_q[rows_written_q]));
+  assign chk_due = et_crc_run && pass_q && !chk_busy_q && !chk_stop_q && !aborted_q &&
+      (chk_done_q < wr_iters_q) && (iter_q + chk_done_q + 1'b1 < max_iter_q);
+  assign chk_begin = chk_due && sink_idle && !res_busy;
+  assign chk_pass = ro_crc_zero_i && (!ro_all_zero_i || conv_iter_q[chk_buf_q]) && !no_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_done_q <= '0;
+      chk_busy_q <= 1'b0;
+      chk_stop_q <= 1'b0;
+      chk_buf_q  <= 1'b0;
+    end else if (!pass_q) begin
+      chk_done_q <= '0;
+      chk_stop_q <= 1'b0;
+    end else begin
+      if (chk_begin) begin
+        chk_busy_q <= 1'b1;
+        chk_buf_q  <= iter_q[0] ^ chk_done_q[0];
+      end
+      // A verdict that arrives after an abort is ignored.
+      if (chk_busy_q && ro_done_i) begin
+        chk_busy_q <= 1'b0;
+        if (chk_pass && !aborted_q) begin
+          chk_stop_q <= 1'b1;
+        end else begin
+          chk_done_q <= chk_done_q + 1'b1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -541,6 +673,11 @@ module wz_ldpc_ctl
       rd_end_q       <= 1'b0;
       rd_iter_q      <= '0;
       iter_first_q   <= '0;
+      iter_last_q    <= '0;
+      bank_snap_q    <= '0;
+      wr_iters_q     <= '0;
+      par_last_q     <= 1'b0;
+      conv_iter_q    <= '0;
       rd_base_q      <= '0;
       rd_deg_q       <= '0;
       rd_edge_q      <= '0;
@@ -568,6 +705,7 @@ module wz_ldpc_ctl
       rows_checked_q <= '0;
       rows_issued_q  <= '0;
       rows_written_q <= '0;
+      wr_iters_q     <= '0;
     end else begin
       if (edge_issue) begin
         rd_edge_q <= rd_edge_q + 1'b1;
@@ -579,10 +717,12 @@ module wz_ldpc_ctl
         if (rd_started_q && !next_row_valid) begin
           rd_iter_q <= rd_iter_q + 1'b1;
         end
-        if (row_abort || !(next_row_valid || chain)) begin
+        if (row_abort || chk_stop_q || !(next_row_valid || chain)) begin
           rd_end_q <= 1'b1;
         end else begin
           iter_first_q[rows_started_q] <= start_row_first;
+          iter_last_q[rows_started_q]  <= (start_row == last_row_q);
+          bank_snap_q[rd_bank_next]    <= row_snap;
           rd_row_q                     <= start_row;
           rd_started_q                 <= 1'b1;
           rd_active_q                  <= 1'b1;
@@ -600,9 +740,16 @@ module wz_ldpc_ctl
       end
       if (row_done_i) begin
         rows_checked_q <= rows_checked_q + 1'b1;
+        if (iter_last_q[rows_checked_q]) begin
+          par_last_q <= row_parity_i || (parity_fail_q && !iter_first_q[rows_checked_q]);
+        end
       end
       if (wr_done_i) begin
         rows_written_q <= rows_written_q + 1'b1;
+        if (iter_last_row) begin
+          wr_iters_q <= wr_iters_q + 1'b1;
+          conv_iter_q[iter_q[0]^wr_iters_q[0]] <= iter_conv;
+        end
       end
 
       if (wr_start) begin
@@ -629,7 +776,6 @@ module wz_ldpc_ctl
   wz_eng_result_t              res_q;
   logic                        decoded;
   logic                        res_wait_q;  // final readout still in the sink
-  logic                        res_busy;
   logic                        res_crc_en_q;
   logic                        res_converged_q;
   logic                        res_no_data_q;
@@ -671,7 +817,7 @@ module wz_ldpc_ctl
   assign start_ready_o = run_q && (state_q == ST_IDLE || release_wait);
   assign start_fire    = start_valid_i && start_ready_o;
   assign ro_begin      = (state_q == ST_RO_START) && !res_busy;
-  assign release_wait  = ro_begin && ro_final_q;
+  assign release_wait  = ro_begin;
   assign release_block = release_wait || (state_q == ST_RESULT && !res_busy);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -723,7 +869,6 @@ module wz_ldpc_ctl
       parity_fail_q <= 1'b0;
       changed_q     <= 1'b0;
       converged_q   <= 1'b0;
-      ro_final_q    <= 1'b0;
       ro_start_o    <= 1'b0;
       any_data_q    <= 1'b0;
       syn_ok_q      <= 1'b0;
@@ -731,7 +876,7 @@ module wz_ldpc_ctl
       load_done_o   <= 1'b0;
     end else begin
       run_q       <= 1'b1;
-      ro_start_o  <= ro_begin;
+      ro_start_o  <= ro_begin || chk_begin;
       load_done_o <= 1'b0;
       if (ld_nonzero_i) begin
         any_data_q <= 1'b1;
@@ -784,19 +929,19 @@ module wz_ldpc_ctl
             end
             if (aborted_q) begin
               state_q <= ST_RESULT;
+            end else if (chk_stop_q) begin
+              // The block ends with the iteration whose check passed.
+              iter_q      <= iter_q + chk_done_q + 1'b1;
+              converged_q <= conv_iter_q[chk_buf_q];
+              state_q     <= ST_RESTORE;
             end else if (check_pass_q) begin
-              syn_ok_q   <= !parity_fail_q;
-              ro_final_q <= 1'b1;
-              state_q    <= ST_RO_START;
+              syn_ok_q <= !parity_fail_q;
+              state_q  <= ST_RO_START;
             end else if (iter_stop && converged_now) begin
-              syn_ok_q   <= 1'b1;
-              ro_final_q <= 1'b1;
-              state_q    <= ST_RO_START;
+              syn_ok_q <= 1'b1;
+              state_q  <= ST_RO_START;
             end else if (iter_stop) begin
               state_q <= ST_FINISH;
-            end else if (et_mode_q == ET_CRC && crc_en_q && !no_data) begin
-              ro_final_q <= 1'b0;
-              state_q    <= ST_RO_START;
             end else begin
               state_q <= ST_ITER;
             end
@@ -813,9 +958,8 @@ module wz_ldpc_ctl
 
         ST_FINISH: begin
           if (converged_q) begin
-            syn_ok_q   <= 1'b1;
-            ro_final_q <= 1'b1;
-            state_q    <= ST_RO_START;
+            syn_ok_q <= 1'b1;
+            state_q  <= ST_RO_START;
           end else begin
             check_pass_q  <= 1'b1;
             parity_fail_q <= 1'b0;
@@ -824,25 +968,20 @@ module wz_ldpc_ctl
           end
         end
 
+        // The restore writes the posterior three cycles after each issue, so
+        // it runs three columns past the end before the check pass may read.
+        ST_RESTORE: begin
+          if (rs_col_q == COL_W'(sb_cols) + COL_W'(4)) begin
+            state_q <= ST_FINISH;
+          end
+        end
+
         // The final readout hands the block to the result stage as it starts.
         // The next load trails the readout by two columns and never passes it,
         // because a readout with an empty FIFO is never held by credits.
         ST_RO_START: begin
           if (ro_begin) begin
-            state_q <= ro_final_q ? ST_IDLE : ST_RO_WAIT;
-          end
-        end
-
-        ST_RO_WAIT: begin
-          if (ro_done_i) begin
-            if (crc_pass) begin
-              state_q <= ST_FINISH;
-            end else begin
-              parity_fail_q <= 1'b0;
-              changed_q     <= 1'b0;
-              pass_q        <= 1'b1;
-              state_q       <= ST_PASS;
-            end
+            state_q <= ST_IDLE;
           end
         end
 
@@ -866,7 +1005,6 @@ module wz_ldpc_ctl
         any_data_q    <= 1'b0;
         syn_ok_q      <= 1'b0;
         aborted_q     <= 1'b0;
-        ro_final_q    <= 1'b0;
       end
     end
   end
@@ -918,11 +1056,24 @@ module wz_ldpc_ctl
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == ST_LOAD && load_last |->
                    !ro_active_q && ro_inflight_q == '0)
   else $error("wz_ldpc_ctl: datapath lifting size changed under a readout");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_cmd && ro_issue))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_cmd && ro_issue && !sink_check_q))
   else $error("wz_ldpc_ctl: row read and readout in the same cycle");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_done_i |->
-                   res_wait_q || state_q == ST_RO_WAIT)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_done_i |-> res_wait_q || chk_busy_q)
   else $error("wz_ldpc_ctl: readout done without a waiting pass");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_start_o |-> $past(
+      ro_begin || chk_begin
+  ))
+  else $error("wz_ldpc_ctl: readout start without a request");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ro_begin && chk_begin))
+  else $error("wz_ldpc_ctl: output readout and CRC check start together");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_begin |->
+                   et_mode_q == ET_CRC && sink_idle && !res_busy)
+  else $error("wz_ldpc_ctl: CRC check started outside ET CRC or on a busy sink");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_done_i && iter_last_row && et_crc_run |->
+                   chk_done_q + 1'b1 >= wr_iters_q)
+  else $error("wz_ldpc_ctl: snapshot overwritten before its check");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rs_issue |-> !pass_q && !ro_active_q)
+  else $error("wz_ldpc_ctl: restore during a pass or a readout");
   assert property (@(posedge clk_i) disable iff (!rst_ni) edge_f3_q.valid |-> shift_f3 < zc_q)
   else $error("wz_ldpc_ctl: shift not reduced below Zc");
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_active_q |-> active_q[rd_row_q])

@@ -46,10 +46,18 @@ module wz_ldpc_dp
     input  logic                   wr_first_i,
     input  logic                   wr_last_i,
     input  logic [            1:0] wr_bank_i,
+    input  logic                   wr_snap_i,
     output logic                   wr_done_o,
     output logic                   wr_changed_o,
     output logic                   wb_valid_o,
-    output logic [      COL_W-1:0] wb_col_o
+    output logic [      COL_W-1:0] wb_col_o,
+    // hard-decision snapshot and its restore
+    output logic                   snap_valid_o,
+    output logic [        COL_W:0] snap_addr_o,
+    output logic [      LANES-1:0] snap_bits_o,
+    input  logic                   rs_valid_i,
+    input  logic [      COL_W-1:0] rs_col_i,
+    input  logic [      LANES-1:0] rs_bits_i
 );
 
   localparam int unsigned POST_BITS = LANES * POST_W;
@@ -100,6 +108,7 @@ module wz_ldpc_dp
     logic              first;
     logic              last;
     logic [1:0]        bank;
+    logic              snap;
   } wr_ctl_t;
 
   // MESSAGE HELPERS
@@ -577,7 +586,8 @@ module wz_ldpc_dp
           edge_idx: wr_edge_i,
           first: wr_first_i,
           last: wr_last_i,
-          bank: wr_bank_i
+          bank: wr_bank_i,
+          snap: wr_snap_i
       };
       wr_s2_q <= wr_s1_q;
       wr_s3_q <= wr_s2_q;
@@ -639,18 +649,51 @@ module wz_ldpc_dp
   end
 
   // POSTERIOR WRITE PORT
-  assign post_wr_en   = ld_valid_q || wr_s3_q.valid;
-  assign post_wr_addr = ld_valid_q ? ld_col_q : wr_s3_q.col;
-  assign post_wr_data = ld_valid_q ? ld_post_q : p_new_s3_q;
+  // A restored lane holds -1 or 0, which keeps only its hard decision.
+  post_t rs_post;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      rs_post[lane] = {POST_W{rs_bits_i[lane]}};
+    end
+  end
+
+  assign post_wr_en = ld_valid_q || wr_s3_q.valid || rs_valid_i;
+
+  always_comb begin
+    if (ld_valid_q) begin
+      post_wr_addr = ld_col_q;
+      post_wr_data = ld_post_q;
+    end else if (wr_s3_q.valid) begin
+      post_wr_addr = wr_s3_q.col;
+      post_wr_data = p_new_s3_q;
+    end else begin
+      post_wr_addr = rs_col_i;
+      post_wr_data = rs_post;
+    end
+  end
+
+  // SNAPSHOT WRITE
+  assign snap_valid_o = wr_s3_q.valid;
+  assign snap_addr_o  = {wr_s3_q.snap, wr_s3_q.col};
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      snap_bits_o[lane] = p_new_s3_q[lane][POST_W-1];
+    end
+  end
   // The scoreboard is released as the write-back enters the pipeline, so the
   // earliest read of the column meets it in the forwarding path.
-  assign wb_valid_o   = wr_valid_i;
-  assign wb_col_o     = wr_col_i;
+  assign wb_valid_o = wr_valid_i;
+  assign wb_col_o   = wr_col_i;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ld_valid_q && wr_s3_q.valid))
   else $error("wz_ldpc_dp: load and write-back collide on the posterior write port");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rs_valid_i |->
+                   !ld_valid_q && !wr_s3_q.valid && !rd_valid_i)
+  else $error("wz_ldpc_dp: restore collides with a load, a write-back or a read");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !(rec_we && rd_valid_i && !rd_readout_i && rd_row_i == rd_s6_q.row))
   else $error("wz_ldpc_dp: record of a row read while it is written");

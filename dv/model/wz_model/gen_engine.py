@@ -127,18 +127,55 @@ def make_case(rng, index):
     return cfg, soft, has_data, result
 
 
+def et_crc_case(rng, index, stop):
+    """A random ET CRC block that passes at its last iteration (stop "last"),
+    at the one before it ("before_last"), or never passes ("never")."""
+    while True:
+        # Zc 384 is the preferred size of index 17.
+        cfg, soft, has_data, _ = make_case(rng, 17 if stop == "before_last" else index)
+        if cfg["cb_crc_sel"] == 3:
+            continue
+        # Short iterations with long checks let the check verdict come after
+        # the last iteration's rows.
+        if stop == "before_last" and (len(ldpc.active_rows(cfg["bg2"], has_data)) > 4 or cfg["zc"] < 300 or cfg["bg2"]):
+            continue
+        decode = functools.partial(
+            ldpc.decode, soft, has_data, cfg["bg2"], cfg["zc"], cfg["kp"], cfg["k"], len(soft)
+        )
+        probe = decode(12, 2, cfg["offset"], cfg["cb_crc_sel"])
+        if stop == "never":
+            if probe.crc_ok or probe.no_data:
+                continue
+            cfg["max_iter"] = 12
+        else:
+            wanted = 2 if stop == "last" else 3
+            if not probe.crc_ok or probe.iterations < wanted:
+                continue
+            cfg["max_iter"] = probe.iterations + (0 if stop == "last" else 1)
+        cfg["et_mode"] = 2
+        result = decode(cfg["max_iter"], 2, cfg["offset"], cfg["cb_crc_sel"])
+        return cfg, soft, has_data, result
+
+
 FIELDS = ("bg2", "zc", "ils", "kp", "k", "f", "c", "cb_crc_sel", "max_iter", "et_mode", "offset")
 
 
-def write_vectors(seed, count, out):
+ET_STOPS = ("last", "before_last", "never")
+
+
+def write_vectors(seed, count, out, et_cases=False):
     rng = np.random.default_rng(seed)
+    total = count + (len(ET_STOPS) if et_cases else 0)
     summary = {"converged": 0, "passed": 0, "no_data": 0, "zc": set()}
     with vecio.open_out(out, "engine_cases.txt") as cases, vecio.open_out(
         out, "engine_sb.txt"
     ) as sb_file, vecio.open_out(out, "engine_exp.txt") as exp_file:
         cases.write("# case " + " ".join(FIELDS) + "\n")
-        for index in range(count):
-            cfg, soft, has_data, res = make_case(rng, index)
+        for index in range(total):
+            if index < count:
+                cfg, soft, has_data, res = make_case(rng, index)
+            else:
+                cfg, soft, has_data, res = et_crc_case(rng, index, ET_STOPS[index - count])
             cases.write(" ".join(str(v) for v in [index] + [cfg[f] for f in FIELDS]) + "\n")
 
             sb_file.write(f"{has_data:017x}\n")
@@ -163,8 +200,9 @@ def main():
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--et-cases", action="store_true", help="add ET CRC blocks that stop late or never")
     args = parser.parse_args()
-    summary = write_vectors(args.seed, args.count, args.out)
+    summary = write_vectors(args.seed, args.count, args.out, args.et_cases)
     print(
         f"{args.count} cases, {summary['passed']} pass, {summary['converged']} syn_ok, "
         f"{summary['no_data']} no_data, {len(summary['zc'])} lifting sizes"

@@ -54,13 +54,13 @@ fi
 
 if [ "$mode" = measure ]; then
   python3 dv/unit/engine/gen_measure.py --out "$build/measure" || exit 1
-  timeout 600 "$build/obj/tb_engine" +dir="$build/measure" +measure | grep "^measure"
+  timeout 600 "$build/obj/tb_engine" +dir="$build/measure" +measure | grep "^measure\|^case\|passed,"
   exit "${PIPESTATUS[0]}"
 fi
 
 # VECTORS
 rm -rf "$vectors"
-if ! (cd dv/model && timeout 1800 python3 -m wz_model.gen_engine --seed "$seed" --count "$count" \
+if ! (cd dv/model && timeout 1800 python3 -m wz_model.gen_engine --seed "$seed" --count "$count" --et-cases \
   --out "$vectors") >"$build/gen.log" 2>&1; then
   tally 1 "vector generation (see $build/gen.log)"
   echo "$passed passed, $failed failed"

@@ -102,6 +102,8 @@ module tb_engine;
   logic [ROB_W-1:0] cur_rob;
   longint unsigned cycle;
   longint unsigned iter_start_cycle[$];  // first read of row 0 in each iteration
+  int et_stops = 0;  // blocks stopped by a passing overlapped CRC check
+  int et_late_stops = 0;  // of those, verdicts that came after the last row was read
 
   always @(posedge clk) begin
     cycle      <= cycle + 1;
@@ -130,6 +132,13 @@ module tb_engine;
     if (u_dut.u_ctl.dp_rd_valid_o && u_dut.u_ctl.dp_rd_first_o && u_dut.u_ctl.dp_rd_row_o == '0 &&
         !u_dut.u_ctl.dp_rd_check_o) begin
       iter_start_cycle.push_back(cycle);
+    end
+    if (u_dut.u_ctl.chk_busy_q && u_dut.u_ctl.ro_done_i && u_dut.u_ctl.chk_pass &&
+        !u_dut.u_ctl.aborted_q) begin
+      et_stops <= et_stops + 1;
+      if (u_dut.u_ctl.rd_end_q && !u_dut.u_ctl.rd_active_q) begin
+        et_late_stops <= et_late_stops + 1;
+      end
     end
   end
 
@@ -540,6 +549,8 @@ module tb_engine;
     run_vectors(dir);
     if (!measure) run_skips();
 
+    $display("ET CRC blocks stopped by an overlapped check: %0d, after the last row: %0d", et_stops,
+             et_late_stops);
     $display("outputs idle without a block: %s (%0d active cycles)",
              idle_active == 0 ? "PASS" : "FAIL", idle_active);
     if (idle_active == 0) passed++;
