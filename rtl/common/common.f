@@ -3,3 +3,4 @@ rtl/common/wz_rst_sync.sv
 rtl/common/wz_ram_1r1w.sv
 rtl/common/wz_ram_1rw.sv
 rtl/common/wz_fifo.sv
+rtl/common/wz_fifo_ram.sv
