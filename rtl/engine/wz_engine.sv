@@ -274,7 +274,7 @@ module wz_engine
       '{col: snap_ro_col, last: snap_ro_last, bits: snap_ro_bits} :
       '{col: ro_col, last: ro_last, bits: ro_bits};
 
-  wz_fifo #(
+  wz_fifo_ram #(
       .data_t(ro_word_t),
       .DEPTH (RO_DEPTH)
   ) u_ro_fifo (
