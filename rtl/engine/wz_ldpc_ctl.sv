@@ -83,7 +83,6 @@ module wz_ldpc_ctl
     output logic                           blk_done_o
 );
 
-  localparam int unsigned OUT_W = $clog2(RO_DEPTH + 1);
   localparam int unsigned ROW_BANKS = 3;
 
   typedef enum logic [3:0] {
@@ -97,16 +96,6 @@ module wz_ldpc_ctl
     ST_RO_START,
     ST_RESULT
   } state_e;
-
-  typedef struct packed {
-    logic              valid;
-    logic [ROW_W-1:0]  row;
-    logic [1:0]        bank;
-    logic              init;
-    logic [EDGE_W-1:0] edge_idx;
-    logic              first;
-    logic              last;
-  } edge_ctl_t;
 
   function automatic logic [1:0] next_bank(logic [1:0] bank);
     return (bank == 2'(ROW_BANKS - 1)) ? '0 : bank + 1'b1;
@@ -298,18 +287,16 @@ module wz_ldpc_ctl
   logic                              row_abort;
   logic                              iter_hold;
   logic                              et_crc_run;
-  logic [     ITER_W-1:0]            chk_done_q;  // iterations of this pass that failed their check
-  logic                              chk_busy_q;
-  logic                              chk_stop_q;  // a check passed
-  logic                              chk_buf_q;
   logic                              chk_due;
+  logic [     ITER_W-1:0]            chk_done;
+  logic                              chk_busy;
+  logic                              chk_stop;
+  logic                              chk_buf;
   logic                              chk_begin;
-  logic                              chk_pass;
   logic                              iter_last_row;
   logic                              iter_conv;
   logic                              start_row_first;
   logic                              pass_done;
-  logic                              stall;
   logic                              advance;
   logic                              edge_issue;
 
@@ -333,8 +320,8 @@ module wz_ldpc_ctl
 
   // The first row of iteration i + 2 overwrites the snapshot of iteration i,
   // so it waits until that snapshot has failed its check.
-  assign iter_hold = et_crc_run && rd_started_q && !next_row_valid && chain && !chk_stop_q &&
-      (rd_iter_q > chk_done_q);
+  assign iter_hold = et_crc_run && rd_started_q && !next_row_valid && chain && !chk_stop &&
+      (rd_iter_q > chk_done);
   assign start_row = next_row_valid ? next_row : '0;
   assign start_row_first = !rd_started_q || !next_row_valid;
   assign start_rom_idx = bg2_q ? 7'(start_row) + 7'(BG1_ROWS) : 7'(start_row);
@@ -356,78 +343,56 @@ module wz_ldpc_ctl
   assign wr_deg = wr_start ? ROW_DEG[wr_rom_idx] : wr_deg_q;
   assign wr_slot = wr_start ? '0 : wr_slot_q;
   assign pass_done = pass_q && rd_end_q && !rd_active_q && (rows_checked_q == rows_started_q) &&
-      (check_pass_q || rows_written_q == rows_started_q) && !chk_busy_q && !chk_due;
+      (check_pass_q || rows_written_q == rows_started_q) && !chk_busy && !chk_due;
 
   // EDGE FRONT END
-  // The edge control moves beside the ROM and shift stages and holds with
-  // them while the scoreboard stalls.
-  edge_ctl_t                   edge_f1_q;
-  edge_ctl_t                   edge_f2_q;
-  edge_ctl_t                   edge_f3_q;
-  logic      [      COL_W-1:0] col_f3;
-  logic      [       ZC_W-1:0] shift_f3;
-  logic      [EDGE_ADDR_W-1:0] rd_edge_addr;
-  logic      [EDGE_ADDR_W-1:0] wr_edge_addr;
-  logic      [       ZC_W-1:0] rot_f3;
-  logic      [       ZC_W-1:0] rel_shift_f3;
+  logic                   rd_cmd;
+  logic [      ROW_W-1:0] f3_row;
+  logic [            1:0] f3_bank;
+  logic                   f3_init;
+  logic [     EDGE_W-1:0] f3_edge;
+  logic                   f3_first;
+  logic                   f3_last;
+  logic [      COL_W-1:0] col_f3;
+  logic [       ZC_W-1:0] shift_f3;
+  logic [EDGE_ADDR_W-1:0] rd_edge_addr;
+  logic [EDGE_ADDR_W-1:0] wr_edge_addr;
+  logic [       ZC_W-1:0] rot_f3;
+  logic [       ZC_W-1:0] rel_shift_f3;
+  logic                   front_idle;
 
   assign rd_edge_addr = rd_base_q + EDGE_ADDR_W'(rd_edge_q);
   assign wr_edge_addr = wr_base + EDGE_ADDR_W'(wr_slot);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      edge_f1_q <= '0;
-      edge_f2_q <= '0;
-      edge_f3_q <= '0;
-    end else if (advance) begin
-      edge_f1_q <= '{
-          valid: edge_issue,
-          row: rd_row_q,
-          bank: rd_bank_q,
-          init: (iter_q + rd_iter_q == '0) && !check_pass_q,
-          edge_idx: rd_edge_q,
-          first: (rd_edge_q == '0),
-          last: (rd_edge_q == rd_deg_q - 1'b1)
-      };
-      edge_f2_q <= edge_f1_q;
-      edge_f3_q <= edge_f2_q;
-    end
-  end
-
-  wz_ldpc_shift u_shift (
-      .clk_i    (clk_i),
-      .advance_i(advance),
-      .valid_i  (edge_issue),
-      .addr_i   (rd_edge_addr),
-      .ils_i    (ils_q),
-      .tz_i     (tz_q),
-      .odd_idx_i(odd_idx_q),
-      .col_o    (col_f3),
-      .shift_o  (shift_f3)
+  wz_ldpc_front u_front (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .ils_i     (ils_q),
+      .tz_i      (tz_q),
+      .odd_idx_i (odd_idx_q),
+      .zc_i      (zc_q),
+      .check_i   (check_pass_q),
+      .issue_i   (edge_issue),
+      .addr_i    (rd_edge_addr),
+      .row_i     (rd_row_q),
+      .bank_i    (rd_bank_q),
+      .init_i    ((iter_q + rd_iter_q == '0) && !check_pass_q),
+      .edge_i    (rd_edge_q),
+      .deg_i     (rd_deg_q),
+      .advance_o (advance),
+      .f3_read_o (rd_cmd),
+      .f3_row_o  (f3_row),
+      .f3_bank_o (f3_bank),
+      .f3_init_o (f3_init),
+      .f3_edge_o (f3_edge),
+      .f3_first_o(f3_first),
+      .f3_last_o (f3_last),
+      .f3_col_o  (col_f3),
+      .f3_shift_o(shift_f3),
+      .wb_valid_i(wb_valid_i),
+      .wb_col_i  (wb_col_i),
+      .idle_o    (front_idle)
   );
-
-  // WRITE-BACK SCOREBOARD
-  // A column is pending from the read of an edge until its write-back enters
-  // the datapath, which forwards the new value to a read that comes before the
-  // RAM is written. An edge that reaches the last front-end stage with its
-  // column pending holds the whole front end.
-  logic [CW_COLS-1:0] pending_q;
-
-  assign stall   = edge_f3_q.valid && pending_q[col_f3];
-  assign advance = !stall;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pending_q <= '0;
-    end else begin
-      if (wb_valid_i) begin
-        pending_q[wb_col_i] <= 1'b0;
-      end
-      if (edge_f3_q.valid && !stall && !check_pass_q) begin
-        pending_q[col_f3] <= 1'b1;
-      end
-    end
-  end
 
   // COLUMN ROTATION
   // Every posterior column is stored rotated by the shift of the edge that
@@ -471,7 +436,7 @@ module wz_ldpc_ctl
       rs_col_q <= rs_col_q + 1'b1;
     end else begin
       rs_col_q <= '0;
-      rs_buf_q <= chk_buf_q;
+      rs_buf_q <= chk_buf;
     end
   end
 
@@ -484,45 +449,36 @@ module wz_ldpc_ctl
   end
 
   always_ff @(posedge clk_i) begin
-    if (edge_f3_q.valid && !stall) begin
-      edge_col_q[edge_f3_q.bank][edge_f3_q.edge_idx]   <= col_f3;
-      edge_shift_q[edge_f3_q.bank][edge_f3_q.edge_idx] <= shift_f3;
+    if (rd_cmd) begin
+      edge_col_q[f3_bank][f3_edge]   <= col_f3;
+      edge_shift_q[f3_bank][f3_edge] <= shift_f3;
     end
   end
 
-  // READOUT SEQUENCE
-  // A readout runs beside the main sequence, so the final one can overlap the
-  // next block's setup and load. Its parameters are held until its result is
-  // out, and the datapath keeps the lifting size of the last pass.
-  logic     [      4:0] ro_col_q;
-  logic     [      4:0] ro_last_col_q;
-  logic                 ro_active_q;
-  logic                 ro_begin;  // main sequence starts a readout
-  logic                 ro_issue;
-  logic     [OUT_W-1:0] ro_outstanding_q;
-  logic     [OUT_W-1:0] ro_inflight_q;  // issued, not yet in the readout FIFO
-  logic     [ ZC_W-1:0] ro_rot;
-  logic     [ ZC_W-1:0] dp_zc_q;
-  logic                 sink_emit_q;
-  logic                 sink_crc_q;
-  logic                 sink_check_q;  // readout from the snapshot for a CRC check
-  logic                 sink_idle;
-  logic     [ ZC_W-1:0] snap_rot;
-  crc_sel_e             sink_crc_sel_q;
-  logic     [ROB_W-1:0] sink_rob_q;
-  logic                 rd_cmd;
+  // READOUT AND RESULT
+  logic                      ro_begin;  // main sequence starts the output readout
+  logic                      ro_issue;
+  logic                      ro_active;
+  logic                      sink_check;
+  logic                      sink_idle;
+  logic           [     4:0] ro_col;
+  logic                      ro_last;
+  logic           [ZC_W-1:0] ro_rot;
+  logic           [ZC_W-1:0] snap_rot;
+  logic           [ZC_W-1:0] dp_zc_q;
+  logic                      no_data;
+  logic                      any_data_q;
+  logic                      syn_ok_q;
+  logic                      res_busy;
+  logic                      release_block;  // result latched, next block may start
+  logic                      release_wait;  // result follows the final readout
+  wz_eng_result_t            res_now;
 
-  assign ro_issue   = ro_active_q && (ro_outstanding_q < OUT_W'(RO_DEPTH));
-  assign ro_rot     = rot_q[ro_col_q];
-  assign snap_rot   = snap_rot_q[chk_buf_q][ro_col_q];
-  assign sink_idle  = !ro_active_q && (ro_outstanding_q == '0) && (ro_inflight_q == '0);
-  assign rd_cmd     = edge_f3_q.valid && !stall;
+  assign no_data    = !any_data_q;
+  assign ro_rot     = rot_q[ro_col];
+  assign snap_rot   = snap_rot_q[chk_buf][ro_col];
   assign zc_o       = dp_zc_q;
   assign ro_count_o = dp_zc_q;
-  assign ro_emit_o  = sink_emit_q;
-  assign ro_crc_o   = sink_crc_q;
-  assign crc_sel_o  = sink_crc_sel_q;
-  assign rob_o      = sink_rob_q;
 
   always_ff @(posedge clk_i) begin
     if (state_q == ST_LOAD && load_last) begin
@@ -530,36 +486,57 @@ module wz_ldpc_ctl
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ro_col_q       <= '0;
-      ro_last_col_q  <= '0;
-      ro_active_q    <= 1'b0;
-      ro_inflight_q  <= '0;
-      sink_emit_q    <= 1'b0;
-      sink_crc_q     <= 1'b0;
-      sink_check_q   <= 1'b0;
-      sink_crc_sel_q <= CRC_SEL_24A;
-      sink_rob_q     <= '0;
-    end else begin
-      ro_inflight_q <= ro_inflight_q + OUT_W'(ro_issue) - OUT_W'(ro_push_i);
-      if (ro_begin || chk_begin) begin
-        ro_col_q       <= '0;
-        ro_last_col_q  <= sys_cols - 1'b1;
-        ro_active_q    <= 1'b1;
-        sink_emit_q    <= ro_begin;
-        sink_crc_q     <= crc_en_q;
-        sink_check_q   <= chk_begin;
-        sink_crc_sel_q <= crc_sel_q;
-        sink_rob_q     <= rob_q;
-      end else if (ro_issue) begin
-        ro_col_q <= ro_col_q + 1'b1;
-        if (ro_col_q == ro_last_col_q) begin
-          ro_active_q <= 1'b0;
-        end
-      end
-    end
-  end
+  wz_ldpc_term #(
+      .RO_DEPTH(RO_DEPTH)
+  ) u_term (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .job_table_i    (job_table_i),
+      .sys_cols_i     (sys_cols),
+      .crc_en_i       (crc_en_q),
+      .crc_sel_i      (crc_sel_q),
+      .rob_i          (rob_q),
+      .slot_i         (slot_q),
+      .max_iter_i     (max_iter_q),
+      .no_data_i      (no_data),
+      .et_crc_run_i   (et_crc_run),
+      .pass_i         (pass_q),
+      .aborted_i      (aborted_q),
+      .iter_i         (iter_q),
+      .wr_iters_i     (wr_iters_q),
+      .conv_iter_i    (conv_iter_q),
+      .chk_begin_o    (chk_begin),
+      .chk_due_o      (chk_due),
+      .chk_busy_o     (chk_busy),
+      .chk_stop_o     (chk_stop),
+      .chk_done_o     (chk_done),
+      .chk_buf_o      (chk_buf),
+      .ro_begin_i     (ro_begin),
+      .ro_issue_o     (ro_issue),
+      .ro_active_o    (ro_active),
+      .ro_check_o     (sink_check),
+      .ro_idle_o      (sink_idle),
+      .ro_col_o       (ro_col),
+      .ro_last_o      (ro_last),
+      .ro_emit_o      (ro_emit_o),
+      .ro_crc_o       (ro_crc_o),
+      .crc_sel_o      (crc_sel_o),
+      .rob_o          (rob_o),
+      .ro_pop_i       (ro_pop_i),
+      .ro_push_i      (ro_push_i),
+      .ro_done_i      (ro_done_i),
+      .ro_crc_zero_i  (ro_crc_zero_i),
+      .ro_all_zero_i  (ro_all_zero_i),
+      .release_block_i(release_block),
+      .release_wait_i (release_wait),
+      .res_now_i      (res_now),
+      .converged_i    (converged_q),
+      .res_busy_o     (res_busy),
+      .res_o          (res_o),
+      .res_valid_o    (res_valid_o),
+      .res_ready_i    (res_ready_i),
+      .blk_done_o     (blk_done_o)
+  );
 
   // DATAPATH COMMANDS
 
@@ -575,12 +552,12 @@ module wz_ldpc_ctl
       dp_wr_first_o   <= 1'b0;
       dp_wr_last_o    <= 1'b0;
     end else begin
-      dp_rd_valid_o   <= rd_cmd || (ro_issue && !sink_check_q);
-      dp_rd_readout_o <= ro_issue && !sink_check_q;
-      snap_rd_valid_o <= ro_issue && sink_check_q;
+      dp_rd_valid_o   <= rd_cmd || (ro_issue && !sink_check);
+      dp_rd_readout_o <= ro_issue && !sink_check;
+      snap_rd_valid_o <= ro_issue && sink_check;
       snap_rs_valid_o <= rs_issue;
-      dp_rd_first_o   <= rd_cmd && edge_f3_q.first;
-      dp_rd_last_o    <= rd_cmd ? edge_f3_q.last : (ro_col_q == ro_last_col_q);
+      dp_rd_first_o   <= rd_cmd && f3_first;
+      dp_rd_last_o    <= rd_cmd ? f3_last : ro_last;
       dp_wr_valid_o   <= wr_issue;
       dp_wr_first_o   <= (wr_slot == '0);
       dp_wr_last_o    <= (wr_slot == wr_deg - 1'b1);
@@ -588,81 +565,33 @@ module wz_ldpc_ctl
   end
 
   always_ff @(posedge clk_i) begin
-    dp_rd_row_o   <= edge_f3_q.row;
-    dp_rd_bank_o  <= edge_f3_q.bank;
-    dp_rd_edge_o  <= edge_f3_q.edge_idx;
-    dp_rd_init_o  <= edge_f3_q.init;
+    dp_rd_row_o   <= f3_row;
+    dp_rd_bank_o  <= f3_bank;
+    dp_rd_edge_o  <= f3_edge;
+    dp_rd_init_o  <= f3_init;
     dp_rd_check_o <= check_pass_q;
     if (rd_cmd) begin
       dp_rd_col_o   <= col_f3;
       dp_rd_shift_o <= rel_shift_f3;
     end else begin
-      dp_rd_col_o   <= COL_W'(ro_col_q);
+      dp_rd_col_o   <= COL_W'(ro_col);
       dp_rd_shift_o <= (ro_rot == '0) ? '0 : dp_zc_q - ro_rot;
     end
     dp_wr_col_o <= wr_col;
     dp_wr_edge_o <= wr_edge;
     dp_wr_bank_o <= wr_bank;
     dp_wr_snap_o <= bank_snap_q[wr_bank];
-    snap_rd_addr_o <= {chk_buf_q, COL_W'(ro_col_q)};
+    snap_rd_addr_o <= {chk_buf, COL_W'(ro_col)};
     snap_rd_shift_o <= (snap_rot == '0) ? '0 : dp_zc_q - snap_rot;
-    snap_rd_last_o <= (ro_col_q == ro_last_col_q);
+    snap_rd_last_o <= ro_last;
     snap_rs_addr_o <= {rs_buf_q, rs_col_q};
   end
 
-  // READOUT
-  logic no_data;
-  logic any_data_q;
-  logic syn_ok_q;
-
-  assign no_data = !any_data_q;
-
   // CRC CHECKS
-  logic res_busy;
-
   // The check of an iteration reads its snapshot while later iterations run.
-  // The last iteration is left to the output readout.
   assign et_crc_run = (et_mode_q == ET_CRC) && crc_en_q && !no_data && !check_pass_q;
   assign iter_last_row = !check_pass_q && iter_last_q[rows_written_q];
   assign iter_conv = !par_last_q && !(wr_changed_i || (changed_q && !iter_first_q[rows_written_q]));
-  assign chk_due = et_crc_run && pass_q && !chk_busy_q && !chk_stop_q && !aborted_q &&
-      (chk_done_q < wr_iters_q) && (iter_q + chk_done_q + 1'b1 < max_iter_q);
-  assign chk_begin = chk_due && sink_idle && !res_busy;
-  assign chk_pass = ro_crc_zero_i && (!ro_all_zero_i || conv_iter_q[chk_buf_q]) && !no_data;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chk_done_q <= '0;
-      chk_busy_q <= 1'b0;
-      chk_stop_q <= 1'b0;
-      chk_buf_q  <= 1'b0;
-    end else if (!pass_q) begin
-      chk_done_q <= '0;
-      chk_stop_q <= 1'b0;
-    end else begin
-      if (chk_begin) begin
-        chk_busy_q <= 1'b1;
-        chk_buf_q  <= iter_q[0] ^ chk_done_q[0];
-      end
-      // A verdict that arrives after an abort is ignored.
-      if (chk_busy_q && ro_done_i) begin
-        chk_busy_q <= 1'b0;
-        if (chk_pass && !aborted_q) begin
-          chk_stop_q <= 1'b1;
-        end else begin
-          chk_done_q <= chk_done_q + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ro_outstanding_q <= '0;
-    end else begin
-      ro_outstanding_q <= ro_outstanding_q + OUT_W'(ro_issue) - OUT_W'(ro_pop_i);
-    end
-  end
 
   // READER AND WRITER
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -717,7 +646,7 @@ module wz_ldpc_ctl
         if (rd_started_q && !next_row_valid) begin
           rd_iter_q <= rd_iter_q + 1'b1;
         end
-        if (row_abort || chk_stop_q || !(next_row_valid || chain)) begin
+        if (row_abort || chk_stop || !(next_row_valid || chain)) begin
           rd_end_q <= 1'b1;
         end else begin
           iter_first_q[rows_started_q] <= start_row_first;
@@ -770,22 +699,9 @@ module wz_ldpc_ctl
   end
 
   // RESULT
-  // The result of a block is latched when the block lets go of the datapath.
-  // Only the CRC flag waits for the readout sink.
-  wz_eng_result_t              res_now;
-  wz_eng_result_t              res_q;
-  logic                        decoded;
-  logic                        res_wait_q;  // final readout still in the sink
-  logic                        res_crc_en_q;
-  logic                        res_converged_q;
-  logic                        res_no_data_q;
-  logic           [SLOT_W-1:0] res_slot_q;
-  logic                        res_abort;
+  logic decoded;
 
-  assign decoded  = !skip_block && !aborted_q;
-  assign res_busy = res_wait_q || res_valid_o;
-  assign res_o    = res_q;
-  assign res_abort = job_table_i[res_slot_q].abort;
+  assign decoded = !skip_block && !aborted_q;
 
   always_comb begin
     res_now            = '0;
@@ -805,8 +721,6 @@ module wz_ldpc_ctl
   // MAIN SEQUENCE
   logic converged_now;
   logic run_q;  // keeps start_ready_o low in reset
-  logic release_block;  // result latched, next block may start
-  logic release_wait;  // result follows the final readout
   logic start_fire;
   logic [ITER_W-1:0] iter_next;
   logic iter_stop;
@@ -819,45 +733,6 @@ module wz_ldpc_ctl
   assign ro_begin      = (state_q == ST_RO_START) && !res_busy;
   assign release_wait  = ro_begin;
   assign release_block = release_wait || (state_q == ST_RESULT && !res_busy);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      res_q           <= '0;
-      res_wait_q      <= 1'b0;
-      res_valid_o     <= 1'b0;
-      res_crc_en_q    <= 1'b0;
-      res_converged_q <= 1'b0;
-      res_no_data_q   <= 1'b0;
-      res_slot_q      <= '0;
-      blk_done_o      <= 1'b0;
-    end else begin
-      blk_done_o <= 1'b0;
-      if (release_block) begin
-        res_q           <= res_now;
-        res_wait_q      <= release_wait;
-        res_valid_o     <= !release_wait;
-        res_crc_en_q    <= crc_en_q;
-        res_converged_q <= converged_q;
-        res_no_data_q   <= no_data;
-        res_slot_q      <= slot_q;
-      end else if (res_wait_q && ro_done_i) begin
-        // A job aborted during the readout reports the block as not decoded.
-        if (res_abort) begin
-          res_q.decoded <= 1'b0;
-          res_q.syn_ok  <= 1'b0;
-          res_q.no_data <= 1'b0;
-        end else begin
-          res_q.crc_ok <= res_crc_en_q && ro_crc_zero_i && (!ro_all_zero_i || res_converged_q) &&
-              !res_no_data_q;
-        end
-        res_wait_q  <= 1'b0;
-        res_valid_o <= 1'b1;
-      end else if (res_valid_o && res_ready_i) begin
-        res_valid_o <= 1'b0;
-        blk_done_o  <= 1'b1;
-      end
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -929,10 +804,10 @@ module wz_ldpc_ctl
             end
             if (aborted_q) begin
               state_q <= ST_RESULT;
-            end else if (chk_stop_q) begin
+            end else if (chk_stop) begin
               // The block ends with the iteration whose check passed.
-              iter_q      <= iter_q + chk_done_q + 1'b1;
-              converged_q <= conv_iter_q[chk_buf_q];
+              iter_q      <= iter_q + chk_done + 1'b1;
+              converged_q <= conv_iter_q[chk_buf];
               state_q     <= ST_RESTORE;
             end else if (check_pass_q) begin
               syn_ok_q <= !parity_fail_q;
@@ -1016,11 +891,6 @@ module wz_ldpc_ctl
     else $fatal(1, "wz_ldpc_ctl: readout FIFO must hold every systematic column");
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) res_valid_o && !res_ready_i |=>
-                   res_valid_o && $stable(
-      res_o
-  ))
-  else $error("wz_ldpc_ctl: result changed while stalled");
   assert property (@(posedge clk_i) !rst_ni |-> !start_ready_o && !res_valid_o && !rd_valid_o)
   else $error("wz_ldpc_ctl: handshake active in reset");
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != ST_IDLE |->
@@ -1032,12 +902,10 @@ module wz_ldpc_ctl
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_issue |->
                    wr_edge_addr < EDGE_ADDR_W'(NUM_EDGES) && wr_edge < wr_deg)
   else $error("wz_ldpc_ctl: write-back edge out of range");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_valid_i |-> pending_q[wb_col_i])
-  else $error("wz_ldpc_ctl: write-back landed on a column that was not pending");
   assert property (@(posedge clk_i) disable iff (!rst_ni) pass_q && !check_pass_q |->
                    rows_started_q - rows_issued_q <= 3'(ROW_BANKS))
   else $error("wz_ldpc_ctl: more rows in flight than banks");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !pass_q |-> pending_q == '0 &&
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !pass_q |-> front_idle &&
                    !wr_active_q && !rd_active_q)
   else $error("wz_ldpc_ctl: write-back still pending outside a pass");
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_cmd && !check_pass_q |->
@@ -1045,37 +913,25 @@ module wz_ldpc_ctl
   else $error("wz_ldpc_ctl: column read while its write-back is issued");
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_o |-> rd_col_o < COL_W'(SB_COLS))
   else $error("wz_ldpc_ctl: soft-buffer column out of range");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_outstanding_q <= OUT_W'(RO_DEPTH))
-  else $error("wz_ldpc_ctl: readout credit overrun");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_begin |->
-                   ro_outstanding_q == '0 && ro_inflight_q == '0 && !ro_active_q)
-  else $error("wz_ldpc_ctl: readout started while the sink is busy");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ld_valid_o && ro_active_q |->
-                   ro_issue && load_col_q < COL_W'(ro_col_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ld_valid_o && ro_active |->
+                   ro_issue && load_col_q < COL_W'(ro_col))
   else $error("wz_ldpc_ctl: load overtakes the readout");
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == ST_LOAD && load_last |->
-                   !ro_active_q && ro_inflight_q == '0)
+                   sink_idle || sink_check)
   else $error("wz_ldpc_ctl: datapath lifting size changed under a readout");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_cmd && ro_issue && !sink_check_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_cmd && ro_issue && !sink_check))
   else $error("wz_ldpc_ctl: row read and readout in the same cycle");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_done_i |-> res_wait_q || chk_busy_q)
-  else $error("wz_ldpc_ctl: readout done without a waiting pass");
   assert property (@(posedge clk_i) disable iff (!rst_ni) ro_start_o |-> $past(
       ro_begin || chk_begin
   ))
   else $error("wz_ldpc_ctl: readout start without a request");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ro_begin && chk_begin))
-  else $error("wz_ldpc_ctl: output readout and CRC check start together");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_begin |->
-                   et_mode_q == ET_CRC && sink_idle && !res_busy)
-  else $error("wz_ldpc_ctl: CRC check started outside ET CRC or on a busy sink");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_begin |-> et_mode_q == ET_CRC)
+  else $error("wz_ldpc_ctl: CRC check started outside ET CRC");
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_done_i && iter_last_row && et_crc_run |->
-                   chk_done_q + 1'b1 >= wr_iters_q)
+                   chk_done + 1'b1 >= wr_iters_q)
   else $error("wz_ldpc_ctl: snapshot overwritten before its check");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rs_issue |-> !pass_q && !ro_active_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rs_issue |-> !pass_q && !ro_active)
   else $error("wz_ldpc_ctl: restore during a pass or a readout");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) edge_f3_q.valid |-> shift_f3 < zc_q)
-  else $error("wz_ldpc_ctl: shift not reduced below Zc");
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_active_q |-> active_q[rd_row_q])
   else $error("wz_ldpc_ctl: inactive row scheduled");
 `endif

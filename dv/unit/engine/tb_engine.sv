@@ -133,7 +133,7 @@ module tb_engine;
         !u_dut.u_ctl.dp_rd_check_o) begin
       iter_start_cycle.push_back(cycle);
     end
-    if (u_dut.u_ctl.chk_busy_q && u_dut.u_ctl.ro_done_i && u_dut.u_ctl.chk_pass &&
+    if (u_dut.u_ctl.u_term.chk_busy_q && u_dut.u_ctl.ro_done_i && u_dut.u_ctl.u_term.chk_pass &&
         !u_dut.u_ctl.aborted_q) begin
       et_stops <= et_stops + 1;
       if (u_dut.u_ctl.rd_end_q && !u_dut.u_ctl.rd_active_q) begin

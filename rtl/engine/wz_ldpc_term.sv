@@ -1,0 +1,249 @@
+// Readout sequence, CRC early-termination checks and block result of one decoder engine.
+module wz_ldpc_term
+  import wz_pkg::*;
+#(
+    parameter int unsigned RO_DEPTH = 8
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  wz_job_t        [NUM_SLOTS-1:0] job_table_i,
+    // block
+    input  logic           [          4:0] sys_cols_i,
+    input  logic                           crc_en_i,
+    input  crc_sel_e                       crc_sel_i,
+    input  logic           [    ROB_W-1:0] rob_i,
+    input  logic           [   SLOT_W-1:0] slot_i,
+    input  logic           [   ITER_W-1:0] max_iter_i,
+    input  logic                           no_data_i,
+    // iterations
+    input  logic                           et_crc_run_i,
+    input  logic                           pass_i,
+    input  logic                           aborted_i,
+    input  logic           [   ITER_W-1:0] iter_i,
+    input  logic           [   ITER_W-1:0] wr_iters_i,
+    input  logic           [          1:0] conv_iter_i,
+    output logic                           chk_begin_o,
+    output logic                           chk_due_o,
+    output logic                           chk_busy_o,
+    output logic                           chk_stop_o,
+    output logic           [   ITER_W-1:0] chk_done_o,
+    output logic                           chk_buf_o,
+    // readout sequence
+    input  logic                           ro_begin_i,
+    output logic                           ro_issue_o,
+    output logic                           ro_active_o,
+    output logic                           ro_check_o,
+    output logic                           ro_idle_o,
+    output logic           [          4:0] ro_col_o,
+    output logic                           ro_last_o,
+    // readout sink
+    output logic                           ro_emit_o,
+    output logic                           ro_crc_o,
+    output crc_sel_e                       crc_sel_o,
+    output logic           [    ROB_W-1:0] rob_o,
+    input  logic                           ro_pop_i,
+    input  logic                           ro_push_i,
+    input  logic                           ro_done_i,
+    input  logic                           ro_crc_zero_i,
+    input  logic                           ro_all_zero_i,
+    // result
+    input  logic                           release_block_i,
+    input  logic                           release_wait_i,
+    input  wz_eng_result_t                 res_now_i,
+    input  logic                           converged_i,
+    output logic                           res_busy_o,
+    output wz_eng_result_t                 res_o,
+    output logic                           res_valid_o,
+    input  logic                           res_ready_i,
+    output logic                           blk_done_o
+);
+
+  localparam int unsigned OUT_W = $clog2(RO_DEPTH + 1);
+
+  // READOUT SEQUENCE
+  // A readout runs beside the main sequence, so the final one can overlap the
+  // next block's setup and load. Its parameters are held until its result is
+  // out.
+  logic     [      4:0] ro_col_q;
+  logic     [      4:0] ro_last_col_q;
+  logic                 ro_active_q;
+  logic     [OUT_W-1:0] ro_outstanding_q;
+  logic     [OUT_W-1:0] ro_inflight_q;  // issued, not yet in the readout FIFO
+  logic                 sink_emit_q;
+  logic                 sink_crc_q;
+  logic                 sink_check_q;  // readout from the snapshot for a CRC check
+  crc_sel_e             sink_crc_sel_q;
+  logic     [ROB_W-1:0] sink_rob_q;
+
+  assign ro_issue_o  = ro_active_q && (ro_outstanding_q < OUT_W'(RO_DEPTH));
+  assign ro_idle_o   = !ro_active_q && (ro_outstanding_q == '0) && (ro_inflight_q == '0);
+  assign ro_active_o = ro_active_q;
+  assign ro_check_o  = sink_check_q;
+  assign ro_col_o    = ro_col_q;
+  assign ro_last_o   = (ro_col_q == ro_last_col_q);
+  assign ro_emit_o   = sink_emit_q;
+  assign ro_crc_o    = sink_crc_q;
+  assign crc_sel_o   = sink_crc_sel_q;
+  assign rob_o       = sink_rob_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ro_col_q       <= '0;
+      ro_last_col_q  <= '0;
+      ro_active_q    <= 1'b0;
+      ro_inflight_q  <= '0;
+      sink_emit_q    <= 1'b0;
+      sink_crc_q     <= 1'b0;
+      sink_check_q   <= 1'b0;
+      sink_crc_sel_q <= CRC_SEL_24A;
+      sink_rob_q     <= '0;
+    end else begin
+      ro_inflight_q <= ro_inflight_q + OUT_W'(ro_issue_o) - OUT_W'(ro_push_i);
+      if (ro_begin_i || chk_begin_o) begin
+        ro_col_q       <= '0;
+        ro_last_col_q  <= sys_cols_i - 1'b1;
+        ro_active_q    <= 1'b1;
+        sink_emit_q    <= ro_begin_i;
+        sink_crc_q     <= crc_en_i;
+        sink_check_q   <= chk_begin_o;
+        sink_crc_sel_q <= crc_sel_i;
+        sink_rob_q     <= rob_i;
+      end else if (ro_issue_o) begin
+        ro_col_q <= ro_col_q + 1'b1;
+        if (ro_col_q == ro_last_col_q) begin
+          ro_active_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ro_outstanding_q <= '0;
+    end else begin
+      ro_outstanding_q <= ro_outstanding_q + OUT_W'(ro_issue_o) - OUT_W'(ro_pop_i);
+    end
+  end
+
+  // CRC CHECKS
+  // The check of an iteration reads its snapshot while later iterations run.
+  // The last iteration is left to the output readout.
+  logic              chk_pass;
+  logic [ITER_W-1:0] chk_done_q;  // iterations of this pass that failed their check
+  logic              chk_busy_q;
+  logic              chk_stop_q;  // a check passed
+  logic              chk_buf_q;
+
+  assign chk_due_o = et_crc_run_i && pass_i && !chk_busy_q && !chk_stop_q && !aborted_i &&
+      (chk_done_q < wr_iters_i) && (iter_i + chk_done_q + 1'b1 < max_iter_i);
+  assign chk_begin_o = chk_due_o && ro_idle_o && !res_busy_o;
+  assign chk_pass = ro_crc_zero_i && (!ro_all_zero_i || conv_iter_i[chk_buf_q]) && !no_data_i;
+  assign chk_busy_o = chk_busy_q;
+  assign chk_stop_o = chk_stop_q;
+  assign chk_done_o = chk_done_q;
+  assign chk_buf_o = chk_buf_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_done_q <= '0;
+      chk_busy_q <= 1'b0;
+      chk_stop_q <= 1'b0;
+      chk_buf_q  <= 1'b0;
+    end else if (!pass_i) begin
+      chk_done_q <= '0;
+      chk_stop_q <= 1'b0;
+    end else begin
+      if (chk_begin_o) begin
+        chk_busy_q <= 1'b1;
+        chk_buf_q  <= iter_i[0] ^ chk_done_q[0];
+      end
+      // A verdict that arrives after an abort is ignored.
+      if (chk_busy_q && ro_done_i) begin
+        chk_busy_q <= 1'b0;
+        if (chk_pass && !aborted_i) begin
+          chk_stop_q <= 1'b1;
+        end else begin
+          chk_done_q <= chk_done_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // RESULT
+  // The result of a block is latched when the block lets go of the datapath.
+  // Only the CRC flag waits for the readout sink.
+  wz_eng_result_t              res_q;
+  logic                        res_wait_q;  // final readout still in the sink
+  logic                        res_crc_en_q;
+  logic                        res_converged_q;
+  logic                        res_no_data_q;
+  logic           [SLOT_W-1:0] res_slot_q;
+  logic                        res_abort;
+
+  assign res_busy_o = res_wait_q || res_valid_o;
+  assign res_o      = res_q;
+  assign res_abort  = job_table_i[res_slot_q].abort;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_q           <= '0;
+      res_wait_q      <= 1'b0;
+      res_valid_o     <= 1'b0;
+      res_crc_en_q    <= 1'b0;
+      res_converged_q <= 1'b0;
+      res_no_data_q   <= 1'b0;
+      res_slot_q      <= '0;
+      blk_done_o      <= 1'b0;
+    end else begin
+      blk_done_o <= 1'b0;
+      if (release_block_i) begin
+        res_q           <= res_now_i;
+        res_wait_q      <= release_wait_i;
+        res_valid_o     <= !release_wait_i;
+        res_crc_en_q    <= crc_en_i;
+        res_converged_q <= converged_i;
+        res_no_data_q   <= no_data_i;
+        res_slot_q      <= slot_i;
+      end else if (res_wait_q && ro_done_i) begin
+        // A job aborted during the readout reports the block as not decoded.
+        if (res_abort) begin
+          res_q.decoded <= 1'b0;
+          res_q.syn_ok  <= 1'b0;
+          res_q.no_data <= 1'b0;
+        end else begin
+          res_q.crc_ok <= res_crc_en_q && ro_crc_zero_i && (!ro_all_zero_i || res_converged_q) &&
+              !res_no_data_q;
+        end
+        res_wait_q  <= 1'b0;
+        res_valid_o <= 1'b1;
+      end else if (res_valid_o && res_ready_i) begin
+        res_valid_o <= 1'b0;
+        blk_done_o  <= 1'b1;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_valid_o && !res_ready_i |=>
+                   res_valid_o && $stable(
+      res_o
+  ))
+  else $error("wz_ldpc_term: result changed while stalled");
+  assert property (@(posedge clk_i) !rst_ni |-> !res_valid_o && !blk_done_o)
+  else $error("wz_ldpc_term: result active in reset");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_outstanding_q <= OUT_W'(RO_DEPTH))
+  else $error("wz_ldpc_term: readout credit overrun");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_begin_i |-> ro_idle_o && !chk_busy_q)
+  else $error("wz_ldpc_term: readout started while the sink is busy");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ro_begin_i && chk_begin_o))
+  else $error("wz_ldpc_term: output readout and CRC check start together");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_done_i |-> res_wait_q || chk_busy_q)
+  else $error("wz_ldpc_term: readout done without a waiting pass");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_wait_i |-> release_block_i)
+  else $error("wz_ldpc_term: final readout without a released block");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_busy_q |-> !res_busy_o)
+  else $error("wz_ldpc_term: CRC check overlaps a pending result");
+`endif
+
+endmodule
