@@ -52,10 +52,18 @@ module wz_ldpc_ctl
     output logic                           dp_wr_first_o,
     output logic                           dp_wr_last_o,
     output logic           [          1:0] dp_wr_bank_o,
+    output logic                           dp_wr_snap_o,
     input  logic                           wr_done_i,
     input  logic                           wr_changed_i,
     input  logic                           wb_valid_i,
     input  logic           [    COL_W-1:0] wb_col_i,
+    // hard-decision snapshot
+    output logic                           snap_rd_valid_o,
+    output logic           [      COL_W:0] snap_rd_addr_o,
+    output logic           [     ZC_W-1:0] snap_rd_shift_o,
+    output logic                           snap_rd_last_o,
+    output logic                           snap_rs_valid_o,
+    output logic           [      COL_W:0] snap_rs_addr_o,
     // readout sink
     output logic                           ro_start_o,
     output logic                           ro_emit_o,
@@ -75,7 +83,6 @@ module wz_ldpc_ctl
     output logic                           blk_done_o
 );
 
-  localparam int unsigned OUT_W = $clog2(RO_DEPTH + 1);
   localparam int unsigned ROW_BANKS = 3;
 
   typedef enum logic [3:0] {
@@ -85,20 +92,10 @@ module wz_ldpc_ctl
     ST_PASS,
     ST_ITER,
     ST_FINISH,
+    ST_RESTORE,
     ST_RO_START,
-    ST_RO_WAIT,
     ST_RESULT
   } state_e;
-
-  typedef struct packed {
-    logic              valid;
-    logic [ROW_W-1:0]  row;
-    logic [1:0]        bank;
-    logic              init;
-    logic [EDGE_W-1:0] edge_idx;
-    logic              first;
-    logic              last;
-  } edge_ctl_t;
 
   function automatic logic [1:0] next_bank(logic [1:0] bank);
     return (bank == 2'(ROW_BANKS - 1)) ? '0 : bank + 1'b1;
@@ -125,6 +122,7 @@ module wz_ldpc_ctl
   logic         [         3:0] tz_q;  // trailing zeros of Zc
   logic         [         2:0] odd_idx_q;  // odd factor of Zc, halved
   logic         [MAX_ROWS-1:0] active_q;
+  logic         [   ROW_W-1:0] last_row_q;  // highest active row
   logic                        job_abort;
   // verilator lint_off UNUSEDSIGNAL
   // The engine takes a handful of fields from the job entry.
@@ -136,10 +134,11 @@ module wz_ldpc_ctl
   assign ld_zc_o   = zc_q;
   assign offset_o  = offset_q;
 
-  logic [6:0] sb_cols;  // circular-buffer columns, N / Zc
-  logic [4:0] sys_cols;  // K / Zc
-  logic       skip_block;
-  logic [3:0] zc_tz;
+  logic [      6:0] sb_cols;  // circular-buffer columns, N / Zc
+  logic [ROW_W-1:0] active_top;
+  logic [      4:0] sys_cols;  // K / Zc
+  logic             skip_block;
+  logic [      3:0] zc_tz;
 
   assign sb_cols = bg2_q ? 7'd50 : 7'd66;
   assign sys_cols = bg2_q ? 5'(BG2_SYS_COLS) : 5'(BG1_SYS_COLS);
@@ -151,6 +150,21 @@ module wz_ldpc_ctl
       if (zc_q[bit_idx]) begin
         zc_tz = 4'(bit_idx);
       end
+    end
+  end
+
+  always_comb begin
+    active_top = '0;
+    for (int row = 0; row < MAX_ROWS; row++) begin
+      if (active_q[row]) begin
+        active_top = ROW_W'(row);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_LOAD) begin
+      last_row_q <= active_top;
     end
   end
 
@@ -230,6 +244,12 @@ module wz_ldpc_ctl
   logic                              rd_end_q;  // no further row in this pass
   logic [     ITER_W-1:0]            rd_iter_q;  // iterations of this pass whose rows all started
   logic [            7:0]            iter_first_q;  // per started row, first row of an iteration
+  logic [            7:0]            iter_last_q;  // per started row, last row of an iteration
+  logic [  ROW_BANKS-1:0]            bank_snap_q;  // snapshot buffer of the row in each bank
+  logic                              row_snap;  // snapshot buffer of the row about to start
+  logic [     ITER_W-1:0]            wr_iters_q;  // iterations of this pass fully written
+  logic                              par_last_q;  // parity flag of the last checked iteration
+  logic [            1:0]            conv_iter_q;  // convergence per snapshot buffer
   logic [EDGE_ADDR_W-1:0]            rd_base_q;
   logic [     EDGE_W-1:0]            rd_deg_q;
   logic [     EDGE_W-1:0]            rd_edge_q;
@@ -265,9 +285,18 @@ module wz_ldpc_ctl
   logic                              rd_last_edge;
   logic                              chain;
   logic                              row_abort;
+  logic                              iter_hold;
+  logic                              et_crc_run;
+  logic                              chk_due;
+  logic [     ITER_W-1:0]            chk_done;
+  logic                              chk_busy;
+  logic                              chk_stop;
+  logic                              chk_buf;
+  logic                              chk_begin;
+  logic                              iter_last_row;
+  logic                              iter_conv;
   logic                              start_row_first;
   logic                              pass_done;
-  logic                              stall;
   logic                              advance;
   logic                              edge_issue;
 
@@ -284,8 +313,15 @@ module wz_ldpc_ctl
 
   // With ET off the next iteration starts behind the last row of the current
   // one without a drain, since no decision is taken between them.
-  assign chain = !check_pass_q && (et_mode_q == ET_OFF) && (iter_q + rd_iter_q + 1'b1 < max_iter_q);
+  assign chain = !check_pass_q && (et_mode_q == ET_OFF || et_mode_q == ET_CRC) &&
+      (iter_q + rd_iter_q + 1'b1 < max_iter_q);
   assign row_abort = job_abort && !check_pass_q && (next_row_valid || chain);
+  assign row_snap = iter_q[0] ^ rd_iter_q[0] ^ (rd_started_q && !next_row_valid);
+
+  // The first row of iteration i + 2 overwrites the snapshot of iteration i,
+  // so it waits until that snapshot has failed its check.
+  assign iter_hold = et_crc_run && rd_started_q && !next_row_valid && chain && !chk_stop &&
+      (rd_iter_q > chk_done);
   assign start_row = next_row_valid ? next_row : '0;
   assign start_row_first = !rd_started_q || !next_row_valid;
   assign start_rom_idx = bg2_q ? 7'(start_row) + 7'(BG1_ROWS) : 7'(start_row);
@@ -294,7 +330,8 @@ module wz_ldpc_ctl
   assign wr_rom_idx = bg2_q ? 7'(wr_next_row) + 7'(BG1_ROWS) : 7'(wr_next_row);
   assign rd_room = check_pass_q || (rows_started_q - rows_issued_q < 3'(ROW_BANKS));
   assign rd_last_edge = (rd_edge_q == rd_deg_q - 1'b1);
-  assign rd_start = pass_q && !rd_end_q && rd_room && (!rd_active_q || (edge_issue && rd_last_edge));
+  assign rd_start = pass_q && !rd_end_q && rd_room && !iter_hold &&
+      (!rd_active_q || (edge_issue && rd_last_edge));
   assign edge_issue = rd_active_q && advance;
 
   // The first write-back slot of a row goes out in the cycle the row is
@@ -306,78 +343,56 @@ module wz_ldpc_ctl
   assign wr_deg = wr_start ? ROW_DEG[wr_rom_idx] : wr_deg_q;
   assign wr_slot = wr_start ? '0 : wr_slot_q;
   assign pass_done = pass_q && rd_end_q && !rd_active_q && (rows_checked_q == rows_started_q) &&
-      (check_pass_q || rows_written_q == rows_started_q);
+      (check_pass_q || rows_written_q == rows_started_q) && !chk_busy && !chk_due;
 
   // EDGE FRONT END
-  // The edge control moves beside the ROM and shift stages and holds with
-  // them while the scoreboard stalls.
-  edge_ctl_t                   edge_f1_q;
-  edge_ctl_t                   edge_f2_q;
-  edge_ctl_t                   edge_f3_q;
-  logic      [      COL_W-1:0] col_f3;
-  logic      [       ZC_W-1:0] shift_f3;
-  logic      [EDGE_ADDR_W-1:0] rd_edge_addr;
-  logic      [EDGE_ADDR_W-1:0] wr_edge_addr;
-  logic      [       ZC_W-1:0] rot_f3;
-  logic      [       ZC_W-1:0] rel_shift_f3;
+  logic                   rd_cmd;
+  logic [      ROW_W-1:0] f3_row;
+  logic [            1:0] f3_bank;
+  logic                   f3_init;
+  logic [     EDGE_W-1:0] f3_edge;
+  logic                   f3_first;
+  logic                   f3_last;
+  logic [      COL_W-1:0] col_f3;
+  logic [       ZC_W-1:0] shift_f3;
+  logic [EDGE_ADDR_W-1:0] rd_edge_addr;
+  logic [EDGE_ADDR_W-1:0] wr_edge_addr;
+  logic [       ZC_W-1:0] rot_f3;
+  logic [       ZC_W-1:0] rel_shift_f3;
+  logic                   front_idle;
 
   assign rd_edge_addr = rd_base_q + EDGE_ADDR_W'(rd_edge_q);
   assign wr_edge_addr = wr_base + EDGE_ADDR_W'(wr_slot);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      edge_f1_q <= '0;
-      edge_f2_q <= '0;
-      edge_f3_q <= '0;
-    end else if (advance) begin
-      edge_f1_q <= '{
-          valid: edge_issue,
-          row: rd_row_q,
-          bank: rd_bank_q,
-          init: (iter_q + rd_iter_q == '0) && !check_pass_q,
-          edge_idx: rd_edge_q,
-          first: (rd_edge_q == '0),
-          last: (rd_edge_q == rd_deg_q - 1'b1)
-      };
-      edge_f2_q <= edge_f1_q;
-      edge_f3_q <= edge_f2_q;
-    end
-  end
-
-  wz_ldpc_shift u_shift (
-      .clk_i    (clk_i),
-      .advance_i(advance),
-      .valid_i  (edge_issue),
-      .addr_i   (rd_edge_addr),
-      .ils_i    (ils_q),
-      .tz_i     (tz_q),
-      .odd_idx_i(odd_idx_q),
-      .col_o    (col_f3),
-      .shift_o  (shift_f3)
+  wz_ldpc_front u_front (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .ils_i     (ils_q),
+      .tz_i      (tz_q),
+      .odd_idx_i (odd_idx_q),
+      .zc_i      (zc_q),
+      .check_i   (check_pass_q),
+      .issue_i   (edge_issue),
+      .addr_i    (rd_edge_addr),
+      .row_i     (rd_row_q),
+      .bank_i    (rd_bank_q),
+      .init_i    ((iter_q + rd_iter_q == '0) && !check_pass_q),
+      .edge_i    (rd_edge_q),
+      .deg_i     (rd_deg_q),
+      .advance_o (advance),
+      .f3_read_o (rd_cmd),
+      .f3_row_o  (f3_row),
+      .f3_bank_o (f3_bank),
+      .f3_init_o (f3_init),
+      .f3_edge_o (f3_edge),
+      .f3_first_o(f3_first),
+      .f3_last_o (f3_last),
+      .f3_col_o  (col_f3),
+      .f3_shift_o(shift_f3),
+      .wb_valid_i(wb_valid_i),
+      .wb_col_i  (wb_col_i),
+      .idle_o    (front_idle)
   );
-
-  // WRITE-BACK SCOREBOARD
-  // A column is pending from the read of an edge until its write-back enters
-  // the datapath, which forwards the new value to a read that comes before the
-  // RAM is written. An edge that reaches the last front-end stage with its
-  // column pending holds the whole front end.
-  logic [CW_COLS-1:0] pending_q;
-
-  assign stall   = edge_f3_q.valid && pending_q[col_f3];
-  assign advance = !stall;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pending_q <= '0;
-    end else begin
-      if (wb_valid_i) begin
-        pending_q[wb_col_i] <= 1'b0;
-      end
-      if (edge_f3_q.valid && !stall && !check_pass_q) begin
-        pending_q[col_f3] <= 1'b1;
-      end
-    end
-  end
 
   // COLUMN ROTATION
   // Every posterior column is stored rotated by the shift of the edge that
@@ -393,6 +408,14 @@ module wz_ldpc_ctl
   assign wr_edge = EDGE_WR[wr_edge_addr];
   assign wr_col = edge_col_q[wr_bank][wr_edge];
 
+  // Each snapshot column keeps the rotation its hard decisions were stored with.
+  logic [      1:0][CW_COLS-1:0][ZC_W-1:0] snap_rot_q;
+  logic [COL_W-1:0]                        rs_col_q;
+  logic                                    rs_buf_q;
+  logic                                    rs_issue;
+
+  assign rs_issue = (state_q == ST_RESTORE) && (rs_col_q < COL_W'(sb_cols) + COL_W'(2));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rot_q <= '0;
@@ -400,45 +423,62 @@ module wz_ldpc_ctl
       rot_q[load_col_q] <= '0;
     end else if (wr_issue) begin
       rot_q[wr_col] <= edge_shift_q[wr_bank][wr_edge];
+    end else if (rs_issue) begin
+      rot_q[rs_col_q] <= snap_rot_q[rs_buf_q][rs_col_q];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rs_col_q <= '0;
+      rs_buf_q <= 1'b0;
+    end else if (state_q == ST_RESTORE) begin
+      rs_col_q <= rs_col_q + 1'b1;
+    end else begin
+      rs_col_q <= '0;
+      rs_buf_q <= chk_buf;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_rot_q <= '0;
+    end else if (wr_issue) begin
+      snap_rot_q[bank_snap_q[wr_bank]][wr_col] <= edge_shift_q[wr_bank][wr_edge];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (edge_f3_q.valid && !stall) begin
-      edge_col_q[edge_f3_q.bank][edge_f3_q.edge_idx]   <= col_f3;
-      edge_shift_q[edge_f3_q.bank][edge_f3_q.edge_idx] <= shift_f3;
+    if (rd_cmd) begin
+      edge_col_q[f3_bank][f3_edge]   <= col_f3;
+      edge_shift_q[f3_bank][f3_edge] <= shift_f3;
     end
   end
 
-  // READOUT SEQUENCE
-  // A readout runs beside the main sequence, so the final one can overlap the
-  // next block's setup and load. Its parameters are held until its result is
-  // out, and the datapath keeps the lifting size of the last pass.
-  logic                 ro_final_q;  // output pass, otherwise a CRC check after an iteration
-  logic     [      4:0] ro_col_q;
-  logic     [      4:0] ro_last_col_q;
-  logic                 ro_active_q;
-  logic                 ro_begin;  // main sequence starts a readout
-  logic                 ro_issue;
-  logic     [OUT_W-1:0] ro_outstanding_q;
-  logic     [OUT_W-1:0] ro_inflight_q;  // issued, not yet in the readout FIFO
-  logic     [ ZC_W-1:0] ro_rot;
-  logic     [ ZC_W-1:0] dp_zc_q;
-  logic                 sink_emit_q;
-  logic                 sink_crc_q;
-  crc_sel_e             sink_crc_sel_q;
-  logic     [ROB_W-1:0] sink_rob_q;
-  logic                 rd_cmd;
+  // READOUT AND RESULT
+  logic                      ro_begin;  // main sequence starts the output readout
+  logic                      ro_issue;
+  logic                      ro_active;
+  logic                      sink_check;
+  logic                      sink_idle;
+  logic           [     4:0] ro_col;
+  logic                      ro_last;
+  logic           [ZC_W-1:0] ro_rot;
+  logic           [ZC_W-1:0] snap_rot;
+  logic           [ZC_W-1:0] dp_zc_q;
+  logic                      no_data;
+  logic                      any_data_q;
+  logic                      syn_ok_q;
+  logic                      res_busy;
+  logic                      release_block;  // result latched, next block may start
+  logic                      release_wait;  // result follows the final readout
+  wz_eng_result_t            res_now;
 
-  assign ro_issue   = ro_active_q && (ro_outstanding_q < OUT_W'(RO_DEPTH));
-  assign ro_rot     = rot_q[ro_col_q];
-  assign rd_cmd     = edge_f3_q.valid && !stall;
+  assign no_data    = !any_data_q;
+  assign ro_rot     = rot_q[ro_col];
+  assign snap_rot   = snap_rot_q[chk_buf][ro_col];
   assign zc_o       = dp_zc_q;
   assign ro_count_o = dp_zc_q;
-  assign ro_emit_o  = sink_emit_q;
-  assign ro_crc_o   = sink_crc_q;
-  assign crc_sel_o  = sink_crc_sel_q;
-  assign rob_o      = sink_rob_q;
 
   always_ff @(posedge clk_i) begin
     if (state_q == ST_LOAD && load_last) begin
@@ -446,34 +486,57 @@ module wz_ldpc_ctl
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ro_col_q       <= '0;
-      ro_last_col_q  <= '0;
-      ro_active_q    <= 1'b0;
-      ro_inflight_q  <= '0;
-      sink_emit_q    <= 1'b0;
-      sink_crc_q     <= 1'b0;
-      sink_crc_sel_q <= CRC_SEL_24A;
-      sink_rob_q     <= '0;
-    end else begin
-      ro_inflight_q <= ro_inflight_q + OUT_W'(ro_issue) - OUT_W'(ro_push_i);
-      if (ro_begin) begin
-        ro_col_q       <= '0;
-        ro_last_col_q  <= sys_cols - 1'b1;
-        ro_active_q    <= 1'b1;
-        sink_emit_q    <= ro_final_q;
-        sink_crc_q     <= crc_en_q;
-        sink_crc_sel_q <= crc_sel_q;
-        sink_rob_q     <= rob_q;
-      end else if (ro_issue) begin
-        ro_col_q <= ro_col_q + 1'b1;
-        if (ro_col_q == ro_last_col_q) begin
-          ro_active_q <= 1'b0;
-        end
-      end
-    end
-  end
+  wz_ldpc_term #(
+      .RO_DEPTH(RO_DEPTH)
+  ) u_term (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .job_table_i    (job_table_i),
+      .sys_cols_i     (sys_cols),
+      .crc_en_i       (crc_en_q),
+      .crc_sel_i      (crc_sel_q),
+      .rob_i          (rob_q),
+      .slot_i         (slot_q),
+      .max_iter_i     (max_iter_q),
+      .no_data_i      (no_data),
+      .et_crc_run_i   (et_crc_run),
+      .pass_i         (pass_q),
+      .aborted_i      (aborted_q),
+      .iter_i         (iter_q),
+      .wr_iters_i     (wr_iters_q),
+      .conv_iter_i    (conv_iter_q),
+      .chk_begin_o    (chk_begin),
+      .chk_due_o      (chk_due),
+      .chk_busy_o     (chk_busy),
+      .chk_stop_o     (chk_stop),
+      .chk_done_o     (chk_done),
+      .chk_buf_o      (chk_buf),
+      .ro_begin_i     (ro_begin),
+      .ro_issue_o     (ro_issue),
+      .ro_active_o    (ro_active),
+      .ro_check_o     (sink_check),
+      .ro_idle_o      (sink_idle),
+      .ro_col_o       (ro_col),
+      .ro_last_o      (ro_last),
+      .ro_emit_o      (ro_emit_o),
+      .ro_crc_o       (ro_crc_o),
+      .crc_sel_o      (crc_sel_o),
+      .rob_o          (rob_o),
+      .ro_pop_i       (ro_pop_i),
+      .ro_push_i      (ro_push_i),
+      .ro_done_i      (ro_done_i),
+      .ro_crc_zero_i  (ro_crc_zero_i),
+      .ro_all_zero_i  (ro_all_zero_i),
+      .release_block_i(release_block),
+      .release_wait_i (release_wait),
+      .res_now_i      (res_now),
+      .converged_i    (converged_q),
+      .res_busy_o     (res_busy),
+      .res_o          (res_o),
+      .res_valid_o    (res_valid_o),
+      .res_ready_i    (res_ready_i),
+      .blk_done_o     (blk_done_o)
+  );
 
   // DATAPATH COMMANDS
 
@@ -481,16 +544,20 @@ module wz_ldpc_ctl
     if (!rst_ni) begin
       dp_rd_valid_o   <= 1'b0;
       dp_rd_readout_o <= 1'b0;
+      snap_rd_valid_o <= 1'b0;
+      snap_rs_valid_o <= 1'b0;
       dp_rd_first_o   <= 1'b0;
       dp_rd_last_o    <= 1'b0;
       dp_wr_valid_o   <= 1'b0;
       dp_wr_first_o   <= 1'b0;
       dp_wr_last_o    <= 1'b0;
     end else begin
-      dp_rd_valid_o   <= rd_cmd || ro_issue;
-      dp_rd_readout_o <= ro_issue;
-      dp_rd_first_o   <= rd_cmd && edge_f3_q.first;
-      dp_rd_last_o    <= rd_cmd ? edge_f3_q.last : (ro_col_q == ro_last_col_q);
+      dp_rd_valid_o   <= rd_cmd || (ro_issue && !sink_check);
+      dp_rd_readout_o <= ro_issue && !sink_check;
+      snap_rd_valid_o <= ro_issue && sink_check;
+      snap_rs_valid_o <= rs_issue;
+      dp_rd_first_o   <= rd_cmd && f3_first;
+      dp_rd_last_o    <= rd_cmd ? f3_last : ro_last;
       dp_wr_valid_o   <= wr_issue;
       dp_wr_first_o   <= (wr_slot == '0);
       dp_wr_last_o    <= (wr_slot == wr_deg - 1'b1);
@@ -498,39 +565,33 @@ module wz_ldpc_ctl
   end
 
   always_ff @(posedge clk_i) begin
-    dp_rd_row_o   <= edge_f3_q.row;
-    dp_rd_bank_o  <= edge_f3_q.bank;
-    dp_rd_edge_o  <= edge_f3_q.edge_idx;
-    dp_rd_init_o  <= edge_f3_q.init;
+    dp_rd_row_o   <= f3_row;
+    dp_rd_bank_o  <= f3_bank;
+    dp_rd_edge_o  <= f3_edge;
+    dp_rd_init_o  <= f3_init;
     dp_rd_check_o <= check_pass_q;
     if (rd_cmd) begin
       dp_rd_col_o   <= col_f3;
       dp_rd_shift_o <= rel_shift_f3;
     end else begin
-      dp_rd_col_o   <= COL_W'(ro_col_q);
+      dp_rd_col_o   <= COL_W'(ro_col);
       dp_rd_shift_o <= (ro_rot == '0) ? '0 : dp_zc_q - ro_rot;
     end
-    dp_wr_col_o  <= wr_col;
+    dp_wr_col_o <= wr_col;
     dp_wr_edge_o <= wr_edge;
     dp_wr_bank_o <= wr_bank;
+    dp_wr_snap_o <= bank_snap_q[wr_bank];
+    snap_rd_addr_o <= {chk_buf, COL_W'(ro_col)};
+    snap_rd_shift_o <= (snap_rot == '0) ? '0 : dp_zc_q - snap_rot;
+    snap_rd_last_o <= ro_last;
+    snap_rs_addr_o <= {rs_buf_q, rs_col_q};
   end
 
-  // READOUT
-  logic no_data;
-  logic any_data_q;
-  logic syn_ok_q;
-  logic crc_pass;
-
-  assign no_data  = !any_data_q;
-  assign crc_pass = ro_crc_zero_i && (!ro_all_zero_i || converged_q) && !no_data;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ro_outstanding_q <= '0;
-    end else begin
-      ro_outstanding_q <= ro_outstanding_q + OUT_W'(ro_issue) - OUT_W'(ro_pop_i);
-    end
-  end
+  // CRC CHECKS
+  // The check of an iteration reads its snapshot while later iterations run.
+  assign et_crc_run = (et_mode_q == ET_CRC) && crc_en_q && !no_data && !check_pass_q;
+  assign iter_last_row = !check_pass_q && iter_last_q[rows_written_q];
+  assign iter_conv = !par_last_q && !(wr_changed_i || (changed_q && !iter_first_q[rows_written_q]));
 
   // READER AND WRITER
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -541,6 +602,11 @@ module wz_ldpc_ctl
       rd_end_q       <= 1'b0;
       rd_iter_q      <= '0;
       iter_first_q   <= '0;
+      iter_last_q    <= '0;
+      bank_snap_q    <= '0;
+      wr_iters_q     <= '0;
+      par_last_q     <= 1'b0;
+      conv_iter_q    <= '0;
       rd_base_q      <= '0;
       rd_deg_q       <= '0;
       rd_edge_q      <= '0;
@@ -568,6 +634,7 @@ module wz_ldpc_ctl
       rows_checked_q <= '0;
       rows_issued_q  <= '0;
       rows_written_q <= '0;
+      wr_iters_q     <= '0;
     end else begin
       if (edge_issue) begin
         rd_edge_q <= rd_edge_q + 1'b1;
@@ -579,10 +646,12 @@ module wz_ldpc_ctl
         if (rd_started_q && !next_row_valid) begin
           rd_iter_q <= rd_iter_q + 1'b1;
         end
-        if (row_abort || !(next_row_valid || chain)) begin
+        if (row_abort || chk_stop || !(next_row_valid || chain)) begin
           rd_end_q <= 1'b1;
         end else begin
           iter_first_q[rows_started_q] <= start_row_first;
+          iter_last_q[rows_started_q]  <= (start_row == last_row_q);
+          bank_snap_q[rd_bank_next]    <= row_snap;
           rd_row_q                     <= start_row;
           rd_started_q                 <= 1'b1;
           rd_active_q                  <= 1'b1;
@@ -600,9 +669,16 @@ module wz_ldpc_ctl
       end
       if (row_done_i) begin
         rows_checked_q <= rows_checked_q + 1'b1;
+        if (iter_last_q[rows_checked_q]) begin
+          par_last_q <= row_parity_i || (parity_fail_q && !iter_first_q[rows_checked_q]);
+        end
       end
       if (wr_done_i) begin
         rows_written_q <= rows_written_q + 1'b1;
+        if (iter_last_row) begin
+          wr_iters_q <= wr_iters_q + 1'b1;
+          conv_iter_q[iter_q[0]^wr_iters_q[0]] <= iter_conv;
+        end
       end
 
       if (wr_start) begin
@@ -623,23 +699,9 @@ module wz_ldpc_ctl
   end
 
   // RESULT
-  // The result of a block is latched when the block lets go of the datapath.
-  // Only the CRC flag waits for the readout sink.
-  wz_eng_result_t              res_now;
-  wz_eng_result_t              res_q;
-  logic                        decoded;
-  logic                        res_wait_q;  // final readout still in the sink
-  logic                        res_busy;
-  logic                        res_crc_en_q;
-  logic                        res_converged_q;
-  logic                        res_no_data_q;
-  logic           [SLOT_W-1:0] res_slot_q;
-  logic                        res_abort;
+  logic decoded;
 
-  assign decoded  = !skip_block && !aborted_q;
-  assign res_busy = res_wait_q || res_valid_o;
-  assign res_o    = res_q;
-  assign res_abort = job_table_i[res_slot_q].abort;
+  assign decoded = !skip_block && !aborted_q;
 
   always_comb begin
     res_now            = '0;
@@ -659,8 +721,6 @@ module wz_ldpc_ctl
   // MAIN SEQUENCE
   logic converged_now;
   logic run_q;  // keeps start_ready_o low in reset
-  logic release_block;  // result latched, next block may start
-  logic release_wait;  // result follows the final readout
   logic start_fire;
   logic [ITER_W-1:0] iter_next;
   logic iter_stop;
@@ -671,47 +731,8 @@ module wz_ldpc_ctl
   assign start_ready_o = run_q && (state_q == ST_IDLE || release_wait);
   assign start_fire    = start_valid_i && start_ready_o;
   assign ro_begin      = (state_q == ST_RO_START) && !res_busy;
-  assign release_wait  = ro_begin && ro_final_q;
+  assign release_wait  = ro_begin;
   assign release_block = release_wait || (state_q == ST_RESULT && !res_busy);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      res_q           <= '0;
-      res_wait_q      <= 1'b0;
-      res_valid_o     <= 1'b0;
-      res_crc_en_q    <= 1'b0;
-      res_converged_q <= 1'b0;
-      res_no_data_q   <= 1'b0;
-      res_slot_q      <= '0;
-      blk_done_o      <= 1'b0;
-    end else begin
-      blk_done_o <= 1'b0;
-      if (release_block) begin
-        res_q           <= res_now;
-        res_wait_q      <= release_wait;
-        res_valid_o     <= !release_wait;
-        res_crc_en_q    <= crc_en_q;
-        res_converged_q <= converged_q;
-        res_no_data_q   <= no_data;
-        res_slot_q      <= slot_q;
-      end else if (res_wait_q && ro_done_i) begin
-        // A job aborted during the readout reports the block as not decoded.
-        if (res_abort) begin
-          res_q.decoded <= 1'b0;
-          res_q.syn_ok  <= 1'b0;
-          res_q.no_data <= 1'b0;
-        end else begin
-          res_q.crc_ok <= res_crc_en_q && ro_crc_zero_i && (!ro_all_zero_i || res_converged_q) &&
-              !res_no_data_q;
-        end
-        res_wait_q  <= 1'b0;
-        res_valid_o <= 1'b1;
-      end else if (res_valid_o && res_ready_i) begin
-        res_valid_o <= 1'b0;
-        blk_done_o  <= 1'b1;
-      end
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -723,7 +744,6 @@ module wz_ldpc_ctl
       parity_fail_q <= 1'b0;
       changed_q     <= 1'b0;
       converged_q   <= 1'b0;
-      ro_final_q    <= 1'b0;
       ro_start_o    <= 1'b0;
       any_data_q    <= 1'b0;
       syn_ok_q      <= 1'b0;
@@ -731,7 +751,7 @@ module wz_ldpc_ctl
       load_done_o   <= 1'b0;
     end else begin
       run_q       <= 1'b1;
-      ro_start_o  <= ro_begin;
+      ro_start_o  <= ro_begin || chk_begin;
       load_done_o <= 1'b0;
       if (ld_nonzero_i) begin
         any_data_q <= 1'b1;
@@ -784,19 +804,19 @@ module wz_ldpc_ctl
             end
             if (aborted_q) begin
               state_q <= ST_RESULT;
+            end else if (chk_stop) begin
+              // The block ends with the iteration whose check passed.
+              iter_q      <= iter_q + chk_done + 1'b1;
+              converged_q <= conv_iter_q[chk_buf];
+              state_q     <= ST_RESTORE;
             end else if (check_pass_q) begin
-              syn_ok_q   <= !parity_fail_q;
-              ro_final_q <= 1'b1;
-              state_q    <= ST_RO_START;
+              syn_ok_q <= !parity_fail_q;
+              state_q  <= ST_RO_START;
             end else if (iter_stop && converged_now) begin
-              syn_ok_q   <= 1'b1;
-              ro_final_q <= 1'b1;
-              state_q    <= ST_RO_START;
+              syn_ok_q <= 1'b1;
+              state_q  <= ST_RO_START;
             end else if (iter_stop) begin
               state_q <= ST_FINISH;
-            end else if (et_mode_q == ET_CRC && crc_en_q && !no_data) begin
-              ro_final_q <= 1'b0;
-              state_q    <= ST_RO_START;
             end else begin
               state_q <= ST_ITER;
             end
@@ -813,9 +833,8 @@ module wz_ldpc_ctl
 
         ST_FINISH: begin
           if (converged_q) begin
-            syn_ok_q   <= 1'b1;
-            ro_final_q <= 1'b1;
-            state_q    <= ST_RO_START;
+            syn_ok_q <= 1'b1;
+            state_q  <= ST_RO_START;
           end else begin
             check_pass_q  <= 1'b1;
             parity_fail_q <= 1'b0;
@@ -824,25 +843,20 @@ module wz_ldpc_ctl
           end
         end
 
+        // The restore writes the posterior three cycles after each issue, so
+        // it runs three columns past the end before the check pass may read.
+        ST_RESTORE: begin
+          if (rs_col_q == COL_W'(sb_cols) + COL_W'(4)) begin
+            state_q <= ST_FINISH;
+          end
+        end
+
         // The final readout hands the block to the result stage as it starts.
         // The next load trails the readout by two columns and never passes it,
         // because a readout with an empty FIFO is never held by credits.
         ST_RO_START: begin
           if (ro_begin) begin
-            state_q <= ro_final_q ? ST_IDLE : ST_RO_WAIT;
-          end
-        end
-
-        ST_RO_WAIT: begin
-          if (ro_done_i) begin
-            if (crc_pass) begin
-              state_q <= ST_FINISH;
-            end else begin
-              parity_fail_q <= 1'b0;
-              changed_q     <= 1'b0;
-              pass_q        <= 1'b1;
-              state_q       <= ST_PASS;
-            end
+            state_q <= ST_IDLE;
           end
         end
 
@@ -866,7 +880,6 @@ module wz_ldpc_ctl
         any_data_q    <= 1'b0;
         syn_ok_q      <= 1'b0;
         aborted_q     <= 1'b0;
-        ro_final_q    <= 1'b0;
       end
     end
   end
@@ -878,11 +891,6 @@ module wz_ldpc_ctl
     else $fatal(1, "wz_ldpc_ctl: readout FIFO must hold every systematic column");
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) res_valid_o && !res_ready_i |=>
-                   res_valid_o && $stable(
-      res_o
-  ))
-  else $error("wz_ldpc_ctl: result changed while stalled");
   assert property (@(posedge clk_i) !rst_ni |-> !start_ready_o && !res_valid_o && !rd_valid_o)
   else $error("wz_ldpc_ctl: handshake active in reset");
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != ST_IDLE |->
@@ -894,12 +902,10 @@ module wz_ldpc_ctl
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_issue |->
                    wr_edge_addr < EDGE_ADDR_W'(NUM_EDGES) && wr_edge < wr_deg)
   else $error("wz_ldpc_ctl: write-back edge out of range");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_valid_i |-> pending_q[wb_col_i])
-  else $error("wz_ldpc_ctl: write-back landed on a column that was not pending");
   assert property (@(posedge clk_i) disable iff (!rst_ni) pass_q && !check_pass_q |->
                    rows_started_q - rows_issued_q <= 3'(ROW_BANKS))
   else $error("wz_ldpc_ctl: more rows in flight than banks");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !pass_q |-> pending_q == '0 &&
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !pass_q |-> front_idle &&
                    !wr_active_q && !rd_active_q)
   else $error("wz_ldpc_ctl: write-back still pending outside a pass");
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_cmd && !check_pass_q |->
@@ -907,24 +913,25 @@ module wz_ldpc_ctl
   else $error("wz_ldpc_ctl: column read while its write-back is issued");
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_o |-> rd_col_o < COL_W'(SB_COLS))
   else $error("wz_ldpc_ctl: soft-buffer column out of range");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_outstanding_q <= OUT_W'(RO_DEPTH))
-  else $error("wz_ldpc_ctl: readout credit overrun");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_begin |->
-                   ro_outstanding_q == '0 && ro_inflight_q == '0 && !ro_active_q)
-  else $error("wz_ldpc_ctl: readout started while the sink is busy");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ld_valid_o && ro_active_q |->
-                   ro_issue && load_col_q < COL_W'(ro_col_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ld_valid_o && ro_active |->
+                   ro_issue && load_col_q < COL_W'(ro_col))
   else $error("wz_ldpc_ctl: load overtakes the readout");
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == ST_LOAD && load_last |->
-                   !ro_active_q && ro_inflight_q == '0)
+                   sink_idle || sink_check)
   else $error("wz_ldpc_ctl: datapath lifting size changed under a readout");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_cmd && ro_issue))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_cmd && ro_issue && !sink_check))
   else $error("wz_ldpc_ctl: row read and readout in the same cycle");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_done_i |->
-                   res_wait_q || state_q == ST_RO_WAIT)
-  else $error("wz_ldpc_ctl: readout done without a waiting pass");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) edge_f3_q.valid |-> shift_f3 < zc_q)
-  else $error("wz_ldpc_ctl: shift not reduced below Zc");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_start_o |-> $past(
+      ro_begin || chk_begin
+  ))
+  else $error("wz_ldpc_ctl: readout start without a request");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_begin |-> et_mode_q == ET_CRC)
+  else $error("wz_ldpc_ctl: CRC check started outside ET CRC");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_done_i && iter_last_row && et_crc_run |->
+                   chk_done + 1'b1 >= wr_iters_q)
+  else $error("wz_ldpc_ctl: snapshot overwritten before its check");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rs_issue |-> !pass_q && !ro_active)
+  else $error("wz_ldpc_ctl: restore during a pass or a readout");
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_active_q |-> active_q[rd_row_q])
   else $error("wz_ldpc_ctl: inactive row scheduled");
 `endif
