@@ -8,11 +8,13 @@ sequence counter. Job *seq* is current once its slot (*seq* mod 8) is busy,
 validated and holds ring index *seq*, and it stays current until it closes at
 the stream.
 
-The unit has four modules.
+The unit has five modules.
 
 * ``wz_ingress`` polices the stream, runs the job state machine, the
   inactivity timeout and the tag history, and issues one chunk of 16
   job-aligned LLRs per cycle.
+* ``wz_ingress_skid`` is the two-beat input slice that drives TREADY from a
+  register.
 * ``wz_ingress_gold`` produces 16 bits of the scrambling sequence per cycle.
 * ``wz_ingress_pack`` cuts the chunks into blocks with a carry register and a
   16-lane rotator.
@@ -54,17 +56,23 @@ Pipeline
 
 .. code-block:: text
 
-   stream --> policing --> issue reg --> clamp, descramble --> chunk FIFO (4)
+   stream --> input slice (2) --> policing --> issue reg --> clamp, descramble --> chunk FIFO (4)
           --> pack reg --> magnitudes --> beat sums --> block sums --> DTX
           --> output FIFO (8) --> wz_rr
 
-Policing is combinational from the stream to TREADY. It compares TUSER with
-the current tag, the tags of up to seven later jobs and the eight history
-tags, all held in registers, so the path is one 16-bit compare and a small OR
-tree. The snapshot of the job table is registered relative to the sequence
+The input slice has a head register and a spare register. Port TREADY is a
+flop that is high while the spare is empty, so no input reaches it in the
+same cycle. The
+policing decides on the head beat and pops it with its own ready, which is
+combinational from the head. It compares TUSER with the current tag, the
+tags of up to seven later jobs and the eight history tags, all held in
+registers, so the path is one 16-bit compare and a small OR tree. The slice
+moves one beat per cycle when the policing pops every cycle, so the rate is
+unchanged and every decision comes one cycle after the beat was taken. The snapshot of the job table is registered relative to the sequence
 counter. After the counter moves we wait one cycle for a fresh snapshot, and
 a job then spends one cycle in ``JOB_LOAD``. Between the last beat of one job
-and the first beat of the next, TREADY is low for three cycles.
+and the first beat of the next, the policing takes no beat for three cycles,
+and the slice absorbs two of them before TREADY falls.
 
 The issue register holds the raw beat and its 16 sequence bits. The next
 stage clamps -128 to -127, negates the lanes whose bit is 1 and writes the
@@ -74,7 +82,8 @@ The stages after the pack register never stall. The output FIFO gives credit
 for everything in flight, and the packer emits only while
 occupancy plus the beat in its own register is below the FIFO depth. So
 ``beat_ready_i`` reaches no further back than the FIFO, and back-pressure
-reaches the stream through the chunk FIFO count, which gates TREADY.
+reaches the stream through the chunk FIFO count, which gates the policing's
+ready and, once the slice is full, TREADY.
 
 Throughput is one stream beat per cycle. The packer emits one output beat per
 cycle, and a block costs ceil(E_r / 16) beats, so a job needs at most one

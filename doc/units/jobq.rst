@@ -25,7 +25,7 @@ Ports
      - Use
    * - ``apb_req_i`` / ``apb_rsp_o``
      - in / out
-     - APB4 slave, no wait states, PSLVERR always 0
+     - APB4 slave, no wait states after a setup phase, PSLVERR always 0
    * - ``axi_req_o`` / ``axi_rsp_i``
      - out / in
      - System port, AR and R only, the other channels are driven to 0
@@ -127,9 +127,11 @@ Registers
 ---------
 
 APB read data is taken from the register mux in the setup phase and returned
-in the access phase. PREADY is high in every access phase once the unit is out
-of reset, so an access that starts in the first cycle after release completes
-normally. The interface specification leaves a few readback details open, and
+in the access phase. PREADY is a flop set by the setup phase, so PREADY and
+PRDATA never depend on an APB input in the same cycle, and an access that
+starts in the first cycle after release completes normally. An access phase
+without a setup phase before it (the setup fell in reset) completes after one
+wait state, and a write takes effect only in the cycle that PREADY is high. The interface specification leaves a few readback details open, and
 we chose the following.
 
 * Address bits that the map ignores (DESC_BASE_LO [5:0], CMPL_BASE_LO [4:0])
