@@ -55,8 +55,7 @@ mutants:
 	$(PYTHON) scripts/run_mutants.py --jobs $(JOBS)
 
 synth:
-	mkdir -p $(BUILD)/synth
-	yosys -l $(BUILD)/synth/yosys.log -c syn/synth.tcl
+	BUILD=$(BUILD) syn/synth.sh
 
 pnr:
 	syn/run_pnr.sh
