@@ -21,6 +21,8 @@ export CORE_UTILIZATION       ?= 40
 export PLACE_DENSITY          ?= 0.60
 export SKIP_LAST_GASP         = 1
 
+export POST_FLOORPLAN_TCL     = $(WZ_ROOT)/syn/time_reset.tcl
+
 # Hold is repaired with margin because only the slow corner drives repair.
 export HOLD_SLACK_MARGIN      = 20
 
