@@ -339,7 +339,7 @@ and the reset test.
 Cover points
 ~~~~~~~~~~~~
 
-Every run prints three ``cover:`` lines. We look at them when a test is added
+Every run prints at least three ``cover:`` lines. We look at them when a test is added
 or a model setting changes, to see that the traffic reaches the case it is
 meant for.
 
@@ -362,6 +362,9 @@ meant for.
      - RESTART writes after a halted ring
    * - reset at cycle
      - Cycle of the injected reset, or -1
+   * - block results taken while held
+     - Engine results handed over while the system write channel is held,
+       printed only by runs with ``sys_write_hold``
 
 Running
 -------
@@ -428,9 +431,16 @@ Status
 ------
 
 ``dv/tb/run_suite.sh`` runs every generator test at seed 1 plus the runs of
-``dv/tests/cases/top_suite.txt`` (54 runs). The last run before landing passed
-all 54 from random initial state. Runs that are expected to fail are listed in
+``dv/tests/cases/top_suite.txt`` (69 runs, three of them on the one-engine
+build). We ran it with ``JOBS=3`` from random initial state, and all 69
+passed. Runs that are expected to fail are listed in
 ``dv/tests/cases/known_failures.txt``, which is empty.
+
+The one-engine build needs ``-Wno-WIDTHTRUNC``, because Verilator reports 14
+WIDTHTRUNC warnings in ``wz_dispatch`` for that configuration. ``make lint``
+checks the default configuration only, and the interface specification allows
+only the lane count to differ from it, so the warnings are waived in that
+build alone.
 
 Earlier, wider campaigns from the same testbench covered every generator test
 at seeds 2 to 8, seeds 11 to 13 with ``+axi_ready_pct=25``, seeds 14 and 15
@@ -647,10 +657,10 @@ channels have no back-pressure point.
 Results
 ~~~~~~~
 
-The last run of ``make coverage``, inside the CI run before landing, gave
-``67 passed, 0 failed``, with the top suite at 54 runs and every unit bench
-passing. Totals over ``rtl/`` are 99.7 % of line points (1,366 of 1,370) and
-98.3 % of branch points (1,114 of 1,133).
+We ran ``make coverage`` with ``JOBS=3``. It gave ``82 passed, 0 failed``,
+with the top suite at 69 runs (three on the one-engine build) and every unit
+bench passing. Totals over ``rtl/`` are 99.9 % of line points (1,368 of
+1,370) and 98.4 % of branch points (1,115 of 1,133).
 
 .. list-table::
    :header-rows: 1
@@ -672,7 +682,7 @@ passing. Totals over ``rtl/`` are 99.7 % of line points (1,366 of 1,370) and
      - 202 / 205
    * - harq
      - 163 / 163
-     - 182 / 183
+     - 183 / 183
    * - ingress
      - 190 / 192
      - 143 / 150
@@ -680,7 +690,7 @@ passing. Totals over ``rtl/`` are 99.7 % of line points (1,366 of 1,370) and
      - 196 / 196
      - 131 / 132
    * - out
-     - 142 / 144
+     - 144 / 144
      - 162 / 165
    * - rr
      - 143 / 143
@@ -692,16 +702,12 @@ passing. Totals over ``rtl/`` are 99.7 % of line points (1,366 of 1,370) and
      - 5 / 5
      - none
 
-Of the 70 cover points, 67 are hit. These are still open:
-
-- ``cover_harq_combine_dtx``: no test sends a combine block flagged DTX or
-  ABORTED to write-back, so the rule that such a block keeps its image is
-  checked only in the HARQ unit bench.
-- ``cover_harq_wr_err``: the memory model faults the first access of an
-  address, and both faults of ``slverr_harq`` land on combine reads, so no
-  block gets HARQ_WR_ERR at the top level.
-- ``cover_rob_full``: the four soft buffers limit the blocks in flight, and
-  no setting of ``+axi_ready_pct`` down to 20 fills all eight reorder entries.
+All 70 cover points are hit. ``harq_wr_err_line`` and ``harq_wr_err_header``
+reach ``cover_harq_wr_err``, ``combine_dtx`` reaches
+``cover_harq_combine_dtx``, and ``rob_full`` holds every reorder entry
+allocated (``cover_rob_full``). The one-engine runs record no points for the
+second engine, so ``cover_engine_1`` and ``cover_engines_together`` come from
+the default build.
 
 The branches left open at the top and in the unit benches are:
 
@@ -710,13 +716,11 @@ The branches left open at the top and in the unit benches are:
   job that vanishes before it is ready, and the abort of a rejected job
 - ``wz_rr`` and ``wz_seg``: a rate-recovery start position inside the filler
   (``wz_rr`` line 263, ``wz_seg`` line 463), and DONE held by the dispatcher
-- ``wz_out_rob``: the one-engine grant (lines 108 and 109), because no bench
-  builds ``CFG.engines`` = 1
 - ``wz_ldpc_ctl``: a job aborted while its block's readout drains (line
   699), the end of the iteration bound reached on a converged iteration (line
   815), and a final readout start held for a cycle (line 831)
-- single wait arms in ``wz_jobq`` (segmentation not ready), ``wz_harq_pf``
-  (header not yet issued), ``wz_out`` (a start or summary that waits) and
+- single wait arms in ``wz_jobq`` (segmentation not ready), ``wz_out`` (a
+  start or summary that waits) and
   ``wz_out_cmpl`` (rings still running in CMPL_HALTED), and a run-length
   limit in ``wz_rr_row``
 

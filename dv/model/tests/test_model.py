@@ -246,6 +246,11 @@ def test_top_abort_rejected_and_mid_writeback():
     _, results, dropped, _ = run.evaluate()
     assert results[1].status == seg.ST_BAD_QM and results[1].flags == top.JF_ABORT_SEEN
     assert dropped == {"recent": 7, "stray": 0} and results[2].status == seg.ST_OK
+    alone = gen_top.TopRun(1)
+    alone.descriptors = run.descriptors[2:]
+    alone.streams = run.streams[2:]
+    _, alone_results, _, _ = alone.evaluate()
+    assert alone_results[0].hard_bytes == results[2].hard_bytes
 
     run = gen_top.build("abort_mid_writeback", 1)
     mem, results, _, _ = run.evaluate()
