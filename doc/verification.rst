@@ -167,6 +167,9 @@ Checks
      - ``wz_tb``, ``engine_balance`` only
    * - Run finished within ``max_cycles``
      - ``wz_tb`` watchdog
+   * - Every completion address within the completion-time bound of its job,
+       in runs that keep to the conditions of the bound
+     - ``run_top.sh`` with ``python3 -m wz_model.faults bound``
 
 A mismatch names the first ten wrong bytes with their address, the expected
 and actual value, the port that wrote the byte and the record it belongs to.
@@ -426,6 +429,15 @@ It writes the vectors to ``build/top/TEST_SEED`` through
        CYCLE`` for the address handshake of every completion write
 
 A run that cannot generate its vectors, build or finish is a failure.
+
+The generator also writes ``jobs.txt`` when a test keeps to the conditions of
+the completion-time bound (memory latencies of at most 100 cycles, no abort
+and no held system writes). It holds the beat that closes each job at the
+stream and the job's allowance. ``run_top.sh`` then adds ``+timing_log`` and,
+after a passing run, checks every completion against the bound with
+``python3 -m wz_model.faults bound``. A job above its bound fails the run. Runs
+with ``+axi_ready_pct``, ``+cmpl_fault``, ``+incremental`` or
+``+reset_mid_traffic`` leave those conditions and are not checked.
 
 Status
 ------

@@ -113,11 +113,29 @@ if ! build; then
   exit 1
 fi
 
+# COMPLETION-TIME BOUND
+# The generator writes jobs.txt only when the memory latencies keep to the conditions
+# of the bound. Settings that slow the memories, halt the rings, ring the doorbell late
+# or reset the block leave them as well.
+timing_args=()
+bound_check=0
+if [[ -f "$out/jobs.txt" ]] && ! printf '%s\n' "${extra[@]}" |
+  grep -qE '^\+(axi_ready_pct|cmpl_fault|incremental|reset_mid_traffic)'; then
+  timing_args=(+timing_log="$out/timing.txt")
+  bound_check=1
+fi
+
 # RUN
 timeout "$sim_timeout" "$binary" +dir="$out" +test="$name" \
-  +verilator+seed+"$seed" +verilator+rand+reset+"${RAND_RESET:-2}" "${extra[@]}" "${coverage_args[@]}" > "$out/run.log" 2>&1
+  +verilator+seed+"$seed" +verilator+rand+reset+"${RAND_RESET:-2}" "${extra[@]}" "${coverage_args[@]}" \
+  "${timing_args[@]}" > "$out/run.log" 2>&1
 status=$?
 if [[ $status -eq 0 ]] && grep -q '^PASS ' "$out/run.log"; then
+  if ((bound_check)) && ! (cd dv/model && python3 -m wz_model.faults bound --out "$out") > "$out/bound.log" 2>&1; then
+    grep -v '^job .* cycles$' "$out/bound.log" | head -6
+    echo "FAIL $test seed $seed: completion time above the bound (log $out/bound.log)"
+    exit 1
+  fi
   echo "PASS $test seed $seed"
   exit 0
 fi

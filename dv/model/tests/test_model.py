@@ -180,6 +180,9 @@ def test_top_generators_write_files():
             statuses = [r.status for r in results]
             if name == "smoke":
                 assert statuses == [seg.ST_OK]
+                with open(os.path.join(out, name, "jobs.txt")) as handle:
+                    closing = handle.read().splitlines()[1].split()
+                assert closing[:4] == ["0", "-", "-", "00"] and int(closing[5]) > top.FIXED_DRAIN
             if name == "reject":
                 assert set(range(0x11, 0x20)) - {0x18} <= set(statuses)
             if name == "dr6_dtx_flush":

@@ -294,54 +294,6 @@ def neighbour_differences(clean, faulted, specs):
 # GENERATION
 
 
-def close_beats(run):
-    """Index of the beat that closes each job at the stream, or None for the timeout."""
-    jobs = []
-    checked = []
-    faults = top.FaultSet([("sys" if k == "slverr_sys" else "harq", a) for k, a in run.faults])
-    for index, desc in enumerate(run.descriptors):
-        if faults.hit("sys", run.cfg.desc_base + 64 * index, 64):
-            checked.append(seg.ST_DESC_ERR)
-        else:
-            in_table = [run.descriptors[j].tag for j in range(max(0, index - top.JOB_SLOTS + 1), index)]
-            checked.append(seg.validate(desc, run.cfg.lanes, in_table)[0])
-    for desc, status in zip(run.descriptors, checked):
-        if status == seg.ST_OK:
-            jobs.append((desc.tag, "accepted", desc.g))
-        elif status in (seg.ST_DESC_ERR, seg.ST_DUP_TAG):
-            jobs.append((desc.tag, "silent", 0))
-        else:
-            jobs.append((desc.tag, "rejected", 0))
-    beats = [beat for stream in run.streams for beat in stream]
-
-    # A prefix of the stream closes every job before the one the model reports
-    # as never closing, so the closing beat is found by bisection.
-    def open_job(count):
-        try:
-            top.police(jobs, beats[:count], 0)
-        except ValueError as error:
-            found = re.search(r"job (\d+) never closes", str(error))
-            if found:
-                return int(found.group(1))
-            raise
-        return len(jobs)
-
-    result = []
-    for index in range(len(jobs)):
-        if open_job(len(beats)) <= index:
-            result.append(None)
-            continue
-        low, high = 0, len(beats)
-        while low < high:
-            middle = (low + high) // 2
-            if open_job(middle) > index:
-                high = middle
-            else:
-                low = middle + 1
-        result.append(low - 1)
-    return result, len(beats)
-
-
 def generate_batch(arguments):
     seed, out = arguments
     specs = draw_batch(seed)
@@ -355,22 +307,8 @@ def generate_batch(arguments):
         for neighbour in neighbour_differences(clean, build(seed, half, True), half):
             differences.append((parity, neighbour))
 
-    results = faulted.write(out)
-    closing, _ = close_beats(faulted)
-    lines = []
-    for index, (spec, res) in enumerate(zip(specs, results)):
-        desc = faulted.descriptors[index]
-        allowance = 0
-        if res.status in (seg.ST_OK, seg.ST_DECODE_FAIL, seg.ST_OUTPUT_ERR):
-            _, sg, _ = seg.validate(desc, faulted.cfg.lanes)
-            allowance = top.job_allowance(desc, sg, res.reports)
-        close = "timeout" if closing[index] is None else str(closing[index])
-        lines.append(
-            f"{index} {spec['kind']} {spec['variant'] or '-'} {res.status:02x} {close} {allowance}"
-        )
-    with open(os.path.join(out, "jobs.txt"), "w", encoding="ascii") as handle:
-        handle.write("# index kind variant status closing_beat allowance_cycles\n")
-        handle.write("".join(line + "\n" for line in lines))
+    faulted.labels = [(spec["kind"], spec["variant"] or "-") for spec in specs]
+    faulted.write(out, bound=True)
     with open(os.path.join(out, "neighbours.txt"), "w", encoding="ascii") as handle:
         handle.write("# faulted_parity job_with_different_output\n")
         handle.write("".join(f"{a} {b}\n" for a, b in differences))
@@ -553,9 +491,19 @@ def check(args):
     return 0 if target else 1
 
 
+def check_bound(args):
+    """Completion times of one test run against the bound, for the top suite."""
+    outcomes = check_batch(args.out)
+    for index, _, _, ok, reason, latency, bound in outcomes:
+        print(f"job {index}: {latency} of {bound} cycles{'' if ok else ', ' + reason}")
+    missed = sum(1 for outcome in outcomes if not outcome[3])
+    print(f"completion bound: {len(outcomes) - missed} passed, {missed} failed")
+    return 1 if missed or not outcomes else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description="Fault-handling campaign")
-    parser.add_argument("action", choices=("generate", "check"))
+    parser.add_argument("action", choices=("generate", "check", "bound"))
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1000)
     parser.add_argument("--batches", type=int, default=100)
@@ -565,6 +513,8 @@ def main():
     if args.action == "generate":
         generate(args)
         return 0
+    if args.action == "bound":
+        return check_bound(args)
     return check(args)
 
 

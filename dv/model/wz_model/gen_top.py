@@ -1,6 +1,7 @@
 import argparse
 import copy
 import os
+import re
 import sys
 
 import numpy as np
@@ -30,6 +31,7 @@ class TopRun:
         self.hold = None  # stream position held until every abort is written
         self.engine_balance = False
         self.sys_write_hold = 0  # cycles the system write channel is held from its first address
+        self.labels = None  # (kind, variant) per job in jobs.txt
 
     # JOBS
 
@@ -212,7 +214,26 @@ class TopRun:
                 cycles += sg.c * (desc.max_iter * 2500 + 40 * lat + 2000)
         return cycles + self.sys_write_hold
 
-    def write(self, out):
+    def bound_applies(self):
+        """The run keeps to the conditions of the completion-time bound."""
+        slowest = max(self.latency["sys"][1], self.latency["harq"][1])
+        return slowest <= top.BOUND_LATENCY and not self.aborts and not self.sys_write_hold
+
+    def bound_lines(self, results):
+        """jobs.txt: closing beat and decode allowance of every job."""
+        closing, _ = closing_beats(self)
+        lines = ["# index kind variant status closing_beat allowance_cycles"]
+        for index, (desc, res) in enumerate(zip(self.descriptors, results)):
+            kind, variant = self.labels[index] if self.labels else ("-", "-")
+            allowance = 0
+            if res.status in (seg.ST_OK, seg.ST_DECODE_FAIL, seg.ST_OUTPUT_ERR):
+                _, sg, _ = seg.validate(desc, self.cfg.lanes)
+                allowance = top.job_allowance(desc, sg, res.reports)
+            close = "timeout" if closing[index] is None else str(closing[index])
+            lines.append(f"{index} {kind} {variant} {res.status:02x} {close} {allowance}")
+        return lines
+
+    def write(self, out, bound=None):
         mem, results, dropped, beats = self.evaluate()
         size = 1 << self.cfg.ring_log2
         assert len(self.descriptors) <= size
@@ -277,6 +298,8 @@ class TopRun:
         files["harq_allowed.txt"] = [f"{a:x} {b:x}" for a, b in allowed]
         if self.faults:
             files["faults.txt"] = [f"{kind} {addr:x}" for kind, addr in self.faults]
+        if bound or (bound is None and self.bound_applies()):
+            files["jobs.txt"] = self.bound_lines(results)
         if mem.masks:
             files["expect_mask.txt"] = [f"{addr:x} {mask:02x}" for addr, mask in sorted(mem.masks.items())]
         if self.aborts:
@@ -291,6 +314,54 @@ class TopRun:
             with open(os.path.join(out, name), "w", encoding="ascii") as handle:
                 handle.write("".join(line + "\n" for line in lines))
         return results
+
+
+def closing_beats(run):
+    """Index of the beat that closes each job at the stream, or None for the timeout."""
+    jobs = []
+    checked = []
+    faults = top.FaultSet([("sys" if k == "slverr_sys" else "harq", a) for k, a in run.faults])
+    for index, desc in enumerate(run.descriptors):
+        if faults.hit("sys", run.cfg.desc_base + 64 * index, 64):
+            checked.append(seg.ST_DESC_ERR)
+        else:
+            in_table = [run.descriptors[j].tag for j in range(max(0, index - top.JOB_SLOTS + 1), index)]
+            checked.append(seg.validate(desc, run.cfg.lanes, in_table)[0])
+    for desc, status in zip(run.descriptors, checked):
+        if status == seg.ST_OK:
+            jobs.append((desc.tag, "accepted", desc.g))
+        elif status in (seg.ST_DESC_ERR, seg.ST_DUP_TAG):
+            jobs.append((desc.tag, "silent", 0))
+        else:
+            jobs.append((desc.tag, "rejected", 0))
+    beats = [beat for stream in run.streams for beat in stream]
+
+    # A prefix of the stream closes every job before the one the model reports
+    # as never closing, so the closing beat is found by bisection.
+    def open_job(count):
+        try:
+            top.police(jobs, beats[:count], 0)
+        except ValueError as error:
+            found = re.search(r"job (\d+) never closes", str(error))
+            if found:
+                return int(found.group(1))
+            raise
+        return len(jobs)
+
+    result = []
+    for index in range(len(jobs)):
+        if open_job(len(beats)) <= index:
+            result.append(None)
+            continue
+        low, high = 0, len(beats)
+        while low < high:
+            middle = (low + high) // 2
+            if open_job(middle) > index:
+                high = middle
+            else:
+                low = middle + 1
+        result.append(low - 1)
+    return result, len(beats)
 
 
 def chunks(data, addresses, width=32):

@@ -40,6 +40,7 @@ READOUT_LATENCY = 16
 SETUP_CYCLES = 8
 CRC_BITS_PER_CYCLE = 128
 FIXED_DRAIN = 1000
+BOUND_LATENCY = 100  # memory latency up to which the bound holds
 
 
 @dataclasses.dataclass
