@@ -15,6 +15,43 @@ package wz_harq_pkg;
   localparam int unsigned CTX_NUM = 4;
   localparam int unsigned CTX_W = 2;
 
+  // WRITE-BACK QUEUES
+  localparam int unsigned HDR_DEPTH = 2;
+  localparam int unsigned HDR_CNT_W = $clog2(HDR_DEPTH + 1);
+
+  typedef enum logic [1:0] {
+    WK_HDR0,
+    WK_LINE,
+    WK_HDR1
+  } write_kind_e;
+
+  // Outstanding write, in AW order
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    write_kind_e      kind;
+  } write_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]  ctx;
+    write_kind_e       kind;
+    logic [PAGE_W-1:0] page;
+  } hdr_addr_t;
+
+  // W beats owed to one AW burst
+  typedef struct packed {
+    logic                  header;
+    logic [BEAT_CNT_W-1:0] beats;   // data beats of a line
+  } wcmd_t;
+
+  typedef struct packed {
+    logic [BUF_IDX_W-1:0]  buf_idx;
+    logic [COL_W-1:0]      col;
+    logic [BEAT_CNT_W-1:0] beats;
+    logic [LANE_CNT_W-1:0] lanes;
+    logic [31:0]           meta;
+    logic                  last_line;
+  } line_t;
+
   // Code parameters that a usable header must repeat
   typedef struct packed {
     logic [15:0]      harq_id;
@@ -69,19 +106,21 @@ package wz_harq_pkg;
     return {1'b0, col, blk, harq_id};
   endfunction
 
-  // Index of the lowest set bit, built as a one-hot and OR trees to stay shallow
+  // Index of the lowest set bit. Neighbours are merged in pairs, level by
+  // level, so the depth grows with the log of the width and not with the width.
   function automatic logic [COL_W-1:0] first_col(logic [SB_COLS-1:0] map);
-    logic [SB_COLS-1:0] onehot;
-    logic [SB_COLS-1:0] select;
-    logic [  COL_W-1:0] col;
-    onehot = map & (~map + 1'b1);
-    for (int unsigned b = 0; b < COL_W; b++) begin
-      for (int unsigned j = 0; j < SB_COLS; j++) begin
-        select[j] = ((j >> b) & 1) == 1;
+    logic [(1<<COL_W)-1:0]            found;
+    logic [(1<<COL_W)-1:0][COL_W-1:0] index;
+    found              = '0;
+    found[SB_COLS-1:0] = map;
+    index              = '0;
+    for (int unsigned level = 0; level < COL_W; level++) begin
+      for (int unsigned n = 0; n < ((1 << COL_W) >> (level + 1)); n++) begin
+        index[n] = found[2*n] ? index[2*n] : (index[2*n+1] | COL_W'(1 << level));
+        found[n] = found[2*n] || found[2*n+1];
       end
-      col[b] = |(onehot & select);
     end
-    return col;
+    return index[0];
   endfunction
 
   function automatic logic [SB_COLS-1:0] clear_first(logic [SB_COLS-1:0] map);

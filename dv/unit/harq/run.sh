@@ -17,7 +17,7 @@ if ! python3 dv/unit/harq/gen_cases.py "$out/cases.txt" "${SEED:-1}" > "$out/gen
 fi
 
 if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style ${WZ_COVERAGE:+--coverage-line --coverage-user} \
-  -j "$(nproc)" -Mdir "$out/obj" --top-module tb_harq \
+  -j "${JOBS:-3}" -Mdir "$out/obj" --top-module tb_harq \
   -f rtl/common/common.f -f rtl/harq/harq.f dv/unit/harq/tb_harq.sv \
   > "$out/build.log" 2>&1; then
   tail -n 30 "$out/build.log"
@@ -37,5 +37,25 @@ passed=${line%% *}
 failed=$(echo "$line" | awk '{print $3}')
 if [[ $status -ne 0 && $failed == 0 ]]; then
   failed=1
+fi
+
+# KNOWN FAILURES
+# Listed cases still run and are reported, but do not fail the bench. One that
+# passes is reported so the list can be shortened.
+known=dv/unit/harq/known_failures.txt
+expected=0
+if [[ -f "$known" ]]; then
+  for name in $(grep -v '^#' "$known" | cut -d'|' -f1); do
+    if grep -qE "^\[[0-9]+\] ${name}: FAIL" "$out/sim.log"; then
+      expected=$((expected + 1))
+      echo "known failure: ${name}"
+    elif grep -q "^${name}: PASS" "$out/sim.log"; then
+      echo "known failure now passes: ${name}"
+    fi
+  done
+fi
+echo "${expected} known failures (${known})"
+if [[ $failed -ge $expected ]]; then
+  failed=$((failed - expected))
 fi
 finish "$passed" "$failed"

@@ -87,6 +87,9 @@ module tb_harq;
   int failed = 0;
   int lat_lo = 2;
   int lat_hi = 30;
+  bit memory_fixed = 0;  // AR always ready and R beats sent as soon as due
+  int busy_min = 0;  // percent of R cycles the case requires, 0 for none
+  int reads_required = 0;  // reads outstanding the case must reach, 0 for none
 
   task automatic fail(string msg);
     $display("[%0d] %s: FAIL %s", cycle, case_name, msg);
@@ -97,6 +100,8 @@ module tb_harq;
   logic [HARQ_DATA_W-1:0] mem[logic [ADDR_W-1:0]];
   bit rerr[logic [ADDR_W-1:0]];
   bit werr[logic [ADDR_W-1:0]];
+  int werr_nth[logic [ADDR_W-1:0]];  // only this write to the address fails, counted from 1
+  int write_number[logic [ADDR_W-1:0]];
 
   // Images of the case with their write-ordering state
   int image_hdr[logic [ADDR_W-1:0]];  // 0 none, 1 invalid answered, 2 valid answered
@@ -140,6 +145,14 @@ module tb_harq;
   harq_r_t r_beat;
   int rd_outstanding_max = 0;
 
+  // Read-channel use from the first header beat to the last line beat
+  bit window_open = 0;
+  int unsigned issue_start = 0;  // first header read issued
+  int unsigned window_start = 0;
+  int unsigned window_end = 0;
+  int unsigned busy_count = 0;
+  int unsigned busy_at_end = 0;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_ready <= 1'b0;
@@ -149,6 +162,17 @@ module tb_harq;
       rd_beat = 0;
     end else begin
       if (r_valid && axi_req.r_ready) begin
+        if (!window_open && issue_start != 0) begin
+          window_open  = 1;
+          window_start = cycle;
+        end
+        if (window_open) begin
+          busy_count++;
+          if (rd_q.size() > 0 && rd_q[0].beats > 1) begin
+            window_end  = cycle;
+            busy_at_end = busy_count;
+          end
+        end
         if (r_beat.last) begin
           void'(rd_q.pop_front());
           rd_beat = 0;
@@ -166,12 +190,17 @@ module tb_harq;
         burst.beats = int'(axi_req.ar.len) + 1;
         burst.due   = cycle + $urandom_range(lat_hi, lat_lo);
         burst.err   = rerr.exists(axi_req.ar.addr);
+        if (issue_start == 0 && axi_req.ar.len == 0) issue_start = cycle;
         rd_q.push_back(burst);
         if (rd_q.size() > rd_outstanding_max) rd_outstanding_max = rd_q.size();
+        if (rd_q.size() > 32) fail("more than 32 reads outstanding");
       end
-      ar_ready <= ($urandom_range(3, 0) != 0);
+      ar_ready <= memory_fixed || ($urandom_range(3, 0) != 0);
       if (!(r_valid && !axi_req.r_ready)) begin
-        if (rd_q.size() > 0 && rd_q[0].due <= cycle && $urandom_range(4, 0) != 0) begin
+        bit send;
+        send = rd_q.size() > 0 && rd_q[0].due <= cycle;
+        if (send && !memory_fixed) send = ($urandom_range(4, 0) != 0);
+        if (send) begin
           logic [ADDR_W-1:0] addr;
           addr = rd_q[0].addr + ADDR_W'(32 * rd_beat);
           r_valid     <= 1'b1;
@@ -243,9 +272,13 @@ module tb_harq;
             fail($sformatf("line %h before an answered invalid header", axi_req.aw.addr));
           image_lines[image]++;
         end
-        burst.addr  = axi_req.aw.addr;
+        burst.addr = axi_req.aw.addr;
         burst.beats = int'(axi_req.aw.len) + 1;
-        burst.err   = werr.exists(axi_req.aw.addr);
+        write_number[axi_req.aw.addr] = write_number.exists(axi_req.aw.addr) ?
+            write_number[axi_req.aw.addr] + 1 : 1;
+        burst.err = werr.exists(axi_req.aw.addr) ||
+            (werr_nth.exists(axi_req.aw.addr) &&
+             werr_nth[axi_req.aw.addr] == write_number[axi_req.aw.addr]);
         aw_q.push_back(burst);
       end
       if (axi_req.w_valid && w_ready) begin
@@ -309,6 +342,7 @@ module tb_harq;
   logic [BANK_W-1:0] sb[NUM_BUFS][SB_COLS][MAX_BANKS];
   bit pf_seen[NUM_BUFS];
   bit released[NUM_BUFS];
+  bit wb_sent[NUM_BUFS];
   int released_count = 0;
   logic rd_p1_valid;
   logic rd_p2_valid;
@@ -508,6 +542,27 @@ module tb_harq;
       if (!expected.exists(a)) fail($sformatf("unexpected write at %h", a));
     end
     final_count = expected.num();
+    if (reads_required != 0 && rd_outstanding_max < reads_required) begin
+      fail($sformatf(
+           "%0d reads outstanding at most, expected %0d", rd_outstanding_max, reads_required));
+    end
+    if (busy_min != 0) begin
+      int unsigned window;
+      int unsigned span;
+      window = window_end - window_start + 1;
+      span   = window_end - issue_start;
+      if (!window_open || window_end <= window_start) begin
+        fail("no line read after the first header read");
+      end else begin
+        $display(
+            "%s: read channel busy %0d of %0d cycles (%0d.%0d %%), %0d cycles from the first AR",
+            case_name, busy_at_end, window, busy_at_end * 100 / window,
+            (busy_at_end * 1000 / window) % 10, span);
+        if (busy_at_end * 100 < busy_min * window) begin
+          fail($sformatf("read channel busy below %0d %%", busy_min));
+        end
+      end
+    end
     if (errors == 0) begin
       $display("%s: PASS (%0d memory beats, %0d reads outstanding at most)", case_name,
                final_count, rd_outstanding_max);
@@ -523,6 +578,8 @@ module tb_harq;
     mem.delete();
     rerr.delete();
     werr.delete();
+    werr_nth.delete();
+    write_number.delete();
     image_hdr.delete();
     image_lines.delete();
     pf_exp.delete();
@@ -535,9 +592,18 @@ module tb_harq;
     rd_outstanding_max = 0;
     lat_lo = 2;
     lat_hi = 30;
+    memory_fixed = 0;
+    busy_min = 0;
+    reads_required = 0;
+    window_open = 0;
+    issue_start = 0;
+    busy_count = 0;
+    window_end = 0;
+    busy_at_end = 0;
     for (int b = 0; b < NUM_BUFS; b++) begin
       pf_seen[b]  = 0;
       released[b] = 0;
+      wb_sent[b]  = 0;
       clear_buffer(b);
     end
     for (int s = 0; s < NUM_SLOTS; s++) job_table[s] = '0;
@@ -571,8 +637,34 @@ module tb_harq;
         logic [ADDR_W-1:0] addr;
         void'($fscanf(fd, "%h", addr));
         werr[addr] = 1;
+      end else if (cmd == "werr_nth") begin
+        logic [ADDR_W-1:0] addr;
+        int number;
+        void'($fscanf(fd, "%h %d", addr, number));
+        werr_nth[addr] = number;
+      end else if (cmd == "abort") begin
+        // Abort the job once the block's invalid header is answered, so that
+        // its lines and final header are still to come.
+        int slot;
+        logic [ADDR_W-1:0] image;
+        int unsigned start;
+        void'($fscanf(fd, "%d %h", slot, image));
+        start = cycle;
+        while (image_hdr[image] != 1 && cycle - start < CASE_LIMIT) @(posedge clk);
+        if (image_hdr[image] != 1) fail($sformatf("invalid header of %h never answered", image));
+        @(negedge clk);
+        job_table[slot].abort = 1'b1;
+        if (done_exp.size() == 0) fail("abort after every write-back had finished");
+      end else if (cmd == "check_held") begin
+        if (!watch_on) fail("the earlier job left the job table before this point");
       end else if (cmd == "latency") begin
         void'($fscanf(fd, "%d %d", lat_lo, lat_hi));
+      end else if (cmd == "memory_fixed") begin
+        memory_fixed = 1;
+      end else if (cmd == "reads_required") begin
+        void'($fscanf(fd, "%d", reads_required));
+      end else if (cmd == "busy_min") begin
+        void'($fscanf(fd, "%d", busy_min));
       end else if (cmd == "job") begin
         int slot, idx, busy, accepted, combine, bg2, harq_id, zc, ncb, kp;
         logic [ADDR_W-1:0] base;
@@ -622,6 +714,9 @@ module tb_harq;
         int rob, buf_idx, slot, idx, blk, clear;
         pf_exp_t exp;
         void'($fscanf(fd, "%d %d %d %h %h %d", rob, buf_idx, slot, idx, blk, clear));
+        // Like dispatch, reuse a buffer only once write-back has released it
+        while (wb_sent[buf_idx] && !released[buf_idx]) @(posedge clk);
+        wb_sent[buf_idx] = 0;
         image_hdr[job_table[slot].desc.harq_base[ADDR_W-1:0]+ADDR_W'(STRIDE*blk)] = 0;
         image_lines[job_table[slot].desc.harq_base[ADDR_W-1:0]+ADDR_W'(STRIDE*blk)] = 0;
         pf_seen[buf_idx] = 0;
@@ -657,6 +752,7 @@ module tb_harq;
         logic [SB_COLS-1:0] touched;
         void'($fscanf(fd, "%d %d %d %h %h %h %h", rob, buf_idx, slot, idx, blk, flags, touched));
         wait_pf(buf_idx);
+        wb_sent[buf_idx] = 1;
         wb_count++;
         send_wb(rob, buf_idx, slot, idx, blk, flags, touched);
       end else if (cmd == "done") begin
