@@ -180,6 +180,9 @@ def test_top_generators_write_files():
             statuses = [r.status for r in results]
             if name == "smoke":
                 assert statuses == [seg.ST_OK]
+                with open(os.path.join(out, name, "jobs.txt")) as handle:
+                    closing = handle.read().splitlines()[1].split()
+                assert closing[:4] == ["0", "-", "-", "00"] and int(closing[5]) > top.FIXED_DRAIN
             if name == "reject":
                 assert set(range(0x11, 0x20)) - {0x18} <= set(statuses)
             if name == "dr6_dtx_flush":
@@ -246,6 +249,11 @@ def test_top_abort_rejected_and_mid_writeback():
     _, results, dropped, _ = run.evaluate()
     assert results[1].status == seg.ST_BAD_QM and results[1].flags == top.JF_ABORT_SEEN
     assert dropped == {"recent": 7, "stray": 0} and results[2].status == seg.ST_OK
+    alone = gen_top.TopRun(1)
+    alone.descriptors = run.descriptors[2:]
+    alone.streams = run.streams[2:]
+    _, alone_results, _, _ = alone.evaluate()
+    assert alone_results[0].hard_bytes == results[2].hard_bytes
 
     run = gen_top.build("abort_mid_writeback", 1)
     mem, results, _, _ = run.evaluate()
