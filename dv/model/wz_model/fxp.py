@@ -132,7 +132,7 @@ def run_chunk(task):
             errors[decoder] += int(not np.array_equal(hard[decoder], sent))
         if "default" in hard and "offset" in hard:
             differ += int(not np.array_equal(hard["default"], hard["offset"]))
-    return name, snr_db, errors, differ, count
+    return name, snr_db, seed, errors, differ, count
 
 
 def sweep(pool, points, blocks, chunk, seed, log=None, label=""):
@@ -150,12 +150,12 @@ def sweep(pool, points, blocks, chunk, seed, log=None, label=""):
     tasks.sort(key=lambda task: not {"model", "normalized"} & set(task[4]))
     totals = {}
     differ = {}
-    for name, snr_db, errors, count_differ, count in pool.imap_unordered(run_chunk, tasks):
+    for name, snr_db, start, errors, count_differ, count in pool.imap_unordered(run_chunk, tasks):
         if log:
             for decoder, value in errors.items():
-                log.write(f"{label} {name} {snr_db:.2f} {decoder} {value} {count}\n")
+                log.write(f"{label} {name} {snr_db:.2f} {decoder} {start} {value} {count}\n")
             if "default" in errors and "offset" in errors:
-                log.write(f"{label} {name} {snr_db:.2f} differ {count_differ} {count}\n")
+                log.write(f"{label} {name} {snr_db:.2f} differ {start} {count_differ} {count}\n")
             log.flush()
         for decoder, value in errors.items():
             key = (name, snr_db, decoder)
@@ -265,18 +265,29 @@ def report(args, names, totals, differ, pilot_failed, wall):
     return failed
 
 
-def measure(pool, wanted, blocks, chunk, seed, step, started, label, out):
-    """Runs the wanted points, then adds one point beyond the edge of every
-    curve that misses BLER 0.1, for at most EXTEND_ROUNDS more rounds.
+def measure(pool, wanted, blocks, chunk, seed, step, started, label, out, known):
+    """Runs the wanted points and adds one point beyond the edge of every
+    finished curve that misses BLER 0.1, for at most EXTEND_ROUNDS rounds.
 
-    wanted: {(config, snr): decoders}. The blocks of a point depend only on the
-    seed and the SNR, so every decoder at a point sees the same blocks, also
-    when it is added in a later round. Every finished chunk is also appended to
-    chunks.txt, so that a run cut short still leaves its counts.
+    wanted: {(config, snr): decoders}. known holds the counts and the
+    default-offset differences of points already finished by an earlier run.
+    The blocks of a point depend only on the seed and the SNR, so every decoder
+    at a point sees the same blocks, also when it is added in a later round or
+    run. Every finished chunk is appended to chunks.txt, so that a run cut short
+    still leaves its counts.
     """
-    totals, differ = {}, {}
+    totals, differ = dict(known[0]), dict(known[1])
     curves = {(name, d) for (name, _), decoders in wanted.items() for d in decoders}
-    for round_index in range(EXTEND_ROUNDS + 1):
+    for round_index in range(EXTEND_ROUNDS + 2):
+        for name, decoder in sorted(curves):
+            own = [(key[1], decoder) for key, decoders in wanted.items() if key[0] == name and decoder in decoders]
+            if any((name, snr_db, d) not in totals for snr_db, d in own):
+                continue
+            curve = curve_of(totals, name, decoder)
+            if crossing(curve)[1] or round_index > EXTEND_ROUNDS:
+                continue
+            edge = curve[-1][0] + step if curve[-1][1] > TARGET_BLER else curve[0][0] - step
+            wanted.setdefault((name, on_grid(edge, step)), set()).add(decoder)
         points = {}
         for key, decoders in wanted.items():
             missing = {d for d in decoders if (key[0], key[1], d) not in totals}
@@ -295,29 +306,29 @@ def measure(pool, wanted, blocks, chunk, seed, step, started, label, out):
         for key, (count_differ, count) in found_differ.items():
             old = differ.get(key, (0, 0))
             differ[key] = (old[0] + count_differ, old[1] + count)
-        for name, decoder in sorted(curves):
-            curve = curve_of(totals, name, decoder)
-            if crossing(curve)[1]:
-                continue
-            edge = curve[-1][0] + step if curve[-1][1] > TARGET_BLER else curve[0][0] - step
-            wanted.setdefault((name, on_grid(edge, step)), set()).add(decoder)
     return totals, differ
 
 
-def read_chunks(out, names):
-    """Sweep counts of a run that was cut short, from its chunks.txt."""
-    totals, differ = {}, {}
+def read_chunks(out, names, label, blocks=None):
+    """Counts per point from chunks.txt, each chunk once.
+
+    With blocks given, only points that have all their blocks are returned.
+    """
+    chunks = {}
     with open(os.path.join(out, "chunks.txt"), encoding="ascii") as handle:
         for line in handle:
-            label, name, snr_db, decoder, errors, count = line.split()
-            if label != "sweep" or name not in names:
+            fields = line.split()
+            if fields[0] != label or fields[1] not in names:
                 continue
-            if decoder == "differ":
-                table, key = differ, (name, float(snr_db))
-            else:
-                table, key = totals, (name, float(snr_db), decoder)
-            old = table.get(key, (0, 0))
-            table[key] = (old[0] + int(errors), old[1] + int(count))
+            chunks[(fields[1], float(fields[2]), fields[3], int(fields[4]))] = (int(fields[5]), int(fields[6]))
+    totals, differ = {}, {}
+    for (name, snr_db, decoder, _), (errors, count) in chunks.items():
+        table, key = (differ, (name, snr_db)) if decoder == "differ" else (totals, (name, snr_db, decoder))
+        old = table.get(key, (0, 0))
+        table[key] = (old[0] + errors, old[1] + count)
+    if blocks is not None:
+        totals = {key: value for key, value in totals.items() if value[1] == blocks}
+        differ = {key: value for key, value in differ.items() if value[1] == blocks}
     return totals, differ
 
 
@@ -330,6 +341,7 @@ def main():
     parser.add_argument("--seed", type=int, default=7)
     parser.add_argument("--configs", default=",".join(CONFIGS))
     parser.add_argument("--from-chunks", action="store_true", help="report the sweep counts in OUT/chunks.txt only")
+    parser.add_argument("--resume", action="store_true", help="keep the finished points in OUT/chunks.txt")
     args = parser.parse_args()
     if not 1 <= args.jobs <= MAX_JOBS:
         parser.error(f"--jobs must be 1 to {MAX_JOBS}")
@@ -337,9 +349,14 @@ def main():
     names = args.configs.split(",")
     started = time.time()
     if args.from_chunks:
-        totals, differ = read_chunks(args.out, names)
+        totals, differ = read_chunks(args.out, names, "sweep")
         return 1 if report(args, names, totals, differ, [], 0.0) else 0
-    open(os.path.join(args.out, "chunks.txt"), "w", encoding="ascii").close()
+    if args.resume:
+        known_pilot = read_chunks(args.out, names, "pilot", args.pilot_blocks)
+        known_sweep = read_chunks(args.out, names, "sweep", args.blocks)
+    else:
+        open(os.path.join(args.out, "chunks.txt"), "w", encoding="ascii").close()
+        known_pilot = known_sweep = ({}, {})
 
     with multiprocessing.Pool(args.jobs) as pool:
         # PILOT
@@ -349,7 +366,9 @@ def main():
             for i in range(PILOT_POINTS)
         }
         pilot_seed = args.seed + 500000
-        found, _ = measure(pool, pilot, args.pilot_blocks, 20, pilot_seed, PILOT_STEP_DB, started, "pilot", args.out)
+        found, _ = measure(
+            pool, pilot, args.pilot_blocks, 20, pilot_seed, PILOT_STEP_DB, started, "pilot", args.out, known_pilot
+        )
         centre = {}
         pilot_failed = []
         for name in names:
@@ -369,7 +388,9 @@ def main():
             lower = on_grid(np.floor(value / SWEEP_STEP_DB) * SWEEP_STEP_DB, SWEEP_STEP_DB)
             for snr_db in (lower, on_grid(lower + SWEEP_STEP_DB, SWEEP_STEP_DB)):
                 wanted.setdefault((name, snr_db), set()).add(decoder)
-        totals, differ = measure(pool, wanted, args.blocks, 50, args.seed, SWEEP_STEP_DB, started, "sweep", args.out)
+        totals, differ = measure(
+            pool, wanted, args.blocks, 50, args.seed, SWEEP_STEP_DB, started, "sweep", args.out, known_sweep
+        )
 
     failed = report(args, names, totals, differ, pilot_failed, time.time() - started)
     return 1 if failed else 0
