@@ -118,7 +118,9 @@ p_x + 65, and pairs further apart than the reorder window of 64 elements are
 in order without a check. A buffer shorter than the window (limited-buffer
 rate matching with a small Zc) needs no special case, because every pair is
 checked on its own distance, including d = L for a tie. The checks are
-enabled only with repetition and Qm above 1.
+enabled only with repetition and Qm above 1. An assertion checks the bound at
+every pop with repetition, so that no row pops past element p_x + 64 of any
+other row x.
 
 Row starts are o_r = o_0 + r E / Qm (mod L), so d(x, y) depends only on the
 signed difference x - y. Setup computes d(k, 0) and d(0, k) for
