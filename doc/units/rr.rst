@@ -8,7 +8,8 @@ starting from the value already in the buffer (zero, or the prior that wz_harq
 loaded). The unit works on one block at a time and has three modules.
 
 * ``wz_rr`` holds the block state machine, spreads each beat over the row
-  streams, picks the next bank word and reports the finished block.
+  streams, picks the next bank word within each row's allowance and reports
+  the finished block.
 * ``wz_rr_row`` is one interleaver row: a 64-entry LLR queue and the row's
   pointer (position, column, lane) into the circular buffer.
 * ``wz_rr_rmw`` is the read-add-write pipeline on the soft-buffer port, with
@@ -244,6 +245,10 @@ pop it waits for, so the pair shares the two-cycle slot. The slowest such
 cases measured are Qm 2 with rows 0 or 1 apart, at 12.0 LLRs per cycle with
 Zc 36 and 10.1 with Zc 15. At Zc 384 every repetition case ran at 15.99 LLRs
 per cycle or more.
+
+The low-rate QPSK slot of ``make slot`` (BG1, Zc 384, four blocks with E about
+3.2 times the buffer) streams with 514 cycles of back-pressure in total, and
+its last completion is written 24,071 cycles after the first LLR.
 
 Verification
 ------------
