@@ -357,7 +357,6 @@ module wz_ldpc_ctl
   logic [       ZC_W-1:0] shift_f3;
   logic [EDGE_ADDR_W-1:0] rd_edge_addr;
   logic [EDGE_ADDR_W-1:0] wr_edge_addr;
-  logic [       ZC_W-1:0] rot_f3;
   logic [       ZC_W-1:0] rel_shift_f3;
   logic                   front_idle;
 
@@ -394,67 +393,6 @@ module wz_ldpc_ctl
       .idle_o    (front_idle)
   );
 
-  // COLUMN ROTATION
-  // Every posterior column is stored rotated by the shift of the edge that
-  // wrote it last, so a read rotates by the difference only.
-  logic [  CW_COLS-1:0][      ZC_W-1:0]            rot_q;
-  logic [ROW_BANKS-1:0][MAX_DEGREE-1:0][COL_W-1:0] edge_col_q;
-  logic [ROW_BANKS-1:0][MAX_DEGREE-1:0][ ZC_W-1:0] edge_shift_q;
-  logic [   EDGE_W-1:0]                            wr_edge;
-  logic [    COL_W-1:0]                            wr_col;
-
-  assign rot_f3 = rot_q[col_f3];
-  assign rel_shift_f3 = (shift_f3 >= rot_f3) ? shift_f3 - rot_f3 : shift_f3 + zc_q - rot_f3;
-  assign wr_edge = EDGE_WR[wr_edge_addr];
-  assign wr_col = edge_col_q[wr_bank][wr_edge];
-
-  // Each snapshot column keeps the rotation its hard decisions were stored with.
-  logic [      1:0][CW_COLS-1:0][ZC_W-1:0] snap_rot_q;
-  logic [COL_W-1:0]                        rs_col_q;
-  logic                                    rs_buf_q;
-  logic                                    rs_issue;
-
-  assign rs_issue = (state_q == ST_RESTORE) && (rs_col_q < COL_W'(sb_cols) + COL_W'(2));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rot_q <= '0;
-    end else if (ld_valid_o) begin
-      rot_q[load_col_q] <= '0;
-    end else if (wr_issue) begin
-      rot_q[wr_col] <= edge_shift_q[wr_bank][wr_edge];
-    end else if (rs_issue) begin
-      rot_q[rs_col_q] <= snap_rot_q[rs_buf_q][rs_col_q];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rs_col_q <= '0;
-      rs_buf_q <= 1'b0;
-    end else if (state_q == ST_RESTORE) begin
-      rs_col_q <= rs_col_q + 1'b1;
-    end else begin
-      rs_col_q <= '0;
-      rs_buf_q <= chk_buf;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snap_rot_q <= '0;
-    end else if (wr_issue) begin
-      snap_rot_q[bank_snap_q[wr_bank]][wr_col] <= edge_shift_q[wr_bank][wr_edge];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rd_cmd) begin
-      edge_col_q[f3_bank][f3_edge]   <= col_f3;
-      edge_shift_q[f3_bank][f3_edge] <= shift_f3;
-    end
-  end
-
   // READOUT AND RESULT
   logic                      ro_begin;  // main sequence starts the output readout
   logic                      ro_issue;
@@ -463,8 +401,6 @@ module wz_ldpc_ctl
   logic                      sink_idle;
   logic           [     4:0] ro_col;
   logic                      ro_last;
-  logic           [ZC_W-1:0] ro_rot;
-  logic           [ZC_W-1:0] snap_rot;
   logic           [ZC_W-1:0] dp_zc_q;
   logic                      no_data;
   logic                      any_data_q;
@@ -475,8 +411,6 @@ module wz_ldpc_ctl
   wz_eng_result_t            res_now;
 
   assign no_data    = !any_data_q;
-  assign ro_rot     = rot_q[ro_col];
-  assign snap_rot   = snap_rot_q[chk_buf][ro_col];
   assign zc_o       = dp_zc_q;
   assign ro_count_o = dp_zc_q;
 
@@ -538,6 +472,55 @@ module wz_ldpc_ctl
       .blk_done_o     (blk_done_o)
   );
 
+  // COLUMN ROTATION
+  logic [EDGE_W-1:0] wr_edge;
+  logic [ COL_W-1:0] wr_col;
+  logic [  ZC_W-1:0] ro_shift;
+  logic [  ZC_W-1:0] snap_shift;
+  logic              rs_issue;
+  logic [   COL_W:0] rs_addr;
+  logic              rs_done;
+  logic              rs_buf_q;
+
+  wz_ldpc_rot u_rot (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .zc_i          (zc_q),
+      .dp_zc_i       (dp_zc_q),
+      .ld_valid_i    (ld_valid_o),
+      .ld_col_i      (load_col_q),
+      .rd_valid_i    (rd_cmd),
+      .rd_bank_i     (f3_bank),
+      .rd_edge_i     (f3_edge),
+      .rd_col_i      (col_f3),
+      .rd_shift_i    (shift_f3),
+      .rd_rel_shift_o(rel_shift_f3),
+      .wr_issue_i    (wr_issue),
+      .wr_bank_i     (wr_bank),
+      .wr_addr_i     (wr_edge_addr),
+      .wr_snap_i     (bank_snap_q[wr_bank]),
+      .wr_edge_o     (wr_edge),
+      .wr_col_o      (wr_col),
+      .ro_col_i      (ro_col),
+      .ro_buf_i      (chk_buf),
+      .ro_shift_o    (ro_shift),
+      .snap_shift_o  (snap_shift),
+      .rs_run_i      (state_q == ST_RESTORE),
+      .rs_buf_i      (rs_buf_q),
+      .rs_cols_i     (COL_W'(sb_cols) + COL_W'(2)),
+      .rs_issue_o    (rs_issue),
+      .rs_addr_o     (rs_addr),
+      .rs_done_o     (rs_done)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rs_buf_q <= 1'b0;
+    end else if (state_q != ST_RESTORE) begin
+      rs_buf_q <= chk_buf;
+    end
+  end
+
   // DATAPATH COMMANDS
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -575,16 +558,16 @@ module wz_ldpc_ctl
       dp_rd_shift_o <= rel_shift_f3;
     end else begin
       dp_rd_col_o   <= COL_W'(ro_col);
-      dp_rd_shift_o <= (ro_rot == '0) ? '0 : dp_zc_q - ro_rot;
+      dp_rd_shift_o <= ro_shift;
     end
     dp_wr_col_o <= wr_col;
     dp_wr_edge_o <= wr_edge;
     dp_wr_bank_o <= wr_bank;
     dp_wr_snap_o <= bank_snap_q[wr_bank];
     snap_rd_addr_o <= {chk_buf, COL_W'(ro_col)};
-    snap_rd_shift_o <= (snap_rot == '0) ? '0 : dp_zc_q - snap_rot;
+    snap_rd_shift_o <= snap_shift;
     snap_rd_last_o <= ro_last;
-    snap_rs_addr_o <= {rs_buf_q, rs_col_q};
+    snap_rs_addr_o <= rs_addr;
   end
 
   // CRC CHECKS
@@ -843,10 +826,8 @@ module wz_ldpc_ctl
           end
         end
 
-        // The restore writes the posterior three cycles after each issue, so
-        // it runs three columns past the end before the check pass may read.
         ST_RESTORE: begin
-          if (rs_col_q == COL_W'(sb_cols) + COL_W'(4)) begin
+          if (rs_done) begin
             state_q <= ST_FINISH;
           end
         end
