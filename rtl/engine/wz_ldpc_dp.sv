@@ -113,14 +113,14 @@ module wz_ldpc_dp
 
   // MESSAGE HELPERS
   function automatic logic [MSG_MAG_W-1:0] less_offset(logic [MSG_MAG_W-1:0] mag,
-                                                       logic [OFFSET_W-1:0] offset);
-    return (mag > MSG_MAG_W'(offset)) ? mag - MSG_MAG_W'(offset) : '0;
+                                                       logic [OFFSET_W-1:0] amount);
+    return (mag > MSG_MAG_W'(amount)) ? mag - MSG_MAG_W'(amount) : '0;
   endfunction
 
   function automatic msg_t check_msg(rec_t rec, logic [EDGE_W-1:0] edge_idx, logic edge_sign,
-                                     logic [OFFSET_W-1:0] offset);
+                                     logic [OFFSET_W-1:0] amount);
     logic [MSG_MAG_W-1:0] mag;
-    mag = less_offset((rec.idx == edge_idx) ? rec.min2 : rec.min1, offset);
+    mag = less_offset((rec.idx == edge_idx) ? rec.min2 : rec.min1, amount);
     return (rec.sign_xor ^ edge_sign) ? -msg_t'({1'b0, mag}) : msg_t'({1'b0, mag});
   endfunction
 
