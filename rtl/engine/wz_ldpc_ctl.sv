@@ -321,7 +321,7 @@ module wz_ldpc_ctl
   // The first row of iteration i + 2 overwrites the snapshot of iteration i,
   // so it waits until that snapshot has failed its check.
   assign iter_hold = et_crc_run && rd_started_q && !next_row_valid && chain && !chk_stop &&
-      (rd_iter_q > chk_done);
+      !job_abort && (rd_iter_q > chk_done);
   assign start_row = next_row_valid ? next_row : '0;
   assign start_row_first = !rd_started_q || !next_row_valid;
   assign start_rom_idx = bg2_q ? 7'(start_row) + 7'(BG1_ROWS) : 7'(start_row);
@@ -398,7 +398,7 @@ module wz_ldpc_ctl
   logic                      ro_issue;
   logic                      ro_active;
   logic                      sink_check;
-  logic                      sink_idle;
+  logic                      ro_reading;
   logic           [     4:0] ro_col;
   logic                      ro_last;
   logic           [ZC_W-1:0] dp_zc_q;
@@ -449,7 +449,7 @@ module wz_ldpc_ctl
       .ro_issue_o     (ro_issue),
       .ro_active_o    (ro_active),
       .ro_check_o     (sink_check),
-      .ro_idle_o      (sink_idle),
+      .ro_reading_o   (ro_reading),
       .ro_col_o       (ro_col),
       .ro_last_o      (ro_last),
       .ro_emit_o      (ro_emit_o),
@@ -898,7 +898,7 @@ module wz_ldpc_ctl
                    ro_issue && load_col_q < COL_W'(ro_col))
   else $error("wz_ldpc_ctl: load overtakes the readout");
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == ST_LOAD && load_last |->
-                   sink_idle || sink_check)
+                   !ro_reading)
   else $error("wz_ldpc_ctl: datapath lifting size changed under a readout");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_cmd && ro_issue && !sink_check))
   else $error("wz_ldpc_ctl: row read and readout in the same cycle");

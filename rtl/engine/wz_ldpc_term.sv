@@ -33,7 +33,7 @@ module wz_ldpc_term
     output logic                           ro_issue_o,
     output logic                           ro_active_o,
     output logic                           ro_check_o,
-    output logic                           ro_idle_o,
+    output logic                           ro_reading_o,     // columns not yet in the readout FIFO
     output logic           [          4:0] ro_col_o,
     output logic                           ro_last_o,
     // readout sink
@@ -74,17 +74,19 @@ module wz_ldpc_term
   logic                 sink_check_q;  // readout from the snapshot for a CRC check
   crc_sel_e             sink_crc_sel_q;
   logic     [ROB_W-1:0] sink_rob_q;
+  logic                 ro_idle;
 
-  assign ro_issue_o  = ro_active_q && (ro_outstanding_q < OUT_W'(RO_DEPTH));
-  assign ro_idle_o   = !ro_active_q && (ro_outstanding_q == '0) && (ro_inflight_q == '0);
-  assign ro_active_o = ro_active_q;
-  assign ro_check_o  = sink_check_q;
-  assign ro_col_o    = ro_col_q;
-  assign ro_last_o   = (ro_col_q == ro_last_col_q);
-  assign ro_emit_o   = sink_emit_q;
-  assign ro_crc_o    = sink_crc_q;
-  assign crc_sel_o   = sink_crc_sel_q;
-  assign rob_o       = sink_rob_q;
+  assign ro_issue_o   = ro_active_q && (ro_outstanding_q < OUT_W'(RO_DEPTH));
+  assign ro_idle      = !ro_active_q && (ro_outstanding_q == '0) && (ro_inflight_q == '0);
+  assign ro_active_o  = ro_active_q;
+  assign ro_reading_o = ro_active_q || (ro_inflight_q != '0);
+  assign ro_check_o   = sink_check_q;
+  assign ro_col_o     = ro_col_q;
+  assign ro_last_o    = (ro_col_q == ro_last_col_q);
+  assign ro_emit_o    = sink_emit_q;
+  assign ro_crc_o     = sink_crc_q;
+  assign crc_sel_o    = sink_crc_sel_q;
+  assign rob_o        = sink_rob_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -136,7 +138,7 @@ module wz_ldpc_term
 
   assign chk_due_o = et_crc_run_i && pass_i && !chk_busy_q && !chk_stop_q && !aborted_i &&
       (chk_done_q < wr_iters_i) && (iter_i + chk_done_q + 1'b1 < max_iter_i);
-  assign chk_begin_o = chk_due_o && ro_idle_o && !res_busy_o;
+  assign chk_begin_o = chk_due_o && ro_idle && !res_busy_o;
   assign chk_pass = ro_crc_zero_i && (!ro_all_zero_i || conv_iter_i[chk_buf_q]) && !no_data_i;
   assign chk_busy_o = chk_busy_q;
   assign chk_stop_o = chk_stop_q;
@@ -234,7 +236,7 @@ module wz_ldpc_term
   else $error("wz_ldpc_term: result active in reset");
   assert property (@(posedge clk_i) disable iff (!rst_ni) ro_outstanding_q <= OUT_W'(RO_DEPTH))
   else $error("wz_ldpc_term: readout credit overrun");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_begin_i |-> ro_idle_o && !chk_busy_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_begin_i |-> ro_idle && !chk_busy_q)
   else $error("wz_ldpc_term: readout started while the sink is busy");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ro_begin_i && chk_begin_o))
   else $error("wz_ldpc_term: output readout and CRC check start together");
