@@ -6,12 +6,21 @@ defined in the interface specification, section "LDPC decoding". ``wz_engine``
 holds four parts:
 
 * ``wz_ldpc_ctl`` sequences the block. It reads the job parameters, sequences
-  the load, runs the layer schedule with its write-back scoreboard, counts
-  iterations, decides termination and drives the readout.
-* ``wz_ldpc_shift``, inside the control, reads the edge ROM and reduces the
-  shift to V mod Zc.
+  the load, runs the layer schedule, counts iterations and decides
+  termination. It holds three parts of its own:
+
+  * ``wz_ldpc_front``, the edge front end with the write-back scoreboard and
+    ``wz_ldpc_shift``, which reads the edge ROM and reduces the shift to
+    V mod Zc.
+  * ``wz_ldpc_rot``, the rotation of every posterior and snapshot column, the
+    edge tables of the rows in flight and the snapshot restore counter.
+  * ``wz_ldpc_term``, the readout sequence, the early-termination CRC checks
+    and the block result.
+
 * ``wz_ldpc_dp`` is the lane-parallel datapath with the posterior, check-message
   and Q memories, the cyclic shifter, the check-node unit and the load masks.
+* ``wz_ldpc_snap`` holds the hard-decision snapshot of two iterations and its
+  one-bit-per-lane rotator.
 * ``wz_bitpack`` and ``wz_crc`` (from ``rtl/crc``) check the systematic hard
   bits against the code-block CRC.
 * A readout FIFO of 24 words feeds both ``hd_o`` and the packer.
@@ -73,10 +82,11 @@ A block goes through these steps.
    the last column.
 #. Iterations. Every iteration is a pass over the active rows in increasing
    order. The first iteration uses zero check messages. At the end of an
-   iteration the control applies the termination rule. With ET off no
-   decision is needed until the last iteration, so the next iteration's first
-   row is read right behind the previous iteration's last row and the
-   pipeline drains only once.
+   iteration the control applies the termination rule. With ET off and with
+   ET CRC no decision holds the rows, so the next iteration's first row is
+   read right behind the previous iteration's last row and the pipeline
+   drains only once. With ET syndrome the pipeline drains after every
+   iteration.
 #. Check pass. When the last iteration did not converge, a parity-only pass
    over the active rows decides SYN_OK.
 #. Readout. Columns 0 to K/Zc - 1 are read at one column per cycle, rotated
@@ -137,7 +147,9 @@ the rows never wait for a check. The iterations chain as with ET off.
   the next completed iteration be checked. A passing check stops the block.
 * Interlock. The first row of iteration i+2 overwrites buffer i mod 2, so it
   may start only once iteration i has failed its check. With checks shorter
-  than an iteration this never holds the rows.
+  than an iteration this never holds the rows. The interlock applies only
+  while checks run, so a NO_DATA block (which never starts a check) and the
+  check pass are never held.
 * Stop. No further row starts, the rows in flight finish, and the block
   reports i iterations with the convergence flag of iteration i. The control
   then copies buffer i mod 2 into the posterior, one column per cycle, each
@@ -155,9 +167,10 @@ updates are discarded by the restore. A failing check lets the block finish
 normally with MAX_ITER iterations, where the output readout may still find a
 passing CRC.
 
-An abort is seen at a row start as before. No check starts after it, a check
-already running is allowed to finish so that the CRC and the readout FIFO are
-empty for the next block, and its verdict is ignored. The block reports the
+An abort is seen at a row start as before, and it releases the interlock so
+that a row start held for a check sees it at once. No check starts after it, a
+check already running is allowed to finish so that the CRC and the readout
+FIFO are empty for the next block, and its verdict is ignored. The block reports the
 completed iterations, ``decoded`` 0 and no hard bits. A NO_DATA block never
 starts a check and runs all its iterations.
 
@@ -252,8 +265,12 @@ Memories
      - ``wz_ram_1r1w``
      - 57 x 4,608
      - Q and the hard decision of P, three banks of 19 edges
+   * - Hard-decision snapshot
+     - ``wz_ram_1r1w``
+     - 136 x 384
+     - Sign of P_new per column, two buffers of 68 columns
    * - Readout FIFO
-     - ``wz_fifo``
+     - ``wz_ram_1r1w`` in ``wz_fifo_ram``
      - 24 x 390
      - Hard-bit words to ``hd_o`` and the packer
    * - Forwarding hold
@@ -264,7 +281,17 @@ Memories
 The record RAM is read with every edge rather than once per row, so that the
 record travels down the pipeline with its edge and rows in flight never share
 a register. Three banks of finished records (with the offset applied) are kept
-in flops for the write-back.
+in flops for the write-back. They are a register bank of three words of 6,912
+bits rather than a memory, because the write-back reads a record one cycle
+after the row writes it and a 3-word RAM would need a bypass of the same width.
+
+The readout FIFO keeps its words in a RAM and reads them ahead into a
+four-word flop queue, so a read never waits on the pop of the same cycle. Its
+count covers the RAM, the read in flight and the queue, so the credit seen by
+the control is unchanged. The snapshot needs all 68 columns, not only the
+systematic ones, because the check pass after a stop by CRC must see the
+parity columns of the passing iteration too. Its column rotations (2 x 68 x 9
+bits) are flops in ``wz_ldpc_rot``.
 
 Base-graph and schedule ROM
 ---------------------------
@@ -294,9 +321,13 @@ output is stable under ``verible-verilog-format``.
 Measured cycles per iteration
 -----------------------------
 
-Measured with ``dv/unit/engine/run.sh measure`` on BG1 at Zc 384, ET off and
-four iterations, as the mean distance between the first reads of row 0 in
-consecutive iterations.
+Measured with ``dv/unit/engine/run.sh measure`` on BG1 at Zc 384 with random
+soft values and four iterations, as the mean distance between the first reads
+of row 0 in consecutive iterations. The same script checks the iteration
+count, flags and hard bits of every case against the model. The soft values
+never pass the CRC, so the ET CRC cases run all four iterations and each of
+the first three is checked while the next runs. The column "ET CRC before"
+is the same script on the design that held the rows for every check.
 
 .. list-table::
    :header-rows: 1
@@ -304,19 +335,27 @@ consecutive iterations.
    * - Received columns
      - Active rows
      - Circulants
-     - Cycles per iteration
+     - ET off
+     - ET CRC
+     - ET CRC before
    * - All
      - 46
      - 316
      - 425
+     - 425
+     - 520
    * - 2 to 25 (RV0)
      - 4
      - 76
      - 101
+     - 103
+     - 206
    * - 35 to 58 (RV2)
      - 28
      - 207
      - 290
+     - 290
+     - 384
 
 With rows drained one at a time the first figure was 1,599. On the RV2 case an
 iteration holds about 59 scoreboard stall cycles and 22 cycles in which a
@@ -325,6 +364,35 @@ slot budget. A fourth bank was tried and gave 287, which did not justify the
 extra Q buffer words and record flops. The block adds the load (N/Zc + 2
 cycles), one drain of about 18 cycles and the check pass when the last
 iteration did not converge. The readout overlaps the next block's load.
+
+The loop from a row's last read to the next row's first read of a shared
+column sets most of the stalls. We measured its cost by delaying the
+scoreboard release by one and by two cycles in a scratch copy of the design,
+which is what an added pipeline stage in that loop does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop
+     - RV2 cycles per iteration
+     - All columns
+     - ``make slot``, worst RV (RV2)
+   * - Seven cycles
+     - 290
+     - 425
+     - 172,615
+   * - Eight cycles
+     - 306
+     - 447
+     - 181,619
+   * - Nine cycles
+     - 325
+     - 475
+     - 192,349
+
+Every added cycle in the loop costs about 17 cycles per RV2 iteration and
+about 9,000 cycles of slot time, so the bound of 172,800 holds only with the
+loop as it is.
 
 Verification
 ------------
@@ -336,8 +404,16 @@ compares ITERATIONS, SYN_OK, CRC_OK, NO_DATA and every hard-bit column of
 every case. The bench serves ``rd_data_i`` with the two-cycle latency (noise
 in other cycles), applies random back-pressure on ``hd_o`` and ``res_o``,
 places the job in a random slot with every other slot aborted, and has a
-400,000-cycle watchdog per case. Three more cases check a DTX block, a block
-of an aborted job and an abort during decoding.
+400,000-cycle watchdog per case. Four ET CRC cases follow the random ones,
+drawn by the generator (``--et-cases``) from blocks whose model decode passes
+at its last iteration, passes at the iteration before the last, passes in an
+iteration that also converged (so SYN_OK comes from the convergence flag kept
+for the snapshot), or never passes. The second is drawn from BG1 blocks with four active rows and Zc of
+300 or more, so that its check verdict can come after the last iteration's
+rows have all been read. The bench prints how many blocks an overlapped check
+stopped and how many of those verdicts came after the last row. Three more
+cases check a DTX block, a block of an aborted job and an abort during
+decoding.
 
 The bench then runs the same cases again with ``+long_stalls``. In that run
 ``hd_ready_i`` is held low for 8 to 40 cycles when the last column of a block

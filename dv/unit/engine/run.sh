@@ -54,8 +54,19 @@ fi
 
 if [ "$mode" = measure ]; then
   python3 dv/unit/engine/gen_measure.py --out "$build/measure" || exit 1
-  timeout 600 "$build/obj/tb_engine" +dir="$build/measure" +measure | grep "^measure\|^case\|passed,"
-  exit "${PIPESTATUS[0]}"
+  timeout 600 "$build/obj/tb_engine" +dir="$build/measure" +measure >"$build/measure.log" 2>&1
+  rc=$?
+  grep "^measure\|^case" "$build/measure.log"
+  line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$build/measure.log" | tail -n 1)
+  if [ -z "$line" ] || [ $rc -ne 0 ] || grep -q "%Error\|Assertion failed" "$build/measure.log"; then
+    tally 1 "measurement run ended without a result (rc $rc, see $build/measure.log)"
+  else
+    passed=$((passed + $(echo "$line" | awk '{print $1}')))
+    failed=$((failed + $(echo "$line" | awk '{print $3}')))
+  fi
+  echo "$passed passed, $failed failed"
+  [ "$failed" -eq 0 ]
+  exit $?
 fi
 
 # VECTORS
