@@ -404,16 +404,20 @@ compares ITERATIONS, SYN_OK, CRC_OK, NO_DATA and every hard-bit column of
 every case. The bench serves ``rd_data_i`` with the two-cycle latency (noise
 in other cycles), applies random back-pressure on ``hd_o`` and ``res_o``,
 places the job in a random slot with every other slot aborted, and has a
-400,000-cycle watchdog per case. Four ET CRC cases follow the random ones,
+400,000-cycle watchdog per case. Five ET CRC cases follow the random ones,
 drawn by the generator (``--et-cases``) from blocks whose model decode passes
 at its last iteration, passes at the iteration before the last, passes in an
 iteration that also converged (so SYN_OK comes from the convergence flag kept
-for the snapshot), or never passes. The second is drawn from BG1 blocks with four active rows and Zc of
+for the snapshot), or never passes, and a NO_DATA block with 3 to 12
+iterations, which must run them all without a check. The second is drawn from BG1 blocks with four active rows and Zc of
 300 or more, so that its check verdict can come after the last iteration's
 rows have all been read. The bench prints how many blocks an overlapped check
-stopped and how many of those verdicts came after the last row. Three more
-cases check a DTX block, a block of an aborted job and an abort during
-decoding.
+stopped and how many of those verdicts came after the last row. Four more
+cases check a DTX block, a block of an aborted job, an abort during decoding
+and an abort raised while a row start waits at the snapshot interlock (ET CRC
+on the RV0 columns at Zc 384, where a check can outlast an iteration). The
+last case fails if the interlock never held, and the watchdog fails any case
+that hangs.
 
 The bench then runs the same cases again with ``+long_stalls``. In that run
 ``hd_ready_i`` is held low for 8 to 40 cycles when the last column of a block

@@ -130,7 +130,7 @@ def make_case(rng, index):
 def et_crc_case(rng, index, stop):
     """A random ET CRC block that passes at its last iteration (stop "last"),
     at the one before it ("before_last"), in an iteration that also converged
-    ("converged"), or never passes ("never")."""
+    ("converged"), or never passes ("never"), or a NO_DATA block ("no_data")."""
     while True:
         # Zc 384 is the preferred size of index 17.
         cfg, soft, has_data, _ = make_case(rng, 17 if stop == "before_last" else index)
@@ -143,8 +143,11 @@ def et_crc_case(rng, index, stop):
         decode = functools.partial(
             ldpc.decode, soft, has_data, cfg["bg2"], cfg["zc"], cfg["kp"], cfg["k"], len(soft)
         )
-        probe = decode(12, 2, cfg["offset"], cfg["cb_crc_sel"])
-        if stop == "converged":
+        probe = decode(12, 2, cfg["offset"], cfg["cb_crc_sel"]) if stop != "no_data" else None
+        if stop == "no_data":
+            soft[:] = 0
+            cfg["max_iter"] = int(rng.integers(3, 13))
+        elif stop == "converged":
             settled = decode(12, 1, cfg["offset"], cfg["cb_crc_sel"])
             if not probe.crc_ok or probe.iterations >= 12 or settled.iterations != probe.iterations:
                 continue
@@ -166,7 +169,7 @@ def et_crc_case(rng, index, stop):
 FIELDS = ("bg2", "zc", "ils", "kp", "k", "f", "c", "cb_crc_sel", "max_iter", "et_mode", "offset")
 
 
-ET_STOPS = ("last", "before_last", "converged", "never")
+ET_STOPS = ("last", "before_last", "converged", "never", "no_data")
 
 
 def write_vectors(seed, count, out, et_cases=False):

@@ -103,6 +103,8 @@ module tb_engine;
   longint unsigned cycle;
   longint unsigned iter_start_cycle[$];  // first read of row 0 in each iteration
   int et_stops = 0;  // blocks stopped by a passing overlapped CRC check
+  bit abort_at_hold = 1'b0;  // raise the abort while a row start waits for a CRC check
+  bit hold_seen;
   int et_late_stops = 0;  // of those, verdicts that came after the last row was read
 
   always @(posedge clk) begin
@@ -309,6 +311,10 @@ module tb_engine;
       @(posedge clk);
       #1;
       wait_cycles++;
+      if (abort_at_hold && u_dut.u_ctl.iter_hold && !hold_seen) begin
+        hold_seen = 1'b1;
+        job_table[slot].abort = 1'b1;
+      end
       if (abort_after > 0 && load_done_count != 0) begin
         abort_after--;
         if (abort_after == 0) begin
@@ -478,6 +484,9 @@ module tb_engine;
     case_t tc;
     bit timed_out;
     bit ok;
+    string skip_names[4] = '{
+        "DTX", "aborted job", "abort while decoding", "abort at the CRC check interlock"
+    };
     tc = '{
         bg2: 0,
         zc: 384,
@@ -496,11 +505,23 @@ module tb_engine;
       sb_mem[col] = noise();
     end
 
-    for (int kind = 0; kind < 3; kind++) begin
+    // Kind 3 decodes the RV0 columns with ET CRC, where a check can outlast
+    // an iteration, and raises the abort while a row start waits for it.
+    for (int kind = 0; kind < 4; kind++) begin
       logic [BLK_FLAGS_W-1:0] flags;
       flags = '0;
       if (kind == 0) flags[BF_DTX] = 1'b1;
+      if (kind == 3) begin
+        tc.et_mode  = 2;
+        tc.has_data = SB_COLS'((1 << 24) - 1);
+        for (int col = 24; col < SB_COLS; col++) begin
+          sb_mem[col] = '0;
+        end
+      end
+      abort_at_hold = (kind == 3);
+      hold_seen = 1'b0;
       run_block(tc, flags, kind == 1, (kind == 2) ? 700 : 0, timed_out);
+      abort_at_hold = 1'b0;
       ok = check(!timed_out, "watchdog expired", 1000 + kind);
       ok &= check(
           !res_got.decoded && !res_got.syn_ok && !res_got.crc_ok && hd_count == 0,
@@ -518,9 +539,10 @@ module tb_engine;
       if (kind > 0) begin
         ok &= check(res_got.info.flags[BF_ABORTED], "ABORTED flag missing", 1000 + kind);
       end
-      $display("case %0d not decoded (%s): %s", 1000 + kind,
-               kind == 0 ? "DTX" : kind == 1 ? "aborted job" : "abort while decoding",
-               ok ? "PASS" : "FAIL");
+      if (kind == 3) begin
+        ok &= check(hold_seen, "no row start waited for a CRC check", 1000 + kind);
+      end
+      $display("case %0d not decoded (%s): %s", 1000 + kind, skip_names[kind], ok ? "PASS" : "FAIL");
       if (ok) passed++;
       else failed++;
     end
