@@ -34,19 +34,25 @@ def load_graph(bgn):
 
 
 def schedule(rows):
-    """Read order puts columns written by the previous row last, write order
-    puts columns read by the next row first."""
+    """Read order puts the columns written by the three previous rows last,
+    the most recent writer's columns at the very end. Write order puts the
+    columns read by the three next rows first, the soonest reader's first."""
     read_rows = []
     write_rows = []
     count = len(rows)
     for r, edges in enumerate(rows):
-        prev_cols = {c for c, _ in rows[r - 1]} if r > 0 else set()
-        next_cols = {c for c, _ in rows[(r + 1) % count]}
-        read = [e for e in edges if e[0] not in prev_cols]
-        read += [e for e in edges if e[0] in prev_cols]
+        back = [{c for c, _ in rows[r - d]} if r >= d else set() for d in (1, 2, 3)]
+        ahead = [{c for c, _ in rows[(r + d) % count]} for d in (1, 2, 3)]
+
+        def last_writer(col):
+            return next((d for d, cols in enumerate(back) if col in cols), len(back))
+
+        def next_reader(col):
+            return next((d for d, cols in enumerate(ahead) if col in cols), len(ahead))
+
+        read = sorted(edges, key=lambda e: -last_writer(e[0]))
         read_cols = [c for c, _ in read]
-        write = [i for i, c in enumerate(read_cols) if c in next_cols]
-        write += [i for i, c in enumerate(read_cols) if c not in next_cols]
+        write = sorted(range(len(read_cols)), key=lambda i: next_reader(read_cols[i]))
         read_rows.append(read)
         write_rows.append(write)
     return read_rows, write_rows

@@ -310,10 +310,17 @@ and 5.3.2-3) from the CSV files of the installed py3gpp package and writes
 V mod Zc is computed without a divider. With Zc = o 2^t, it equals
 ((V >> t) mod o) << t plus the low t bits of V.
 
-The read order puts the columns that the previous row writes last. The write
-order puts the columns that the next row reads first. Both keep increasing
-column order inside each group, so the shared columns of two rows are written
-in the order they are read.
+The read order groups a row's columns by the most recent of the three previous
+rows that writes them. Columns that none of them writes come first, then those
+of the row three back, two back, and the previous row's last. The write order
+puts the columns that the next row reads first, then those of the row after
+it, then those of the third row. Both keep increasing column order inside each
+group, so the shared columns of two neighbouring rows are written in the order
+they are read. Looking three rows back rather than one matters because the
+write-back of a row runs behind the reads of up to two later rows. The order
+of edges inside a row does not change any decoded value, because the check
+node takes a minimum, a second minimum and a sign XOR, and ties between equal
+minima give the same message.
 
 Run ``python3 scripts/gen_bg_rom.py`` after any change to the generator. The
 output is stable under ``verible-verilog-format``.
