@@ -23,6 +23,8 @@ module wz_crc
   typedef logic [REM_W-1:0] rem_t;
   typedef rem_t [DATA_W-1:0] data_matrix_t;
   typedef rem_t [REM_W-1:0] state_matrix_t;
+  typedef logic [REM_W-1:0][DATA_W-1:0] data_column_t;
+  typedef logic [REM_W-1:0][REM_W-1:0] state_column_t;
 
   // GENERATOR POLYNOMIALS
   // Index follows crc_sel_e. The leading term is implied.
@@ -65,33 +67,61 @@ module wz_crc
     return matrix;
   endfunction
 
-  localparam data_matrix_t DATA_MATRIX[NUM_POLY] = '{
-      data_matrix(POLY[0], POLY_DEG[0]),
-      data_matrix(POLY[1], POLY_DEG[1]),
-      data_matrix(POLY[2], POLY_DEG[2])
+  // Bit k of column j is bit j of row k, so each remainder bit is one
+  // reduction XOR over the word.
+  function automatic data_column_t data_columns(data_matrix_t matrix);
+    data_column_t columns;
+    for (int unsigned j = 0; j < REM_W; j++) begin
+      for (int unsigned k = 0; k < DATA_W; k++) begin
+        columns[j][k] = matrix[k][j];
+      end
+    end
+    return columns;
+  endfunction
+
+  function automatic state_column_t state_columns(state_matrix_t matrix);
+    state_column_t columns;
+    for (int unsigned j = 0; j < REM_W; j++) begin
+      for (int unsigned k = 0; k < REM_W; k++) begin
+        columns[j][k] = matrix[k][j];
+      end
+    end
+    return columns;
+  endfunction
+
+  localparam data_column_t DATA_COLUMNS[NUM_POLY] = '{
+      data_columns(data_matrix(POLY[0], POLY_DEG[0])),
+      data_columns(data_matrix(POLY[1], POLY_DEG[1])),
+      data_columns(data_matrix(POLY[2], POLY_DEG[2]))
   };
-  localparam state_matrix_t STATE_MATRIX[NUM_POLY] = '{
-      state_matrix(POLY[0], POLY_DEG[0]),
-      state_matrix(POLY[1], POLY_DEG[1]),
-      state_matrix(POLY[2], POLY_DEG[2])
+  localparam state_column_t STATE_COLUMNS[NUM_POLY] = '{
+      state_columns(state_matrix(POLY[0], POLY_DEG[0])),
+      state_columns(state_matrix(POLY[1], POLY_DEG[1])),
+      state_columns(state_matrix(POLY[2], POLY_DEG[2]))
   };
 
   // STAGE 1: WORD CONTRIBUTION
-  rem_t           word_part_d;
-  rem_t           word_part_q;
-  logic           word_valid_q;
-  logic           word_clear_q;
-  crc_sel_e       word_sel_q;
-  logic     [1:0] sel_index;
+  // All three polynomials are reduced in parallel and the select only picks
+  // the result, so the select is off the XOR trees.
+  rem_t     [NUM_POLY-1:0] word_parts;
+  rem_t                    word_part_d;
+  rem_t                    word_part_q;
+  logic                    word_valid_q;
+  logic                    word_clear_q;
+  crc_sel_e                word_sel_q;
+  logic     [         1:0] sel_index;
 
   assign sel_index = (sel_i == CRC_SEL_24B) ? 2'd1 : (sel_i == CRC_SEL_16) ? 2'd2 : 2'd0;
 
   always_comb begin
-    word_part_d = '0;
-    for (int unsigned k = 0; k < DATA_W; k++) begin
-      if (data_i[k]) word_part_d ^= DATA_MATRIX[sel_index][k];
+    for (int unsigned p = 0; p < NUM_POLY; p++) begin
+      for (int unsigned j = 0; j < REM_W; j++) begin
+        word_parts[p][j] = ^(data_i & DATA_COLUMNS[p][j]);
+      end
     end
   end
+
+  assign word_part_d = word_parts[sel_index];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -110,6 +140,7 @@ module wz_crc
   end
 
   // STAGE 2: STATE UPDATE
+  rem_t [NUM_POLY-1:0] state_parts;
   rem_t state_q;
   rem_t state_shifted;
   logic [1:0] state_sel_index;
@@ -117,11 +148,14 @@ module wz_crc
   assign state_sel_index = (word_sel_q == CRC_SEL_24B) ? 2'd1 : (word_sel_q == CRC_SEL_16) ? 2'd2 : 2'd0;
 
   always_comb begin
-    state_shifted = '0;
-    for (int unsigned j = 0; j < REM_W; j++) begin
-      if (state_q[j]) state_shifted ^= STATE_MATRIX[state_sel_index][j];
+    for (int unsigned p = 0; p < NUM_POLY; p++) begin
+      for (int unsigned j = 0; j < REM_W; j++) begin
+        state_parts[p][j] = ^(state_q & STATE_COLUMNS[p][j]);
+      end
     end
   end
+
+  assign state_shifted = state_parts[state_sel_index];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
