@@ -16,6 +16,23 @@ foreach lib $std_libs {
   lappend lib_args -liberty $lib
 }
 
+# A boxed instance keeps every parameter of its module, local ones included,
+# and its stub has none, so all of them are dropped.
+proc drop_box_parameters {selection} {
+  set text [tee -q -s result.string dump {*}$selection]
+  set names {}
+  foreach {line name} [regexp -all -inline -line {^\s*parameter \\(\S+)} $text] {
+    lappend names $name
+  }
+  set unset_args {}
+  foreach name [lsort -unique $names] {
+    lappend unset_args -unset $name
+  }
+  if {[llength $unset_args] > 0} {
+    setparam {*}$unset_args {*}$selection
+  }
+}
+
 # READ
 read_liberty -overwrite -setattr liberty_cell -lib {*}$std_libs
 # The engines are boxed at the top because each one is synthesized and
@@ -52,7 +69,7 @@ foreach kind {1r1w 1rw} {
     chtype -set $name t:wz_ram_$kind r:WIDTH=$width %i r:DEPTH=$depth %i
   }
 }
-setparam -unset WIDTH -unset DEPTH -unset ADDR_W t:wz_ram_1r1w_* t:wz_ram_1rw_*
+drop_box_parameters {t:wz_ram_1r1w_* t:wz_ram_1rw_*}
 set shape_file [open $out/ram_shapes.txt w]
 puts $shape_file [join $shapes "\n"]
 close $shape_file
@@ -60,7 +77,7 @@ exec python3 syn/ram_model.py $out/ram_shapes.txt --lib-dir $platform/lib/NLDM \
   --liberty $out/ram_models.lib --verilog $out/ram_models.v --table $out/ram_macros.txt
 read_verilog -lib $out/ram_models.v
 if {$unit eq "wz_top"} {
-  setparam -unset CFG -unset LANES t:wz_engine
+  drop_box_parameters t:wz_engine
   read_verilog -lib $out/engine_box.v
 }
 hierarchy -check -top $unit
