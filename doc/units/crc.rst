@@ -26,9 +26,13 @@ We split the update over two registers to keep each stage near one adder's
 depth at 384 MHz:
 
 * Stage 1 reduces the 128 data bits to a 24-bit partial term (a 7-level XOR
-  tree per bit) and registers it with ``clear_i`` and ``sel_i``.
-* Stage 2 multiplies the state by x^W (24 inputs per bit) and adds the partial
-  term. When the word was marked ``clear_i`` the old state is dropped.
+  tree per bit) and registers it with ``clear_i`` and ``sel_i``. Each of the
+  three generators has its own trees, written as reduction XORs over constant
+  column masks, and ``sel_i`` only picks among the three results. With the
+  select inside the XOR network, ``make synth`` found the engine's stage 1
+  850 ps short at the slow corner.
+* Stage 2 multiplies the state by x^W (24 inputs per bit, again one tree per
+  generator) and adds the partial term. When the word was marked ``clear_i`` the old state is dropped.
 
 ``rem_o`` and ``rem_zero_o`` therefore reflect every word presented up to
 ``CRC_LAT`` (2) cycles earlier and hold while no word arrives. ``sel_i`` is
