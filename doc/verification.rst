@@ -671,8 +671,8 @@ Results
 
 We ran ``make coverage`` with ``JOBS=3``. It gave ``82 passed, 0 failed``,
 with the top suite at 69 runs (three on the one-engine build) and every unit
-bench passing. Totals over ``rtl/`` are 99.9 % of line points (1,368 of
-1,370) and 98.4 % of branch points (1,115 of 1,133).
+bench passing. Totals over ``rtl/`` are 99.9 % of line points (1,369 of
+1,371) and 98.4 % of branch points (1,111 of 1,129).
 
 .. list-table::
    :header-rows: 1
@@ -693,8 +693,8 @@ bench passing. Totals over ``rtl/`` are 99.9 % of line points (1,368 of
      - 274 / 274
      - 202 / 205
    * - harq
-     - 163 / 163
-     - 183 / 183
+     - 164 / 164
+     - 179 / 179
    * - ingress
      - 190 / 192
      - 143 / 150
@@ -879,8 +879,8 @@ defaults. It ends with ``2000 passed, 0 failed`` (100 %). Every job completed
 with the model's status and bytes within its bound T_job. The latency column
 is the largest completion time minus the allowance, that is the part of the
 fixed drain of 1,000 cycles that a job used, so a negative value means the job
-finished inside its allowance alone. The closest job used 66 % of its bound
-(an ``early_tlast`` job of batch 64, 1,868 of 2,811 cycles), and the longest
+finished inside its allowance alone. The closest job used 67 % of its bound
+(an ``early_tlast`` job of batch 64, 1,883 of 2,811 cycles), and the longest
 tail beyond the allowance was 127 cycles, on a DESC_ERR job. The model shows no
 neighbour difference.
 
@@ -894,7 +894,7 @@ neighbour difference.
    * - ``bad_field``
      - 185
      - 185
-     - 48
+     - 49
    * - ``desc_slverr``
      - 188
      - 188
@@ -902,23 +902,23 @@ neighbour difference.
    * - ``dtx``
      - 164
      - 164
-     - -558
+     - -549
    * - ``early_tlast``
      - 171
      - 171
-     - 57
+     - 72
    * - ``foreign_tag``
      - 184
      - 184
-     - -350
+     - -353
    * - ``lost_stream``
      - 36
      - 36
-     - -559
+     - -556
    * - ``overrun``
      - 194
      - 194
-     - -470
+     - -460
    * - ``slverr_hard_bits``
      - 175
      - 175
@@ -926,19 +926,19 @@ neighbour difference.
    * - ``slverr_harq_read``
      - 149
      - 149
-     - -624
+     - -629
    * - ``stale_harq_id``
      - 175
      - 175
-     - -693
+     - -703
    * - ``stale_header_crc``
      - 181
      - 181
-     - -645
+     - -644
    * - ``stale_line_crc``
      - 198
      - 198
-     - -607
+     - -612
 
 Before the fix of the HARQ line issuer after a context ring wrap, the same
 batches stopped at design assertions in 18 of 100 batches (``wz_dispatch``:
