@@ -260,6 +260,9 @@ def test_top_abort_rejected_and_mid_writeback():
     assert results[0].status == seg.ST_ABORTED and results[0].masked_iterations
     head = harq.unpack_header(mem.read(run.descriptors[0].harq_base, 32))
     assert head["valid"] and not results[1].reports[0]["flags"] & top.BF_PRIOR_ABSENT
+    run.aborts = []
+    _, clean, _, _ = run.evaluate()
+    assert clean[1].hard_bytes == results[1].hard_bytes and clean[1].reports == results[1].reports
 
 
 def test_completion_bound():
