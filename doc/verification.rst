@@ -994,56 +994,72 @@ LLR of each bit is 2√2 y / N0 in floating point.
 
 * The floating-point receiver adds the LLRs into the circular buffer at the
   positions that ``nrRateMatchLDPC`` gives for an index vector, sets filler
-  positions to +1,000 and calls ``nrLDPCDecode`` with its default algorithm.
+  positions to +1,000 and calls ``nrLDPCDecode`` once for each of its three
+  algorithm options on the same blocks.
 * The model receives each LLR multiplied by 8, rounded and clipped to ±127,
   so one LSB is 1/8 in LLR units. Rate recovery (``rm.recover``) saturates as
   in the design and adds RV2 onto the RV0 buffer. ``ldpc.decode`` runs with
   OFFSET 2 (0.25 in LLR units) and ET off.
 * A block is in error when any of its K' bits (TBS and CRC) is wrong.
 
-A pilot of 40 blocks per point on a 0.5 dB grid places each decoder's sweep,
-which then has five points 0.2 dB apart. The SNR at 10 % BLER is interpolated
-on log BLER between the two points around it, and linearly in BLER next to a
-point without errors. The loss is the model's SNR minus py3gpp's. The script
-exits nonzero when a loss is above 0.3 dB or a sweep does not bracket 10 %.
+The three options of ``nrLDPCDecode`` in py3gpp 0.6.0 differ less than their
+names suggest. We read the installed source to see what each computes:
 
-Note that py3gpp's default algorithm is layered min-sum without scaling or
-offset (its offset option is not applied either), so it is a lenient
-reference. The offset min-sum of the model is ahead of it at every
-configuration.
+* the default (``Layered belief propagation``) is layered min-sum without
+  scaling or offset;
+* ``Normalized min-sum`` is the same layered min-sum with both minima
+  multiplied by ``ScalingFactor`` (0.75 by default);
+* ``Offset min-sum`` accepts an ``Offset`` argument but never applies it, so it
+  computes exactly the default.
+
+The model is therefore judged against the best of the three per configuration,
+which is the normalized decoder.
+
+A pilot of 100 blocks per point at five points 0.5 dB apart estimates where
+each decoder crosses 10 % BLER. The sweep then takes the two points of the
+0.2 dB grid around each estimate and adds a point beyond the edge of any curve
+that does not reach 10 %. The SNR at 10 % BLER is interpolated on log BLER
+between the two points around it, and linearly in BLER next to a point
+without errors. The loss is the model's SNR minus the reference's. The script
+prints the crossing of every decoder and configuration, the loss against each
+reference, the best reference and the margin to 0.3 dB. It exits nonzero when
+a loss against the best reference is above 0.3 dB or a figure is missing.
 
 py3gpp takes about 0.5 s per block at 8 iterations whatever the lifting size,
-because it loops over circulants in Python. At the rate measured below, the
-default of 2,000 blocks per point (ten points per configuration) takes about
-half an hour on eight processes. The figures below are from that default.
+because it loops over circulants in Python. The script uses at most four
+processes. Every finished chunk of blocks is appended to
+``build/fxp/chunks.txt``, so ``--resume`` continues a run that was cut short
+and ``--from-chunks`` reports from the chunks alone.
 
 Result
 ~~~~~~
 
-We ran ``make fxp`` (``python3 -m wz_model.fxp``) with its default of 2,000
-blocks per point, which took 1,838 s on eight processes of a shared machine.
-The requirement holds with a wide margin, because the model needs about 0.9 dB
-less SNR than py3gpp at 10 % BLER in every configuration. An earlier run with
-600 blocks per point gave the same figures within 0.03 dB.
+With ``make fxp`` at 2,000 blocks per point the model is within the 0.3 dB
+target of the normalized reference in every configuration. The sweeps of the default and
+offset options had not finished when these figures were recorded. Their
+pilots put them at about 0.66, -1.89 and 0.59 dB, close to an earlier full
+run against the default alone (0.65, -1.85 and 0.64 dB), in which the model
+needed about 0.9 dB less SNR.
 
 .. list-table::
    :header-rows: 1
 
    * - Configuration
      - Model Es/N0 (dB)
-     - py3gpp Es/N0 (dB)
+     - Normalized min-sum Es/N0 (dB)
      - Loss (dB)
    * - ``bg1_r13``
      - -0.26
-     - 0.65
-     - -0.90
+     - -0.34
+     - 0.08
    * - ``bg2_r15``
      - -2.75
-     - -1.85
-     - -0.90
+     - -2.77
+     - 0.02
    * - ``bg1_rv0_rv2``
-     - -0.26
-     - 0.64
-     - -0.91
+     - -0.27
+     - -0.36
+     - 0.08
 
-The points of every curve are listed in ``build/fxp/result.txt``.
+The points of every curve are listed in ``build/fxp/result.txt``, or in
+``build/fxp/partial.txt`` when the report is made with ``--from-chunks``.
