@@ -1,0 +1,161 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import pathlib
+import re
+import shutil
+import signal
+import subprocess
+import sys
+
+HERE = pathlib.Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+WORK = ROOT / "build/eqy"
+sys.path.insert(0, str(ROOT / "scripts"))
+
+from run_mutants import locate, read_table  # noqa: E402
+
+# CHECKS
+# eqy compares the design with the mutant. The sby check proves on the design
+# that the state in which the mutated line acts is unreachable for the jobs
+# that matter, which makes the mutant equivalent for them.
+CHECKS = {
+    "M19": dict(kind="eqy", config="m19.eqy", lists=("common", "crc", "engine"), extra=("wz_eqy_engine.sv",)),
+    "M20": dict(kind="sby", config="m20.sby", patch=("rtl/seg/wz_seg.sv", "m20_check.sv"),
+                extra=("wz_formal_seg_m20.sv", "wz_seg_div_abstract.sv"), tasks=("bmc", "reach"),
+                unbounded=("prove",)),
+    "M28": dict(kind="eqy", config="m28.eqy", files=("rtl/common/wz_pkg.sv", "rtl/engine/wz_ldpc_rom_pkg.sv",
+                                                     "rtl/engine/wz_ldpc_shift.sv", "rtl/engine/wz_ldpc_ctl.sv")),
+}
+
+
+def run_tool(command, cwd, timeout):
+    """Output and exit code of a tool, or None for the code after a time-out.
+
+    eqy and sby start make, yosys and solvers below them, so a time-out stops
+    the whole process group.
+    """
+    proc = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            start_new_session=True)
+    try:
+        output, _ = proc.communicate(timeout=timeout)
+        return output, proc.returncode
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGTERM)
+        output, _ = proc.communicate()
+        return output, None
+
+
+def copy_rtl(dest):
+    shutil.copytree(ROOT / "rtl", dest / "rtl")
+
+
+def mutate(tree, row):
+    path = tree / row[1]
+    if not path.is_file():
+        return "line gone"
+    lines = path.read_text().split("\n")
+    index, reason = locate(lines, row)
+    if index is None:
+        return reason
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row[5]
+    path.write_text("\n".join(lines))
+    return f"{row[1]}:{index + 1}"
+
+
+def file_list(check):
+    if "files" in check:
+        return list(check["files"])
+    names = []
+    for unit in check["lists"]:
+        listing = (ROOT / "rtl" / unit / f"{unit}.f").read_text().split()
+        names += [name for name in listing if name.endswith(".sv")]
+    return names
+
+
+def run_eqy(ident, check, row, work, jobs, timeout):
+    copy_rtl(work / "gold")
+    copy_rtl(work / "gate")
+    where = mutate(work / "gate", row)
+    if not where.startswith("rtl/"):
+        return "FAIL", where
+    names = file_list(check)
+    config = (HERE / check["config"]).read_text()
+    config = config.replace("@GOLD@", " ".join(f"gold/{n}" for n in names))
+    config = config.replace("@GATE@", " ".join(f"gate/{n}" for n in names))
+    (work / check["config"]).write_text(config)
+    for name in check.get("extra", ()):
+        shutil.copy2(HERE / name, work / name)
+    log, code = run_tool(["eqy", "-f", "-j", str(jobs), check["config"]], work, timeout)
+    (work / "eqy.log").write_text(log)
+    if code is None:
+        return "TIMEOUT", where
+    if "Successfully proved designs equivalent" in log and code == 0:
+        return "PASS", where
+    failing = sorted(set(re.findall(r"Failed to prove equivalence of partition (\S+)", log)))
+    detail = f"{where}, unproved partitions: {' '.join(failing)}" if failing else f"{where}, eqy exit {code}"
+    return "FAIL", detail
+
+
+def run_sby(ident, check, row, work, timeout, unbounded):
+    copy_rtl(work / "gold")
+    path = work / "gold" / check["patch"][0]
+    lines = path.read_text().split("\n")
+    index, reason = locate(lines, row)
+    if index is None:
+        return "FAIL", reason
+    where = f"{check['patch'][0]}:{index + 1}"
+    text = "\n".join(lines)
+    end = text.rindex("endmodule")
+    path.write_text(text[:end] + (HERE / check["patch"][1]).read_text() + "\n" + text[end:])
+    shutil.copy2(HERE / check["config"], work / check["config"])
+    for name in check.get("extra", ()):
+        shutil.copy2(HERE / name, work / name)
+    tasks = list(check["tasks"]) + (list(check.get("unbounded", ())) if unbounded else [])
+    results = []
+    for task in tasks:
+        log, code = run_tool(["sby", "-f", check["config"], task], work, timeout)
+        (work / f"{task}.log").write_text(log)
+        status_file = work / f"{pathlib.Path(check['config']).stem}_{task}" / "status"
+        if code is None:
+            status = "TIMEOUT"
+        else:
+            status = status_file.read_text().split()[0] if status_file.is_file() else "ERROR"
+        results.append(f"{task} {status}")
+    passed = all(result.endswith(" PASS") for result in results)
+    return ("PASS" if passed else "FAIL"), f"{where}, {', '.join(results)}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Equivalence runs of surviving mutants")
+    parser.add_argument("ids", nargs="*", default=sorted(CHECKS))
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=3600, help="seconds per tool run")
+    parser.add_argument("--unbounded", action="store_true", help="also run the unbounded proofs, which may not finish")
+    args = parser.parse_args()
+
+    rows = {row[0]: row for row in read_table()}
+    passed = failed = 0
+    for ident in args.ids:
+        if ident not in CHECKS or ident not in rows:
+            print(f"{ident} FAIL no such check or row")
+            failed += 1
+            continue
+        check = CHECKS[ident]
+        work = WORK / ident
+        shutil.rmtree(work, ignore_errors=True)
+        work.mkdir(parents=True)
+        if check["kind"] == "eqy":
+            status, detail = run_eqy(ident, check, rows[ident], work, args.jobs, args.timeout)
+        else:
+            status, detail = run_sby(ident, check, rows[ident], work, args.timeout, args.unbounded)
+        print(f"{ident} {status} {detail}", flush=True)
+        passed += status == "PASS"
+        failed += status != "PASS"
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    raise SystemExit(main())
