@@ -149,7 +149,10 @@ the rows never wait for a check. The iterations chain as with ET off.
   may start only once iteration i has failed its check. With checks shorter
   than an iteration this never holds the rows. The interlock applies only
   while checks run, so a NO_DATA block (which never starts a check) and the
-  check pass are never held.
+  check pass are never held. The first row of the second iteration never
+  waits, and neither does a row start once the job is aborted. A check that
+  is due always starts once the previous block's result has been taken, so
+  every wait ends.
 * Stop. No further row starts, the rows in flight finish, and the block
   reports i iterations with the convergence flag of iteration i. The control
   then copies buffer i mod 2 into the posterior, one column per cycle, each
@@ -333,8 +336,9 @@ soft values and four iterations, as the mean distance between the first reads
 of row 0 in consecutive iterations. The same script checks the iteration
 count, flags and hard bits of every case against the model. The soft values
 never pass the CRC, so the ET CRC cases run all four iterations and each of
-the first three is checked while the next runs. The column "ET CRC before"
-is the same script on the design that held the rows for every check.
+the first three is checked while the next runs. The "before" columns are the
+same script on the design that held the rows for every check and ordered each
+row against its two direct neighbours only.
 
 .. list-table::
    :header-rows: 1
@@ -344,38 +348,43 @@ is the same script on the design that held the rows for every check.
      - Circulants
      - ET off
      - ET CRC
+     - ET off before
      - ET CRC before
    * - All
      - 46
      - 316
-     - 425
+     - 412
+     - 412
      - 425
      - 520
    * - 2 to 25 (RV0)
      - 4
      - 76
+     - 100
+     - 102
      - 101
-     - 103
      - 206
    * - 35 to 58 (RV2)
      - 28
      - 207
-     - 290
+     - 279
+     - 279
      - 290
      - 384
 
-With rows drained one at a time the first figure was 1,599. On the RV2 case an
-iteration holds about 59 scoreboard stall cycles and 22 cycles in which a
-fourth row waits for a bank, against about 80 stall cycles per iteration in the
-slot budget. A fourth bank was tried and gave 287, which did not justify the
-extra Q buffer words and record flops. The block adds the load (N/Zc + 2
-cycles), one drain of about 18 cycles and the check pass when the last
-iteration did not converge. The readout overlaps the next block's load.
+With rows drained one at a time the first figure was 1,599. Before the
+three-row ordering, an RV2 iteration held about 59 scoreboard stall cycles and
+22 cycles in which a fourth row waited for a bank. A fourth bank was tried on
+that design and gave 287 instead of 290, which did not justify the extra Q
+buffer words and record flops. The block adds the load (N/Zc + 2 cycles), one
+drain of about 18 cycles and the check pass when the last iteration did not
+converge. The readout overlaps the next block's load.
 
 The loop from a row's last read to the next row's first read of a shared
 column sets most of the stalls. We measured its cost by delaying the
 scoreboard release by one and by two cycles in a scratch copy of the design,
-which is what an added pipeline stage in that loop does.
+which is what an added pipeline stage in that loop does. ``make slot`` gives
+the worst RV, which is RV2 in every run.
 
 .. list-table::
    :header-rows: 1
@@ -383,23 +392,36 @@ which is what an added pipeline stage in that loop does.
    * - Loop
      - RV2 cycles per iteration
      - All columns
-     - ``make slot``, worst RV (RV2)
+     - ``make slot``
+     - RV2 before
+     - All before
+     - ``make slot`` before
    * - Seven cycles
+     - 279
+     - 412
+     - 166,365
      - 290
      - 425
-     - 172,615
+     - 172,616
    * - Eight cycles
+     - 288
+     - 424
+     - 171,417
      - 306
      - 447
      - 181,619
    * - Nine cycles
+     - 297
+     - 439
+     - 176,451
      - 325
      - 475
      - 192,349
 
-Every added cycle in the loop costs about 17 cycles per RV2 iteration and
-about 9,000 cycles of slot time, so the bound of 172,800 holds only with the
-loop as it is.
+With the three-row ordering every added cycle in the loop costs about 9 cycles
+per RV2 iteration instead of 17, and about 5,000 cycles of slot time. The
+bound of 172,800 holds with one added stage (1,383 cycles to spare) but not
+with two.
 
 Verification
 ------------
