@@ -226,8 +226,8 @@ the posterior (W3). The finished record already has the offset applied, so
 R_new is a select and a negation. Hard-decision changes are reduced over two
 more cycles.
 
-We keep up to three rows in flight. The Q buffer, the finished records and the
-edge tables in the control have three banks used in turn, and a fourth row
+We keep up to four rows in flight. The Q buffer, the finished records and the
+edge tables in the control have four banks used in turn, and a fifth row
 waits until the write-back of the oldest has been issued.
 
 Write-back scoreboard
@@ -266,8 +266,8 @@ Memories
      - Sign of Q per (row, edge) and lane
    * - Q buffer
      - ``wz_ram_1r1w``
-     - 57 x 4,608
-     - Q and the hard decision of P, three banks of 19 edges
+     - 76 x 4,608
+     - Q and the hard decision of P, four banks of 19 edges
    * - Hard-decision snapshot
      - ``wz_ram_1r1w``
      - 136 x 384
@@ -283,10 +283,10 @@ Memories
 
 The record RAM is read with every edge rather than once per row, so that the
 record travels down the pipeline with its edge and rows in flight never share
-a register. Three banks of finished records (with the offset applied) are kept
-in flops for the write-back. They are a register bank of three words of 6,912
+a register. Four banks of finished records (with the offset applied) are kept
+in flops for the write-back. They are a register bank of four words of 6,912
 bits rather than a memory, because the write-back reads a record one cycle
-after the row writes it and a 3-word RAM would need a bypass of the same width.
+after the row writes it and a 4-word RAM would need a bypass of the same width.
 
 The readout FIFO keeps its words in a RAM and reads them ahead into a
 four-word flop queue, so a read never waits on the pop of the same cycle. Its
@@ -374,9 +374,11 @@ row against its two direct neighbours only.
 
 With rows drained one at a time the first figure was 1,599. Before the
 three-row ordering, an RV2 iteration held about 59 scoreboard stall cycles and
-22 cycles in which a fourth row waited for a bank. A fourth bank was tried on
-that design and gave 287 instead of 290, which did not justify the extra Q
-buffer words and record flops. The block adds the load (N/Zc + 2 cycles), one
+22 cycles in which a fourth row waited for a bank, and a fourth bank alone gave
+287 instead of 290. With the three-row ordering the rows no longer stall on
+the row just before them as often and run into the bank limit instead, so the
+fourth bank gives 279 to 259 cycles on RV2 and 412 to 377 on all columns. It
+costs 19 Q buffer words and 6,912 record flops. The block adds the load (N/Zc + 2 cycles), one
 drain of about 18 cycles and the check pass when the last iteration did not
 converge. The readout overlaps the next block's load.
 

@@ -83,7 +83,7 @@ module wz_ldpc_ctl
     output logic                           blk_done_o
 );
 
-  localparam int unsigned ROW_BANKS = 3;
+  localparam int unsigned ROW_BANKS = 4;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -227,9 +227,9 @@ module wz_ldpc_ctl
   end
 
   // ROW SEQUENCE
-  // The reader may run two rows ahead of the writer. A fourth row waits until
+  // The reader may run three rows ahead of the writer. A fifth row waits until
   // the writer has issued the oldest one, so the Q buffer, the finished
-  // records and the edge tables have three banks, used in turn.
+  // records and the edge tables have four banks, used in turn.
   logic                              pass_q;  // rows of an iteration or of the check pass run
   logic                              check_pass_q;  // parity-only pass after the last iteration
   logic [     ITER_W-1:0]            iter_q;  // iterations completed

@@ -62,7 +62,7 @@ module wz_ldpc_dp
 
   localparam int unsigned POST_BITS = LANES * POST_W;
   localparam int unsigned QBUF_W = Q_W + 1;  // Q and the hard decision of P
-  localparam int unsigned ROW_BANKS = 3;
+  localparam int unsigned ROW_BANKS = 4;
   localparam int unsigned QBUF_DEPTH = ROW_BANKS * MAX_DEGREE;
   localparam int unsigned QBUF_ADDR_W = $clog2(QBUF_DEPTH);
   localparam int unsigned REC_W = 2 * MSG_MAG_W + EDGE_W + 1;

@@ -38,7 +38,7 @@ module wz_ldpc_rot
     output logic                   rs_done_o
 );
 
-  localparam int unsigned ROW_BANKS = 3;
+  localparam int unsigned ROW_BANKS = 4;
 
   // POSTERIOR ROTATION
   // Every posterior column is stored rotated by the shift of the edge that
