@@ -337,8 +337,8 @@ of row 0 in consecutive iterations. The same script checks the iteration
 count, flags and hard bits of every case against the model. The soft values
 never pass the CRC, so the ET CRC cases run all four iterations and each of
 the first three is checked while the next runs. The "before" columns are the
-same script on the design that held the rows for every check and ordered each
-row against its two direct neighbours only.
+same script on the design that held the rows for every check, ordered each
+row against its two direct neighbours only and had three banks.
 
 .. list-table::
    :header-rows: 1
@@ -353,8 +353,8 @@ row against its two direct neighbours only.
    * - All
      - 46
      - 316
-     - 412
-     - 412
+     - 377
+     - 377
      - 425
      - 520
    * - 2 to 25 (RV0)
@@ -367,20 +367,21 @@ row against its two direct neighbours only.
    * - 35 to 58 (RV2)
      - 28
      - 207
-     - 279
-     - 279
+     - 259
+     - 259
      - 290
      - 384
 
 With rows drained one at a time the first figure was 1,599. Before the
 three-row ordering, an RV2 iteration held about 59 scoreboard stall cycles and
 22 cycles in which a fourth row waited for a bank, and a fourth bank alone gave
-287 instead of 290. With the three-row ordering the rows no longer stall on
-the row just before them as often and run into the bank limit instead, so the
-fourth bank gives 279 to 259 cycles on RV2 and 412 to 377 on all columns. It
-costs 19 Q buffer words and 6,912 record flops. The block adds the load (N/Zc + 2 cycles), one
-drain of about 18 cycles and the check pass when the last iteration did not
-converge. The readout overlaps the next block's load.
+287 instead of 290. The three-row ordering alone gave 279 on RV2 and 412 on all
+columns. With it the rows stall less often on the row just before them and run
+into the bank limit instead, so the fourth bank is now worth 20 cycles on RV2
+and 35 on all columns, for 19 Q buffer words and 6,912 record flops. The
+block adds the load (N/Zc + 2 cycles), one drain of about 18 cycles and the
+check pass when the last iteration did not converge. The readout overlaps the
+next block's load.
 
 The loop from a row's last read to the next row's first read of a shared
 column sets most of the stalls. We measured its cost by delaying the
@@ -399,31 +400,30 @@ the worst RV, which is RV2 in every run.
      - All before
      - ``make slot`` before
    * - Seven cycles
-     - 279
-     - 412
-     - 166,365
+     - 259
+     - 377
+     - 155,010
      - 290
      - 425
      - 172,616
    * - Eight cycles
-     - 288
-     - 424
-     - 171,417
+     - 271
+     - 395
+     - 161,738
      - 306
      - 447
      - 181,619
    * - Nine cycles
-     - 297
-     - 439
-     - 176,451
+     - 284
+     - 419
+     - 169,057
      - 325
      - 475
      - 192,349
 
-With the three-row ordering every added cycle in the loop costs about 9 cycles
-per RV2 iteration instead of 17, and about 5,000 cycles of slot time. The
-bound of 172,800 holds with one added stage (1,383 cycles to spare) but not
-with two.
+Every added cycle in the loop now costs about 12 cycles per RV2 iteration
+instead of 17, and about 7,000 cycles of slot time. The bound of 172,800 holds
+with up to two added stages (3,743 cycles to spare at two).
 
 Verification
 ------------
