@@ -3,7 +3,9 @@ Design review
 
 The plan was reviewed against the requirements before design work, by
 reviewers who worked concrete cases through it. A second review of the plan
-added cases R2-1 to R2-5. Each row gives the failing case, its severity, the
+added cases R2-1 to R2-5. The later redesign of rate recovery with
+repetition, CRC early termination and HARQ prefill was reviewed the same way
+from its unit notes, which added R3-1 to R3-7. Each row gives the failing case, its severity, the
 fix now in the design, and the test or run that covers it. "Not yet written"
 means the covering test does not exist yet.
 
@@ -52,8 +54,9 @@ means the covering test does not exist yet.
        block as an empty marker, so every unit still sees all C blocks.
      - Ingress unit test (abort mid-block), top tests ``abort_before_stream``,
        ``abort_mid_block``, ``abort_mid_prefill`` and ``abort_mid_decode``,
-       each followed by a clean job checked byte for byte. An abort during
-       write-back has no test yet.
+       each followed by a clean job checked byte for byte, and
+       ``abort_mid_writeback`` followed by a clean job on the same HARQ base.
+       HARQ unit test ``abort_during_writeback``.
    * - DR-5
      - Tags A, B, A, B. A late beat of a timed-out job is taken by the next job
        with the same tag.
@@ -157,3 +160,58 @@ means the covering test does not exist yet.
      - Validation rejects C > 1 unless TBS + 24 is a multiple of 8C, with its
        own status code (BAD_SEG_ALIGN).
      - seg and jobq unit tests, top test ``reject``
+   * - R3-1
+     - Qm 4 with E = 4L (row distance zero), Zc 384. Every row waits for the
+       row before it and the 16-LLR beat room refuses two beats in ten, so
+       rate recovery runs at 12.8 LLRs per cycle.
+     - major
+     - The beat room of each row is its own share of a beat, ceil(16/Qm).
+     - rr unit test, distance-zero cases at Zc 384 (fail below 15 LLRs per
+       cycle)
+   * - R3-2
+     - A row-distance table indexed by (x - y) mod Qm. With Qm 4 and
+       E = 2L - 4, d(1,3) is 2 but d(3,1) is 25,286, so one of the two checks
+       is lost and a position with prior +100 takes +100 and -100 in the wrong
+       order (100 instead of 27).
+     - critical
+     - Distances are kept per signed row difference. The unit notes had the
+       wrong rule and were corrected.
+     - rr unit test, the failing case itself
+   * - R3-3
+     - Two tied rows in a buffer shorter than the reorder window. The pair a
+       whole lap apart was left unchecked.
+     - major
+     - A tie counts as distance L and is checked like any other pair.
+     - rr unit test, limited-buffer cases at Zc 3, window assertion
+   * - R3-4
+     - CRC early termination with a NO_DATA block, or an abort while the rows
+       wait at the snapshot interlock. The rows wait for a check verdict that
+       never comes and the engine hangs.
+     - critical
+     - A NO_DATA block never takes the interlock, and an abort releases it at
+       once, so every wait ends.
+     - Engine unit test, NO_DATA case with CRC early termination and an abort
+       at the interlock
+   * - R3-5
+     - A CRC pass on iteration i arrives after iteration i+1 has already
+       changed the posterior, so the syndrome flag and the hard bits come from
+       the wrong iteration.
+     - major
+     - The snapshot holds every column of the iteration, and a pass restores it
+       into the posterior before the check pass and the readout.
+     - Engine unit test, CRC stops at the last, second-to-last and a converged
+       iteration
+   * - R3-6
+     - Zc 64 with header read-ahead and short priors. Each header holds one of
+       the 32 read slots for a round trip, so the R channel is busy on 87 % of
+       cycles with 24-column priors, under the 90 % asked of it.
+     - minor
+     - None in wz_harq. The limit is stated in the unit notes.
+     - HARQ unit test ``stream_zc64_24`` (listed as a known failure)
+   * - R3-7
+     - The prefill notes allowed only 31 reads outstanding where 32 are
+       required.
+     - minor
+     - The tracking FIFO has 33 entries and reads are capped at 32.
+     - HARQ unit tests ``two_blocks``, ``stream_zc384`` and ``stream_zc64``
+       (exactly 32 outstanding)

@@ -61,9 +61,11 @@ The bus ports are packed structs (``axi_sys_req_t``, ``axi_sys_rsp_t``,
 ``axi_harq_req_t``, ``axi_harq_rsp_t``, ``apb_req_t``, ``apb_rsp_t``,
 ``llr_req_t``, ``llr_rsp_t``) defined in ``wz_pkg`` and passed to ``wz_top`` as
 type parameters. The top has one configuration parameter of type ``wz_cfg_t``.
-Only its ``lanes`` field may differ from ``WZ_CFG_DEFAULT``, and only to place a
-reduced engine in layout. With fewer lanes the largest lifting size is the lane
-count.
+Two of its fields may differ from ``WZ_CFG_DEFAULT``. The ``lanes`` field may
+be reduced only to place a reduced engine in layout, and with fewer lanes the
+largest lifting size is the lane count. The ``engines`` field may be 1, which
+gives the same results at a lower throughput. Every other field keeps its
+default.
 
 AXI usage
 ~~~~~~~~~
@@ -686,7 +688,7 @@ P_n[(l + s) mod Zc] with s = V_mn mod Zc, where V_mn is the shift of TS 38.212
 table 5.3.2-2 (BG1) or 5.3.2-3 (BG2) for set i_LS. For each edge and lane:
 
 * Q = P - R_old, an 11-bit signed value (no saturation is needed).
-* The magnitude |Q| saturated to 63 is the edge's input to the check node.
+* The magnitude of Q saturated to 63 is the edge's input to the check node.
 * min1 is the smallest input magnitude of the row's edges, min2 the second
   smallest (equal to min1 when two edges share it). The sign of each edge is
   1 when Q < 0. S is the XOR of all edge signs.
