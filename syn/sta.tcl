@@ -11,6 +11,11 @@ read_verilog $out/netlist.v
 link_design $unit
 read_sdc $out/constraints.sdc
 
+# Recovery and removal checks are left to layout. Before placement the
+# synchronized reset is one unbuffered net to every flop, so its slack says
+# nothing about the design.
+sta::set_recovery_removal_checks_enabled 0
+
 set report [open $out/timing.txt w]
 puts $report "unit $unit"
 puts $report "clock_period [get_property [get_clocks core_clock] period]"
