@@ -4,9 +4,10 @@ import pathlib
 import re
 import sys
 
-# A boxed unit was timed on its own with the SDC's port delays, so at the top
-# its inputs must arrive by the input delay and its outputs are valid after
-# the period less the output delay. Both become arcs of the box's cell.
+# A boxed unit was timed on its own with the SDC's port delays. Its port
+# slacks from that run give, per bus, how late an input may arrive and when
+# an output is valid, and these become the arcs of the box's cell. A bus with
+# no timed path gets no arc.
 
 
 def sdc_budget(path):
@@ -16,8 +17,24 @@ def sdc_budget(path):
     output_delay = re.search(r"set_output_delay -max \[expr \{\$clk_period \* ([0-9.]+)\}\]", text)
     if not (period and input_delay and output_delay):
         sys.exit(f"box_model: cannot read the period and port delays from {path}")
+    uncertainty = re.search(r"set_clock_uncertainty -setup ([0-9.]+)", text)
+    if not uncertainty:
+        sys.exit(f"box_model: cannot read the setup uncertainty from {path}")
     period = float(period.group(1))
-    return period, period * float(input_delay.group(1)), period * float(output_delay.group(1))
+    return (period, period * float(input_delay.group(1)), period * float(output_delay.group(1)),
+            float(uncertainty.group(1)))
+
+
+def port_slacks(path):
+    slacks = {}
+    for line in path.read_text().split("\n"):
+        if not line.strip():
+            continue
+        fields = line.split()
+        if len(fields) != 3 or fields[1] not in ("input", "output"):
+            sys.exit(f"box_model: cannot parse '{line}' in {path}")
+        slacks[fields[0]] = None if fields[2] == "none" else float(fields[2])
+    return slacks
 
 
 def module_ports(netlist, name):
@@ -43,20 +60,22 @@ def main():
     parser.add_argument("netlist", type=pathlib.Path)
     parser.add_argument("module")
     parser.add_argument("--sdc", type=pathlib.Path, required=True)
+    parser.add_argument("--port-slack", type=pathlib.Path, required=True)
     parser.add_argument("--liberty", type=pathlib.Path, required=True)
     parser.add_argument("--verilog", type=pathlib.Path, required=True)
     parser.add_argument("--clock", default="clk_i")
     parser.add_argument("--reset", default="rst_ni")
     args = parser.parse_args()
 
-    period, input_delay, output_delay = sdc_budget(args.sdc)
+    period, input_delay, output_delay, uncertainty = sdc_budget(args.sdc)
+    slacks = port_slacks(args.port_slack)
     ports = module_ports(args.netlist, args.module)
     names = {name for _, _, name in ports}
     if args.clock not in names:
         sys.exit(f"box_model: {args.module} has no clock port {args.clock}")
-
-    setup_ns = (period - input_delay) / 1000.0
-    output_ns = (period - output_delay) / 1000.0
+    missing = names - set(slacks)
+    if missing:
+        sys.exit(f"box_model: no slack for {' '.join(sorted(missing))}")
     widths = sorted({bits for _, bits, _ in ports if bits > 1})
     liberty = [
         f"library ({args.module}_box) {{",
@@ -96,7 +115,10 @@ def main():
             liberty += ["      direction : input;", "      clock : true;", "      capacitance : 0.005;"]
         elif name == args.reset:
             liberty += ["      direction : input;", "      capacitance : 0.005;"]
+        elif slacks[name] is None:
+            liberty += [f"      direction : {direction};", "      capacitance : 0.005;"]
         elif direction == "input":
+            setup_ns = (period - uncertainty - input_delay - slacks[name]) / 1000.0
             liberty += [
                 "      direction : input;",
                 "      capacitance : 0.005;",
@@ -108,6 +130,7 @@ def main():
                 "      }",
             ]
         else:
+            output_ns = (period - uncertainty - output_delay - slacks[name]) / 1000.0
             liberty += [
                 "      direction : output;",
                 "      max_capacitance : 0.500;",

@@ -51,6 +51,29 @@ foreach path $through {
 puts $report "end"
 close $report
 
+# PORT SLACK PER BUS
+# The boxed engine is timed at the top from these figures.
+set buses [dict create]
+foreach port [get_ports *] {
+  regsub {\[[0-9]+\]$} [get_full_name $port] {} bus
+  dict lappend buses $bus $port
+}
+set port_file [open $out/port_slack.txt w]
+dict for {bus ports} $buses {
+  set direction [get_property [lindex $ports 0] direction]
+  if {$direction eq "input"} {
+    set found [find_timing_paths -from $ports -group_path_count 1 -endpoint_path_count 1]
+  } else {
+    set found [find_timing_paths -to $ports -group_path_count 1 -endpoint_path_count 1]
+  }
+  if {[llength $found] == 0} {
+    puts $port_file "$bus $direction none"
+  } else {
+    puts $port_file "$bus $direction [format %.1f [get_property [lindex $found 0] slack]]"
+  }
+}
+close $port_file
+
 report_checks -path_delay max -group_path_count 3 -fields {fanout cap slew} -digits 1 \
   > $out/worst_paths.txt
 report_checks -from $data_inputs -to [all_outputs] -unconstrained -digits 1 \

@@ -31,6 +31,7 @@ for unit in "${units[@]}"; do
       sed -e 's/\bclk_i\b/clk/g' -e 's/\brst_ni\b/rst_n/g' syn/constraints.sdc > "$out/constraints.sdc"
     fi
     python3 syn/box_model.py "$build/wz_engine/netlist.v" wz_engine --sdc syn/constraints.sdc \
+      --port-slack "$build/wz_engine/port_slack.txt" \
       --liberty "$out/engine_models.lib" --verilog "$out/engine_box.v" ||
       { echo "$unit: no engine box (synthesize wz_engine first)"; status=1; continue; }
   else
