@@ -491,6 +491,19 @@ def case_rejected_silent(seed):
     return sc
 
 
+def case_rejected_then_silent(seed):
+    sc = Scenario("rejected_then_silent", seed, timeout=40, max_gap=0, stall_pct=0)
+    a = sc.job(e0=32, c=1)
+    sc.job(e0=50, c=2, status=ST_BAD_TBS)
+    sc.job(e0=45, e1=46, n_e0=1, c=2)
+    sc.stream(a)
+    # The first pause closes the rejected job, so the second one times out
+    # the silent job behind it.
+    sc.time_out()
+    sc.time_out()
+    return sc
+
+
 def case_backpressure(seed):
     sc = Scenario("backpressure", seed, timeout=8, max_gap=0, stall_pct=20)
     a = sc.job(e0=400, e1=401, n_e0=1, c=2)
@@ -600,6 +613,7 @@ def case_random(seed):
 
 CASES = [case_back_to_back, case_g_not_multiple, case_saturation, case_early_tlast, case_overrun,
          case_foreign_tag, case_late_beats, case_lost_streams, case_timeout, case_rejected_silent,
+         case_rejected_then_silent,
          case_backpressure, case_abort, case_dtx, case_rejected, case_wait_validation, case_recycle,
          case_throughput]
 
