@@ -1035,30 +1035,36 @@ Result
 ~~~~~~
 
 With ``make fxp`` at 2,000 blocks per point the model is within the 0.3 dB
-target of the normalized reference in every configuration. The sweeps of the default and
-offset options had not finished when these figures were recorded. Their
-pilots put them at about 0.66, -1.89 and 0.59 dB, close to an earlier full
-run against the default alone (0.65, -1.85 and 0.64 dB), in which the model
-needed about 0.9 dB less SNR.
+target of the best reference, the normalized decoder, in every configuration.
+The default and offset options decode every block identically and need about
+0.9 dB more SNR than the model.
 
 .. list-table::
    :header-rows: 1
 
    * - Configuration
      - Model Es/N0 (dB)
-     - Normalized min-sum Es/N0 (dB)
-     - Loss (dB)
+     - Default (dB)
+     - Normalized (dB)
+     - Offset (dB)
+     - Loss to the best (dB)
    * - ``bg1_r13``
      - -0.26
+     - 0.65
      - -0.34
+     - 0.65
      - 0.08
    * - ``bg2_r15``
      - -2.75
+     - -1.86
      - -2.77
+     - -1.86
      - 0.02
    * - ``bg1_rv0_rv2``
      - -0.27
+     - 0.64
      - -0.36
+     - 0.64
      - 0.08
 
 The points of every curve are listed in ``build/fxp/result.txt``, or in

@@ -34,15 +34,18 @@ ASAP7 reference flow), two AXI4 masters and APB4 registers.
   descriptor in ring order.
 - Both base graphs, every lifting size up to 384, Qm 1 to 8, 1 to 4 layers,
   RV0 to RV3, limited-buffer rate matching, CRC24A, CRC16 or no CRC.
-- Gold-sequence descrambling at 16 LLRs per cycle, stream policing (early
-  TLAST, overrun, foreign tags, lost streams, inactivity timeout), saturation
-  counts and a DTX metric per code block.
-- Rate recovery in stream order with saturating accumulation, so repetition
-  gives the same result as the reference model bit for bit.
+- Gold-sequence descrambling at 16 LLRs per cycle behind a registered
+  TREADY, stream policing (early TLAST, overrun, foreign tags, lost streams,
+  inactivity timeout), saturation counts and a DTX metric per code block.
+- Rate recovery at 16 LLRs per cycle in stream order with saturating
+  accumulation, repetition included, so every Qm gives the reference model's
+  result bit for bit.
 - HARQ soft combining with header and per-line CRC-32 integrity checks, flush
-  and combine modes, and write-back of only the touched lines.
-- Two decoder engines with 1 to 32 iterations, early termination by syndrome
-  or by code-block CRC, and a per-job min-sum offset.
+  and combine modes, header reads ahead of line reads, and write-back of only
+  the touched lines.
+- Two decoder engines (one in the reduced configuration) with 1 to 32
+  iterations, early termination by syndrome or by code-block CRC checked while
+  the next iteration runs, and a per-job min-sum offset.
 - Reorder buffer across the two engines, transport-block CRC check, hard-bit
   output, a 16-byte report per code block and a 32-byte completion record.
 
@@ -59,7 +62,8 @@ The interface is specified in `doc/interface.rst`, the register header is
 | `dv/unit/` | Unit testbenches |
 | `dv/mutants/` | Mutant table (deliberate test bugs) |
 | `doc/` | Specification, architecture, unit notes, design review, verification |
-| `syn/` | Elaboration check, synthesis and layout configuration |
+| `syn/` | Elaboration check, synthesis and timing scripts, layout configuration and constraints |
+| `dv/gl/`, `dv/macros/` | Gate-level checks and the simulation models of the ASAP7 RAM macros |
 | `include/` | C register header |
 
 ## Running
