@@ -5,7 +5,8 @@ The plan was reviewed against the requirements before design work, by
 reviewers who worked concrete cases through it. A second review of the plan
 added cases R2-1 to R2-5. The later redesign of rate recovery with
 repetition, CRC early termination and HARQ prefill was reviewed the same way
-from its unit notes, which added R3-1 to R3-7. Each row gives the failing case, its severity, the
+from its unit notes, which added R3-1 to R3-7. Rows S-1 to S-5 are faults
+that synthesis and layout found later. Each row gives the failing case, its severity, the
 fix now in the design, and the test or run that covers it. "Not yet written"
 means the covering test does not exist yet.
 
@@ -215,3 +216,38 @@ means the covering test does not exist yet.
      - The tracking FIFO has 33 entries and reads are capped at 32.
      - HARQ unit tests ``two_blocks``, ``stream_zc384`` and ``stream_zc64``
        (exactly 32 outstanding)
+   * - S-1
+     - TREADY was decoded from TUSER in the same cycle, a combinational path
+       from an input port to an output port of the block.
+     - minor
+     - A two-beat input slice drives TREADY from its own register at 16 LLRs
+       per cycle.
+     - Ingress unit test (rate with TVALID held high), port-path check of
+       ``make synth``
+   * - S-2
+     - PREADY and PRDATA were decoded from PSEL, PENABLE and PWRITE in the same
+       cycle.
+     - minor
+     - Both are registered in the setup phase.
+     - jobq unit test, port-path check of ``make synth``
+   * - S-3
+     - The CRC polynomial select sat inside the 128-bit XOR network of the
+       engine's CRC and failed timing by 851 ps at the slow corner.
+     - major
+     - Each polynomial has its own balanced XOR trees and the select picks the
+       result.
+     - ``make synth``, crc and engine unit tests
+   * - S-4
+     - A per-lane dynamic bank index on the finished check-node records made
+       elaboration grow with the cube of the lane count, so the 384-lane
+       engine never elaborated.
+     - major
+     - Records are written and read as whole rows.
+     - ``make elab`` at 384 lanes
+   * - S-5
+     - A unit's reset release was a false path in layout, so recovery and
+       removal were never checked.
+     - major
+     - The release is timed from placement on, after the reset net is
+       buffered.
+     - ``make pnr`` (reset paths in the layout report)

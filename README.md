@@ -87,60 +87,62 @@ requirements' figures.
 
 | Result | Target | Measured | Command |
 |---|---|---|---|
-| Slot time, worst of RV0 to RV3 (BG1 Zc 384, C = 141, 8 iterations, ET off, 100-cycle latency) | 172,800 cycles | 172,615 at RV2 (RV0 83,567, RV1 160,971, RV3 108,424) | `make slot` |
-| Fault handling, 2,000 jobs with one injected fault each | 99 % with the model's status within the bound | 2,000 of 2,000 (100 %), no neighbour difference | `make faults` |
-| Fixed-point loss at 10 % BLER against py3gpp's decoder | at most 0.3 dB worse | model ahead of py3gpp by 0.90 dB (BG1 rate 1/3), 0.90 dB (BG2 rate 1/5), 0.91 dB (RV0 plus RV2), 2,000 blocks per point | `make fxp` |
-| Top-level suite (random initial state, back-pressure, errors, resets, aborts) | all pass | 54 of 54 runs pass | `make test-top` |
-| Unit testbenches (seg, jobq, crc, ingress, rr, harq, engine, out) | all pass | all pass (seg 400, jobq 658, crc 603, ingress 20, rr 407, harq 15, engine 90, out 35 checks) | `make test-unit` |
-| Line and branch coverage of `rtl/` (Verilator coverage points) | 90 % | 99.7 % of line points, 98.3 % of branch points, 67 of 70 cover points | `make coverage` |
-| Formal proofs (FIFO, bit packer, divider, buffer ownership) | all proved | 4 proofs hold (3 unbounded; buffer ownership with two engines bounded at depth 20, unbounded with one engine) | `make formal` |
-| Mutants killed | 30, at most two waived | 26 killed, 4 waived as equivalent or unreachable | `make mutants` |
-| Decoder cycles per iteration, BG1 Zc 384, 28 active rows (RV2) | | 290 | `dv/unit/engine/run.sh measure` |
-| Rate recovery, Zc 384 without repetition | 16 LLRs per cycle | 15.98 LLRs per cycle | `dv/unit/rr/run.sh` |
-| Layout of wz_seg alone, ASAP7, 2,604 ps | routed, no DRC, no negative slack | routed with no DRC violation, 11,712 instances, worst setup slack +1,085 ps and worst hold slack +27 ps over the slow and fast corners | `make pnr` |
+| Slot time, worst of RV0 to RV3 (BG1 Zc 384, C = 141, 8 iterations, ET off, 100-cycle latency) | 172,800 cycles | 154,998 at RV2 (RV0 83,553, RV1 149,953, RV3 105,444) | `make slot` |
+| Low-rate slot (BG1 Zc 384, QPSK, rate 0.1, C = 4, E about 3.2 times the buffer, flush) | 172,800 cycles | 23,698 | `make slot` |
+| Fault handling, 2,000 jobs with one injected fault each | 99 % with the model's status within the specified completion bound | 2,000 of 2,000 (100 %), no neighbour difference, closest job at 67 % of its bound | `make faults` |
+| Fixed-point loss at 10 % BLER against the best py3gpp decoder option (normalized min-sum) | at most 0.3 dB worse | 0.08 dB (BG1 rate 1/3), 0.02 dB (BG2 rate 1/5), 0.08 dB (RV0 plus RV2), 2,000 blocks per point | `make fxp` |
+| Top-level suite (random initial state, back-pressure, errors, resets, aborts, one-engine build) | all pass | 69 of 69 runs pass | `make test-top` |
+| Unit testbenches (seg, jobq, crc, ingress, rr, harq, engine, out) | all pass | all pass (seg 400, jobq 658, crc 603, ingress 21, rr 615, harq 23, engine 102, out 35 checks), one listed HARQ rate case | `make test-unit` |
+| Line and branch coverage of `rtl/` (Verilator coverage points) | 90 % | @COVERAGE@ | `make coverage` |
+| Formal proofs (FIFO, bit packer, divider, buffer ownership) | all proved | @FORMAL@ | `make formal` |
+| Mutants killed | 30, at most two waived | @MUTANTS@ | `make mutants` |
+| Decoder cycles per iteration, BG1 Zc 384, RV2 (28 active rows) and all columns | | 259 and 377, the same with CRC early termination | `dv/unit/engine/run.sh measure` |
+| Rate recovery, Zc 384, with and without repetition, Qm 1 to 8 | 16 LLRs per cycle | 15.98 to 16.00 LLRs per cycle | `dv/unit/rr/run.sh` |
+| HARQ prefill, R channel busy from the first header to the last line, 100-cycle latency | 90 % | 98.0 % at Zc 384, 90.8 % at Zc 64 (66-column priors), 87.3 % at Zc 64 with 24-column priors | `dv/unit/harq/run.sh` |
+| Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` | @SYNTH@ | `make synth` |
+| Layout per unit, ASAP7, 2,604 ps, slow and fast corners | routed, no DRC, no negative slack | `wz_crc`: routed, no DRC, 4,497 cells, setup +772 ps and hold +70 ps at WC, +1,303 ps and +42 ps at BC. `wz_seg` (earlier RTL): routed, no DRC, setup +1,085 ps, hold +27 ps | `make pnr` |
+| Gate-level reset release from X (Icarus, `wz_top` at 32 lanes) | every control output known | all 13 outputs known (TREADY, every AXI VALID and READY, PREADY, irq) | `dv/gl/run.sh` |
 
+@SYNTH_TABLE@
 
 ## Known issues
 
 Each line is a missed target, a check not run or a weakness found, with its
 reason.
 
-- `make synth` (the full-size design synthesized and timed) has not been run.
-  Timing at 384 MHz is measured only for `wz_seg` in layout. Paths that unit
-  notes name as likely long (TREADY from TUSER in `wz_ingress`, the row arbiter
-  and byte rotate of `wz_rr`, the 3,840-bit shifter stage and write-back issue
-  chain of the engine, 48-bit address adds in `wz_out`) are untimed.
-- `make pnr` places `wz_seg` alone. No other unit has been laid out, and the
-  synthesized-netlist top-level test and the Icarus start-from-X check have
-  not been run.
-- `make elab` reads the whole design at 64 lanes, because Yosys did not finish
-  the 384-lane engine within 20 minutes. The structure does not depend on the
-  lane count, but the 384-lane netlist is not checked.
-- Slot time meets its bound at RV2 by 185 cycles only.
-- The engine's readout FIFO (24 words of 384 bits) is a flop array above the
-  4,096 bits that the layout flow accepts without a RAM macro, so placing the
-  engine needs it behind the RAM wrapper.
-- Rate recovery with repetition (E above Ncb minus filler) and Qm above 1 runs
-  at about one LLR per cycle, because it applies LLRs in exact stream order.
-- CRC early termination stalls the rows for the CRC check of each iteration
-  (about 80 cycles) instead of overlapping it with the next iteration.
-- HARQ prefill reads the next block's header only after the current block's
-  line reads are issued, so the read channel idles about one latency per
-  combine block.
+- Layout covers `wz_crc` and `wz_seg` only. The last layout of `wz_ingress` (32,149
+  cells) was killed for memory at 16.5 GB in detailed routing, while other
+  jobs shared the machine. `wz_jobq` (49,433 cells) and `wz_out` (64,837
+  cells) are over the 35,000-cell budget of one layout on this machine,
+  because their job-table and request ports alone need thousands of pins.
+  `wz_rr`, `wz_dispatch`, `wz_harq` and the reduced engine were not started.
+  `wz_crc` was placed before the reset release was timed in layout.
+- The gate-level top-level test (`make gl`) fails: Verilator had not finished
+  elaborating the 377,765-cell netlist of `wz_top` at 32 lanes after an hour
+  at 10 GB, so the netlist has not run a model test. The start-from-X reset
+  check passes on that netlist.
+- Synthesis timing is before placement, with the RAM wrappers as black boxes
+  carrying the macro arcs and the engines boxed at the top with arcs from
+  their own port slacks. The 1,472-deep sign RAM has no matching macro and is
+  timed as a register-to-register bound with the same arcs.
+- The HARQ unit case `stream_zc64_24` keeps the R channel busy on 87.3 % of
+  cycles, under 90 %. At Zc 64 each header holds one of the 32 read slots for
+  a round trip, and with 15-column priors the four prefill contexts limit it
+  further (about 73 % by hand calculation, not measured).
+- Rate recovery runs below 16 LLRs per cycle at small lifting sizes when two
+  rows meet at distance 0 or 1 (12.0 at Zc 36 and 10.1 at Zc 15, Qm 2), because
+  the trailing row pops only after the row it waits for. The window between
+  distances 17 and 64 is covered by an assertion and by reasoning, not by any
+  stimulus.
+- Two mutants are waived: M20 is unreachable for accepted jobs (a bounded
+  check of 36 cycles, the unbounded proof did not finish in 40 minutes) and
+  M31 is argued equivalent by reading the code, without an eqy proof.
 - `wz_seg` takes 361 cycles per job and validation is one job at a time, which
   limits very short jobs.
-- Four mutants are waived where two are allowed: M19 and M28 (reset values in
-  the engine readout control) and M31 (TREADY while no beat is presented in
-  the discard state) survive and are argued equivalent without an eqy proof,
-  and M20 is unreachable for accepted jobs. The reasons are in
-  `dv/mutants/waivers.tsv`.
-- Top-level tests do not yet reach a HARQ write error, a DTX combine block, a
-  full reorder buffer, an abort during HARQ write-back, or an abort of a
-  rejected job. The one-engine configuration is built by no testbench.
-- The fault campaign's completion bound (500 cycles per iteration plus a
-  4,000-cycle drain) is a chosen constant, not one derived from the
-  specification.
-- The fixed-point comparison uses py3gpp's default layered min-sum, which has
-  no scaling or offset, so the margin overstates the loss against a tuned
-  floating-point decoder.
-
+- The engine keeps its four banks of finished check-node records in flops
+  (4 x 6,912 bits at 384 lanes). They are a register bank read whole, not an
+  inferred memory, but they are above the 4,096 bits that the layout flow
+  accepts for one array and will need attention when the full engine is
+  placed.
+- The one-engine build waives Verilator's WIDTHTRUNC warnings in `wz_dispatch`,
+  because `make lint` checks only the default configuration.
