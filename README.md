@@ -77,8 +77,10 @@ make ci
 which runs `make lint`, `make elab`, `make test`, `make formal`,
 `make coverage` and `make mutants`, about 21 minutes on eight cores. It needs Verilator 5.052,
 slang, Yosys with `read_slang`, Python 3 with NumPy, SciPy and py3gpp 0.6.0
-(`.ci/run` installs the Python packages). Other targets: `make slot`,
-`make faults`, `make fxp` and `make pnr`.
+(`.ci/run` installs the Python packages). `make elab` reads the whole design
+at full size. Other targets: `make slot`, `make faults`, `make fxp`,
+`make synth` (about an hour), `make pnr` and `make gl`, which need the
+OpenROAD flow in `$FLOW_HOME` and OpenSTA.
 
 ## Measured results
 
@@ -93,17 +95,32 @@ requirements' figures.
 | Fixed-point loss at 10 % BLER against the best py3gpp decoder option (normalized min-sum) | at most 0.3 dB worse | 0.08 dB (BG1 rate 1/3), 0.02 dB (BG2 rate 1/5), 0.08 dB (RV0 plus RV2), 2,000 blocks per point | `make fxp` |
 | Top-level suite (random initial state, back-pressure, errors, resets, aborts, one-engine build) | all pass | 69 of 69 runs pass | `make test-top` |
 | Unit testbenches (seg, jobq, crc, ingress, rr, harq, engine, out) | all pass | all pass (seg 400, jobq 658, crc 603, ingress 21, rr 615, harq 23, engine 102, out 35 checks), one listed HARQ rate case | `make test-unit` |
-| Line and branch coverage of `rtl/` (Verilator coverage points) | 90 % | @COVERAGE@ | `make coverage` |
-| Formal proofs (FIFO, bit packer, divider, buffer ownership) | all proved | @FORMAL@ | `make formal` |
-| Mutants killed | 30, at most two waived | @MUTANTS@ | `make mutants` |
+| Line and branch coverage of `rtl/` (Verilator coverage points) | 90 % | 98.6 % of line points, 98.5 % of branch points, 70 of 70 cover points | `make coverage` |
+| Formal proofs (FIFO, bit packer, divider, buffer ownership) | all proved | 4 proofs hold (3 unbounded; buffer ownership with two engines bounded at depth 20, unbounded with one engine) | `make formal` |
+| Mutants killed | 30, at most two waived | 28 killed, 2 waived (M20 unreachable, M31 equivalent) | `make mutants` |
 | Decoder cycles per iteration, BG1 Zc 384, RV2 (28 active rows) and all columns | | 259 and 377, the same with CRC early termination | `dv/unit/engine/run.sh measure` |
 | Rate recovery, Zc 384, with and without repetition, Qm 1 to 8 | 16 LLRs per cycle | 15.98 to 16.00 LLRs per cycle | `dv/unit/rr/run.sh` |
 | HARQ prefill, R channel busy from the first header to the last line, 100-cycle latency | 90 % | 98.0 % at Zc 384, 90.8 % at Zc 64 (66-column priors), 87.3 % at Zc 64 with 24-column priors | `dv/unit/harq/run.sh` |
-| Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` | @SYNTH@ | `make synth` |
+| Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` | every unit meets, worst +250 ps (`wz_rr`), no input-to-output path at `wz_top`; per unit below | `make synth` |
 | Layout per unit, ASAP7, 2,604 ps, slow and fast corners | routed, no DRC, no negative slack | `wz_crc`: routed, no DRC, 4,497 cells, setup +772 ps and hold +70 ps at WC, +1,303 ps and +42 ps at BC. `wz_seg` (earlier RTL): routed, no DRC, setup +1,085 ps, hold +27 ps | `make pnr` |
 | Gate-level reset release from X (Icarus, `wz_top` at 32 lanes) | every control output known | all 13 outputs known (TREADY, every AXI VALID and READY, PREADY, irq) | `dv/gl/run.sh` |
 
-@SYNTH_TABLE@
+Synthesis and timing per unit from `make synth` (Yosys and OpenSTA, ASAP7
+RVT slow corner, 2,604 ps, before placement, RAM wrappers as black boxes with
+the macro arcs). Each unit is synthesized on its own at full size. The top row
+has both engines boxed with the arcs of their own port slacks.
+
+| Unit | Cells | Worst setup slack | Worst path |
+|---|---|---|---|
+| `wz_engine` (384 lanes) | 605,219 | +550.9 ps | `wr_bank_q` to the column rotation register |
+| `wz_top` (engines boxed) | 438,584 | +531.5 ps | `m_axi_sys` B response to the done counter |
+| `wz_dispatch` | 134,341 | +688.4 ps | engine read valid to write-back read ready |
+| `wz_rr` | 92,853 | +250.0 ps | row queue count to `beat_ready_o` |
+| `wz_harq` | 66,529 | +981.4 ps | job table to the same-base wait |
+| `wz_out` | 63,908 | +725.9 ps | registers to completion start |
+| `wz_jobq` | 49,433 | +680.2 ps | completion done to the done counter |
+| `wz_ingress` | 32,976 | +908.4 ps | DTX threshold register to its product |
+| `wz_seg` | 9,791 | +1,086.6 ps | request to the B register |
 
 ## Known issues
 
