@@ -884,6 +884,13 @@ finished inside its allowance alone. The closest job used 67 % of its bound
 tail beyond the allowance was 127 cycles, on a DESC_ERR job. The model shows no
 neighbour difference.
 
+The same run on the design as it now stands (``JOBS=2``) ends with
+``1999 passed, 1 failed`` (99.95 %), still above the 99 % target. The miss is
+job 4 of batch 43 (seed 1043), a ``foreign_tag`` fault of the ``tail``
+variant. Its status and bytes match the model, but its completion came 2,207
+cycles after its input against a bound of 1,789. The cause has not been
+found. The table below is from the earlier run.
+
 .. list-table::
    :header-rows: 1
 

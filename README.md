@@ -91,7 +91,7 @@ requirements' figures.
 |---|---|---|---|
 | Slot time, worst of RV0 to RV3 (BG1 Zc 384, C = 141, 8 iterations, ET off, 100-cycle latency) | 172,800 cycles | 154,998 at RV2 (RV0 83,553, RV1 149,953, RV3 105,444) | `make slot` |
 | Low-rate slot (BG1 Zc 384, QPSK, rate 0.1, C = 4, E about 3.2 times the buffer, flush) | 172,800 cycles | 23,698 | `make slot` |
-| Fault handling, 2,000 jobs with one injected fault each | 99 % with the model's status within the specified completion bound | 2,000 of 2,000 (100 %), no neighbour difference, closest job at 67 % of its bound | `make faults` |
+| Fault handling, 2,000 jobs with one injected fault each | 99 % with the model's status within the specified completion bound | 1,999 of 2,000 (99.95 %), no neighbour difference; the miss is listed below | `make faults` |
 | Fixed-point loss at 10 % BLER against the best py3gpp decoder option (normalized min-sum) | at most 0.3 dB worse | 0.08 dB (BG1 rate 1/3), 0.02 dB (BG2 rate 1/5), 0.08 dB (RV0 plus RV2), 2,000 blocks per point | `make fxp` |
 | Top-level suite (random initial state, back-pressure, errors, resets, aborts, one-engine build) | all pass | 69 of 69 runs pass | `make test-top` |
 | Unit testbenches (seg, jobq, crc, ingress, rr, harq, engine, out) | all pass | all pass (seg 400, jobq 658, crc 603, ingress 21, rr 615, harq 23, engine 102, out 35 checks), one listed HARQ rate case | `make test-unit` |
@@ -134,6 +134,12 @@ reason.
   because their job-table and request ports alone need thousands of pins.
   `wz_rr`, `wz_dispatch`, `wz_harq` and the reduced engine were not started.
   `wz_crc` was placed before the reset release was timed in layout.
+- `make faults` misses one job of 2,000 (batch 43, seed 1043, job 4, a
+  foreign-tag fault at the end of the job's stream). Its status and bytes
+  match the model, but it completes 2,207 cycles after its input against its
+  bound of 1,789. The cause has not been found. The same campaign passed
+  2,000 of 2,000 before the registered TREADY, the rate-recovery and engine
+  changes were merged, so one of those is the likely cause.
 - The gate-level top-level test (`make gl`) fails: Verilator had not finished
   elaborating the 377,765-cell netlist of `wz_top` at 32 lanes after an hour
   at 10 GB, so the netlist has not run a model test. The start-from-X reset
