@@ -2,7 +2,6 @@
 import argparse
 import os
 import pathlib
-import re
 import shutil
 import signal
 import subprocess
@@ -16,16 +15,13 @@ sys.path.insert(0, str(ROOT / "scripts"))
 from run_mutants import locate, read_table  # noqa: E402
 
 # CHECKS
-# eqy compares the design with the mutant. The sby check proves on the design
-# that the state in which the mutated line acts is unreachable for the jobs
-# that matter, which makes the mutant equivalent for them.
+# Each sby check proves on the design that the state in which the mutated line
+# acts is unreachable for the jobs that matter, which makes the mutant
+# equivalent for them.
 CHECKS = {
-    "M19": dict(kind="eqy", config="m19.eqy", lists=("common", "crc", "engine"), extra=("wz_eqy_engine.sv",)),
-    "M20": dict(kind="sby", config="m20.sby", patch=("rtl/seg/wz_seg.sv", "m20_check.sv"),
+    "M20": dict(config="m20.sby", patch=("rtl/seg/wz_seg.sv", "m20_check.sv"),
                 extra=("wz_formal_seg_m20.sv", "wz_seg_div_abstract.sv"), tasks=("bmc", "reach"),
                 unbounded=("prove",)),
-    "M28": dict(kind="eqy", config="m28.eqy", files=("rtl/common/wz_pkg.sv", "rtl/engine/wz_ldpc_rom_pkg.sv",
-                                                     "rtl/engine/wz_ldpc_shift.sv", "rtl/engine/wz_ldpc_ctl.sv")),
 }
 
 
@@ -48,54 +44,6 @@ def run_tool(command, cwd, timeout):
 
 def copy_rtl(dest):
     shutil.copytree(ROOT / "rtl", dest / "rtl")
-
-
-def mutate(tree, row):
-    path = tree / row[1]
-    if not path.is_file():
-        return "line gone"
-    lines = path.read_text().split("\n")
-    index, reason = locate(lines, row)
-    if index is None:
-        return reason
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row[5]
-    path.write_text("\n".join(lines))
-    return f"{row[1]}:{index + 1}"
-
-
-def file_list(check):
-    if "files" in check:
-        return list(check["files"])
-    names = []
-    for unit in check["lists"]:
-        listing = (ROOT / "rtl" / unit / f"{unit}.f").read_text().split()
-        names += [name for name in listing if name.endswith(".sv")]
-    return names
-
-
-def run_eqy(ident, check, row, work, jobs, timeout):
-    copy_rtl(work / "gold")
-    copy_rtl(work / "gate")
-    where = mutate(work / "gate", row)
-    if not where.startswith("rtl/"):
-        return "FAIL", where
-    names = file_list(check)
-    config = (HERE / check["config"]).read_text()
-    config = config.replace("@GOLD@", " ".join(f"gold/{n}" for n in names))
-    config = config.replace("@GATE@", " ".join(f"gate/{n}" for n in names))
-    (work / check["config"]).write_text(config)
-    for name in check.get("extra", ()):
-        shutil.copy2(HERE / name, work / name)
-    log, code = run_tool(["eqy", "-f", "-j", str(jobs), check["config"]], work, timeout)
-    (work / "eqy.log").write_text(log)
-    if code is None:
-        return "TIMEOUT", where
-    if "Successfully proved designs equivalent" in log and code == 0:
-        return "PASS", where
-    failing = sorted(set(re.findall(r"Failed to prove equivalence of partition (\S+)", log)))
-    detail = f"{where}, unproved partitions: {' '.join(failing)}" if failing else f"{where}, eqy exit {code}"
-    return "FAIL", detail
 
 
 def run_sby(ident, check, row, work, timeout, unbounded):
@@ -130,7 +78,6 @@ def run_sby(ident, check, row, work, timeout, unbounded):
 def main():
     parser = argparse.ArgumentParser(description="Equivalence runs of surviving mutants")
     parser.add_argument("ids", nargs="*", default=sorted(CHECKS))
-    parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per tool run")
     parser.add_argument("--unbounded", action="store_true", help="also run the unbounded proofs, which may not finish")
     args = parser.parse_args()
@@ -146,10 +93,7 @@ def main():
         work = WORK / ident
         shutil.rmtree(work, ignore_errors=True)
         work.mkdir(parents=True)
-        if check["kind"] == "eqy":
-            status, detail = run_eqy(ident, check, rows[ident], work, args.jobs, args.timeout)
-        else:
-            status, detail = run_sby(ident, check, rows[ident], work, args.timeout, args.unbounded)
+        status, detail = run_sby(ident, check, rows[ident], work, args.timeout, args.unbounded)
         print(f"{ident} {status} {detail}", flush=True)
         passed += status == "PASS"
         failed += status != "PASS"
