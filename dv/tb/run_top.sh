@@ -20,12 +20,8 @@ for argument in "$@"; do
   [[ "$argument" == +engines=* ]] && engines=${argument#+engines=}
 done
 obj=$base/obj
-variant_flags=()
 if [[ "$engines" != 2 ]]; then
   obj=$base/obj_engines$engines
-  # wz_dispatch gives WIDTHTRUNC warnings with one engine, and make lint covers only the
-  # default configuration, so they are waived in this build alone.
-  variant_flags=(-Wno-WIDTHTRUNC)
 fi
 binary=$obj/Vwz_tb
 sim_timeout=${TOP_TIMEOUT:-3600}
@@ -56,7 +52,7 @@ build() {
   echo "building $binary"
   verilator --binary --timing --assert \
     --x-assign unique --x-initial unique \
-    -Wno-SYMRSVDWORD -GENGINES="$engines" "${variant_flags[@]}" "${coverage_flags[@]}" \
+    -Wno-SYMRSVDWORD -GENGINES="$engines" "${coverage_flags[@]}" \
     -j "${JOBS:-$(nproc)}" -Mdir "$obj" -o Vwz_tb \
     -f rtl/wz.f "${sources[@]}" --top-module wz_tb > "$obj.log" 2>&1
   local status=$?

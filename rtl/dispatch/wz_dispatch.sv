@@ -72,8 +72,19 @@ module wz_dispatch
   localparam int unsigned ROB_CNT_W = $clog2(ROB_ENTRIES + 1);
   localparam int unsigned ENG_CNT_W = 4;
   localparam int unsigned ENG_W = (ENGINES > 1) ? $clog2(ENGINES) : 1;
+  localparam int unsigned BUF_SEL_W = $clog2(BUFS);
 
   typedef logic [BUF_IDX_W-1:0] buf_idx_t;
+  typedef logic [BUF_SEL_W-1:0] buf_sel_t;
+
+  // Buffer arrays are indexed at their own width, which is narrower than the
+  // global index with one engine. The range checks at the end cover the
+  // dropped bit.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic buf_sel_t buf_sel(buf_idx_t index);
+    return buf_sel_t'(index);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic active_q;  // keeps every ready low in reset
 
@@ -208,6 +219,7 @@ module wz_dispatch
   // The fill levels of the queues below are not needed.
   wz_blk_alloc_t order_head;
   logic order_valid;
+  logic order_prefilled;
   logic rr_fire;
   logic rr_active_q;
   wz_blk_alloc_t rr_alloc_q;
@@ -230,7 +242,8 @@ module wz_dispatch
   );
 
   assign rr_blk_o = order_head;
-  assign rr_blk_valid_o = order_valid && buf_prefilled_q[order_head.buf_idx] && !rr_active_q;
+  assign order_prefilled = buf_prefilled_q[buf_sel(order_head.buf_idx)];
+  assign rr_blk_valid_o = order_valid && order_prefilled && !rr_active_q;
   assign rr_fire = rr_blk_valid_o && rr_blk_ready_i;
 
   // BLOCK READY TOWARD HARQ AND THE ENGINES
@@ -249,8 +262,8 @@ module wz_dispatch
   always_comb begin
     ready_rec.alloc    = rr_alloc_q;
     ready_rec.info     = rr_done_i;
-    ready_rec.touched  = buf_touched[rr_alloc_q.buf_idx];
-    ready_rec.has_data = buf_has_data[rr_alloc_q.buf_idx];
+    ready_rec.touched  = buf_touched[buf_sel(rr_alloc_q.buf_idx)];
+    ready_rec.has_data = buf_has_data[buf_sel(rr_alloc_q.buf_idx)];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -291,7 +304,7 @@ module wz_dispatch
   // buffers it has started and not yet loaded; its head is the buffer that the
   // engine's column reads address.
   logic [ENGINES-1:0] load_valid;
-  buf_idx_t [ENGINES-1:0] load_buf;
+  buf_sel_t [ENGINES-1:0] load_buf;
 
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
     logic start_fire;
@@ -317,12 +330,12 @@ module wz_dispatch
     );
 
     wz_fifo #(
-        .data_t(buf_idx_t),
+        .data_t(buf_sel_t),
         .DEPTH (2)
     ) u_load_queue (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .in_data_i  (eng_start_o[engine].alloc.buf_idx),
+        .in_data_i  (buf_sel(eng_start_o[engine].alloc.buf_idx)),
         .in_valid_i (start_fire),
         .in_ready_o (load_ready),
         .out_data_o (load_buf[engine]),
@@ -348,10 +361,10 @@ module wz_dispatch
   always_comb begin
     buf_clear = '0;
     if (alloc_fire) begin
-      buf_clear[pick_buf] = 1'b1;
+      buf_clear[buf_sel(pick_buf)] = 1'b1;
     end
     if (pf_done_valid_i && pf_done_ready_o && pf_done_i.clear) begin
-      buf_clear[pf_done_i.buf_idx] = 1'b1;
+      buf_clear[buf_sel(pf_done_i.buf_idx)] = 1'b1;
     end
   end
 
@@ -373,10 +386,10 @@ module wz_dispatch
         end
       end
       if (alloc_fire) begin
-        buf_busy_q[pick_buf] <= 1'b1;
+        buf_busy_q[buf_sel(pick_buf)] <= 1'b1;
       end
       if (pf_done_valid_i && pf_done_ready_o) begin
-        buf_prefilled_q[pf_done_i.buf_idx] <= 1'b1;
+        buf_prefilled_q[buf_sel(pf_done_i.buf_idx)] <= 1'b1;
       end
       for (int unsigned engine = 0; engine < ENGINES; engine++) begin
         if (eng_load_done_i[engine]) begin
@@ -384,7 +397,7 @@ module wz_dispatch
         end
       end
       if (wb_rd_done_valid_i) begin
-        buf_read_back_q[wb_rd_done_i] <= 1'b1;
+        buf_read_back_q[buf_sel(wb_rd_done_i)] <= 1'b1;
       end
     end
   end
@@ -419,7 +432,7 @@ module wz_dispatch
     end
   end
 
-  assign wb_rd_ready_o = active_q && !eng_hit[wb_rd_addr_i.buf_idx];
+  assign wb_rd_ready_o = active_q && !eng_hit[buf_sel(wb_rd_addr_i.buf_idx)];
   assign wb_fire = wb_rd_valid_i && wb_rd_ready_o;
 
   always_comb begin
@@ -432,12 +445,12 @@ module wz_dispatch
       end
     end
     if (rr_sb_rd_valid_i && rr_active_q) begin
-      rd_en[rr_alloc_q.buf_idx][rr_sb_rd_addr_i.bank] = 1'b1;
-      rd_col[rr_alloc_q.buf_idx] = rr_sb_rd_addr_i.col;
+      rd_en[buf_sel(rr_alloc_q.buf_idx)][rr_sb_rd_addr_i.bank] = 1'b1;
+      rd_col[buf_sel(rr_alloc_q.buf_idx)] = rr_sb_rd_addr_i.col;
     end
     if (wb_fire) begin
-      rd_en[wb_rd_addr_i.buf_idx][wb_rd_addr_i.addr.bank] = 1'b1;
-      rd_col[wb_rd_addr_i.buf_idx] = wb_rd_addr_i.addr.col;
+      rd_en[buf_sel(wb_rd_addr_i.buf_idx)][wb_rd_addr_i.addr.bank] = 1'b1;
+      rd_col[buf_sel(wb_rd_addr_i.buf_idx)] = wb_rd_addr_i.addr.col;
     end
   end
 
@@ -489,7 +502,7 @@ module wz_dispatch
   buf_idx_t wb_ret_buf_q;
   logic [BANK_IDX_W-1:0] wb_ret_bank_q;
   logic wb_ret_valid_q;
-  buf_idx_t [ENGINES-1:0] eng_ret_buf_q;
+  buf_sel_t [ENGINES-1:0] eng_ret_buf_q;
   logic [BANK_W-1:0] rr_data_q;
   logic [BANK_W-1:0] wb_data_q;
   logic wb_data_valid_q;
@@ -510,8 +523,8 @@ module wz_dispatch
     rr_ret_bank_q <= rr_sb_rd_addr_i.bank;
     wb_ret_buf_q  <= wb_rd_addr_i.buf_idx;
     wb_ret_bank_q <= wb_rd_addr_i.addr.bank;
-    rr_data_q     <= rd_data[rr_ret_buf_q][rr_ret_bank_q];
-    wb_data_q     <= rd_data[wb_ret_buf_q][wb_ret_bank_q];
+    rr_data_q     <= rd_data[buf_sel(rr_ret_buf_q)][rr_ret_bank_q];
+    wb_data_q     <= rd_data[buf_sel(wb_ret_buf_q)][wb_ret_bank_q];
     for (int unsigned engine = 0; engine < ENGINES; engine++) begin
       eng_ret_buf_q[engine] <= load_buf[engine];
       eng_data_q[engine]    <= rd_data[eng_ret_buf_q[engine]];
@@ -525,12 +538,20 @@ module wz_dispatch
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  logic pick_busy;
+  logic pf_done_busy;
+  logic wb_done_busy;
+
+  assign pick_busy = buf_busy_q[buf_sel(pick_buf)];
+  assign pf_done_busy = buf_busy_q[buf_sel(pf_done_i.buf_idx)];
+  assign wb_done_busy = buf_busy_q[buf_sel(wb_rd_done_i)];
+
   initial begin
     assert (LANES % BANK_LANES == 0 && BANKS <= MAX_BANKS && BUFS <= 2 ** BUF_IDX_W)
     else $fatal(1, "wz_dispatch: lane count or engine count out of range");
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_fire |-> !buf_busy_q[pick_buf])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_fire |-> !pick_busy)
   else $error("wz_dispatch: buffer allocated twice");
   assert property (@(posedge clk_i) disable iff (!rst_ni) rob_count_q <= ROB_CNT_W'(ROB_ENTRIES))
   else $error("wz_dispatch: more than eight reorder entries in use");
@@ -544,12 +565,21 @@ module wz_dispatch
     ))
     else $error("wz_dispatch: buffer released before both readers finished");
   end
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pf_done_valid_i |-> buf_busy_q[pf_done_i.buf_idx])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pf_done_valid_i |-> pf_done_busy)
   else $error("wz_dispatch: prefill done for a free buffer");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   wb_rd_done_valid_i |-> buf_busy_q[wb_rd_done_i])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_rd_done_valid_i |-> wb_done_busy)
   else $error("wz_dispatch: write-back done for a free buffer");
+  if (BUFS < 2 ** BUF_IDX_W) begin : g_index_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     pf_done_valid_i |-> 32'(pf_done_i.buf_idx) < BUFS)
+    else $error("wz_dispatch: prefill done for a buffer beyond the engine count");
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     wb_rd_done_valid_i |-> 32'(wb_rd_done_i) < BUFS)
+    else $error("wz_dispatch: write-back done for a buffer beyond the engine count");
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     wb_rd_valid_i |-> 32'(wb_rd_addr_i.buf_idx) < BUFS)
+    else $error("wz_dispatch: write-back read of a buffer beyond the engine count");
+  end
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rr_sb_rd_valid_i || rr_sb_wr_valid_i |-> rr_active_q)
   else $error("wz_dispatch: rate recovery access without a block");
