@@ -176,13 +176,15 @@ module wz_formal_dispatch
 
   // ENVIRONMENT
   // Every response names a buffer that was handed out for that step, and the
-  // rate-recovery done is held until it is taken.
+  // rate-recovery done is held until it is taken. The index is range checked
+  // first because an out-of-range select reads as a free value in the solver,
+  // which with one engine would let a response name a buffer that does not exist.
   assign rob_release      = rob_release_i && rob_used_q != '0;
   assign rr_done_valid    = rr_busy_q && (rr_done_i || rr_done_hold_q);
   assign pf_done.buf_idx  = pf_done_buf_i;
   assign pf_done.clear    = pf_clear_i;
-  assign pf_done_valid    = pf_done_i && prefill_open_q[pf_done_buf_i];
-  assign wb_rd_done_valid = wb_done_i && wb_open_q[wb_done_buf_i];
+  assign pf_done_valid    = pf_done_i && 32'(pf_done_buf_i) < BUFS && prefill_open_q[pf_done_buf_i];
+  assign wb_rd_done_valid = wb_done_i && 32'(wb_done_buf_i) < BUFS && wb_open_q[wb_done_buf_i];
 
   // ENGINE MODELS
   // An engine holds two started buffers at most and decodes one block at a time.
