@@ -448,11 +448,9 @@ build). We ran it with ``JOBS=3`` from random initial state, and all 69
 passed. Runs that are expected to fail are listed in
 ``dv/tests/cases/known_failures.txt``, which is empty.
 
-The one-engine build needs ``-Wno-WIDTHTRUNC``, because Verilator reports 14
-WIDTHTRUNC warnings in ``wz_dispatch`` for that configuration. ``make lint``
-checks the default configuration only, and the interface specification allows
-only the lane count to differ from it, so the warnings are waived in that
-build alone.
+``wz_dispatch`` indexes its buffer arrays at their own width, so the
+one-engine build uses the default warnings. Assertions in that build check
+that every buffer index it receives is below its buffer count.
 
 Earlier, wider campaigns from the same testbench covered every generator test
 at seeds 2 to 8, seeds 11 to 13 with ``+axi_ready_pct=25``, seeds 14 and 15

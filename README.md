@@ -167,5 +167,3 @@ reason.
   inferred memory, but they are above the 4,096 bits that the layout flow
   accepts for one array and will need attention when the full engine is
   placed.
-- The one-engine build waives Verilator's WIDTHTRUNC warnings in `wz_dispatch`,
-  because `make lint` checks only the default configuration.
