@@ -886,8 +886,18 @@ The same run on the design as it now stands (``JOBS=2``) ends with
 ``1999 passed, 1 failed`` (99.95 %), still above the 99 % target. The miss is
 job 4 of batch 43 (seed 1043), a ``foreign_tag`` fault of the ``tail``
 variant. Its status and bytes match the model, but its completion came 2,207
-cycles after its input against a bound of 1,789. The cause has not been
-found. The table below is from the earlier run.
+cycles after its input against a bound of 1,789. The foreign beat at the head
+of the input buffer waits, as the Stream section of the interface
+specification requires, while any fetched job is not yet validated. Validation
+takes 367 cycles a job, one job at a time, and four more descriptors were
+fetched during the wait, so it lasted 2,199 cycles. The beat that closes job 4
+had already been taken into the two-beat input buffer, and the campaign
+measures the close at that handshake, so the wait falls inside the measured
+time although the bound does not allow for it. Measured from the cycle the
+block took a beat again, job 4 completed in 431 cycles. Before the registered
+TREADY the same wait held the closing beat at the port, so the run passed. We
+left the bound and the campaign's measure unchanged. The table below is from
+the earlier run.
 
 .. list-table::
    :header-rows: 1

@@ -137,9 +137,12 @@ reason.
 - `make faults` misses one job of 2,000 (batch 43, seed 1043, job 4, a
   foreign-tag fault at the end of the job's stream). Its status and bytes
   match the model, but it completes 2,207 cycles after its input against its
-  bound of 1,789. The cause has not been found. The same campaign passed
-  2,000 of 2,000 before the registered TREADY, the rate-recovery and engine
-  changes were merged, so one of those is the likely cause.
+  bound of 1,789. The foreign beat waits at the head of the input buffer while
+  fetched jobs are validated (2,199 cycles here), as the interface
+  specification requires, and the beat that closes job 4 is already inside
+  the two-beat input buffer, so the campaign's close time falls before the
+  wait. The completion bound does not allow for this wait, and the registered
+  TREADY moved the measured close ahead of it.
 - The gate-level top-level test (`make gl`) fails: Verilator had not finished
   elaborating the 377,765-cell netlist of `wz_top` at 32 lanes after an hour
   at 10 GB, so the netlist has not run a model test. The start-from-X reset
