@@ -31,9 +31,17 @@ def tbs_by_zc(bg2, mode):
     return crc_type, table
 
 
-def draw_block(rng, index):
-    """Segmentation of a random job whose blocks go to the engine."""
-    while True:
+def draw_block(rng, index, want=None):
+    """Segmentation of a random job whose blocks go to the engine, of the base
+    graph and lifting size in want if given."""
+    while want is not None:
+        bg2, zc = want
+        mode = ("16", "24a", "24b")[int(rng.integers(3))]
+        crc_type, table = tbs_by_zc(bg2, mode)
+        if zc in table:
+            tbs = int(rng.choice(table[zc]))
+            break
+    while want is None:
         bg2 = int(rng.integers(2))
         mode = ("none", "16", "24a", "24b")[int(rng.integers(4))]
         crc_type, table = tbs_by_zc(bg2, mode)
@@ -60,8 +68,8 @@ def fill_block(rng, bg2, sg, block, qm, rv, e, ncb, soft, amplitude, ebn0_db):
     return rm.recover(llrs, soft, qm, k0, ncb, fs, fe, sg.zc)
 
 
-def make_case(rng, index):
-    bg2, crc_type, tbs, sg = draw_block(rng, index)
+def make_case(rng, index, want=None):
+    bg2, crc_type, tbs, sg = draw_block(rng, index, want)
     tb_bits = np.zeros(tbs, dtype=np.uint8) if rng.random() < 0.1 else rng.integers(0, 2, tbs).astype(np.uint8)
     r = int(rng.integers(sg.c))
     block = tx.code_blocks(tb_bits, crc_type, sg)[r]
@@ -166,10 +174,62 @@ def et_crc_case(rng, index, stop):
         return cfg, soft, has_data, result
 
 
+def overlap_case(rng, bg2, zc):
+    """A random block of the given base graph and lifting size that decodes
+    with a passing code-block CRC."""
+    while True:
+        cfg, soft, has_data, res = make_case(rng, 0, (bg2, zc))
+        if cfg["cb_crc_sel"] != 3 and res.crc_ok and not res.no_data:
+            return cfg, soft, has_data, res
+
+
 FIELDS = ("bg2", "zc", "ils", "kp", "k", "f", "c", "cb_crc_sel", "max_iter", "et_mode", "offset")
 
 
 ET_STOPS = ("last", "before_last", "converged", "never", "no_data")
+
+
+# Block pairs whose second block starts while the first one's readout drains:
+# base graph and Zc of each block, and the hd_o stall at the first block's
+# first hard-bit word. Above Zc 256 the readout is slow enough without a stall.
+OVERLAP_PAIRS = (
+    (0, 384, 0, 176, 0),
+    (0, 384, 1, 104, 0),
+    (0, 320, 1, 120, 0),
+    (0, 176, 1, 120, 60),
+    (0, 104, 1, 208, 60),
+)
+
+
+def write_case(files, index, cfg, soft, has_data, res, extra=()):
+    cases, sb_file, exp_file = files
+    cases.write(" ".join(str(v) for v in [index] + [cfg[f] for f in FIELDS] + list(extra)) + "\n")
+
+    sb_file.write(f"{has_data:017x}\n")
+    for column in vecio.buffer_columns(soft, cfg["zc"]):
+        sb_file.write(vecio.lanes_hex(column) + "\n")
+
+    exp_file.write(f"{res.iterations} {res.syn_ok} {res.crc_ok} {res.no_data}\n")
+    zc = cfg["zc"]
+    for col in range(tables.SYS_COLS):
+        bits = res.hard[col * zc : (col + 1) * zc] if col * zc < cfg["k"] else []
+        exp_file.write(vecio.bits_hex(bits) + "\n")
+
+
+def write_overlap(seed, out):
+    # Own generator, so the single-block vectors of a seed stay as they were.
+    rng = np.random.default_rng([seed, 1])
+    with vecio.open_out(out, "overlap_cases.txt") as cases, vecio.open_out(
+        out, "overlap_sb.txt"
+    ) as sb_file, vecio.open_out(out, "overlap_exp.txt") as exp_file:
+        cases.write("# case " + " ".join(FIELDS) + " stall\n")
+        for pair, (bg2_a, zc_a, bg2_b, zc_b, stall) in enumerate(OVERLAP_PAIRS):
+            for block, (bg2, zc) in enumerate(((bg2_a, zc_a), (bg2_b, zc_b))):
+                cfg, soft, has_data, res = overlap_case(rng, bg2, zc)
+                write_case(
+                    (cases, sb_file, exp_file), 2000 + 2 * pair + block, cfg, soft, has_data, res,
+                    [stall if block == 0 else 0]
+                )
 
 
 def write_vectors(seed, count, out, et_cases=False):
@@ -185,17 +245,8 @@ def write_vectors(seed, count, out, et_cases=False):
                 cfg, soft, has_data, res = make_case(rng, index)
             else:
                 cfg, soft, has_data, res = et_crc_case(rng, index, ET_STOPS[index - count])
-            cases.write(" ".join(str(v) for v in [index] + [cfg[f] for f in FIELDS]) + "\n")
-
-            sb_file.write(f"{has_data:017x}\n")
-            for column in vecio.buffer_columns(soft, cfg["zc"]):
-                sb_file.write(vecio.lanes_hex(column) + "\n")
-
-            exp_file.write(f"{res.iterations} {res.syn_ok} {res.crc_ok} {res.no_data}\n")
+            write_case((cases, sb_file, exp_file), index, cfg, soft, has_data, res)
             zc = cfg["zc"]
-            for col in range(tables.SYS_COLS):
-                bits = res.hard[col * zc : (col + 1) * zc] if col * zc < cfg["k"] else []
-                exp_file.write(vecio.bits_hex(bits) + "\n")
 
             summary["converged"] += res.syn_ok
             summary["passed"] += res.crc_ok if cfg["cb_crc_sel"] != 3 else res.syn_ok
@@ -210,8 +261,13 @@ def main():
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--et-cases", action="store_true", help="add ET CRC blocks that stop late or never")
+    parser.add_argument(
+        "--overlap-cases", action="store_true", help="add block pairs that overlap a readout and the next load"
+    )
     args = parser.parse_args()
     summary = write_vectors(args.seed, args.count, args.out, args.et_cases)
+    if args.overlap_cases:
+        write_overlap(args.seed, args.out)
     print(
         f"{args.count} cases, {summary['passed']} pass, {summary['converged']} syn_ok, "
         f"{summary['no_data']} no_data, {len(summary['zc'])} lifting sizes"

@@ -71,7 +71,7 @@ fi
 
 # VECTORS
 rm -rf "$vectors"
-if ! (cd dv/model && timeout 1800 python3 -m wz_model.gen_engine --seed "$seed" --count "$count" --et-cases \
+if ! (cd dv/model && timeout 1800 python3 -m wz_model.gen_engine --seed "$seed" --count "$count" --et-cases --overlap-cases \
   --out "$vectors") >"$build/gen.log" 2>&1; then
   tally 1 "vector generation (see $build/gen.log)"
   echo "$passed passed, $failed failed"

@@ -171,23 +171,75 @@ module tb_engine;
     end
   end
 
-  assign hd_ready = long_stalls ? hd_ready_long : hd_ready_q;
+  // OVERLAP STALL
+  // In the overlap cases hd_ready stays high except for one stall of
+  // pair_stall cycles at the first hard-bit word of the first block.
+  logic           pair_mode = 1'b0;
+  logic           pair_ready = 1'b1;
+  logic           pair_stalled = 1'b0;
+  int unsigned    pair_stall = 0;
+  int unsigned    pair_left = 0;
+  logic [ROB_W-1:0] pair_rob[2];
+
+  always @(negedge clk) begin
+    if (!pair_mode) begin
+      pair_ready = 1'b1;
+    end else if (pair_left != 0) begin
+      pair_ready = 1'b0;
+      pair_left--;
+    end else if (hd_valid && hd.rob == pair_rob[0] && !pair_stalled && pair_stall != 0) begin
+      pair_ready   = 1'b0;
+      pair_stalled = 1'b1;
+      pair_left    = pair_stall - 1;
+    end else begin
+      pair_ready = 1'b1;
+    end
+  end
+
+  assign hd_ready = pair_mode ? pair_ready : long_stalls ? hd_ready_long : hd_ready_q;
+
+  // Hard bits and results of the two blocks of a pair, told apart by ROB.
+  logic [MAX_LANES-1:0] pair_hd[2][BG1_SYS_COLS];
+  int unsigned pair_hd_count[2];
+  int unsigned pair_hd_errors;
+  int unsigned pair_loads;
+  logic pair_late_load;  // second block loaded before the first one's result
+  wz_eng_result_t pair_res[$];
+
+  always @(posedge clk) begin
+    if (pair_mode && hd_valid && hd_ready) begin
+      if (hd.rob == pair_rob[0] && hd.col < BG1_SYS_COLS && pair_res.size() == 0) begin
+        pair_hd[0][hd.col] <= hd.bits;
+        pair_hd_count[0]   <= pair_hd_count[0] + 1;
+      end else if (hd.rob == pair_rob[1] && hd.col < BG1_SYS_COLS && pair_res.size() == 1) begin
+        pair_hd[1][hd.col] <= hd.bits;
+        pair_hd_count[1]   <= pair_hd_count[1] + 1;
+      end else begin
+        pair_hd_errors <= pair_hd_errors + 1;
+      end
+    end
+    if (pair_mode && res_valid && res_ready) begin
+      pair_res.push_back(res);
+    end
+    if (pair_mode && load_done) begin
+      pair_loads <= pair_loads + 1;
+      if (pair_loads == 1 && pair_res.size() == 0) begin
+        pair_late_load <= 1'b1;
+      end
+    end
+  end
 
   // IDLE OUTPUTS
   // From reset to the first start, and from every result to the next start,
   // the engine holds no block and must not read, load or emit anything.
-  logic        block_open = 1'b0;
+  int unsigned blocks_open = 0;
   int unsigned idle_active = 0;
 
   always @(posedge clk) begin
-    if (!block_open && (hd_valid || res_valid || rd_valid || load_done)) begin
+    if (blocks_open == 0 && (hd_valid || res_valid || rd_valid || load_done)) begin
       idle_active <= idle_active + 1;
     end
-    if (start_valid && start_ready) begin
-      block_open <= 1'b1;
-    end else if (res_valid && res_ready) begin
-      block_open <= 1'b0;
-    end
+    blocks_open <= blocks_open + int'(start_valid && start_ready) - int'(res_valid && res_ready);
   end
 
   // VECTOR FILES
@@ -477,6 +529,226 @@ module tb_engine;
     $fclose(fd_exp);
   endtask
 
+  // OVERLAPPING BLOCKS
+  // The second block of a pair waits at the start port while the first one
+  // decodes, so it starts as the first one's final readout begins and loads
+  // while that readout drains.
+  typedef struct {
+    case_t tc;
+    int index;
+    int stall;
+    int iter;
+    int syn;
+    int crc;
+    int nodata;
+    logic [SB_W-1:0] sb[SB_COLS];
+    logic [MAX_LANES-1:0] hd[BG1_SYS_COLS];
+  } pair_block_t;
+
+  function automatic bit read_pair_block(int fd_c, int fd_s, int fd_e, ref pair_block_t blk);
+    string line;
+    line = next_line(fd_c);
+    if (line == "") return 1'b0;
+    if ($sscanf(
+            line,
+            "%d %d %d %d %d %d %d %d %d %d %d %d %d",
+            blk.index,
+            blk.tc.bg2,
+            blk.tc.zc,
+            blk.tc.ils,
+            blk.tc.kp,
+            blk.tc.k,
+            blk.tc.f,
+            blk.tc.c,
+            blk.tc.crc_sel,
+            blk.tc.max_iter,
+            blk.tc.et_mode,
+            blk.tc.offset,
+            blk.stall
+        ) != 13) begin
+      $display("bad overlap case line: %s", line);
+      return 1'b0;
+    end
+    line = next_line(fd_s);
+    void'($sscanf(line, "%h", blk.tc.has_data));
+    for (int col = 0; col < SB_COLS; col++) begin
+      line = next_line(fd_s);
+      void'($sscanf(line, "%h", blk.sb[col]));
+    end
+    line = next_line(fd_e);
+    if ($sscanf(line, "%d %d %d %d", blk.iter, blk.syn, blk.crc, blk.nodata) != 4) begin
+      $display("bad overlap expectation line: %s", line);
+      return 1'b0;
+    end
+    for (int col = 0; col < BG1_SYS_COLS; col++) begin
+      line = next_line(fd_e);
+      void'($sscanf(line, "%h", blk.hd[col]));
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit check_pair_block(pair_block_t blk, int which, wz_eng_result_t got);
+    int sys_cols;
+    bit ok;
+    sys_cols = (blk.tc.bg2 != 0) ? BG2_SYS_COLS : BG1_SYS_COLS;
+    ok = check(got.rob == pair_rob[which], "results out of order", blk.index);
+    ok &= check(
+        got.iterations == ITER_W'(blk.iter),
+        $sformatf(
+            "iterations %0d, expected %0d", got.iterations, blk.iter
+        ),
+        blk.index
+    );
+    ok &= check(
+        got.syn_ok == blk.syn[0], $sformatf("syn_ok %0d, expected %0d", got.syn_ok, blk.syn),
+        blk.index
+    );
+    ok &= check(
+        got.crc_ok == blk.crc[0], $sformatf("crc_ok %0d, expected %0d", got.crc_ok, blk.crc),
+        blk.index
+    );
+    ok &= check(
+        got.no_data == blk.nodata[0],
+        $sformatf(
+            "no_data %0d, expected %0d", got.no_data, blk.nodata
+        ),
+        blk.index
+    );
+    ok &= check(got.decoded, "block not decoded", blk.index);
+    ok &= check(
+        pair_hd_count[which] == sys_cols,
+        $sformatf(
+            "%0d hard-bit words", pair_hd_count[which]
+        ),
+        blk.index
+    );
+    for (int col = 0; col < sys_cols; col++) begin
+      if (pair_hd[which][col] !== blk.hd[col]) begin
+        ok &= check(1'b0, $sformatf("hard bits of column %0d differ", col), blk.index);
+        break;
+      end
+    end
+    return ok;
+  endfunction
+
+  task automatic run_overlap(string dir);
+    int fd_c;
+    int fd_s;
+    int fd_e;
+    int slot[2];
+    int wait_cycles;
+    bit ok;
+    pair_block_t blk[2];
+
+    fd_c = $fopen({dir, "/overlap_cases.txt"}, "r");
+    fd_s = $fopen({dir, "/overlap_sb.txt"}, "r");
+    fd_e = $fopen({dir, "/overlap_exp.txt"}, "r");
+    if (fd_c == 0 || fd_s == 0 || fd_e == 0) begin
+      $display("cannot open overlap vector files in %s", dir);
+      failed++;
+      return;
+    end
+
+    forever begin
+      if (!read_pair_block(fd_c, fd_s, fd_e, blk[0])) break;
+      if (!read_pair_block(fd_c, fd_s, fd_e, blk[1])) begin
+        $display("overlap case %0d has no second block", blk[0].index);
+        failed++;
+        break;
+      end
+
+      // Slots and ROBs
+      slot[0] = $urandom_range(NUM_SLOTS - 1);
+      slot[1] = (slot[0] + 1 + $urandom_range(NUM_SLOTS - 2)) % NUM_SLOTS;
+      pair_rob[0] = ROB_W'($urandom);
+      pair_rob[1] = pair_rob[0] + ROB_W'(1 + $urandom_range(100));
+      job_table = '0;
+      for (int other = 0; other < NUM_SLOTS; other++) begin
+        job_table[other].abort = 1'b1;
+      end
+      for (int which = 0; which < 2; which++) begin
+        job_table[slot[which]] = make_job(blk[which].tc);
+        job_table[slot[which]].abort = 1'b0;
+      end
+      sb_mem = blk[0].sb;
+      pair_hd_count = '{0, 0};
+      pair_hd_errors = 0;
+      pair_loads = 0;
+      pair_late_load = 1'b0;
+      for (int col = 0; col < BG1_SYS_COLS; col++) begin
+        pair_hd[0][col] = '0;
+        pair_hd[1][col] = '0;
+      end
+      pair_res.delete();
+      pair_stall = blk[0].stall;
+      pair_stalled = 1'b0;
+      pair_mode = 1'b1;
+
+      // First block
+      start = '0;
+      start.alloc.tag.slot = SLOT_W'(slot[0]);
+      start.alloc.rob = pair_rob[0];
+      start.has_data = blk[0].tc.has_data;
+      start.touched = blk[0].tc.has_data;
+      start_valid = 1'b1;
+      do begin
+        @(posedge clk);
+      end while (!start_ready);
+      #1;
+      start_valid = 1'b0;
+
+      // Second block, offered once the first has loaded
+      wait_cycles = 0;
+      while (load_done !== 1'b1 && wait_cycles < CASE_CYCLES) begin
+        @(posedge clk);
+        wait_cycles++;
+      end
+      @(posedge clk);
+      #1;
+      sb_mem = blk[1].sb;
+      start = '0;
+      start.alloc.tag.slot = SLOT_W'(slot[1]);
+      start.alloc.rob = pair_rob[1];
+      start.has_data = blk[1].tc.has_data;
+      start.touched = blk[1].tc.has_data;
+      start_valid = 1'b1;
+      do begin
+        @(posedge clk);
+        wait_cycles++;
+      end while (!start_ready && wait_cycles < CASE_CYCLES);
+      #1;
+      start_valid = 1'b0;
+      start = '0;
+
+      while (pair_res.size() < 2 && wait_cycles < CASE_CYCLES) begin
+        @(posedge clk);
+        wait_cycles++;
+      end
+      repeat (3) @(posedge clk);
+      #1;
+      pair_mode = 1'b0;
+
+      ok = check(wait_cycles < CASE_CYCLES, "watchdog expired", blk[0].index);
+      ok &= check(pair_late_load, "second block loaded after the first one's result",
+                  blk[0].index);
+      ok &= check(pair_hd_errors == 0, $sformatf("%0d stray hard-bit words", pair_hd_errors),
+                  blk[0].index);
+      if (ok) begin
+        for (int which = 0; which < 2; which++) begin
+          ok &= check_pair_block(blk[which], which, pair_res[which]);
+        end
+      end
+      $display("case %0d overlap zc %0d then %0d stall %0d: %s", blk[0].index, blk[0].tc.zc,
+               blk[1].tc.zc, blk[0].stall, ok ? "PASS" : "FAIL");
+      if (ok) passed++;
+      else failed++;
+      if (wait_cycles >= CASE_CYCLES) break;
+    end
+    $fclose(fd_c);
+    $fclose(fd_s);
+    $fclose(fd_e);
+  endtask
+
   // BLOCKS NOT DECODED
   // Expected values follow the rules for DTX, aborted jobs and aborts during
   // decoding, so they need no model output.
@@ -569,7 +841,10 @@ module tb_engine;
     #1;
 
     run_vectors(dir);
-    if (!measure) run_skips();
+    if (!measure) begin
+      run_skips();
+      run_overlap(dir);
+    end
 
     $display("ET CRC blocks stopped by an overlapped check: %0d, after the last row: %0d", et_stops,
              et_late_stops);
