@@ -438,6 +438,8 @@ module wz_engine
   else $error("wz_engine: result issued before the last hard-bit word");
   assert property (@(posedge clk_i) disable iff (!rst_ni) ro_done_q |=> !ro_done_q)
   else $error("wz_engine: readout done held for more than one cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_head_valid |=> $stable(ro_count))
+  else $error("wz_engine: packer word size changed while the readout FIFO drains");
   assert property (@(posedge clk_i) disable iff (!rst_ni) crc_valid |-> crc_count != '0)
   else $error("wz_engine: empty CRC word");
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(ro_fill) <= RO_DEPTH)

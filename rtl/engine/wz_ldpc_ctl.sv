@@ -410,9 +410,8 @@ module wz_ldpc_ctl
   logic                      release_wait;  // result follows the final readout
   wz_eng_result_t            res_now;
 
-  assign no_data    = !any_data_q;
-  assign zc_o       = dp_zc_q;
-  assign ro_count_o = dp_zc_q;
+  assign no_data = !any_data_q;
+  assign zc_o    = dp_zc_q;
 
   always_ff @(posedge clk_i) begin
     if (state_q == ST_LOAD && load_last) begin
@@ -454,7 +453,9 @@ module wz_ldpc_ctl
       .ro_last_o      (ro_last),
       .ro_emit_o      (ro_emit_o),
       .ro_crc_o       (ro_crc_o),
+      .ro_count_i     (dp_zc_q),
       .crc_sel_o      (crc_sel_o),
+      .ro_count_o     (ro_count_o),
       .rob_o          (rob_o),
       .ro_pop_i       (ro_pop_i),
       .ro_push_i      (ro_push_i),

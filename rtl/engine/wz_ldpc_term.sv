@@ -39,7 +39,9 @@ module wz_ldpc_term
     // readout sink
     output logic                           ro_emit_o,
     output logic                           ro_crc_o,
+    input  logic           [     ZC_W-1:0] ro_count_i,
     output crc_sel_e                       crc_sel_o,
+    output logic           [     ZC_W-1:0] ro_count_o,
     output logic           [    ROB_W-1:0] rob_o,
     input  logic                           ro_pop_i,
     input  logic                           ro_push_i,
@@ -62,8 +64,9 @@ module wz_ldpc_term
 
   // READOUT SEQUENCE
   // A readout runs beside the main sequence, so the final one can overlap the
-  // next block's setup and load. Its parameters are held until its result is
-  // out.
+  // next block's setup and load. Its parameters, the packer's word size among
+  // them, are held until its result is out, because the next block's load
+  // changes the datapath lifting size while the FIFO still drains.
   logic     [      4:0] ro_col_q;
   logic     [      4:0] ro_last_col_q;
   logic                 ro_active_q;
@@ -73,6 +76,7 @@ module wz_ldpc_term
   logic                 sink_crc_q;
   logic                 sink_check_q;  // readout from the snapshot for a CRC check
   crc_sel_e             sink_crc_sel_q;
+  logic     [ ZC_W-1:0] sink_count_q;  // bits per readout word
   logic     [ROB_W-1:0] sink_rob_q;
   logic                 ro_idle;
 
@@ -86,6 +90,7 @@ module wz_ldpc_term
   assign ro_emit_o    = sink_emit_q;
   assign ro_crc_o     = sink_crc_q;
   assign crc_sel_o    = sink_crc_sel_q;
+  assign ro_count_o   = sink_count_q;
   assign rob_o        = sink_rob_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -98,6 +103,7 @@ module wz_ldpc_term
       sink_crc_q     <= 1'b0;
       sink_check_q   <= 1'b0;
       sink_crc_sel_q <= CRC_SEL_24A;
+      sink_count_q   <= '0;
       sink_rob_q     <= '0;
     end else begin
       ro_inflight_q <= ro_inflight_q + OUT_W'(ro_issue_o) - OUT_W'(ro_push_i);
@@ -109,6 +115,7 @@ module wz_ldpc_term
         sink_crc_q     <= crc_en_i;
         sink_check_q   <= chk_begin_o;
         sink_crc_sel_q <= crc_sel_i;
+        sink_count_q   <= ro_count_i;
         sink_rob_q     <= rob_i;
       end else if (ro_issue_o) begin
         ro_col_q <= ro_col_q + 1'b1;
