@@ -174,12 +174,12 @@ module tb_engine;
   // OVERLAP STALL
   // In the overlap cases hd_ready stays high except for one stall of
   // pair_stall cycles at the first hard-bit word of the first block.
-  logic           pair_mode = 1'b0;
-  logic           pair_ready = 1'b1;
-  logic           pair_stalled = 1'b0;
-  int unsigned    pair_stall = 0;
-  int unsigned    pair_left = 0;
-  logic [ROB_W-1:0] pair_rob[2];
+  logic                    pair_mode = 1'b0;
+  logic                    pair_ready = 1'b1;
+  logic                    pair_stalled = 1'b0;
+  int unsigned             pair_stall = 0;
+  int unsigned             pair_left = 0;
+  logic        [ROB_W-1:0] pair_rob            [2];
 
   always @(negedge clk) begin
     if (!pair_mode) begin
@@ -600,11 +600,17 @@ module tb_engine;
         blk.index
     );
     ok &= check(
-        got.syn_ok == blk.syn[0], $sformatf("syn_ok %0d, expected %0d", got.syn_ok, blk.syn),
+        got.syn_ok == blk.syn[0],
+        $sformatf(
+            "syn_ok %0d, expected %0d", got.syn_ok, blk.syn
+        ),
         blk.index
     );
     ok &= check(
-        got.crc_ok == blk.crc[0], $sformatf("crc_ok %0d, expected %0d", got.crc_ok, blk.crc),
+        got.crc_ok == blk.crc[0],
+        $sformatf(
+            "crc_ok %0d, expected %0d", got.crc_ok, blk.crc
+        ),
         blk.index
     );
     ok &= check(
@@ -729,10 +735,10 @@ module tb_engine;
       pair_mode = 1'b0;
 
       ok = check(wait_cycles < CASE_CYCLES, "watchdog expired", blk[0].index);
-      ok &= check(pair_late_load, "second block loaded after the first one's result",
-                  blk[0].index);
-      ok &= check(pair_hd_errors == 0, $sformatf("%0d stray hard-bit words", pair_hd_errors),
-                  blk[0].index);
+      ok &= check(pair_late_load, "second block loaded after the first one's result", blk[0].index);
+      ok &= check(
+          pair_hd_errors == 0, $sformatf("%0d stray hard-bit words", pair_hd_errors), blk[0].index
+      );
       if (ok) begin
         for (int which = 0; which < 2; which++) begin
           ok &= check_pair_block(blk[which], which, pair_res[which]);
