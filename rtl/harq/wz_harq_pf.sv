@@ -623,6 +623,8 @@ module wz_harq_pf
     end
   end
 
+  assign r_ready_o = r_ready_q;
+
 `ifndef SYNTHESIS
   // ASSERTIONS
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid_o && !ar_ready_i |=>
@@ -674,7 +676,5 @@ module wz_harq_pf
                    header_passed_q[head_q] && issued_q[head_q])
   else $error("wz_harq_pf: block done before both issuers passed it");
 `endif
-
-  assign r_ready_o = r_ready_q;
 
 endmodule
