@@ -398,7 +398,8 @@ module wz_harq_wb_beats
   assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_beat_valid_i |-> hdr_beat_ready)
   else $error("wz_harq_wb_beats: header beat FIFO overflow");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   meta_credit_q + meta_count <= META_CNT_W'(META_DEPTH))
+                   (META_CNT_W + 1)'(meta_credit_q) + (META_CNT_W + 1)'(meta_count) <=
+                   (META_CNT_W + 1)'(META_DEPTH))
   else $error("wz_harq_wb_beats: meta credit out of range");
   assert property (@(posedge clk_i) disable iff (!rst_ni) wcmd_count <= $bits(
       wcmd_count
