@@ -867,6 +867,30 @@ module wz_ldpc_ctl
   end
 
 `ifndef SYNTHESIS
+  // RING OCCUPANCY
+  // Rows started and not yet checked or written back, counted wide because
+  // the 3-bit ring pointers would hide an overrun of the row flag rings.
+  localparam int unsigned RING = $bits(iter_first_q);
+
+  logic       row_begin;
+  logic [4:0] ring_unchecked_q;
+  logic [4:0] ring_unwritten_q;
+
+  assign row_begin = rd_start && !(row_abort || chk_stop || !(next_row_valid || chain));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_unchecked_q <= '0;
+      ring_unwritten_q <= '0;
+    end else if (!pass_q) begin
+      ring_unchecked_q <= '0;
+      ring_unwritten_q <= '0;
+    end else begin
+      ring_unchecked_q <= ring_unchecked_q + 5'(row_begin) - 5'(row_done_i);
+      ring_unwritten_q <= ring_unwritten_q + 5'(row_begin && !check_pass_q) - 5'(wr_done_i);
+    end
+  end
+
   // ASSERTIONS
   initial begin
     assert (RO_DEPTH >= BG1_SYS_COLS)
@@ -903,10 +927,8 @@ module wz_ldpc_ctl
   else $error("wz_ldpc_ctl: datapath lifting size changed under a readout");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_cmd && ro_issue && !sink_check))
   else $error("wz_ldpc_ctl: row read and readout in the same cycle");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_start_o |-> $past(
-      ro_begin || chk_begin
-  ))
-  else $error("wz_ldpc_ctl: readout start without a request");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_start_o |-> ro_active && ro_col == '0)
+  else $error("wz_ldpc_ctl: readout start without a readout at its first column");
   assert property (@(posedge clk_i) disable iff (!rst_ni) chk_begin |-> et_mode_q == ET_CRC)
   else $error("wz_ldpc_ctl: CRC check started outside ET CRC");
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_done_i && iter_last_row && et_crc_run |->
@@ -916,6 +938,12 @@ module wz_ldpc_ctl
   else $error("wz_ldpc_ctl: restore during a pass or a readout");
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_active_q |-> active_q[rd_row_q])
   else $error("wz_ldpc_ctl: inactive row scheduled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   32'(ring_unchecked_q) <= RING && 32'(ring_unwritten_q) <= RING)
+  else $error("wz_ldpc_ctl: more rows in flight than row flag entries");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_q |->
+                   !(row_done_i && ring_unchecked_q == '0) && !(wr_done_i && ring_unwritten_q == '0))
+  else $error("wz_ldpc_ctl: row finished that was never started");
 `endif
 
 endmodule
