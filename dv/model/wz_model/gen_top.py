@@ -715,6 +715,12 @@ def t_abort_rejected(run):
     run.notes.append("job 1 is rejected and aborted after 3 of its 10 beats, the rest are dropped")
 
 
+def t_readout_overlap(run):
+    run.add_job(8192, rate=0.75, ebn0=4.5)
+    run.add_job(1000, bg2=1, rate=0.5, qm=2)
+    run.notes.append("with one engine, the Zc 104 block of job 1 loads while the Zc 384 readout of job 0 drains")
+
+
 TESTS = {
     "smoke": t_smoke,
     "qm_layers_rv": t_qm_layers_rv,
@@ -754,6 +760,7 @@ TESTS = {
     "rob_full": t_rob_full,
     "abort_mid_writeback": t_abort_mid_writeback,
     "abort_rejected": t_abort_rejected,
+    "readout_overlap": t_readout_overlap,
 }
 
 
