@@ -6,7 +6,9 @@ reviewers who worked concrete cases through it. A second review of the plan
 added cases R2-1 to R2-5. The later redesign of rate recovery with
 repetition, CRC early termination and HARQ prefill was reviewed the same way
 from its unit notes, which added R3-1 to R3-7. Rows S-1 to S-5 are faults
-that synthesis and layout found later. Each row gives the failing case, its severity, the
+that synthesis and layout found later, and C-1 to C-3 come from a reading of
+the engine, HARQ and CRC code after those changes and from the fault
+campaign. Each row gives the failing case, its severity, the
 fix now in the design, and the test or run that covers it. "Not yet written"
 means the covering test does not exist yet.
 
@@ -251,3 +253,33 @@ means the covering test does not exist yet.
      - The release is timed from placement on, after the reset net is
        buffered.
      - ``make pnr`` (reset paths in the layout report)
+   * - C-1
+     - A block above Zc 256 followed at once by a block of another Zc on the
+       same engine (or, at smaller Zc, an ``hd_o`` stall of about 60 cycles).
+       The packer took its word size from the datapath, which the next
+       block's load changes while the readout FIFO still drains, so a
+       correctly decoded block reported CRC_OK 0.
+     - critical
+     - The readout sink latches the word size at readout start, with the
+       other sink parameters, and an assertion checks that it stays stable
+       while the FIFO holds a word.
+     - Engine unit overlap cases (five block pairs, two with a 60-cycle
+       ``hd_o`` stall), top test ``readout_overlap`` on the one-engine build
+   * - C-2
+     - The engine's row flag rings hold eight rows behind 3-bit pointers, so
+       more than eight rows in flight would wrap silently.
+     - minor
+     - Wide occupancy counts in simulation, with assertions on overrun and on
+       a row finishing that never started.
+     - Engine unit tests (the assertion fires on a copy with four-entry rings)
+   * - C-3
+     - A foreign beat at the head of the input buffer waits while fetched
+       jobs are validated (up to 367 cycles a job), and the beat that closes
+       the job before it can already sit in the two-beat input buffer, so
+       the completion time measured from that beat's handshake includes the
+       wait.
+     - minor
+     - None in the design, which follows the Stream section of the interface
+       specification. The completion bound does not allow for the wait, and
+       the miss is listed.
+     - ``make faults`` (batch 43, job 4)

@@ -109,6 +109,11 @@ set up and load behind the readout:
 * A readout, including an ET CRC check, starts only after the previous
   result has been taken, so the sink and the result register serve one block
   at a time.
+* The readout sink latches its parameters when the readout starts: the
+  reorder entry, the CRC select and enable and the packer's word size. The
+  next block's load changes the datapath's Zc while the FIFO can still hold
+  words of the last readout (22 words at three cycles each above Zc 256), so
+  the packer must not follow the datapath.
 
 If the job is aborted while the final readout drains, the block reports
 ``decoded`` 0.
