@@ -327,10 +327,11 @@ and the reset test.
      - A job rejected with BAD_QM, aborted after 3 of its 10 beats while the
        job before it decodes. It keeps its status, gets ABORT_SEEN, and its
        remaining beats are dropped without counting.
-   * - ``readout_overlap`` (with ``+engines=1``)
+   * - ``readout_overlap`` (also with ``+engines=1``)
      - An 8,192-bit job at Zc 384 followed by a 1,000-bit BG2 job at Zc 104 on
        one engine, so the second block loads while the first block's readout
-       still drains. Hard bits, CRC_OK and the block counters are checked.
+       still drains (on the one-engine build, and on the default build when
+       both jobs land on one engine). Hard bits, CRC_OK and the block counters are checked.
    * - ``+engines=1`` on ``smoke``, ``dr1_combine_load`` and ``abort_mid_block``
      - The one-engine build: a single block, a three-block combine job under
        HARQ latency and an abort in mid-block
@@ -447,8 +448,8 @@ Status
 ------
 
 ``dv/tb/run_suite.sh`` runs every generator test at seed 1 plus the runs of
-``dv/tests/cases/top_suite.txt`` (RUNS_TOTAL runs, four of them on the one-engine
-build). We ran it with ``JOBS=3`` from random initial state, and all RUNS_TOTAL
+``dv/tests/cases/top_suite.txt`` (71 runs, four of them on the one-engine
+build). We ran it with ``JOBS=3`` from random initial state, and all 71
 passed. Runs that are expected to fail are listed in
 ``dv/tests/cases/known_failures.txt``, which is empty.
 
