@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
-# Runs the reset and top-level checks on the synthesized netlist of the whole design.
+# Runs the cell-model, reset and top-level checks on the synthesized netlist of the whole design.
 set -u
 cd "$(dirname "$0")/../.."
 build=${GL_BUILD:-build/gl}
 test=${GL_TEST:-small_zc}
 seed=${SEED:-1}
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+nldm=$FLOW_HOME/platforms/asap7/lib/NLDM
 netlist=$build/netlist/wz_top_gl.v
 mkdir -p "$build"
 passed=0
@@ -41,6 +42,38 @@ if [[ $(grep -c define "$build/wz_gl_ports.svh") -ne 20 ]]; then
   fail "port layout, see $build/wz_gl_ports.svh"
 fi
 
+# CELL MODELS
+# Verilator cannot run the PDK's UDP tables, so the top-level test uses models
+# written from the Liberty functions. They are checked here against the PDK's
+# own models in Icarus, and the reset check keeps the PDK's models.
+models=$build/cells
+functional=$models/wz_top_gl_functional.v
+mkdir -p "$models"
+liberty=(
+  "$nldm"/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
+  "$nldm"/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+  "$nldm"/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+  "$nldm"/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+  "$nldm"/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+)
+if python3 dv/gl/cells.py --out "$models/cells_check.v" --suffix _model --bench "$models/tb_gl_cells.v" \
+  "${liberty[@]}" >"$models/gen.log" 2>&1 &&
+  iverilog -g2012 -gno-specify -s tb_gl_cells -o "$models/tb" "$cells"/asap7sc7p5t_*_RVT_TT_*.v \
+    "$models/cells_check.v" "$models/tb_gl_cells.v" >"$models/build.log" 2>&1; then
+  timeout 600 vvp -n "$models/tb" >"$models/run.log" 2>&1
+  grep -E "^FAIL" "$models/run.log"
+  tally "$models/run.log" "cell models against the PDK's"
+else
+  fail "cell models, see $models/gen.log and $models/build.log"
+fi
+
+# Verilator had not finished inlining the 416,000 cell instances after 20
+# minutes, so the top-level test reads the netlist with every cell written
+# out as its model's function.
+rm -f "$functional"
+python3 dv/gl/expand.py --netlist "$netlist" --out "$functional" "${liberty[@]}" >"$models/expand.log" 2>&1 ||
+  rm -f "$functional"
+
 # RESET CHECK
 mkdir -p "$build/reset"
 if iverilog -g2012 -gno-specify -I "$build" -s tb_gl_reset -o "$build/reset/tb" \
@@ -55,22 +88,27 @@ fi
 
 # TOP-LEVEL TEST
 # The testbench and its models are the RTL run's, with the netlist behind a
-# stand-in wz_top, so the test compares against the same model vectors.
+# stand-in wz_top, so the test compares against the same model vectors. The
+# C++ is compiled without optimization, which takes a few minutes for the
+# 200 MB that Verilator writes for the netlist, and the short test does not
+# need the speed.
 top=$build/top
 out=$PWD/$top/${test}_$seed
 rm -rf "$out"
 mkdir -p "$out"
 if [[ $test == engine_balance ]]; then
   fail "engine_balance reads engine nets that the netlist does not keep"
+elif [[ ! -s $functional ]]; then
+  fail "netlist expansion, see $models/expand.log"
 elif ! (cd dv/model && python3 -m wz_model.gen_top --test "$test" --seed "$seed" --out "$out") >"$out/gen.log" 2>&1; then
   fail "vector generation for $test, see $out/gen.log"
-elif ! verilator --binary --timing --assert --x-assign unique --x-initial unique \
-  -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-SYMRSVDWORD -j 3 \
+elif ! rm -rf "$top/obj" || ! /usr/bin/time -v verilator --binary --timing --assert \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Wno-SYMRSVDWORD \
+  -j "${GL_JOBS:-2}" -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0" \
   -Mdir "$top/obj" -o Vwz_tb --top-module wz_tb -I"$build" \
-  "$cells"/asap7sc7p5t_*_RVT_TT_*.v "$cells/empty.v" dv/macros/fake*.sv "$netlist" \
-  rtl/common/wz_pkg.sv dv/gl/wz_top.sv dv/tb/wz_tb_pkg.sv dv/bfm/wz_apb_master.sv \
-  dv/bfm/wz_llr_source.sv dv/bfm/wz_axi_mem.sv dv/bfm/wz_cmpl_checker.sv dv/tb/wz_sva_top.sv \
-  dv/tb/wz_tb.sv >"$top/build.log" 2>&1; then
+  dv/macros/fake*.sv "$functional" rtl/common/wz_pkg.sv dv/gl/wz_top.sv dv/tb/wz_tb_pkg.sv \
+  dv/bfm/wz_apb_master.sv dv/bfm/wz_llr_source.sv dv/bfm/wz_axi_mem.sv dv/bfm/wz_cmpl_checker.sv \
+  dv/tb/wz_sva_top.sv dv/tb/wz_tb.sv >"$top/build.log" 2>&1; then
   fail "top-level build, see $top/build.log"
 else
   timeout "${GL_TIMEOUT:-7200}" "$top/obj/Vwz_tb" +dir="$out" +test="gl_${test}_$seed" \

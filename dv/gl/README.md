@@ -1,0 +1,40 @@
+# Gate-level checks
+
+`make gl` synthesizes the whole design (`wz_elab_top`, both engines) with
+Yosys into a flat ASAP7 netlist at `GL_LANES` lanes, 32 by default. The RAM
+wrappers take the macro mapping, so the netlist holds the macros as black
+boxes and every run adds the simulation models from `dv/macros`. The netlist
+is rebuilt only when the RTL or the synthesis script is newer.
+
+| Check | Simulator | Cell models | Passes when |
+|---|---|---|---|
+| Cell models | Icarus | PDK models and the Liberty models side by side | every cell matches the PDK's model on random stimulus |
+| Reset release from X | Icarus | PDK models | every control output is known after reset |
+| Top-level test (`GL_TEST`, default `small_zc`, seed `SEED`) | Verilator | Liberty models, written out per cell | the testbench reports `PASS` against the model's vectors |
+
+## Cell models
+
+Verilator does not run the UDP tables of the PDK's models, so `cells.py`
+writes a model of every cell from the `function`, `ff` and `latch` groups of
+the Liberty files used by synthesis. Flops keep their asynchronous clear and
+preset, including the case of both asserted. Cells with a statetable (the
+clock gates, which synthesis does not use) are left out, so a netlist that
+contained one would fail to elaborate. The first check compares each model
+with the PDK's own model in Icarus and fails on any difference.
+
+Verilator took over 20 minutes at 3.8 GB without finishing when the netlist
+instantiated these models as 416,000 modules, because inlining that many
+instances grows faster than linearly. `expand.py` therefore writes each cell
+instance out as its model's body, with the pins replaced by the nets they
+connect. Nets, assignments and the macro instances are copied unchanged, and
+pins tied by a TIEHI or TIELO cell become constants. Verilator reads the
+result in about ten minutes.
+
+## Limits
+
+- The test runs at 32 lanes, the smallest configuration the top accepts, so
+  only tests whose lifting sizes are at most 32 apply. `small_zc` is one.
+  `smoke` (Zc 384) is rejected by a 32-lane design and is not run.
+- `engine_balance` reads engine nets that synthesis does not keep, and
+  `run.sh` refuses it.
+- The models carry no timing. Timing is covered by synthesis and layout.
