@@ -31,7 +31,8 @@ tally() {
 
 # NETLIST
 inputs=(rtl syn/wz_elab_top.sv syn/macros.f dv/gl/synth.sh)
-if [[ ! -f $netlist || -n "$(find "${inputs[@]}" -newer "$netlist" -type f -print -quit)" ]]; then
+if [[ ! -f $netlist || $(cat "$build/netlist/lanes" 2>/dev/null) != "${GL_LANES:-32}" ||
+  -n "$(find "${inputs[@]}" -newer "$netlist" -type f -print -quit)" ]]; then
   dv/gl/synth.sh || { fail "synthesis, see $build/netlist/yosys.log"; echo "$passed passed, $failed failed"; exit 1; }
 fi
 

@@ -37,4 +37,5 @@ TMPDIR=/tmp yosys -l "$out/yosys.log" -p "
   tee -o $out/stat.txt stat $lib_args
   write_verilog -noattr -noexpr -nohex -nodec $out/wz_top_gl.v
 " > "$out/yosys.stdout" 2>&1
+echo "$lanes" >"$out/lanes"
 echo "netlist at $lanes lanes: $out/wz_top_gl.v"

@@ -27,8 +27,9 @@ instantiated these models as 416,000 modules, because inlining that many
 instances grows faster than linearly. `expand.py` therefore writes each cell
 instance out as its model's body, with the pins replaced by the nets they
 connect. Nets, assignments and the macro instances are copied unchanged, and
-pins tied by a TIEHI or TIELO cell become constants. Verilator reads the
-result in about ten minutes.
+pins tied by a TIEHI or TIELO cell become constants. Verilator and the C++
+compiler then build the testbench in under ten minutes. The C++ is compiled
+without optimization, because the short test does not need the speed.
 
 ## Limits
 
