@@ -67,6 +67,31 @@ def unit_row(work, unit, corners):
     return row
 
 
+STAGES = [
+    ("5_1_grt", "globalroute"),
+    ("4_1_cts", "cts"),
+    ("3_4_place_resized", "placeopt"),
+    ("2_1_floorplan", "floorplan"),
+]
+
+
+def last_stage(work, unit):
+    """The furthest stage with timing, for a unit whose layout did not finish."""
+    logs = work / "logs" / "asap7" / unit / "base"
+    for stage, prefix in STAGES:
+        path = logs / f"{stage}.json"
+        if not path.is_file():
+            continue
+        data = json.loads(path.read_text())
+        setup = data.get(f"{prefix}__timing__setup__ws")
+        hold = data.get(f"{prefix}__timing__hold__ws")
+        cells = data.get(f"{prefix}__design__instance__count__stdcell")
+        if setup is None or hold is None:
+            continue
+        return f"last stage {stage}, {cells} cells, WC setup {setup:.1f} hold {hold:.1f}"
+    return "no stage with timing"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("units", nargs="*", help="units to report, every unit under --build by default")
@@ -90,7 +115,7 @@ def main():
         try:
             row = unit_row(build / unit, unit, corners)
         except (ReportError, ValueError, json.JSONDecodeError) as error:
-            print(f"{unit} | FAIL: {error}")
+            print(f"{unit} | FAIL: {error} ({last_stage(build / unit, unit)})")
             failed += 1
             continue
         slacks = [f"{row['slack'][c][i]:.1f}" for c in corners for i in (0, 1)]
