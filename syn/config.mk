@@ -21,6 +21,10 @@ export CORE_UTILIZATION       ?= 40
 export PLACE_DENSITY          ?= 0.60
 export SKIP_LAST_GASP         = 1
 
+# Pins on two layers per direction, so wide struct ports fit a compact die
+export IO_PLACER_H            = M4 M6
+export IO_PLACER_V            = M5 M7
+
 export POST_FLOORPLAN_TCL     = $(WZ_ROOT)/syn/time_reset.tcl
 
 # Hold is repaired with margin because only the slow corner drives repair.

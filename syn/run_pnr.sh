@@ -19,9 +19,10 @@ unit_files() {
   cat "$root/syn/macros.f" "${lists[@]}" | awk '!seen[$0]++' | sed "s|^|$root/|" | tr '\n' ' '
 }
 
-# Keeps the IO ring long enough for the ports. The placer needs about one
-# position per 0.1 um of die edge at two tracks apart, so the core side is
-# set from the port bits and the utilization lowered to match it.
+# Keeps the IO ring long enough for the ports. Pins go on two layers per
+# direction (config.mk) at two tracks apart, about 18 positions per um of
+# die edge; the core side is set from the port bits at 0.07 um a pin and the
+# utilization lowered to match it where the ports, not the cells, need room.
 core_utilization() {
   local stat=$1
   python3 - "$stat" "$max_utilization" <<'PY'
@@ -29,7 +30,7 @@ import re, sys
 text = open(sys.argv[1]).read()
 area = float(re.search(r"Chip area for module '\\?[\w$]+': ([0-9.]+)", text).group(1))
 pins = int(re.search(r"^\s*(\d+)\s+-?\s*port bits", text, re.M).group(1))
-side = pins * 0.11 / 4.0
+side = pins * 0.07 / 4.0
 print(max(1, min(int(sys.argv[2]), int(100.0 * area / (side * side)))))
 PY
 }
