@@ -35,10 +35,19 @@ print(max(1, min(int(sys.argv[2]), int(100.0 * area / (side * side)))))
 PY
 }
 
+# The engine's base-graph tables are constant arrays that Yosys reads as
+# read-only memories of up to 73,728 bits. They become logic, so the flow's
+# memory size check is raised for the engine alone; its RAMs are macros.
+unit_args() {
+  case "$1" in
+    wz_engine) echo "SYNTH_MEMORY_MAX_BITS=131072" ;;
+  esac
+}
+
 run_flow() {
   (cd "$work" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
     DESIGN_NAME="$top" DESIGN_NICKNAME="$unit" VERILOG_FILES="$files" WORK_HOME="$work" \
-    WZ_ROOT="$root" NUM_CORES="$cores" "$@" ${PNR_FLOW_ARGS:-} >> "$work/flow.log" 2>&1)
+    WZ_ROOT="$root" NUM_CORES="$cores" $(unit_args "$unit") "$@" ${PNR_FLOW_ARGS:-} >> "$work/flow.log" 2>&1)
 }
 
 status=0
