@@ -13,7 +13,7 @@ export CORNER                 = WC
 export CORNERS                = WC BC
 export WC_LIB_FILES           = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO       = 2 2
+export MACRO_PLACE_HALO       = 5 5
 export GDS_ALLOW_EMPTY        = fake.*
 export ADDER_MAP_FILE         =
 
