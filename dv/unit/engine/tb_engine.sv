@@ -389,6 +389,28 @@ module tb_engine;
     return ok;
   endfunction
 
+  function automatic bit check_fields(wz_eng_result_t got, int iter, int syn, int crc, int nodata,
+                                      int index);
+    bit ok;
+    ok = check(
+        got.iterations == ITER_W'(iter),
+        $sformatf(
+            "iterations %0d, expected %0d", got.iterations, iter
+        ),
+        index
+    );
+    ok &= check(
+        got.syn_ok == syn[0], $sformatf("syn_ok %0d, expected %0d", got.syn_ok, syn), index
+    );
+    ok &= check(
+        got.crc_ok == crc[0], $sformatf("crc_ok %0d, expected %0d", got.crc_ok, crc), index
+    );
+    ok &= check(
+        got.no_data == nodata[0], $sformatf("no_data %0d, expected %0d", got.no_data, nodata), index
+    );
+    return ok;
+  endfunction
+
   // VECTOR CASES
   task automatic run_vectors(string dir);
     string line;
@@ -453,34 +475,7 @@ module tb_engine;
       sys_cols = (tc.bg2 != 0) ? BG2_SYS_COLS : BG1_SYS_COLS;
       ok = check(!timed_out, "watchdog expired", index);
       if (ok) begin
-        ok &= check(
-            res_got.iterations == ITER_W'(exp_iter),
-            $sformatf(
-                "iterations %0d, expected %0d", res_got.iterations, exp_iter
-            ),
-            index
-        );
-        ok &= check(
-            res_got.syn_ok == exp_syn[0],
-            $sformatf(
-                "syn_ok %0d, expected %0d", res_got.syn_ok, exp_syn
-            ),
-            index
-        );
-        ok &= check(
-            res_got.crc_ok == exp_crc[0],
-            $sformatf(
-                "crc_ok %0d, expected %0d", res_got.crc_ok, exp_crc
-            ),
-            index
-        );
-        ok &= check(
-            res_got.no_data == exp_nodata[0],
-            $sformatf(
-                "no_data %0d, expected %0d", res_got.no_data, exp_nodata
-            ),
-            index
-        );
+        ok &= check_fields(res_got, exp_iter, exp_syn, exp_crc, exp_nodata, index);
         ok &= check(res_got.decoded && res_got.rob == cur_rob, "decoded or rob wrong", index);
         ok &= check(
             hd_errors == 0 && hd_count == sys_cols,
@@ -592,34 +587,7 @@ module tb_engine;
     bit ok;
     sys_cols = (blk.tc.bg2 != 0) ? BG2_SYS_COLS : BG1_SYS_COLS;
     ok = check(got.rob == pair_rob[which], "results out of order", blk.index);
-    ok &= check(
-        got.iterations == ITER_W'(blk.iter),
-        $sformatf(
-            "iterations %0d, expected %0d", got.iterations, blk.iter
-        ),
-        blk.index
-    );
-    ok &= check(
-        got.syn_ok == blk.syn[0],
-        $sformatf(
-            "syn_ok %0d, expected %0d", got.syn_ok, blk.syn
-        ),
-        blk.index
-    );
-    ok &= check(
-        got.crc_ok == blk.crc[0],
-        $sformatf(
-            "crc_ok %0d, expected %0d", got.crc_ok, blk.crc
-        ),
-        blk.index
-    );
-    ok &= check(
-        got.no_data == blk.nodata[0],
-        $sformatf(
-            "no_data %0d, expected %0d", got.no_data, blk.nodata
-        ),
-        blk.index
-    );
+    ok &= check_fields(got, blk.iter, blk.syn, blk.crc, blk.nodata, blk.index);
     ok &= check(got.decoded, "block not decoded", blk.index);
     ok &= check(
         pair_hd_count[which] == sys_cols,
@@ -763,7 +731,10 @@ module tb_engine;
     bit timed_out;
     bit ok;
     string skip_names[4] = '{
-        "DTX", "aborted job", "abort while decoding", "abort at the CRC check interlock"
+        "DTX",
+        "aborted job",
+        "abort while decoding",
+        "abort at the CRC check interlock"
     };
     tc = '{
         bg2: 0,
@@ -820,7 +791,8 @@ module tb_engine;
       if (kind == 3) begin
         ok &= check(hold_seen, "no row start waited for a CRC check", 1000 + kind);
       end
-      $display("case %0d not decoded (%s): %s", 1000 + kind, skip_names[kind], ok ? "PASS" : "FAIL");
+      $display("case %0d not decoded (%s): %s", 1000 + kind, skip_names[kind],
+               ok ? "PASS" : "FAIL");
       if (ok) passed++;
       else failed++;
     end
@@ -852,8 +824,8 @@ module tb_engine;
       run_overlap(dir);
     end
 
-    $display("ET CRC blocks stopped by an overlapped check: %0d, after the last row: %0d", et_stops,
-             et_late_stops);
+    $display("ET CRC blocks stopped by an overlapped check: %0d, after the last row: %0d",
+             et_stops, et_late_stops);
     $display("outputs idle without a block: %s (%0d active cycles)",
              idle_active == 0 ? "PASS" : "FAIL", idle_active);
     if (idle_active == 0) passed++;
