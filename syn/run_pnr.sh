@@ -4,7 +4,10 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 units=(${PNR_UNITS:-wz_crc wz_ingress wz_out wz_dispatch wz_engine wz_rr wz_harq wz_seg wz_jobq})
 cores=${NUM_CORES:-4}
-max_cells=${PNR_MAX_CELLS:-35000}
+# Detailed routing takes about 350 MB per thousand placed cells, and
+# placement adds a quarter to a half to the synthesized count, so a 24 GB
+# machine routes units up to about 45,000 synthesized cells.
+max_cells=${PNR_MAX_CELLS:-45000}
 max_utilization=${PNR_MAX_UTILIZATION:-40}
 
 # FILE LISTS

@@ -92,9 +92,9 @@ requirements' figures.
 | Slot time, worst of RV0 to RV3 (BG1 Zc 384, C = 141, 8 iterations, ET off, 100-cycle latency) | 172,800 cycles | 154,998 at RV2 (RV0 83,553, RV1 149,953, RV3 105,444) | `make slot` |
 | Low-rate slot (BG1 Zc 384, QPSK, rate 0.1, C = 4, E about 3.2 times the buffer, flush) | 172,800 cycles | 23,698 | `make slot` |
 | Fault handling, 2,000 jobs with one injected fault each | 99 % with the model's status within the specified completion bound | 1,999 of 2,000 (99.95 %), no neighbour difference; the miss is listed below | `make faults` |
-| Fixed-point loss at 10 % BLER against the best py3gpp decoder option (normalized min-sum) | at most 0.3 dB worse | 0.08 dB (BG1 rate 1/3), 0.02 dB (BG2 rate 1/5), 0.08 dB (RV0 plus RV2), 2,000 blocks per point | `make fxp` |
-| Top-level suite (random initial state, back-pressure, errors, resets, aborts, one-engine build) | all pass | 69 of 69 runs pass | `make test-top` |
-| Unit testbenches (seg, jobq, crc, ingress, rr, harq, engine, out) | all pass | all pass (seg 400, jobq 658, crc 603, ingress 21, rr 615, harq 23, engine 102, out 35 checks), one listed HARQ rate case | `make test-unit` |
+| Fixed-point loss at 10 % BLER against the best py3gpp decoder option (normalized min-sum) | at most 0.3 dB worse | 0.08 dB (BG1 rate 1/3), 0.02 dB (BG2 rate 1/5), 0.08 dB (RV0 plus RV2), 2,000 blocks per point, run on a tree whose model files are identical to this one | `make fxp` |
+| Top-level suite (random initial state, back-pressure, errors, resets, aborts, one-engine build) | all pass | 71 of 71 runs pass | `make test-top` |
+| Unit testbenches (seg, jobq, crc, ingress, rr, harq, engine, out) | all pass | all pass (seg 400, jobq 658, crc 603, ingress 21, rr 615, harq 23, engine 112, out 35 checks), one listed HARQ rate case | `make test-unit` |
 | Line and branch coverage of `rtl/` (Verilator coverage points) | 90 % | 98.6 % of line points, 98.5 % of branch points, 70 of 70 cover points | `make coverage` |
 | Formal proofs (FIFO, bit packer, divider, buffer ownership) | all proved | 4 proofs hold (3 unbounded; buffer ownership with two engines bounded at depth 20, unbounded with one engine) | `make formal` |
 | Mutants killed | 30, at most two waived | 28 killed, 2 waived (M20 unreachable, M31 equivalent) | `make mutants` |
@@ -102,8 +102,9 @@ requirements' figures.
 | Rate recovery, Zc 384, with and without repetition, Qm 1 to 8 | 16 LLRs per cycle | 15.98 to 16.00 LLRs per cycle | `dv/unit/rr/run.sh` |
 | HARQ prefill, R channel busy from the first header to the last line, 100-cycle latency | 90 % | 98.0 % at Zc 384, 90.8 % at Zc 64 (66-column priors), 87.3 % at Zc 64 with 24-column priors | `dv/unit/harq/run.sh` |
 | Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` | every unit meets, worst +250 ps (`wz_rr`), no input-to-output path at `wz_top`; per unit below | `make synth` |
-| Layout per unit, ASAP7, 2,604 ps, slow and fast corners | routed, no DRC, no negative slack | `wz_crc`: routed, no DRC, 4,497 cells, setup +772 ps and hold +70 ps at WC, +1,303 ps and +42 ps at BC. `wz_seg` (earlier RTL): routed, no DRC, setup +1,085 ps, hold +27 ps | `make pnr` |
-| Gate-level reset release from X (Icarus, `wz_top` at 32 lanes) | every control output known | all 13 outputs known (TREADY, every AXI VALID and READY, PREADY, irq) | `dv/gl/run.sh` |
+| Layout per unit, ASAP7, 2,604 ps, slow and fast corners | every unit routed, no DRC, no negative slack | `wz_crc`, `wz_seg` and `wz_ingress` routed with no DRC and positive slack at both corners; the other six units not routed (below) | `make pnr` |
+| Gate-level reset release from X (Icarus, PDK cell models, whole design at 32 lanes) | every control output known | all 13 outputs known in each of the 64 cycles checked after release (TREADY, every AXI VALID and READY, PREADY, irq), 832 checks | `make gl` |
+| Gate-level top-level test (Verilator, netlist of the whole design at 32 lanes, 414,309 cells with 92 RAM macros) | the model's vectors match | `small_zc` seed 1 passes | `make gl` |
 
 Synthesis and timing per unit from `make synth` (Yosys and OpenSTA, ASAP7
 RVT slow corner, 2,604 ps, before placement, RAM wrappers as black boxes with
@@ -112,9 +113,9 @@ has both engines boxed with the arcs of their own port slacks.
 
 | Unit | Cells | Worst setup slack | Worst path |
 |---|---|---|---|
-| `wz_engine` (384 lanes) | 605,219 | +550.9 ps | `wr_bank_q` to the column rotation register |
-| `wz_top` (engines boxed) | 438,584 | +531.5 ps | `m_axi_sys` B response to the done counter |
-| `wz_dispatch` | 134,341 | +688.4 ps | engine read valid to write-back read ready |
+| `wz_engine` (384 lanes) | 603,905 | +485.4 ps | `wr_bank_q` to the column rotation register |
+| `wz_top` (engines boxed) | 437,978 | +632.7 ps | `m_axi_sys` response to the done counter |
+| `wz_dispatch` | 134,648 | +676.9 ps | engine read valid to write-back read ready |
 | `wz_rr` | 92,853 | +250.0 ps | row queue count to `beat_ready_o` |
 | `wz_harq` | 66,529 | +981.4 ps | job table to the same-base wait |
 | `wz_out` | 63,908 | +725.9 ps | registers to completion start |
@@ -122,18 +123,56 @@ has both engines boxed with the arcs of their own port slacks.
 | `wz_ingress` | 32,976 | +908.4 ps | DTX threshold register to its product |
 | `wz_seg` | 9,791 | +1,086.6 ps | request to the B register |
 
+Layout per unit from `syn/run_pnr.sh` (the stock OpenROAD flow, ASAP7,
+slow corner WC and fast corner BC, minimum and maximum delays on every port).
+Each unit was run on its own call with `PNR_UNITS`, several side by side,
+with `PNR_MAX_CELLS=100000` so that the larger units were placed too. The
+detailed route of `wz_ingress` was killed for memory once and resumed from its
+global route with the machine otherwise idle. Slacks of units that did not
+finish are the flow's own figures at the last stage reached (WC, estimated
+wires). Every unit was laid out from the RTL of this tree, except that the
+`wz_harq` run predates the move of one assignment and one simulation-only
+assertion, and the engine ran with a 2 um macro halo before the halo was
+widened to 5 um.
+
+| Unit | Size | Stage reached | Cells | WC setup / hold | BC setup / hold | DRC | Wire |
+|---|---|---|---|---|---|---|---|
+| `wz_crc` | full | routed | 2,603 | +1,228.8 / +66.2 ps | +1,526.0 / +28.2 ps | 0 | 11,958 um |
+| `wz_seg` | full | routed | 11,691 | +1,092.5 / +39.7 ps | +1,485.0 / +26.9 ps | 0 | 39,260 um |
+| `wz_ingress` | full | routed | 41,545 | +642.8 / +65.3 ps | +1,215.0 / +21.5 ps | 0 | 145,697 um |
+| `wz_jobq` | full | global route, detailed route stopped by hand at 17.5 GB | 77,853 | +477.6 / +28.7 ps | | | |
+| `wz_harq` | full | clock tree, global route congested | 85,836 | +649.7 / +20.0 ps | | | |
+| `wz_out` | 32 lanes | clock tree, global route congested | 57,700 | +127.2 / +20.0 ps | | | |
+| `wz_dispatch` | 32 lanes | placement, clock-tree hold repair at its buffer limit | 35,732 | +588.4 / +22.7 ps | | | |
+| `wz_rr` | full | placement, stopped to free memory | 95,897 | -4.2 / +24.8 ps | | | |
+| `wz_engine` | 32 lanes | placement, stopped to free memory | 102,217 | +263.9 / -6.9 ps (hold not yet repaired) | | | |
+
 ## Known issues
 
 Each line is a missed target, a check not run or a weakness found, with its
 reason.
 
-- Layout covers `wz_crc` and `wz_seg` only. The last layout of `wz_ingress` (32,149
-  cells) was killed for memory at 16.5 GB in detailed routing, while other
-  jobs shared the machine. `wz_jobq` (49,433 cells) and `wz_out` (64,837
-  cells) are over the 35,000-cell budget of one layout on this machine,
-  because their job-table and request ports alone need thousands of pins.
-  `wz_rr`, `wz_dispatch`, `wz_harq` and the reduced engine were not started.
-  `wz_crc` was placed before the reset release was timed in layout.
+- Layout is complete for `wz_crc`, `wz_seg` and `wz_ingress` only. Detailed
+  routing in this flow needs about 350 MB per thousand cells (`wz_ingress`
+  peaked at 14.9 GB with 41,545 cells, `wz_jobq` reached 17.5 GB a fifth of
+  the way through its first pass with 77,853 cells), so on this 23 GB machine
+  no unit much above 55,000 cells routes, and `wz_ingress` routed only with
+  the machine otherwise idle. `wz_harq` and `wz_out` fail global routing with
+  congestion. Their 9,000-bit port lists put pins two tracks apart on two
+  layers per edge, and the die is sized from the ports. `wz_dispatch` stops in
+  clock-tree hold repair at the flow's buffer limit after 7,241 hold buffers.
+  Hold repair inserts thousands of buffers in every wide unit (9,786 for
+  9,941 endpoints in `wz_jobq`, 10,891 in `wz_harq`), which also swells the
+  routed cell counts. The likely cause, from the endpoint counts and not
+  checked path by path, is that the port delays are set against the ideal
+  clock while the flops see the propagated insertion delay, so every input
+  that reaches a flop directly (the descriptor data into the job table, for
+  one) looks early. Port delays that carry the expected insertion delay
+  should remove most of them. `wz_rr` misses setup by 4.2 ps after
+  placement, and it and the engine were stopped before global routing to
+  free memory. A full
+  layout needs units with narrower ports or a hierarchical floorplan of the
+  top, and a larger machine.
 - `make faults` misses one job of 2,000 (batch 43, seed 1043, job 4, a
   foreign-tag fault at the end of the job's stream). Its status and bytes
   match the model, but it completes 2,207 cycles after its input against its
@@ -143,10 +182,11 @@ reason.
   the two-beat input buffer, so the campaign's close time falls before the
   wait. The completion bound does not allow for this wait, and the registered
   TREADY moved the measured close ahead of it.
-- The gate-level top-level test (`make gl`) fails: Verilator had not finished
-  elaborating the 377,765-cell netlist of `wz_top` at 32 lanes after an hour
-  at 10 GB, so the netlist has not run a model test. The start-from-X reset
-  check passes on that netlist.
+- The gate-level top-level test runs at 32 lanes, the smallest configuration
+  of the top, so only tests whose lifting sizes are at most 32 apply
+  (`small_zc`). Its cell models are written from the Liberty functions and
+  carry no timing. They are compared with the PDK's models on random stimulus,
+  and the reset check uses the PDK's own models.
 - Synthesis timing is before placement, with the RAM wrappers as black boxes
   carrying the macro arcs and the engines boxed at the top with arcs from
   their own port slacks. The 1,472-deep sign RAM has no matching macro and is
