@@ -84,8 +84,8 @@ OpenROAD flow in `$FLOW_HOME` and OpenSTA.
 
 ## Measured results
 
-Each figure names the command that measured it. Targets are the
-requirements' figures.
+These are the figures of release 1.0. Each names the command that measured
+it, and targets are the requirements' figures.
 
 | Result | Target | Measured | Command |
 |---|---|---|---|
