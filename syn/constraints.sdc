@@ -12,11 +12,26 @@ create_clock -name core_clock -period $clk_period $clk_port
 set_clock_uncertainty -setup 50 [get_clocks core_clock]
 set_clock_uncertainty -hold 10 [get_clocks core_clock]
 
+# The ports face flops of neighbouring units on the same clock tree, so their
+# delays are given against a virtual clock that carries the expected insertion
+# delay. Without it every input that reaches a flop directly looks early once
+# the clock is propagated, and hold repair buffers thousands of endpoints.
+set io_latency 150
+if {[info exists ::env(WZ_IO_LATENCY)]} {
+  set io_latency $::env(WZ_IO_LATENCY)
+}
+create_clock -name io_clock -period $clk_period
+# Stands for the tree until clock-tree synthesis propagates the real one
+set_clock_latency $io_latency [get_clocks core_clock]
+set_clock_latency $io_latency [get_clocks io_clock]
+set_clock_uncertainty -setup 50 [get_clocks io_clock]
+set_clock_uncertainty -hold 10 [get_clocks io_clock]
+
 set data_inputs [delete_from_list [all_inputs -no_clocks] $rst_port]
-set_input_delay -max [expr {$clk_period * 0.30}] -clock core_clock $data_inputs
-set_input_delay -min [expr {$clk_period * 0.05}] -clock core_clock $data_inputs
-set_output_delay -max [expr {$clk_period * 0.30}] -clock core_clock [all_outputs]
-set_output_delay -min [expr {$clk_period * 0.05}] -clock core_clock [all_outputs]
+set_input_delay -max [expr {$clk_period * 0.30}] -clock io_clock $data_inputs
+set_input_delay -min [expr {$clk_period * 0.05}] -clock io_clock $data_inputs
+set_output_delay -max [expr {$clk_period * 0.30}] -clock io_clock [all_outputs]
+set_output_delay -min [expr {$clk_period * 0.05}] -clock io_clock [all_outputs]
 
 # The reset is left untimed until placement has buffered it, so synthesis and
 # the floorplan repair see data paths only. syn/time_reset.tcl then times a
