@@ -283,7 +283,8 @@ package wz_pkg;
     ST_DUP_TAG       = 8'h1F,
     ST_ABORTED       = 8'h20,
     ST_OUTPUT_ERR    = 8'h21,
-    ST_DECODE_FAIL   = 8'h22
+    ST_DECODE_FAIL   = 8'h22,
+    ST_PAYLOAD_ERR   = 8'h23
   } status_e;
 
   // Job flags, completion record word 1
@@ -396,6 +397,96 @@ package wz_pkg;
     logic [OFFSET_W-1:0]   offset;
     et_mode_e              et_mode;
   } wz_job_t;
+
+  // JOB CONTEXT PORTS
+  // Per-slot state that changes while a job is in the table. A slot holds
+  // job idx with idx mod NUM_SLOTS equal to the slot, and lap is bit SLOT_W
+  // of idx, which tells a job from the one NUM_SLOTS before it.
+  typedef struct packed {
+    logic [NUM_SLOTS-1:0] busy;
+    logic [NUM_SLOTS-1:0] ready;  // validated
+    logic [NUM_SLOTS-1:0] accepted;  // validated with status OK
+    logic [NUM_SLOTS-1:0] abort;
+    logic [NUM_SLOTS-1:0] closing;  // completion write started
+    logic [NUM_SLOTS-1:0] lap;
+    logic [NUM_SLOTS-1:0] takes_beats;  // validated, status neither DESC_ERR nor DUP_TAG
+    logic [NUM_SLOTS-1:0] harq_wait;  // an older job on the same HARQ base is in flight
+  } wz_slot_state_t;
+
+  typedef logic [NUM_SLOTS-1:0][TAG_W-1:0] wz_slot_tags_t;
+
+  // Each consumer drives a slot and gets its own fields one cycle later.
+  typedef struct packed {
+    logic [RING_IDX_W-1:0] idx;
+    logic [G_W-1:0]        g;
+    logic [30:0]           c_init;
+    logic [CB_W+2-1:0]     c;
+    logic [CB_W-1:0]       n_e0;
+    logic [E_W-1:0]        e0;
+    logic [E_W-1:0]        e1;
+  } wz_ing_ctx_t;
+
+  typedef struct packed {
+    logic                              bg2;
+    logic [QM_W-1:0]                   qm;
+    logic [ZC_W-1:0]                   zc;
+    logic [KP_W-1:0]                   kp;
+    logic [K_W-1:0]                    k;
+    logic [KP_W-1:0]                   f;
+    logic [NCB_W-1:0]                  ncb;
+    logic [E_W-1:0]                    e0;
+    logic [E_W-1:0]                    e1;
+    logic [CB_W-1:0]                   n_e0;
+    wz_cb_pos_t [1:0][ROW_STREAMS-1:0] row_start;
+  } wz_rr_ctx_t;
+
+  typedef struct packed {logic [CB_W+2-1:0] c;} wz_disp_ctx_t;
+
+  typedef struct packed {
+    logic [ADDR_W-13:0] page;  // HARQ base, 4 KB aligned
+    logic [15:0]        harq_id;
+    logic               combine;
+    logic               bg2;
+    logic [ZC_W-1:0]    zc;
+    logic [NCB_W-1:0]   ncb;
+    logic [KP_W-1:0]    kp;
+  } wz_harq_ctx_t;
+
+  typedef struct packed {
+    logic              bg2;
+    logic [ZC_W-1:0]   zc;
+    logic [2:0]        ils;
+    logic [KP_W-1:0]   kp;
+    logic [K_W-1:0]    k;
+    logic [NCB_W-1:0]  ncb;
+    logic [ITER_W-1:0] max_iter;
+    et_mode_e          et_mode;
+    logic [OFFSET_W-1:0] offset;
+    logic              crc_en;  // CRC type is not none
+    crc_sel_e          cb_crc_sel;
+  } wz_eng_ctx_t;
+
+  typedef struct packed {
+    logic [CB_W+2-1:0]  c;
+    logic               crc_none;
+    logic [KP_W-1:0]    kp;
+    logic [4:0]         l_cb;
+    logic [ZC_W-1:0]    zc;
+    logic [TBS_W+5-1:0] b_bits;
+    addr_t              out_addr;
+    addr_t              rpt_addr;
+  } wz_out_ctx_t;
+
+  typedef struct packed {
+    logic [RING_IDX_W-1:0] idx;
+    status_e               status;
+    logic                  ing_truncated;
+    logic                  ing_overrun;
+    logic                  ing_timeout;
+    logic [CB_W+2-1:0]     c;
+    logic [TAG_W-1:0]      tag;
+    logic [63:0]           cookie;
+  } wz_cmpl_ctx_t;
 
   // BLOCK TAG AND BLOCK STATE
   typedef struct packed {
