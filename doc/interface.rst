@@ -43,7 +43,8 @@ released through a two-flop synchronizer inside the block.
    * - ``m_axi_sys_req_o`` / ``m_axi_sys_rsp_i``
      - out / in
      - AXI4 master, 128-bit data, 48-bit address, 4-bit ID
-     - Descriptor reads, hard-bit, report and completion writes
+     - Descriptor reads, hard-bit, report and completion writes, downlink
+       payload reads and coded-bit writes
    * - ``m_axi_harq_req_o`` / ``m_axi_harq_rsp_i``
      - out / in
      - AXI4 master, 256-bit data, 48-bit address, 4-bit ID
@@ -988,6 +989,433 @@ For a rejected or DESC_ERR job T_job is 1,000 cycles. The terms are:
 
 The sum over blocks charges every block to one engine and ignores the overlap
 of write-back with decoding, so the bound is loose for jobs of several blocks.
+
+Downlink encoder
+----------------
+
+The block also encodes PDSCH transport blocks. Software writes a 64-byte
+downlink descriptor into a second ring and writes the downlink doorbell. The
+block reads the transport block from system memory, attaches the transport-block
+CRC, segments it into code blocks with their CRCs, LDPC-encodes every block,
+rate-matches and bit-interleaves it, and writes the G coded bits of the job back
+to system memory, followed by a 32-byte completion record in a second completion
+ring. Scrambling and modulation are left to the consumer of the coded bits.
+Every step follows 3GPP TS 38.212, *Multiplexing and channel coding*, sections
+7.2.1 to 7.2.6, with the same segmentation rules and the same CRC type none as
+the uplink.
+
+The downlink has its own rings, registers, four job slots and completion order.
+It never waits on an uplink job and the uplink never waits on it, apart from
+sharing ``m_axi_sys`` (see Downlink system port) and the segmentation engine.
+Both directions' descriptor fetches, validations and completions are in their
+own ring order, and neither ring imposes an order on the other.
+
+Downlink registers
+~~~~~~~~~~~~~~~~~~
+
+The downlink registers are the second APB page, offsets 0x800 to 0xFFF (PADDR
+bit 11 set). Offsets 0x000 to 0x7FF keep the uplink map. Access rules are those
+of the uplink page (two-cycle access, unmapped offsets read 0, PSTRB ignored).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x800
+     - DL_ID
+     - RO
+     - 0x575AD100
+     - Block identifier 0x575A, downlink page, version 1.0
+   * - 0x804
+     - DL_CTRL
+     - RW
+     - 0
+     - [0] RING_EN, [1] CMPL_IE
+   * - 0x808
+     - DL_STATUS
+     - RO
+     - 0
+     - [0] RUNNING (RING_EN and not HALTED), [1] HALTED, [2] IDLE (no downlink
+       slot busy), [6:4] number of busy downlink slots
+   * - 0x80C
+     - DL_RESTART
+     - WO
+     -
+     - Writing 1 to bit 0 clears HALTED and resumes the downlink rings
+   * - 0x810
+     - DL_DESC_BASE_LO
+     - RW
+     - 0
+     - Descriptor ring base [31:0], bits [5:0] ignored
+   * - 0x814
+     - DL_DESC_BASE_HI
+     - RW
+     - 0
+     - Descriptor ring base [47:32] in [15:0]
+   * - 0x818
+     - DL_RING_LOG2
+     - RW
+     - 0
+     - [3:0] log2 of the size of both downlink rings, 1 to 12, 0 or above 12
+       treated as 1
+   * - 0x81C
+     - DL_DESC_TAIL
+     - RW
+     - 0
+     - [15:0] software producer index (doorbell)
+   * - 0x820
+     - DL_DESC_HEAD
+     - RO
+     - 0
+     - [15:0] index of the next descriptor the block will fetch
+   * - 0x824
+     - DL_CMPL_BASE_LO
+     - RW
+     - 0
+     - Completion ring base [31:0], bits [4:0] ignored
+   * - 0x828
+     - DL_CMPL_BASE_HI
+     - RW
+     - 0
+     - Completion ring base [47:32] in [15:0]
+   * - 0x82C
+     - DL_CMPL_HEAD
+     - RO
+     - 0
+     - [15:0] one past the last completion written with OKAY
+   * - 0x830
+     - DL_CMPL_TAIL
+     - RW
+     - 0
+     - [15:0] software consumer index
+   * - 0x840
+     - DL_IRQ_STATUS
+     - RW1C
+     - 0
+     - Error causes, see below. Bit 0 is read-only.
+   * - 0x844
+     - DL_IRQ_ENABLE
+     - RW
+     - 0
+     - Enable per error cause, same bit positions
+   * - 0x848
+     - DL_FATAL_INDEX
+     - RO
+     - 0
+     - [15:0] ring index of the completion whose write failed
+   * - 0x850
+     - DL_ABORT
+     - WO
+     -
+     - [15:0] tag, [31] go. Requests an abort of the downlink job holding the tag.
+   * - 0x854
+     - DL_ABORT_STATUS
+     - RO
+     - 0
+     - [0] last abort request found its job, [1] it was ignored
+   * - 0x870
+     - DL_CNT_DONE
+     - RO
+     - 0
+     - Downlink completions written with OKAY
+   * - 0x874
+     - DL_CNT_REJECTED
+     - RO
+     - 0
+     - Downlink jobs rejected by validation or descriptor error
+   * - 0x878
+     - DL_CNT_BLOCKS
+     - RO
+     - 0
+     - Code blocks whose coded bits were written
+
+DL_IRQ_STATUS bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+     - Set when
+   * - 0
+     - CMPL
+     - Read-only level: DL_CMPL_HEAD differs from DL_CMPL_TAIL
+   * - 1
+     - DESC_ERR
+     - A downlink descriptor read returned SLVERR or DECERR
+   * - 2
+     - FATAL
+     - A downlink completion write returned an error response, the downlink
+       rings are halted
+   * - 3
+     - PAYLOAD_ERR
+     - A payload read returned SLVERR or DECERR
+   * - 4
+     - OUT_ERR
+     - A coded-bit write returned an error response
+   * - 5
+     - REJECT
+     - A downlink job was rejected by validation
+
+``irq_o`` is the OR of the uplink condition and the downlink condition, which
+is (CMPL and DL_CTRL.CMPL_IE) or (DL_IRQ_STATUS[5:1] and DL_IRQ_ENABLE[5:1])
+nonzero.
+
+Downlink rings
+~~~~~~~~~~~~~~
+
+The downlink rings follow the rules of the uplink rings with their own
+registers. Descriptor *i* is at DL_DESC_BASE + 64 * (i mod size) and its
+completion at DL_CMPL_BASE + 32 * (i mod size). There are four downlink job
+slots, and job *i* occupies slot *i* mod 4 from fetch until its completion is
+written with OKAY. A fetch needs RUNNING, DL_DESC_HEAD different from
+DL_DESC_TAIL, a free slot, and DL_DESC_HEAD minus DL_CMPL_TAIL below the ring
+size. A completion write error halts the downlink rings only. It sets HALTED and
+DL_IRQ_STATUS.FATAL, records the index in DL_FATAL_INDEX, and the same
+completion is written again after DL_RESTART. While halted, jobs already
+accepted keep reading payload and writing coded bits.
+
+Downlink descriptor
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Bits
+     - Field
+     - Meaning
+   * - 0x00
+     - [15:0]
+     - TAG
+     - Job tag, used by DL_ABORT, unique among the downlink jobs in the table
+   * -
+     - [17:16]
+     - CRC_TYPE
+     - 0 CRC24A, 1 CRC16, 2 none, 3 reserved
+   * -
+     - [18]
+     - BG
+     - 0 base graph 1, 1 base graph 2
+   * -
+     - [19]
+     - LBRM
+     - Limited-buffer rate matching
+   * -
+     - [22:21]
+     - RV
+     - Redundancy version 0 to 3
+   * -
+     - [27:24]
+     - QM
+     - Modulation order, 1, 2, 4, 6 or 8
+   * -
+     - [30:28]
+     - LAYERS
+     - 1 to 4
+   * - 0x04
+     - [8:0]
+     - ZC
+     - Lifting size
+   * - 0x08
+     - [31:0]
+     - TBS
+     - Transport block size in bits
+   * - 0x0C
+     - [31:0]
+     - G
+     - Number of coded bits of the job, all layers
+   * - 0x10
+     - [31:0]
+     - NREF
+     - Limited-buffer length, used when LBRM is 1
+   * - 0x20
+     - [47:0]
+     - PAYLOAD_ADDR
+     - Transport block in memory, 16-byte aligned
+   * - 0x28
+     - [47:0]
+     - OUT_ADDR
+     - Coded-bit buffer, 16-byte aligned
+   * - 0x38
+     - [63:0]
+     - COOKIE
+     - Copied to the completion record
+
+Unused bits and offsets are ignored. Address bits [63:48] are ignored.
+
+Downlink validation
+~~~~~~~~~~~~~~~~~~~
+
+Segmentation of a downlink job is the uplink's (see Segmentation), computed by
+the same engine, and validation applies the uplink's rules with the same codes
+and precedence: BAD_CRC_TYPE, BAD_TBS, BAD_ZC (Zc not equal to the derived
+value, or above the lane count), BAD_SEG_ALIGN, TOO_MANY_CB, BAD_QM,
+BAD_LAYERS, BAD_G, BAD_NCB. Then BAD_ALIGN when PAYLOAD_ADDR or OUT_ADDR is not
+16-byte aligned, and DUP_TAG when another downlink job in the table that was not
+a descriptor error holds the same TAG. The uplink's iteration, early-termination
+and offset rules do not apply. A rejected job reads no payload and writes only
+its completion.
+
+Encoding
+~~~~~~~~
+
+Payload. The TBS payload bits are read from PAYLOAD_ADDR in the bit order of the
+uplink hard-bit output: bit *t* is byte PAYLOAD_ADDR + floor(t / 8), bit
+7 - (t mod 8). TBS / 8 bytes are read, in INCR bursts of 16-byte beats that
+never cross a 4 KB boundary, in address order.
+
+Transport block and code blocks. The transport-block CRC (CRC24A, CRC16 or none)
+is appended to the payload, giving B bits. The B bits are split into C code
+blocks of K' bits, each with a CRC24B when C is above 1. Filler bits fill each
+block from K' to K and are encoded as zero. Each block is LDPC-encoded into
+N = 66 Zc (BG1) or 50 Zc (BG2) bits, of which the first 2 Zc systematic bits
+are not transmitted.
+
+Rate matching. Block *r* gets E_r coded bits, with the same E split (the floor
+value for the first blocks, the ceiling value for the rest) as the uplink. Its
+bits are read from the circular buffer of length Ncb starting at k0 of the RV,
+wrapping at Ncb and skipping filler positions, so a block with E_r above the
+number of non-filler positions repeats them. The E_r selected bits are then
+interleaved over QM rows: selected bit *i* (E_r / QM) + *j* becomes output bit
+*i* + *j* QM, for row *i* below QM and *j* below E_r / QM.
+
+Output. The coded bits of block *r* follow those of block *r* - 1 with no gap,
+G bits in all. Bit *t* of the job is written to byte OUT_ADDR + floor(t / 8),
+bit 7 - (t mod 8). ceil(G / 8) bytes are written, in INCR bursts of 16-byte
+beats that never cross a 4 KB boundary. Write strobes are all ones except on the
+last beat of the job, where only the bytes up to OUT_ADDR + ceil(G / 8) - 1 are
+enabled, and the unused bits of the last byte are zero.
+
+Downlink completion
+~~~~~~~~~~~~~~~~~~~
+
+A downlink job's completion is written after every coded-bit write response of
+the job. Completion record, 32 bytes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Content
+   * - 0
+     - [15:0]
+     - TAG (0 for DESC_ERR)
+   * -
+     - [23:16]
+     - Status
+   * -
+     - [31:24]
+     - C (0 for DESC_ERR, BAD_CRC_TYPE and BAD_TBS, otherwise the low 8 bits of
+       C)
+   * - 1
+     - [7:0]
+     - BLOCKS_WRITTEN, the number of code blocks whose coded bits were written
+   * -
+     - [16]
+     - ABORT_SEEN, an abort request found the job
+   * - 2
+     - [31:16]
+     - Ring index
+   * - 3
+     - [31:0]
+     - 0
+   * - 4, 5
+     - [63:0]
+     - COOKIE (0 for DESC_ERR)
+   * - 6, 7
+     - [63:0]
+     - 0
+
+Downlink status, highest precedence first: DESC_ERR (0x01), the validation codes,
+PAYLOAD_ERR (0x23), ABORTED (0x20), OUTPUT_ERR (0x21), OK (0x00).
+
+Downlink errors
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Descriptor read error
+     - No payload read. Completion with DESC_ERR, DL_IRQ_STATUS.DESC_ERR set.
+   * - Validation failure
+     - No payload read, nothing encoded. Completion with the rule's code,
+       DL_IRQ_STATUS.REJECT set.
+   * - SLVERR or DECERR on a payload beat
+     - A block is encoded and written only if every beat that carries any of
+       its bits returned OKAY. The job stops before the first block that
+       touches a failed beat (a beat can carry the end of one block and the
+       start of the next). Outstanding payload beats are drained and no further
+       payload read of the job is issued. Completion with PAYLOAD_ERR and
+       BLOCKS_WRITTEN equal to the blocks before the stop.
+   * - Write error on coded bits
+     - The remaining coded-bit writes of the job are still issued. Completion
+       after the last response, with OUTPUT_ERR, BLOCKS_WRITTEN counting every
+       block written.
+   * - Completion write error
+     - The downlink rings halt (see Downlink rings).
+   * - DL_ABORT naming a job in the table whose completion has not started
+     - The job ends at the next block boundary of its encoding: blocks already
+       handed to rate matching are written, no later block is encoded, and the
+       completion carries ABORTED (unless a rejection, DESC_ERR or PAYLOAD_ERR
+       takes precedence) with ABORT_SEEN set and BLOCKS_WRITTEN as written.
+       A job aborted before its first block is encoded writes no coded bits.
+   * - DL_ABORT naming a tag not in the downlink table, or a job whose
+       completion is being written
+     - Ignored. DL_ABORT_STATUS bit 1 set, bit 0 cleared.
+
+When a job stops early, its output is the first BLOCKS_WRITTEN blocks' coded
+bits, and bytes past the last of them are not written. The last byte written
+holds zeros after the job's last written bit.
+
+Downlink system port
+~~~~~~~~~~~~~~~~~~~~
+
+``m_axi_sys`` is shared by five requesters, each with its own AXI ID, so read
+data and write responses return by ID:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Requester
+     - Transfers
+   * - 0
+     - Uplink job queue
+     - Descriptor reads
+   * - 1
+     - Uplink output
+     - Hard-bit, report and completion writes
+   * - 2
+     - Downlink job queue
+     - Descriptor reads and completion writes
+   * - 3
+     - Downlink payload reader
+     - Payload reads
+   * - 4
+     - Downlink rate matcher
+     - Coded-bit writes
+
+AR and AW are granted by round robin per burst among the requesters that
+present one. W beats follow AW order, and a requester presents AW only when it
+can supply every W beat of that burst without waiting, so W never waits on
+another requester. Reads of one ID return in order, and so do write responses
+of one ID. Transfers of different requesters are unordered with respect to each
+other.
+
+Downlink throughput
+~~~~~~~~~~~~~~~~~~~
+
+Rate matching produces 16 coded bits per cycle for Zc of 16 and above. Encoding
+takes one circulant per cycle and overlaps the rate matching of the previous
+block through two codeword buffers.
 
 Requests that meet
 ------------------

@@ -605,4 +605,117 @@ package wz_pkg;
     logic              ok;  // write response was OKAY
   } wz_cmpl_done_t;
 
+  // DOWNLINK ENCODE PATH
+  localparam int unsigned DL_SLOTS = 4;
+  localparam int unsigned DL_SLOT_W = 2;
+  localparam int unsigned CW_BUFS = 2;  // codeword buffers between the encoder and wz_rm
+  localparam int unsigned CW_RD_LAT = 2;  // codeword buffer read request to data
+
+  // System port IDs, one per requester, so R and B return by ID
+  localparam logic [SYS_ID_W-1:0] SYS_ID_JOBQ = 4'd0;
+  localparam logic [SYS_ID_W-1:0] SYS_ID_OUT = 4'd1;
+  localparam logic [SYS_ID_W-1:0] SYS_ID_DLQ = 4'd2;
+  localparam logic [SYS_ID_W-1:0] SYS_ID_ENC_SRC = 4'd3;
+  localparam logic [SYS_ID_W-1:0] SYS_ID_RM = 4'd4;
+  localparam int unsigned SYS_REQUESTERS = 5;
+
+  // Per-slot state of the downlink job table
+  typedef struct packed {
+    logic [DL_SLOTS-1:0] busy;
+    logic [DL_SLOTS-1:0] ready;  // validated
+    logic [DL_SLOTS-1:0] accepted;
+    logic [DL_SLOTS-1:0] abort;
+    logic [DL_SLOTS-1:0] closing;  // completion write started
+  } wz_dl_slot_state_t;
+
+  // Accepted job handed from wz_dlq to wz_enc_src, in ring order
+  typedef struct packed {
+    logic [DL_SLOT_W-1:0]  slot;
+    logic [RING_IDX_W-1:0] idx;
+  } wz_dl_job_tag_t;
+
+  typedef struct packed {
+    logic [DL_SLOT_W-1:0] slot;
+    logic [CB_W-1:0]      blk;
+    logic                 last;  // last block of its job
+  } wz_dl_blk_tag_t;
+
+  // Why a job ended before its last block
+  typedef enum logic [1:0] {
+    DL_END_NONE    = 2'd0,
+    DL_END_PAYLOAD = 2'd1,
+    DL_END_ABORT   = 2'd2
+  } dl_end_e;
+
+  // Context read ports of wz_dlq, one cycle from slot to context
+  typedef struct packed {
+    addr_t             payload_addr;
+    logic [TBS_W-1:0]  tbs;
+    crc_type_e         crc_type;
+    logic              bg2;
+    logic [ZC_W-1:0]   zc;
+    logic [CB_W+2-1:0] c;
+    logic [KP_W-1:0]   kp;
+    logic [K_W-1:0]    k;
+    logic [4:0]        l_cb;  // 24 when C > 1, else 0
+  } wz_dl_src_ctx_t;
+
+  typedef struct packed {
+    logic             bg2;
+    logic [ZC_W-1:0]  zc;
+    logic [2:0]       ils;
+    logic [KP_W-1:0]  kp;
+    logic [K_W-1:0]   k;
+    logic [NCB_W-1:0] ncb;
+    logic [NCB_W-1:0] k0;
+    logic [E_W-1:0]   e0;
+    logic [E_W-1:0]   e1;
+    logic [CB_W-1:0]  n_e0;
+  } wz_dl_enc_ctx_t;
+
+  typedef struct packed {
+    logic                              bg2;
+    logic [QM_W-1:0]                   qm;
+    logic [ZC_W-1:0]                   zc;
+    logic [KP_W-1:0]                   kp;
+    logic [K_W-1:0]                    k;
+    logic [NCB_W-1:0]                  ncb;
+    logic [E_W-1:0]                    e0;
+    logic [E_W-1:0]                    e1;
+    logic [CB_W-1:0]                   n_e0;
+    logic [G_W-1:0]                    g;
+    addr_t                             out_addr;
+    wz_cb_pos_t [1:0][ROW_STREAMS-1:0] row_start;
+  } wz_dl_rm_ctx_t;
+
+  // Systematic column from wz_enc_src to wz_enc. A column word carries the
+  // bits of one codeword column (filler lanes zero). The last column of a
+  // block carries ok, and a block with ok low is discarded by wz_enc. An end
+  // marker carries no column and ends the job before block tag.blk.
+  typedef struct packed {
+    wz_dl_blk_tag_t       tag;
+    logic                 end_marker;
+    dl_end_e              cause;  // end markers only
+    logic [4:0]           col;  // systematic column, 0 to kb - 1
+    logic                 last_col;
+    logic                 ok;  // every payload beat of the block returned OKAY
+    logic [MAX_LANES-1:0] bits;  // lane 0 in bit 0
+  } wz_dl_sys_t;
+
+  // Encoded block (or end marker) from wz_enc to wz_rm
+  typedef struct packed {
+    wz_dl_blk_tag_t tag;
+    logic           end_marker;
+    dl_end_e        cause;
+    logic           buf_idx;
+  } wz_dl_cw_t;
+
+  // Job finished in wz_rm after its last coded-bit write response
+  typedef struct packed {
+    logic [DL_SLOT_W-1:0] slot;
+    logic [CB_W-1:0]      blocks;  // blocks whose coded bits were written
+    dl_end_e              cause;
+    logic                 out_err;  // a coded-bit write returned an error
+  } wz_dl_done_t;
+
 endpackage
