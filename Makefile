@@ -73,5 +73,10 @@ gl:
 clean:
 	rm -rf $(BUILD)
 
-# Continuous integration: the README's test command
-ci: lint elab test formal coverage mutants
+# Continuous integration: the README's test command. The tests run once with
+# coverage instrumentation, and the coverage check merges their data.
+ci: lint elab
+	WZ_COVERAGE=1 $(MAKE) test
+	$(MAKE) formal
+	dv/cov/run.sh --reuse
+	$(MAKE) mutants

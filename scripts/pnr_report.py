@@ -60,11 +60,24 @@ def unit_row(work, unit, corners):
         "wire": metric(route, "detailedroute__route__wirelength", route_path),
     }
     row["slack"], row["unrouted"] = signoff(work / "corner_slack.txt", corners)
+    row["hold buffers"] = hold_buffers(logs)
     runtime = work / "runtime_s.txt"
     row["minutes"] = round(int(runtime.read_text()) / 60) if runtime.is_file() else None
     if row["commit"] is None:
         raise ReportError(f"missing {work / 'commit.txt'}")
     return row
+
+
+# Hold repair runs after clock-tree synthesis and again after global routing.
+HOLD_REPAIRS = [("4_1_cts", "cts"), ("5_1_grt", "globalroute")]
+
+
+def hold_buffers(logs):
+    total = 0
+    for stage, prefix in HOLD_REPAIRS:
+        path = logs / f"{stage}.json"
+        total += metric(read_json(path), f"{prefix}__design__instance__count__hold_buffer", path)
+    return total
 
 
 STAGES = [
@@ -88,7 +101,9 @@ def last_stage(work, unit):
         cells = data.get(f"{prefix}__design__instance__count__stdcell")
         if setup is None or hold is None:
             continue
-        return f"last stage {stage}, {cells} cells, WC setup {setup:.1f} hold {hold:.1f}"
+        buffers = data.get(f"{prefix}__design__instance__count__hold_buffer")
+        held = "" if buffers is None else f", {buffers} hold buffers"
+        return f"last stage {stage}, {cells} cells{held}, WC setup {setup:.1f} hold {hold:.1f}"
     return "no stage with timing"
 
 
@@ -108,7 +123,7 @@ def main():
         return 1
 
     slack_heads = [f"{c} {kind}" for c in corners for kind in ("setup", "hold")]
-    heads = ["unit", "commit", "cells", "macros", "area um2", *slack_heads, "DRC", "unrouted", "wire um", "minutes"]
+    heads = ["unit", "commit", "cells", "macros", "area um2", *slack_heads, "DRC", "unrouted", "wire um", "hold buffers", "minutes"]
     print(" | ".join(heads))
     failed = 0
     for unit in units:
@@ -121,7 +136,7 @@ def main():
         slacks = [f"{row['slack'][c][i]:.1f}" for c in corners for i in (0, 1)]
         print(" | ".join(str(v) for v in [unit, row["commit"], row["cells"], row["macros"], f"{row['area']:.1f}",
                                           *slacks, row["drc"], row["unrouted"], row["wire"],
-                                          row["minutes"]]))
+                                          row["hold buffers"], row["minutes"]]))
         if row["drc"] != 0 or row["unrouted"] != 0 or min(min(s) for s in row["slack"].values()) < 0:
             failed += 1
     return 1 if failed else 0

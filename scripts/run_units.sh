@@ -5,16 +5,21 @@ cd "$(dirname "$0")/.."
 units=(seg jobq crc ingress rr harq engine out)
 passed=0
 failed=0
+# WZ_COVERAGE=1 runs instrumented builds where dv/cov/run.sh --reuse finds them.
+base=build
+if [[ -n "${WZ_COVERAGE:-}" ]]; then
+  base=build/cov
+fi
 for unit in "${units[@]}"; do
   script="dv/unit/${unit}/run.sh"
-  log="build/${unit}/run.log"
-  mkdir -p "build/${unit}"
+  log="${base}/${unit}.log"
+  mkdir -p "${base}/${unit}"
   if [[ ! -x "$script" ]]; then
     echo "unit ${unit}: run script missing"
     failed=$((failed + 1))
     continue
   fi
-  if "$script" > "$log" 2>&1; then
+  if BUILD_DIR="$PWD/${base}/${unit}" "$script" > "$log" 2>&1; then
     status=ok
   else
     status=fail

@@ -1,10 +1,13 @@
 #!/usr/bin/env bash
-# Usage: dv/cov/run.sh   (runs the top suite and the unit benches instrumented, then merges)
+# Usage: dv/cov/run.sh [--reuse]   (runs the top suite and the unit benches instrumented, then merges)
+# --reuse merges the data of an earlier instrumented `make test` (WZ_COVERAGE=1) instead of running again.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 
 out=build/cov
+reuse=0
+[[ "${1:-}" == --reuse ]] && reuse=1
 units=(seg jobq crc ingress rr harq engine out)
 passed=0
 failed=0
@@ -26,25 +29,36 @@ for tool in verilator verilator_coverage python3; do
   fi
 done
 
-rm -rf "$out"
-mkdir -p "$out"
-export WZ_COVERAGE=1
+# INSTRUMENTED RUNS
+run_tests() {
+  rm -rf "$out"
+  mkdir -p "$out"
+  export WZ_COVERAGE=1
+  dv/tb/run_suite.sh > "$out/top_suite.log" 2>&1
+  echo "top suite: $(tail -n 1 "$out/top_suite.log")"
 
-# TOP SUITE
-dv/tb/run_suite.sh > "$out/top_suite.log" 2>&1
-echo "top suite: $(tail -n 1 "$out/top_suite.log")"
+  # The benches run side by side, each with its own build folder.
+  local pids=()
+  for unit in "${units[@]}"; do
+    BUILD_DIR=$root/$out/$unit "dv/unit/$unit/run.sh" > "$out/$unit.log" 2>&1 &
+    pids+=($!)
+  done
+  for index in "${!units[@]}"; do
+    wait "${pids[$index]}"
+    echo "unit ${units[$index]}: $(tail -n 1 "$out/${units[$index]}.log")"
+  done
+}
 
-# UNIT BENCHES
-# The benches run side by side, each with its own build folder.
-pids=()
-for unit in "${units[@]}"; do
-  BUILD_DIR=$root/$out/$unit "dv/unit/$unit/run.sh" > "$out/$unit.log" 2>&1 &
-  pids+=($!)
-done
-for index in "${!units[@]}"; do
-  wait "${pids[$index]}"
-  echo "unit ${units[$index]}: $(tail -n 1 "$out/${units[$index]}.log")"
-done
+if ((reuse)); then
+  if [[ ! -d "$out" ]]; then
+    echo "no instrumented test results in $out to reuse"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+  rm -rf "$out/merged.dat" "$out/annotated"
+else
+  run_tests
+fi
 
 # COMPLETED RUNS
 # A run counts when it wrote its coverage data. Test failures are shown
