@@ -379,6 +379,44 @@ package wz_pkg;
     wz_cb_pos_t [1:0][ROW_STREAMS-1:0] row_start;  // per E value and row
   } wz_seg_rsp_t;
 
+  // VALIDATION RULES SHARED BY THE UPLINK AND DOWNLINK QUEUES
+  localparam logic [31:0] TBS_16_MAX = 32'd3824;
+  localparam logic [31:0] G_MAX = 32'd16_777_215;
+
+  // One flag per segmentation rule, highest precedence first
+  typedef struct packed {
+    logic crc_type;
+    logic tbs;
+    logic zc;
+    logic seg_align;
+    logic too_many_cb;
+    logic qm;
+    logic layers;
+    logic g_range;
+    logic ncb;
+  } wz_seg_bad_t;
+
+  function automatic wz_seg_bad_t wz_seg_checks(input wz_desc_t desc, input wz_seg_rsp_t seg,
+                                                input int unsigned lanes,
+                                                input int unsigned max_cb);
+    wz_seg_bad_t bad;
+    logic [31:0] kcb;
+    kcb = desc.bg2 ? KCB_BG2 : KCB_BG1;
+    bad.crc_type = (desc.crc_type_raw == 2'd3) ||
+        (desc.crc_type_raw == CRC_TYPE_24A && desc.tbs_raw <= TBS_16_MAX) ||
+        (desc.crc_type_raw == CRC_TYPE_16 && desc.tbs_raw > TBS_16_MAX);
+    bad.tbs = (desc.tbs_raw == '0) || (desc.tbs_raw[2:0] != '0) || (desc.tbs_raw > TBS_MAX) ||
+        (desc.crc_type_raw == CRC_TYPE_NONE && desc.tbs_raw > kcb);
+    bad.zc = !seg.seg_ok || (desc.zc != seg.zc) || (32'(seg.zc) > lanes);
+    bad.seg_align = !seg.seg_align_ok;
+    bad.too_many_cb = (32'(seg.c) > max_cb);
+    bad.qm = !(desc.qm inside {4'd1, 4'd2, 4'd4, 4'd6, 4'd8});
+    bad.layers = (desc.layers == '0) || (desc.layers > 3'd4);
+    bad.g_range = (desc.g_raw == '0) || (desc.g_raw > G_MAX) || (seg.e0 == '0);
+    bad.ncb = desc.lbrm && (seg.ncb < NCB_W'(seg.k));
+    return bad;
+  endfunction
+
   // JOB TABLE ENTRY
   typedef struct packed {
     logic                  busy;  // slot holds a job
