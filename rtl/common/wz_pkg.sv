@@ -396,6 +396,8 @@ package wz_pkg;
     logic ncb;
   } wz_seg_bad_t;
 
+  // verilator lint_off UNUSEDSIGNAL
+  // The rules read only some fields of the descriptor and the response.
   function automatic wz_seg_bad_t wz_seg_checks(input wz_desc_t desc, input wz_seg_rsp_t seg,
                                                 input int unsigned lanes,
                                                 input int unsigned max_cb);
@@ -416,6 +418,7 @@ package wz_pkg;
     bad.ncb = desc.lbrm && (seg.ncb < NCB_W'(seg.k));
     return bad;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // JOB TABLE ENTRY
   typedef struct packed {
