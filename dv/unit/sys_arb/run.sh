@@ -1,0 +1,117 @@
+#!/usr/bin/env bash
+# Usage: run.sh [SEED]
+set -u
+cd "$(dirname "$0")/../../.."
+root=$(pwd)
+seed=${1:-${SEED:-1}}
+build=${BUILD_DIR:-$root/build/sys_arb}
+mkdir -p "$build"
+
+passed=0
+failed=0
+
+tally() {
+  if [ "$1" -eq 0 ]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+    echo "FAIL: $2"
+  fi
+}
+
+for tool in verilator slang yosys python3; do
+  if ! command -v "$tool" >/dev/null; then
+    tally 1 "$tool not found"
+    echo "$passed passed, $failed failed"
+    exit 1
+  fi
+done
+
+sources=(rtl/common/wz_pkg.sv rtl/common/wz_fifo.sv rtl/dl/wz_sys_arb.sv rtl/seg/wz_seg_arb.sv)
+
+# LINT
+for top in wz_sys_arb wz_seg_arb; do
+  verilator --lint-only -Wall lint/waivers.vlt dv/unit/rm/unit.vlt "${sources[@]}" --top-module $top \
+    >"$build/lint_$top.log" 2>&1
+  tally $? "verilator lint of $top (see $build/lint_$top.log)"
+  slang -q "${sources[@]}" --top $top -Werror >"$build/slang_$top.log" 2>&1
+  tally $? "slang of $top (see $build/slang_$top.log)"
+done
+
+# PORT PATHS
+# Synthesized to generic gates, no m_rsp_i bit may reach m_req_o without a flop.
+if yosys -q -l "$build/yosys.log" -p "read_slang -D SYNTHESIS rtl/common/wz_pkg.sv rtl/common/wz_fifo.sv \
+  rtl/dl/wz_sys_arb.sv --top wz_sys_arb; synth -flatten -top wz_sys_arb; write_json $build/sys_arb.json" \
+  >/dev/null 2>&1; then
+  python3 dv/unit/sys_arb/port_paths.py "$build/sys_arb.json"
+  tally $? "combinational path from m_rsp_i to m_req_o"
+else
+  tally 1 "synthesis for the port path check (see $build/yosys.log)"
+fi
+
+# BUILD
+if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
+  --top-module tb_sys_arb -Mdir "$build/obj" -o tb_sys_arb "${sources[@]}" dv/unit/sys_arb/tb_sys_arb.sv \
+  >"$build/build.log" 2>&1; then
+  tally 1 "bench build (see $build/build.log)"
+  echo "$passed passed, $failed failed"
+  exit 1
+fi
+
+# FORMAL HARNESS IN SIMULATION
+# The properties of the SymbiYosys proof run as concurrent assertions here.
+if verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
+  --top-module tb_formal_sys_arb -Mdir "$build/obj_formal" -o tb_formal_sys_arb rtl/common/wz_pkg.sv \
+  rtl/common/wz_fifo.sv rtl/dl/wz_sys_arb.sv dv/formal/sys_arb/wz_formal_sys_arb.sv \
+  dv/formal/sys_arb/tb_formal_sys_arb.sv >"$build/build_formal.log" 2>&1; then
+  timeout 600 "$build/obj_formal/tb_formal_sys_arb" +verilator+seed+"$seed" >"$build/formal_sim.log" 2>&1
+  rc=$?
+  grep "^tb_formal_sys_arb" "$build/formal_sim.log"
+  ! grep -q "%Error\|Assertion failed" "$build/formal_sim.log" && [ $rc -eq 0 ] &&
+    grep -q "^tb_formal_sys_arb: done" "$build/formal_sim.log"
+  tally $? "formal harness in simulation (see $build/formal_sim.log)"
+else
+  tally 1 "formal harness build (see $build/build_formal.log)"
+fi
+
+# RUN
+simulate() {
+  local log=$build/$1.log
+  shift
+  timeout 900 "$build/obj/tb_sys_arb" +verilator+seed+"$seed" "$@" >"$log" 2>&1
+  local rc=$?
+  grep "^ERROR\|^transfers\|^measure" "$log"
+  local line
+  line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
+  if [ -z "$line" ] || [ $rc -ne 0 ]; then
+    tally 1 "simulation ended without a result (rc $rc, see $log)"
+  else
+    passed=$((passed + $(echo "$line" | awk '{print $1}')))
+    failed=$((failed + $(echo "$line" | awk '{print $3}')))
+  fi
+  if grep -q "%Error\|Assertion failed" "$log"; then
+    tally 1 "assertion or runtime error in simulation (see $log)"
+  fi
+}
+
+# SEGMENTATION ARBITER
+if verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
+  --top-module tb_seg_arb -Mdir "$build/obj_seg" -o tb_seg_arb rtl/common/wz_pkg.sv rtl/seg/wz_seg_arb.sv \
+  dv/unit/sys_arb/tb_seg_arb.sv >"$build/build_seg.log" 2>&1; then
+  timeout 300 "$build/obj_seg/tb_seg_arb" +verilator+seed+"$seed" >"$build/seg_arb.log" 2>&1
+  rc=$?
+  grep "^seg_arb\|^ERROR" "$build/seg_arb.log"
+  ! grep -q "%Error\|Assertion failed" "$build/seg_arb.log" && [ $rc -eq 0 ] &&
+    grep -q "^1 passed, 0 failed" "$build/seg_arb.log"
+  tally $? "wz_seg_arb bench (see $build/seg_arb.log)"
+else
+  tally 1 "wz_seg_arb bench build (see $build/build_seg.log)"
+fi
+
+simulate random
+simulate slow_slave +ready=20 +gap=10 +resp_delay=200
+simulate busy_requesters +ready=95 +gap=60 +max_len=3
+simulate full_rate +full_rate +bursts=400
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
