@@ -2,7 +2,7 @@
 # Places and routes each unit listed below with the stock OpenROAD flow.
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
-units=(${PNR_UNITS:-wz_crc wz_ingress wz_out wz_dispatch wz_engine wz_rr wz_harq wz_seg wz_jobq})
+units=(${PNR_UNITS:-wz_crc wz_ingress wz_out wz_dispatch wz_engine wz_rr wz_harq wz_seg wz_jobq wz_dlq wz_enc_src wz_enc wz_rm wz_sys_arb})
 cores=${NUM_CORES:-4}
 # Detailed routing takes about 350 MB per thousand placed cells, and
 # placement adds a quarter to a half to the synthesized count, so a 24 GB
@@ -16,6 +16,12 @@ unit_files() {
   local lists=("$root/rtl/common/common.f")
   case "$unit" in
     wz_out | wz_engine) lists+=("$root/rtl/crc/crc.f") ;;
+    # The downlink units share one list and use the CRC kernels, the
+    # divider and the decoder's base-graph tables and shift lookup.
+    wz_dlq | wz_enc_src | wz_enc | wz_rm | wz_sys_arb)
+      lists+=("$root/rtl/crc/crc.f" "$root/rtl/seg/seg.f" "$root/rtl/engine/engine.f")
+      dir=dl
+      ;;
   esac
   [[ -f "$root/rtl/$dir/$dir.f" ]] || { echo "no file list for $unit" >&2; return 1; }
   lists+=("$root/rtl/$dir/$dir.f")
@@ -40,10 +46,11 @@ PY
 
 # The engine's base-graph tables are constant arrays that Yosys reads as
 # read-only memories of up to 73,728 bits. They become logic, so the flow's
-# memory size check is raised for the engine alone; its RAMs are macros.
+# memory size check is raised for the engine and the encoder, which read the
+# same tables; their RAMs are macros.
 unit_args() {
   case "$1" in
-    wz_engine) echo "SYNTH_MEMORY_MAX_BITS=131072" ;;
+    wz_engine | wz_enc) echo "SYNTH_MEMORY_MAX_BITS=131072" ;;
   esac
 }
 
