@@ -36,6 +36,20 @@ def read_cells(path):
     return int(counts[-1]), float(areas[-1])
 
 
+def read_port_bits(path, unit):
+    if not path.exists():
+        raise ReportError(f"{path} is missing")
+    sections = re.split(r"^=== (\S+) ===$", path.read_text(), flags=re.M)
+    for name, body in zip(sections[1::2], sections[2::2]):
+        if name.lstrip("\\") != unit:
+            continue
+        match = re.search(r"^\s*(\d+)\s+(?:[0-9.Ee+-]+\s+)?port bits$", body, re.M)
+        if not match:
+            raise ReportError(f"{path}: no port bit count for {unit}")
+        return int(match.group(1))
+    raise ReportError(f"{path}: no statistics section for {unit}")
+
+
 def read_timing(path):
     if not path.exists():
         raise ReportError(f"{path} is missing")
@@ -72,11 +86,12 @@ def main():
         out = build / unit
         try:
             cells, area = read_cells(out / "stat.txt")
+            port_bits = read_port_bits(out / "stat.txt", unit)
             timing = read_timing(out / "timing.txt")
         except ReportError as error:
             print(f"{unit}: FAIL {error}")
             failed.append(unit)
-            rows.append(f"{unit}\t-\t-\t-\t-\treport error")
+            rows.append(f"{unit}\t-\t-\t-\t-\t-\treport error")
             continue
 
         slack = float(timing["worst_setup_slack"])
@@ -91,6 +106,7 @@ def main():
             f"unit {unit}",
             f"cells {cells}",
             f"area_um2 {area:.1f}",
+            f"port_bits {port_bits}",
             f"worst_setup_slack_ps {slack:.1f}",
             f"total_negative_slack_ps {float(timing['total_negative_slack']):.1f}",
             f"port_to_port_paths {port_paths}",
@@ -103,12 +119,14 @@ def main():
 
         worst = timing["path"][0]
         verdict = "pass" if not problems else "FAIL " + ", ".join(problems)
-        rows.append(f"{unit}\t{cells}\t{area:.0f}\t{slack:.1f}\t{port_paths}\t{verdict}\t{worst[2]} -> {worst[3]}")
-        print(f"{unit}: {verdict} (cells {cells}, worst slack {slack:.1f} ps)")
+        rows.append(
+            f"{unit}\t{cells}\t{area:.0f}\t{port_bits}\t{slack:.1f}\t{port_paths}\t{verdict}\t{worst[2]} -> {worst[3]}"
+        )
+        print(f"{unit}: {verdict} (cells {cells}, port bits {port_bits}, worst slack {slack:.1f} ps)")
         if problems:
             failed.append(unit)
 
-    table = ["unit\tcells\tarea_um2\tworst_slack_ps\tport_paths\tresult\tworst_path"] + rows
+    table = ["unit\tcells\tarea_um2\tport_bits\tworst_slack_ps\tport_paths\tresult\tworst_path"] + rows
     (build / "summary.txt").write_text("\n".join(table) + "\n")
     if failed:
         print(f"synth: {len(failed)} of {len(units)} units failed: {' '.join(failed)}")

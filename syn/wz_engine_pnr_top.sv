@@ -6,7 +6,9 @@ module wz_engine_pnr_top
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
-    input  wz_job_t        [  NUM_SLOTS-1:0] job_table_i,
+    input  wz_slot_state_t                   slots_i,
+    output logic           [     SLOT_W-1:0] ctx_slot_o,
+    input  wz_eng_ctx_t                      ctx_i,
     input  wz_blk_ready_t                    start_i,
     input  logic                             start_valid_i,
     output logic                             start_ready_o,
@@ -40,7 +42,9 @@ module wz_engine_pnr_top
   ) u_engine (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .job_table_i  (job_table_i),
+      .slots_i      (slots_i),
+      .ctx_slot_o   (ctx_slot_o),
+      .ctx_i        (ctx_i),
       .start_i      (start_i),
       .start_valid_i(start_valid_i),
       .start_ready_o(start_ready_o),

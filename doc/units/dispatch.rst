@@ -21,9 +21,15 @@ Ports
    * - Port
      - Direction
      - Use
-   * - ``job_table_i``
+   * - ``slots_i``
      - in
-     - busy, ready, accepted, idx and C of the current job
+     - Slot state, of which busy, ready, accepted and lap are used
+   * - ``ctx_slot_o``
+     - out
+     - Slot whose context is read, answered on ``ctx_i`` one cycle later
+   * - ``ctx_i``
+     - in
+     - ``wz_disp_ctx_t``, the block count C of the job in that slot
    * - ``rob_alloc_o`` / ``rob_alloc_valid_o``
      - out
      - One-cycle pulse per block, always accepted by wz_out
@@ -92,11 +98,21 @@ Sequencing
 ----------
 
 The unit follows the jobs with its own 16-bit sequence counter. Job *seq* is
-present when slot *seq* mod 8 is busy and ready and holds ring index *seq*.
-A rejected job is skipped. An accepted job produces blocks 0 to C - 1 in
-order, one allocation per cycle at most. A block is allocated when all of the
-following hold:
+present when slot *seq* mod 8 is busy and ready and its lap bit equals bit 3
+of *seq*. The lap bit tells the job from the one eight before it, which can
+still hold the slot while it decodes. A rejected job is skipped. An accepted
+job produces blocks 0 to C - 1 in order, one allocation per cycle at most.
 
+C is read through the context port. We drive ``ctx_slot_o`` from the next value
+of the counter, so C of the following job is already on ``ctx_i`` in the cycle
+the walk reaches it and a job change costs no cycle. The answer is trusted
+only if the job was present in the cycle the slot was driven. A job that
+becomes ready while the walk waits for it is therefore allocated from the next
+cycle on.
+
+A block is allocated when all of the following hold:
+
+* the job is present and accepted, and C has been read for it,
 * fewer than 8 reorder entries are in use (entry = global block count mod 8,
   released in order by ``rob_release_i``),
 * some engine has a free buffer,
@@ -160,13 +176,20 @@ Verification
 The unit is tested mainly at the top level. A short bench (``tb_dispatch`` in
 ``dv/unit/rr``, run by the same ``run.sh``) drives one rejected job and two
 accepted jobs of 6 and 3 blocks through behavioural models of wz_harq, wz_rr,
-both engines and wz_out with random delays. It checks the block order toward
+both engines and wz_out with random delays. A small job-table model drives
+``slots_i`` and answers context reads one cycle later. Until the third job is
+added, its slot holds an accepted job of the previous lap, and the bench checks
+that no block is taken from it. It also checks the block order toward
 wz_rr, the reorder entries, the last-block flags, the ``touched`` and
 ``has_data`` masks, a read-after-write on the wz_rr port, every engine load
 word of every block (including zeros for words of earlier blocks in a reused
-buffer) and the write-back read data. With seed 1 it makes 7,230 checks with
-no error, and 72 write-back reads are held by an engine load on the same
+buffer) and the write-back read data. With seed 1 it makes 7,231 checks with
+no error, and 67 write-back reads are held by an engine load on the same
 buffer.
+
+The ownership proofs in ``dv/formal/dispatch`` build the slot state from free
+inputs, with the lap of each slot either matching the walk or not, and answer
+the context read one cycle later from a free block count.
 
 Rate
 ----

@@ -5,7 +5,7 @@ An engine decodes one code block at a time with layered offset min-sum, as
 defined in the interface specification, section "LDPC decoding". ``wz_engine``
 holds four parts:
 
-* ``wz_ldpc_ctl`` sequences the block. It reads the job parameters, sequences
+* ``wz_ldpc_ctl`` sequences the block. It reads the job context, sequences
   the load, runs the layer schedule, counts iterations and decides
   termination. It holds three parts of its own:
 
@@ -38,10 +38,16 @@ Ports
    * - Port
      - Direction
      - Use
-   * - ``job_table_i``
+   * - ``slots_i``
      - in
-     - BG, Zc, iLS, K', K, Ncb, CRC type, CB CRC selection, MAX_ITER, ET mode,
-       OFFSET and abort of the block's slot
+     - Slot state from wz_jobq, of which only ``abort`` is used
+   * - ``ctx_slot_o``
+     - out
+     - Slot of the offered block, for the context read
+   * - ``ctx_i``
+     - in
+     - ``wz_eng_ctx_t`` of that slot one cycle later (BG, Zc, iLS, K', K, Ncb,
+       MAX_ITER, ET mode, OFFSET, CRC enable and CB CRC selection)
    * - ``start_i`` / ``start_valid_i`` / ``start_ready_o``
      - in / in / out
      - Block hand-off (tag, reorder entry, info, ``has_data``)
@@ -72,7 +78,7 @@ Block sequence
 
 A block goes through these steps.
 
-#. Setup. The job entry of the block's slot is latched. The control finds the
+#. Setup. The job context of the block's slot is latched. The control finds the
    trailing zeros and the odd factor of Zc and marks the active rows (rows 0
    to 3, and row r when its parity column holds data).
 #. Load. One column per cycle, N/Zc + 2 cycles in all. Codeword column t is
@@ -126,6 +132,19 @@ settle first. The readout is therefore done only when the CRC has settled and
 the last word has left the FIFO, whichever comes later. With ``hd_ready_i``
 high the last word leaves well before the CRC settles, so this costs no
 cycles in normal operation.
+
+Job context
+~~~~~~~~~~~
+
+``ctx_slot_o`` carries the slot of ``start_i`` whenever a block is offered, and
+wz_jobq answers on ``ctx_i`` one cycle later. The control keeps the slot it
+asked for in the previous cycle and raises ``start_ready_o`` only when that
+slot matches the offered block and ``start_valid_i`` was already high then.
+The context is latched with the block, so the setup step is unchanged. A
+block that waits behind a busy engine starts without delay, because its
+context arrives while the engine is still decoding. Only a block offered to an
+idle engine waits the one cycle. The abort is taken from ``slots_i.abort`` of
+the running block's slot in every cycle.
 
 CRC early termination
 ~~~~~~~~~~~~~~~~~~~~~
@@ -388,6 +407,13 @@ block adds the load (N/Zc + 2 cycles), one drain of about 18 cycles and the
 check pass when the last iteration did not converge. The readout overlaps the
 next block's load.
 
+The measurement also prints the cycles from offering a block to an idle
+engine until ``load_done_o``. It is 71 at Zc 384 on BG1, one more than with
+the whole job table at the port, because the engine waits for its context
+read. A block that queues behind a busy engine has its context by the time
+the engine is free, and the overlap cases check that it is still taken as the
+final readout of the previous block begins.
+
 The loop from a row's last read to the next row's first read of a shared
 column sets most of the stalls. We measured its cost by delaying the
 scoreboard release by one and by two cycles in a scratch copy of the design,
@@ -439,8 +465,12 @@ slang), generates COUNT cases with the reference model
 compares ITERATIONS, SYN_OK, CRC_OK, NO_DATA and every hard-bit column of
 every case. The bench serves ``rd_data_i`` with the two-cycle latency (noise
 in other cycles), applies random back-pressure on ``hd_o`` and ``res_o``,
-places the job in a random slot with every other slot aborted, and has a
-400,000-cycle watchdog per case. Five ET CRC cases follow the random ones,
+places the job in a random slot and has a 400,000-cycle watchdog per case.
+A behavioural job table in the bench answers every context read one cycle
+later with the table as it stood at the request. Every other slot holds an
+empty context with its abort raised, and the job's own context is written in
+the cycle the block is first offered, so a block started on a stale or wrong
+context fails. Five ET CRC cases follow the random ones,
 drawn by the generator (``--et-cases``) from blocks whose model decode passes
 at its last iteration, passes at the iteration before the last, passes in an
 iteration that also converged (so SYN_OK comes from the convergence flag kept
@@ -453,7 +483,11 @@ cases check a DTX block, a block of an aborted job, an abort during decoding
 and an abort raised while a row start waits at the snapshot interlock (ET CRC
 on the RV0 columns at Zc 384, where a check can outlast an iteration). The
 last case fails if the interlock never held, and the watchdog fails any case
-that hangs.
+that hangs. The overlap cases (``--overlap-cases``) offer a second block while
+the first one decodes. Besides both results, they check that the second block
+loads before the first result and that it is taken in the cycle the first
+block's final readout begins, so the context read adds no time between blocks
+that queue at the engine.
 
 The bench then runs the same cases again with ``+long_stalls``. In that run
 ``hd_ready_i`` is held low for 8 to 40 cycles when the last column of a block

@@ -8,8 +8,8 @@ share nothing but a record per reorder entry. The prefill half
 recovery. The write-back half (``wz_harq_wb``) writes the header and the
 touched lines back after rate recovery. The record is written when prefill
 finishes and is read when write-back accepts the block, so the block's HARQ
-base, identifier and code parameters are latched once, at prefill start, and
-never read from the job table again.
+page, identifier and code parameters are read once from the job context, at
+prefill start, and kept until write-back ends.
 
 Ports
 -----
@@ -20,9 +20,15 @@ Ports
    * - Port
      - Direction
      - Use
-   * - ``job_table_i``
+   * - ``slots_i``
      - in
-     - Parameters at prefill start, and the same-base wait
+     - Slot state, of which accepted and harq_wait are used
+   * - ``ctx_slot_o``
+     - out
+     - Slot of the block taken on ``pf_req``, the context returns one cycle later
+   * - ``ctx_i``
+     - in
+     - ``wz_harq_ctx_t``, the HARQ page, HARQ_ID, combine, BG, Zc, Ncb and K'
    * - ``axi_req_o`` / ``axi_rsp_i``
      - out / in
      - HARQ master, reads on ID 0, writes on ID 1
@@ -58,19 +64,23 @@ Prefill
 -------
 
 Four prefill contexts form a ring, so several blocks can be accepted while
-earlier ones still read. Two issuers walk the ring in block order and share the
-AR channel. The header issuer runs ahead and reads each combine block's header,
-and the line issuer follows it and reads the lines of every block whose header
-is usable. A header read takes the AR channel before a line read in the same
-cycle.
+earlier ones still read. ``ctx_slot_o`` follows the slot of ``pf_req``, and the
+cycle after a block is accepted its context is latched from ``ctx_i`` and the
+page of its image is computed. That cycle was already spent on the page add, so
+the context read adds no latency. Whether the job was accepted is taken from
+``slots_i`` in the cycle the block is accepted. Two issuers walk the ring in
+block order and share the AR channel. The header issuer runs ahead and reads
+each combine block's header, and the line issuer follows it and reads the lines
+of every block whose header is usable. A header read takes the AR channel
+before a line read in the same cycle.
 
 The header issuer visits every context once. A flush block, or a block of a
 rejected job, needs no header and is passed at once. A combine block first
-waits for the same-base rule (see Ordering), and its header read is then issued
-as soon as the AR register and the read window have room. The issuer does not
-wait for the verdict, so it can be up to three blocks ahead of the line issuer,
-and a block's header normally returns among the line beats of the block before
-it.
+waits while the same-base wait of its slot is set (see Ordering), and its
+header read is then issued as soon as the AR register and the read window have
+room. The issuer does not wait for the verdict, so it can be up to three blocks
+ahead of the line issuer, and a block's header normally returns among the line
+beats of the block before it.
 
 The line issuer visits a context only after the header issuer has passed it. A
 flush block, or a block of a rejected job, finishes at once with ``clear`` 0. A
@@ -131,12 +141,11 @@ the ring is full and its pointer comes back round to the head block.
 We considered these cases when reading headers ahead:
 
 - A header whose HARQ base is still used by an earlier job. The header issuer
-  stops at that block until the earlier job leaves the job table, and the
-  blocks behind it wait with it because the issuer runs in order. The line
-  issuer keeps reading the lines of the blocks ahead of it, whose headers
-  passed the rule already. Lines need no check of their own, because a job
-  that is earlier than the block's job cannot enter the job table after the
-  header was issued.
+  stops at that block until the wait of its slot drops, and the blocks behind
+  it wait with it because the issuer runs in order. The line issuer keeps
+  reading the lines of the blocks ahead of it, whose waits are clear. Each line
+  read also samples the wait of its own block, although the job queue never
+  raises a wait once the job is accepted.
 - An abort of a block whose header is in flight. Prefill does not look at
   aborts, and nothing cancels a read once it is issued. The header beat
   returns into the block's own context, which stays allocated until every
@@ -230,13 +239,20 @@ of the next, so at least two blocks are always in flight.
 Ordering
 --------
 
-No read or write of a block is issued while the job table holds a busy job
-that is earlier than the block's job and has the same HARQ base. Earlier means
-that the ring index difference modulo 2^16 is between 1 and 2^15 - 1. The check
-is registered, and a block must have been at the head of the wait for one cycle
-before its flag is trusted. Prefill and write-back each have one checker for the
-oldest waiting block, so a waiting block holds the blocks behind it. In prefill
-the checker serves the header issuer, and only header reads wait on it.
+No read or write of a block is issued while ``slots_i.harq_wait`` of its slot
+is set. wz_jobq sets the wait while an older job on the same 4 KB HARQ page is
+still in flight. Each access samples the wait in the cycle it is issued:
+
+- the header read and every line read in prefill,
+- the header with VALID 0, every line and the header with VALID 1 in
+  write-back.
+
+The wait is never latched at block start. A latched copy would hang a
+retransmission whose first transmission has completed and whose slot was
+refilled by a newer job. In write-back the oldest block that has not yet
+written anything waits at the head of the ring, so a waiting block holds the
+blocks behind it. A header already in the header queue is not recalled if the
+wait rises, which the job queue never does for an accepted job.
 
 CRC-32
 ------
@@ -253,9 +269,15 @@ Verification
 
 ``dv/unit/harq/run.sh`` generates the cases with ``gen_cases.py``, which builds
 prior images and the expected final images from the interface specification
-with ``zlib.crc32``. The testbench drives a hand-built job table, an AXI4
+with ``zlib.crc32``. The testbench drives a small job-table model, an AXI4
 memory with random latency, random ready and SLVERR on chosen addresses (or on
-one numbered write to an address), and a behavioural soft buffer. It checks
+one numbered write to an address), and a behavioural soft buffer. The table
+model answers context reads one cycle later and computes ``harq_wait`` by the
+job-queue rule. When a job is entered it records the busy jobs already in the
+table on the same 4 KB page, and the wait is the OR of those that are still
+busy. A case can also hold the wait of a slot high for a number of cycles,
+starting at once, at the answer to the invalid header or at the first line
+write, and no access to the watched image may be issued while it is high. It checks
 that no more than 32 reads are outstanding, ``pf_done``, the buffer after
 prefill, ``done`` flags, ``harq_err`` pulses, buffer release, that no line is
 written before the invalid header is answered, that no valid header is written
@@ -303,6 +325,15 @@ two_blocks and stream cases also require 32 reads outstanding at some point.
    * - readahead_wait
      - Header held by the same-base wait while the block ahead of it reads all
        its lines, and the block behind it held as well
+   * - wait_held
+     - Wait held high for 400 cycles across the prefill of a combine block,
+       then again across its write-back, no AR or AW for the block meanwhile
+   * - wait_raised_mid_block
+     - Wait raised once the header with VALID 0 is answered, no line written
+       until it drops
+   * - wait_before_final_header
+     - Wait raised while the only line write is in flight, header with VALID 1
+       held until it drops
    * - stream_zc384, stream_zc64
      - Back-to-back combine blocks against priors of all 66 columns, R channel
        busy on at least 90 % of cycles
@@ -343,4 +374,4 @@ it, as dispatch does.
 Cases listed in ``dv/unit/harq/known_failures.txt`` still run and are
 reported, but do not fail the bench. The list holds ``stream_zc64_24``, whose
 figure is below 90 % for the reasons given under Header read-ahead. The other
-23 cases pass at seed 1.
+26 cases pass at seeds 1 and 2.

@@ -6,7 +6,8 @@ to, descrambles the LLRs and hands rate recovery one block at a time as
 block-aligned ``wz_beat_t`` beats. It follows the jobs with its own 16-bit
 sequence counter. Job *seq* is current once its slot (*seq* mod 8) is busy,
 validated and holds ring index *seq*, and it stays current until it closes at
-the stream.
+the stream. The job table itself stays in wz_jobq. We see it through the
+per-slot state vectors, the eight job tags and two context read ports.
 
 The unit has five modules.
 
@@ -33,9 +34,18 @@ Ports
    * - ``llr_req_i`` / ``llr_rsp_o``
      - in / out
      - AXI4-Stream, TUSER is the tag
-   * - ``job_table_i``
+   * - ``slots_i``
      - in
-     - Tag, status, G, C_INIT, abort and the segmentation fields C, E0, E1, N_E0
+     - Per-slot busy, ready, accepted, abort, closing, lap and takes_beats, same cycle as the table
+   * - ``tags_i``
+     - in
+     - The eight job tags, same cycle as the table
+   * - ``ctx_slot_o`` / ``ctx_i``
+     - out / in
+     - Context of the current job (G, C_INIT), one cycle after the slot
+   * - ``pack_ctx_slot_o`` / ``pack_ctx_i``
+     - out / in
+     - Context of the packer's job (ring index, C, E0, E1, N_E0), one cycle after the slot
    * - ``regs_i``
      - in
      - DTX_THRESH and TIMEOUT
@@ -68,9 +78,17 @@ combinational from the head. It compares TUSER with the current tag, the
 tags of up to seven later jobs and the eight history tags, all held in
 registers, so the path is one 16-bit compare and a small OR tree. The slice
 moves one beat per cycle when the policing pops every cycle, so the rate is
-unchanged and every decision comes one cycle after the beat was taken. The snapshot of the job table is registered relative to the sequence
-counter. After the counter moves we wait one cycle for a fresh snapshot, and
-a job then spends one cycle in ``JOB_LOAD``. Between the last beat of one job
+unchanged and every decision comes one cycle after the beat was taken.
+
+The snapshot of the job table is registered relative to the sequence
+counter. A slot holds job *seq* + k when its lap bit equals bit 3 of
+*seq* + k. Jobs in the table lie within eight of *seq*, so the 4-bit
+difference between {lap, slot} and the low bits of *seq* tells a later job
+(1 to 7) from an earlier one, which is what the skip of a vanished job needs.
+After the counter moves we wait one cycle for a fresh snapshot, and a job
+then spends one cycle in ``JOB_LOAD``. The context port is driven with the
+slot of *seq* at all times, and since *seq* holds still from ``JOB_IDLE``
+into ``JOB_LOAD``, G and C_INIT have arrived when the job loads. Between the last beat of one job
 and the first beat of the next, the policing takes no beat for three cycles,
 and the slice absorbs two of them before TREADY falls.
 
@@ -115,8 +133,14 @@ needs lanes from it, and lanes past the block end are zero. When a block ends
 inside the carry, the next block starts from the same carry at the new
 pointer, so blocks shorter than 16 LLRs cost one cycle each.
 
-At the first chunk of a job the packer spends one cycle reading C, E0, E1 and
-N_E0 from the job table by the chunk's slot. The job unloads with its last
+At the first chunk of a job the packer spends one cycle loading the ring
+index, C, E0, E1 and N_E0 from its own context port. While a job is loaded
+(and while the chunk FIFO is empty) the port reads the slot after the last
+job, so the context of the next job in ring order is already there when its
+first chunk reaches the head. A chunk of any other slot is read first and
+loads one cycle later, which happens only when the job before it in ring
+order sent no chunks. After reset the read-ahead slot is 0, where the first
+job is placed. The job unloads with its last
 block, and the carry is dropped there because the last chunk of a job holds
 G mod 16 valid lanes.
 
@@ -212,8 +236,10 @@ and ``accepted`` to stay set after an abort.
 Verification
 ------------
 
-The testbench in ``dv/unit/ingress`` drives a hand-built job table and the
-stream from a case file, with random source gaps and random
+The testbench in ``dv/unit/ingress`` keeps a hand-built job table, derives
+the slot state and tags from it in the same cycle and answers both context
+reads from a register one cycle after the slot. It drives the stream from a
+case file, with random source gaps and random
 ``beat_ready_i`` back-pressure, and checks every output beat, every block
 info, every flag pulse and the stray count. ``gen_cases.py`` writes the cases
 and their expected results from a model written against the specification,

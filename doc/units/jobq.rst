@@ -3,11 +3,15 @@ wz_jobq
 
 wz_jobq owns the software side of the block. It fetches descriptors from the
 ring, has them segmented by wz_seg, validates them and keeps the eight-slot job
-table that every other unit reads. It also holds the registers, the ring
-indices, the counters and the interrupt. The unit has two modules.
+table. The table stays inside the unit. Other units see per-slot state vectors
+and read the fields they need through one context read port each. wz_jobq also
+holds the registers, the ring indices, the counters and the interrupt. The unit
+has three modules.
 
 * ``wz_jobq`` holds the descriptor fetch, the validation sequencer, the job
-  table and the abort compare.
+  table, the context read ports and the abort compare.
+* ``wz_jobq_hmask`` keeps, per slot, the mask of older jobs in flight on the
+  same HARQ page.
 * ``wz_jobq_regs`` is the APB register file with DESC_HEAD, CMPL_HEAD, the
   halt state, IRQ_STATUS, the counters and ``irq_o``.
 
@@ -35,9 +39,15 @@ Ports
    * - ``seg_rsp_i`` / ``seg_rsp_valid_i`` / ``seg_rsp_ready_o``
      - in / in / out
      - Segmentation result, stored in the entry
-   * - ``job_table_o``
+   * - ``slots_o``
      - out
-     - The eight ``wz_job_t`` entries, flops
+     - Per-slot state, ``wz_slot_state_t``
+   * - ``tags_o``
+     - out
+     - The eight job tags, for beat tag matching in wz_ingress
+   * - ``<p>_ctx_slot_i`` / ``<p>_ctx_o``
+     - in / out
+     - Context read ports, one per consumer (see below)
    * - ``regs_o``
      - out
      - DTX threshold, timeout, completion base, ring mask, ``rings_running``
@@ -103,6 +113,109 @@ result. Three need a note.
 otherwise (CRC type none included). A rejection raises REJECT and counts in
 CNT_REJECTED. A descriptor error raises DESC_ERR and counts in CNT_REJECTED.
 
+Slot state
+----------
+
+A slot holds the job whose ring index is equal to the slot modulo 8. Every
+vector in ``slots_o`` has one bit per slot and is valid in the same cycle as
+the table, so a consumer sees ``ready`` and ``harq_wait`` of a slot together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Set when
+   * - ``busy``
+     - The slot holds a job, from the fetch to the OKAY completion
+   * - ``ready``
+     - The job is validated
+   * - ``accepted``
+     - The job is validated with status OK
+   * - ``abort``
+     - An ABORT write matched the job
+   * - ``closing``
+     - wz_out has started the completion write
+   * - ``lap``
+     - Bit 3 of the job's ring index
+   * - ``takes_beats``
+     - The job is validated and its status is neither DESC_ERR nor DUP_TAG
+   * - ``harq_wait``
+     - An older job on the same HARQ page is still in flight
+
+Jobs in flight span fewer than eight consecutive ring indices, so ``{lap,
+slot}`` compared with the low four bits of a sequence number tells which job a
+slot holds. The signed four-bit difference orders two jobs. All vectors come
+straight from flops, except ``harq_wait``, which is an OR over one mask row.
+
+Context reads
+-------------
+
+A consumer drives a slot on its ``ctx_slot`` port in cycle t and gets the
+context of that slot, as the table stood in cycle t, from a register in cycle
+t+1. Each port has its own register and its own 8:1 mux of the fields it
+carries. The registers are reset to 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Consumer
+     - wz_jobq ports
+     - Type
+   * - wz_ingress, policing of the current job
+     - ``ing_ctx_slot_i``, ``ing_ctx_o``
+     - ``wz_ing_ctx_t``
+   * - wz_ingress, block packer
+     - ``pack_ctx_slot_i``, ``pack_ctx_o``
+     - ``wz_ing_ctx_t``
+   * - wz_rr
+     - ``rr_ctx_slot_i``, ``rr_ctx_o``
+     - ``wz_rr_ctx_t``
+   * - wz_dispatch
+     - ``disp_ctx_slot_i``, ``disp_ctx_o``
+     - ``wz_disp_ctx_t``
+   * - wz_harq
+     - ``harq_ctx_slot_i``, ``harq_ctx_o``
+     - ``wz_harq_ctx_t``
+   * - wz_engine, one per engine
+     - ``eng_ctx_slot_i[e]``, ``eng_ctx_o[e]``
+     - ``wz_eng_ctx_t``
+   * - wz_out, job start
+     - ``out_ctx_slot_i``, ``out_ctx_o``
+     - ``wz_out_ctx_t``
+   * - wz_out, completion
+     - ``cmpl_ctx_slot_i``, ``cmpl_ctx_o``
+     - ``wz_cmpl_ctx_t``
+
+The engine ports are unpacked arrays sized by ``CFG.engines``. The fields are
+copied from the entry without further logic, except ``crc_en`` and
+``crc_none`` (CRC type is not none, or is none) and the HARQ ``page``, which is
+bits 47 to 12 of the HARQ base.
+
+Same-page wait
+--------------
+
+Two jobs on the same 4 KB HARQ page must not overlap their HARQ accesses, so
+the newer one waits until the older one has completed. wz_jobq_hmask keeps one
+8-bit mask per slot, and ``harq_wait[s]`` is the OR of mask row s ANDed with
+``busy``.
+
+* Row s is written when validation writes job s, whatever its status. Bit j is
+  set when slot j is busy, validated, on the same page, and not completing
+  with OKAY in that cycle. Validation is in ring order, so these are exactly
+  the older jobs.
+* Column j is cleared in every row when slot j completes with OKAY and when
+  slot j is fetched again. Row j is cleared at the same time.
+
+A job completing in the cycle of the write is left out because its column
+clear in that cycle cannot see the new bit. The fetch clear cannot find a set
+bit in normal operation, since a slot is only fetched after its OKAY
+completion. It is kept so that the mask of a new job never inherits a stale
+column.
+
+The page compare is registered every cycle against the descriptor of the slot
+under validation. At the write it holds the value of the cycle before, which
+is the same job and the same pages for every slot that is still validated.
+
 Completion and halt
 -------------------
 
@@ -158,6 +271,9 @@ Assertions
 * Completion start and done only for validated slots, stream flags only for
   busy slots.
 * The busy slot count equals DESC_HEAD - CMPL_HEAD.
+* A set mask bit names a busy job that is older than the owner of the row, no
+  slot waits on itself, the mask of a free slot is 0, and a row is only
+  written for a busy slot that is not yet validated.
 * PREADY only in the access phase, PSLVERR never, the APB setup phase is
   followed by its access phase.
 
@@ -178,9 +294,29 @@ from the specification. It covers:
 * completion with OKAY and with an error, HALTED, FATAL_INDEX and RESTART,
 * the completion-ring gate on DESC_HEAD - CMPL_TAIL,
 * abort found, repeated, not found and ignored while closing,
-* counters, causes, set over clear and ``irq_o`` for CMPL and enabled causes.
+* counters, causes, set over clear and ``irq_o`` for CMPL and enabled causes,
+* every context port against the fields of job 0 (BG1, TBS 4000, Zc 192),
+* ``takes_beats`` low for DUP_TAG and DESC_ERR jobs,
+* the same-page wait of three jobs on one page and one on the next, its
+  release on completion, and a job validated in the cycle that the older job
+  on its page completes.
+
+Three checks run in every cycle. Every context port reads a random slot and is
+compared one cycle later with the entry as it stood in the cycle of the read.
+The slot vectors and tags are compared with the entries. A model of the mask
+rules, fed with the slot vectors, the completion input and the pages of the
+placed descriptors, gives the expected masks and ``harq_wait``. A second,
+standalone wz_jobq_hmask is driven directly to check the column clear on
+fetch, which the queue itself cannot reach.
 
 With 256 lanes the jobs that need Zc 384 must fail BAD_ZC instead.
+
+The proof ``dv/formal/hmask`` places wz_jobq_hmask in an abstract ring with
+in-order fetch and validation and completions in any order. It proves with
+PDR, unbounded, that every set bit names a busy, older job, that no slot waits
+on itself, that a free slot has an empty mask and that ``wait_o`` is the OR of
+the row. The same harness runs in the random simulation of
+``dv/formal/run.sh``.
 
 .. list-table::
    :header-rows: 1
@@ -188,6 +324,8 @@ With 256 lanes the jobs that need Zc 384 must fail BAD_ZC instead.
    * - Run
      - Result
    * - ``dv/unit/jobq/run.sh``, 384 lanes
-     - 319 passed, 0 failed
+     - 420 passed, 0 failed
    * - ``dv/unit/jobq/run.sh``, 256 lanes
-     - 319 passed, 0 failed
+     - 420 passed, 0 failed
+   * - ``dv/formal/hmask``, abc pdr
+     - PASS, unbounded

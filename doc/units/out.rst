@@ -23,9 +23,12 @@ round-robin into a registered write port. Results and HARQ outcomes are stored
 in flops, so ``res_ready_o`` and ``harq_done_ready_o`` are high out of reset.
 An entry is complete when both have arrived.
 
-The walker keeps its own 16-bit job sequence and takes job ``seq`` once its
-slot is busy and ready and holds that index. A rejected job goes straight to
-the completion queue. For an accepted job it takes the next reorder entries in
+The walker keeps its own 16-bit job sequence. Job ``seq`` sits in slot
+``seq`` mod 8, and the walker takes it once that slot is busy and ready and its
+``lap`` bit equals bit 3 of ``seq``. The lap bit tells the job from the one
+eight before it, which can still hold the slot while its completion record is
+written. The parameters of the job are latched from ``ctx_i`` (see Job context
+below). A rejected job goes straight to the completion queue. For an accepted job it takes the next reorder entries in
 order, one per block, and reads columns 0, 1, ... of each entry. Column c gives
 min(Zc, K' - L_CB - c Zc) bits, so exactly the payload of the block is read. A
 block that was not decoded is read the same way and its bits are replaced by
@@ -76,9 +79,9 @@ burst. Its B response is reported on ``cmpl_done_o``. After an error response
 the unit waits until ``rings_running`` has gone low and high again (RESTART) and
 writes the same record again. The address is formed anew for the retry.
 
-Status follows the precedence of the interface specification: the job table
-status (DESC_ERR or a validation code), then ABORTED when the job table abort
-bit is set, then OUTPUT_ERR, then DECODE_FAIL, else OK. Note the following
+Status follows the precedence of the interface specification: the job status
+(DESC_ERR or a validation code), then ABORTED when the slot's abort bit is
+set, then OUTPUT_ERR, then DECODE_FAIL, else OK. Note the following
 derived values:
 
 * A block passes when CRC_OK is set, or for CRC type none when SYN_OK is set
@@ -93,6 +96,25 @@ derived values:
 ``out_err_o`` pulses once for the first error response on a job's hard-bit or
 report writes, and ``blk_fail_o`` once per block that did not pass.
 
+Job context
+-----------
+
+The job table stays in wz_jobq. The unit reads the slot state on ``slots_i``
+and two context ports, each answered one cycle after the slot is driven.
+
+* The walker reads ``wz_out_ctx_t`` (C, CRC type none, K', L_CB, Zc, B,
+  OUT_ADDR and RPT_ADDR). It drives the slot of ``seq`` and, while a summary is
+  being queued, the slot of ``seq + 1``. A job is taken one cycle after its
+  slot was seen busy, ready and on the right lap, so the context is always
+  that of the validated job. When the next job is ready before the summary
+  of the current one is queued, it is taken with no lost cycle.
+* The completion reads ``wz_cmpl_ctx_t`` (idx, status, ingress flags, C, tag
+  and cookie). Jobs complete in sequence order, so the slot of the next head
+  is a counter that steps with every OKAY response. The read moves to the
+  next slot as soon as a record has been built, which is why the index is
+  kept beside the record for a retry. The abort bit comes from ``slots_i`` in
+  the cycle the record is built.
+
 Ports
 -----
 
@@ -102,10 +124,16 @@ Ports
    * - Port
      - Direction
      - Use
-   * - ``job_table_i``
+   * - ``slots_i``
      - in
-     - busy, ready, accepted, idx, status, abort, ingress flags, descriptor
-       addresses, tag, cookie, CRC type and C, K', L_CB, Zc, B
+     - Slot state from wz_jobq (``busy``, ``ready``, ``accepted``, ``abort``
+       and ``lap`` are used)
+   * - ``ctx_slot_o`` / ``ctx_i``
+     - out / in
+     - Walker context read, ``wz_out_ctx_t`` one cycle after the slot
+   * - ``cmpl_ctx_slot_o`` / ``cmpl_ctx_i``
+     - out / in
+     - Completion context read, ``wz_cmpl_ctx_t`` one cycle after the slot
    * - ``regs_i``
      - in
      - ``cmpl_base``, ``ring_mask``, ``rings_running``
@@ -144,20 +172,26 @@ The modules assert AXI valid and data stability, valid and ready low in reset,
 no burst across 4 KB, a response only with a write outstanding, entries
 allocated and released in order, each entry's tag matching the walker's job
 and block, results only for allocated entries, no completion before the job's
-write responses, and no completion while the rings are halted.
+write responses, no completion while the rings are halted, job summaries in
+sequence order, and that a job is still in its slot when the walker takes it.
 
 Verification
 ------------
 
 The unit is verified at the top level. ``dv/unit/out/run.sh`` adds a directed
 bench, ``tb_out``, with an emulated job table, dispatch, two engines, HARQ and
-a write-only memory model with random stalls, latency and SLVERR faults.
-``gen_cases.py`` builds about 20 jobs covering C = 1 to 4, Zc from 8 to 384, a
+a write-only memory model with random stalls, latency and SLVERR faults. The
+job table answers both context reads one cycle later with the table as it
+stood at the request. A slot gets random contents when its job completes, so
+a read of a freed or stale slot shows up in the written bytes.
+``gen_cases.py`` builds about 25 jobs covering C = 1 to 4, Zc from 8 to 384, a
 TB that starts 32 bytes before a 4 KB boundary, DTX and NO_DATA blocks, a TB
 whose blocks pass but whose TB CRC fails, a hard-bit write error, an aborted
 job, CRC type none, DESC_ERR, two rejections, and a completion that fails once
-and is rewritten after the rings resume. Jobs outnumber the slots, so slots and
-entries are reused. The expected bytes of every TB, report and completion are
+and is rewritten after the rings resume. Six more rejections follow that
+completion, so the walker runs eight jobs ahead of the completions and meets
+slots that still hold the job eight before. Jobs outnumber the slots, so slots
+and entries are reused. The expected bytes of every TB, report and completion are
 computed from the interface specification in Python, with py3gpp for the TB
 CRCs.
 

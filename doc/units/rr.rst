@@ -24,12 +24,15 @@ Ports
    * - Port
      - Direction
      - Use
-   * - ``job_table_i``
+   * - ``slots_i``
      - in
-     - Zc, Qm, Ncb, K', K, F, E0, E1, N_E0 and the row start points, by ``tag.slot``
+     - Per-slot job state, read by the assertions only
+   * - ``ctx_slot_o`` / ``ctx_i``
+     - out / in
+     - Zc, Qm, BG, Ncb, K', K, F, E0, E1, N_E0 and the row start points, one cycle after the slot
    * - ``beat_i`` / ``beat_valid_i`` / ``beat_ready_o``
      - in / out
-     - Block-aligned beats, ``count`` valid lanes, ``info`` valid on the last beat
+     - Block-aligned beats, ``count`` valid lanes, ``info`` valid on the last beat, ready from a flop
    * - ``blk_i`` / ``blk_valid_i`` / ``blk_ready_o``
      - in / out
      - Next block from wz_dispatch, taken only while the unit is idle
@@ -51,8 +54,11 @@ block is offered.
 Block flow
 ----------
 
-A block is accepted on ``blk_i`` first. The next cycle reads the job table
-entry and chooses E0 or E1 (block index below N_E0 or not). A second setup
+A block is accepted on ``blk_i`` first. ``ctx_slot_o`` carries the slot of
+``blk_i`` directly, so the context of the block's job arrives in the next
+cycle, which chooses E0 or E1 (block index below N_E0 or not) and latches
+what the block needs. The setup assertion checks that the slot is busy,
+accepted and on the lap of the block's ring index. A second setup
 cycle converts each row's start point to a linear position and loads the row
 pointers, and then beats are taken. The tag of every beat must equal the tag
 of the block (assertion). After the beat with ``last``, the rows drain their
@@ -73,6 +79,18 @@ Qm lanes apart, and appends them to its queue in one cycle. A beat is taken
 only when every row has room for its share of one more beat (16 / Qm LLRs,
 rounded up) after the beat that is still being spread and the word leaving in
 the same cycle. A queue therefore never holds more than 64 LLRs.
+
+This room test depends on the queue counts and on the row picked for the
+current pop, which is too long a path to drive ``beat_ready_o`` directly (it
+missed setup by 4.2 ps after placement). The port ready is therefore a flop,
+high in ``StStream`` while a one-beat skid register is empty. A beat that
+arrives while a row lacks room is held in the skid and spread from there as
+soon as the room test passes, and the port ready is low until the skid is
+empty again. The rows therefore see the same beat sequence as with a
+combinational ready, so the rate is unchanged and no LLR is lost. With a
+gap-free stream every block reaches ``done`` in the same cycle as before the
+skid was added. Only the cycle in which the port takes each beat moves, and
+with the smallest Zc the stream ends a few cycles earlier.
 
 Each row walks its own pointer. The run of a row is the number of LLRs that
 fit in the current bank word before the next bank boundary, the column end
@@ -183,7 +201,7 @@ Measured rate
 Rates are LLRs accepted per cycle with a gap-free stream and no back-pressure
 on ``done``, from the unit testbench run ``full_rate`` (seed 1). The block
 overhead is the time from the last beat to ``done``. The figures are printed
-per case in ``build/rr/full_rate.log``.
+per case in ``full_rate.log`` of the build folder.
 
 .. list-table::
    :header-rows: 1
@@ -222,7 +240,7 @@ per case in ``build/rr/full_rate.log``.
      - 13 to 17
    * - Zc 2 to 5, repetition with Qm above 1
      - 17
-     - 2.81 to 16.00
+     - 2.97 to 16.00
      - 40 to 181
    * - Zc 3, limited buffer of 21 to 28 positions, rows 0 or 1 apart
      - 5
@@ -230,8 +248,8 @@ per case in ``build/rr/full_rate.log``.
      - 64 to 106
    * - Zc 2 and 3, Qm 1
      - 6
-     - 1.36 to 13.33
-     - 37 to 62
+     - 1.52 to 13.33
+     - 37 to 77
 
 A row pops at most one run every second cycle, and a run never crosses a
 column, so a row moves at most min(32, Zc) LLRs per two cycles. With Qm 1 and
@@ -256,8 +274,10 @@ Verification
 The testbench (``dv/unit/rr``) runs wz_rr against a behavioural soft buffer
 with valid bits and a read latency of 2, and compares the whole image, the
 touched columns and ``done`` after every block. Invalid words are filled with
-noise that must never be read back. ``run.sh`` builds into ``build/rr`` and
-prints ``N passed, N failed``.
+noise that must never be read back. ``run.sh`` builds into ``build/rr`` (or
+``BUILD_DIR``) and prints ``N passed, N failed``. A small job table in the
+bench supplies the slot state in the same cycle and answers the context read
+from a register one cycle after the slot.
 
 * ``gen_rr_cases.py`` writes 217 cases in the rate-recovery vector format.
   Expected images come from the reference model (``rm.recover``) and must

@@ -174,6 +174,7 @@ bind wz_top wz_cov_top #(
     .ENGINES(CFG.engines)
 ) u_cov_top (
     .*,
+    .job_table    (u_jobq.table_q),
     .cmpl_status  (u_out.u_cmpl.status),
     .rob_allocated(u_out.u_rob.allocated_q),
     .rob_tags     (u_out.u_rob.tag_q)

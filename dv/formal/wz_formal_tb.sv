@@ -109,10 +109,35 @@ module wz_formal_tb;
       .eng_blk_done_i   (eng_blk_done)
   );
 
+  // SAME-PAGE MASK STIMULUS
+  logic                 hmask_fetch;
+  logic                 hmask_validate;
+  logic                 hmask_done;
+  logic [   SLOT_W-1:0] hmask_done_slot;
+  logic [NUM_SLOTS-1:0] hmask_same_page;
+
+  wz_formal_hmask u_hmask (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .fetch_i    (hmask_fetch),
+      .validate_i (hmask_validate),
+      .done_i     (hmask_done),
+      .done_slot_i(hmask_done_slot),
+      .same_page_i(hmask_same_page)
+  );
+
   // RANDOM DRIVE
   function automatic logic chance(int unsigned percent);
     return ($urandom % 100) < percent;
   endfunction
+
+  task automatic drive_hmask();
+    hmask_fetch     = chance(40);
+    hmask_validate  = chance(40);
+    hmask_done      = chance(30);
+    hmask_done_slot = SLOT_W'($urandom);
+    hmask_same_page = NUM_SLOTS'($urandom) | NUM_SLOTS'($urandom);
+  endtask
 
   task automatic drive();
     fifo_data    = 4'($urandom);
@@ -153,6 +178,7 @@ module wz_formal_tb;
       eng_load_done[engine]   = chance(40);
       eng_blk_done[engine]    = chance(40);
     end
+    drive_hmask();
   endtask
 
   // EVENT COUNTS
@@ -162,6 +188,7 @@ module wz_formal_tb;
   int unsigned divisions;
   int unsigned allocations;
   int unsigned releases;
+  int unsigned page_waits;
   int          failed;
 
   task automatic count_events();
@@ -171,6 +198,7 @@ module wz_formal_tb;
     divisions += 32'(u_seg_div.done && u_seg_div.qbits_q > 3'd2);
     allocations += 32'(u_dispatch.rob_alloc_valid);
     releases += 32'($countones(u_dispatch.owned_q & u_dispatch.loaded_q & u_dispatch.read_back_q));
+    page_waits += 32'(u_hmask.validate && u_hmask.wait_vec != '0);
   endtask
 
   // WATCHDOG
@@ -195,6 +223,7 @@ module wz_formal_tb;
     divisions = 0;
     allocations = 0;
     releases = 0;
+    page_waits = 0;
     failed = 0;
 
     // Reset starts high and falls, so that flops starting from random values
@@ -219,6 +248,7 @@ module wz_formal_tb;
     report("seg_div result", divisions, 100);
     report("dispatch allocation", allocations, 100);
     report("dispatch release", releases, 100);
+    report("hmask validation beside a wait", page_waits, 100);
     if (failed != 0) $fatal(1, "wz_formal_tb: %0d event counts too low", failed);
     $display("wz_formal_tb: done");
     $finish;

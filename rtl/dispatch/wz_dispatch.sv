@@ -12,7 +12,12 @@ module wz_dispatch
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input wz_job_t [NUM_SLOTS-1:0] job_table_i,
+    // Only the sequencing vectors of the slot state are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wz_slot_state_t              slots_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic           [SLOT_W-1:0] ctx_slot_o,
+    input  wz_disp_ctx_t                ctx_i,
 
     output wz_blk_alloc_t rob_alloc_o,
     output logic          rob_alloc_valid_o,
@@ -97,20 +102,42 @@ module wz_dispatch
   end
 
   // JOB WALK
-  // Only the sequencing fields of the entry are used here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wz_job_t job;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // The job at seq_q sits in slot seq_q mod 8, and its lap bit tells it from
+  // the job eight before, which can still hold the slot.
   logic [RING_IDX_W-1:0] seq_q;
+  logic [RING_IDX_W-1:0] seq_next;
   logic [CB_W-1:0] blk_q;
+  logic [SLOT_W-1:0] job_slot;
+  logic [SLOT_W-1:0] next_slot;
   logic job_present;
+  logic job_accepted;
   logic job_skip;
   logic job_last_blk;
+  logic next_present;
+  logic ctx_valid_q;  // ctx_i holds the job at seq_q
 
-  assign job = job_table_i[seq_q[SLOT_W-1:0]];
-  assign job_present = job.busy && job.ready && (job.idx == seq_q);
-  assign job_skip = job_present && !job.accepted;
-  assign job_last_blk = ((CB_W + 2)'(blk_q) + 1'b1 == job.seg.c);
+  assign job_slot = seq_q[SLOT_W-1:0];
+  assign job_present = slots_i.busy[job_slot] && slots_i.ready[job_slot] &&
+      (slots_i.lap[job_slot] == seq_q[SLOT_W]);
+  assign job_accepted = slots_i.accepted[job_slot];
+  assign job_skip = job_present && !job_accepted;
+  assign job_last_blk = ((CB_W + 2)'(blk_q) + 1'b1 == ctx_i.c);
+
+  // The context read follows the next value of seq_q, so the block count of a
+  // new job is in place on the cycle the walk reaches it. A read issued before
+  // the job was validated is not trusted and is repeated.
+  assign next_slot = seq_next[SLOT_W-1:0];
+  assign next_present = slots_i.busy[next_slot] && slots_i.ready[next_slot] &&
+      (slots_i.lap[next_slot] == seq_next[SLOT_W]);
+  assign ctx_slot_o = next_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_valid_q <= 1'b0;
+    end else begin
+      ctx_valid_q <= next_present;
+    end
+  end
 
   // BUFFER CHOICE
   // The engine with the fewest unfinished blocks among those with a free
@@ -155,7 +182,7 @@ module wz_dispatch
   logic rob_alloc_valid_q;
 
   assign pf_free = !pf_valid_q || pf_req_ready_i;
-  assign alloc_fire = active_q && job_present && job.accepted && pick_found &&
+  assign alloc_fire = active_q && job_present && job_accepted && ctx_valid_q && pick_found &&
                       (rob_count_q < ROB_CNT_W'(ROB_ENTRIES)) && pf_free && order_ready;
 
   always_comb begin
@@ -167,6 +194,13 @@ module wz_dispatch
     alloc.buf_idx  = pick_buf;
   end
 
+  always_comb begin
+    seq_next = seq_q;
+    if (job_skip || (alloc_fire && job_last_blk)) begin
+      seq_next = seq_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seq_q             <= '0;
@@ -176,16 +210,10 @@ module wz_dispatch
       pf_valid_q        <= 1'b0;
     end else begin
       rob_alloc_valid_q <= alloc_fire;
-      if (job_skip) begin
-        seq_q <= seq_q + 1'b1;
-      end else if (alloc_fire) begin
+      seq_q             <= seq_next;
+      if (alloc_fire) begin
         rob_next_q <= rob_next_q + 1'b1;
-        if (job_last_blk) begin
-          seq_q <= seq_q + 1'b1;
-          blk_q <= '0;
-        end else begin
-          blk_q <= blk_q + 1'b1;
-        end
+        blk_q      <= job_last_blk ? '0 : blk_q + 1'b1;
       end
       if (alloc_fire) begin
         pf_valid_q <= 1'b1;

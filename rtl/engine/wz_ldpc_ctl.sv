@@ -5,82 +5,87 @@ module wz_ldpc_ctl
 #(
     parameter int unsigned RO_DEPTH = 8
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  wz_job_t        [NUM_SLOTS-1:0] job_table_i,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    // verilator lint_off UNUSEDSIGNAL
+    // The engine reads only the abort bits of the slot state.
+    input  wz_slot_state_t                slots_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic           [  SLOT_W-1:0] ctx_slot_o,
+    input  wz_eng_ctx_t                   ctx_i,
     // block hand-off
     // verilator lint_off UNUSEDSIGNAL
     // The touched mask and the buffer index belong to other units.
-    input  wz_blk_ready_t                  start_i,
+    input  wz_blk_ready_t                 start_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                           start_valid_i,
-    output logic                           start_ready_o,
-    output logic                           rd_valid_o,
-    output logic           [    COL_W-1:0] rd_col_o,
-    output logic                           load_done_o,
+    input  logic                          start_valid_i,
+    output logic                          start_ready_o,
+    output logic                          rd_valid_o,
+    output logic           [   COL_W-1:0] rd_col_o,
+    output logic                          load_done_o,
     // datapath setup and load
-    output logic           [     ZC_W-1:0] zc_o,
-    output logic           [     ZC_W-1:0] ld_zc_o,
-    output logic           [ OFFSET_W-1:0] offset_o,
-    output logic                           ld_valid_o,
-    output logic           [    COL_W-1:0] ld_col_o,
-    output logic                           ld_sb_o,
-    output logic           [     KP_W-1:0] kp_o,
-    output logic           [      K_W-1:0] k_o,
-    output logic           [    NCB_W-1:0] ncb_o,
-    output logic                           ld_start_o,
-    input  logic                           ld_nonzero_i,
+    output logic           [    ZC_W-1:0] zc_o,
+    output logic           [    ZC_W-1:0] ld_zc_o,
+    output logic           [OFFSET_W-1:0] offset_o,
+    output logic                          ld_valid_o,
+    output logic           [   COL_W-1:0] ld_col_o,
+    output logic                          ld_sb_o,
+    output logic           [    KP_W-1:0] kp_o,
+    output logic           [     K_W-1:0] k_o,
+    output logic           [   NCB_W-1:0] ncb_o,
+    output logic                          ld_start_o,
+    input  logic                          ld_nonzero_i,
     // datapath row read and readout
-    output logic                           dp_rd_valid_o,
-    output logic                           dp_rd_readout_o,
-    output logic           [    COL_W-1:0] dp_rd_col_o,
-    output logic           [     ZC_W-1:0] dp_rd_shift_o,
-    output logic           [    ROW_W-1:0] dp_rd_row_o,
-    output logic           [   EDGE_W-1:0] dp_rd_edge_o,
-    output logic                           dp_rd_first_o,
-    output logic                           dp_rd_last_o,
-    output logic                           dp_rd_init_o,
-    output logic                           dp_rd_check_o,
-    output logic           [          1:0] dp_rd_bank_o,
-    input  logic                           row_cnu_i,
-    input  logic                           row_done_i,
-    input  logic                           row_parity_i,
+    output logic                          dp_rd_valid_o,
+    output logic                          dp_rd_readout_o,
+    output logic           [   COL_W-1:0] dp_rd_col_o,
+    output logic           [    ZC_W-1:0] dp_rd_shift_o,
+    output logic           [   ROW_W-1:0] dp_rd_row_o,
+    output logic           [  EDGE_W-1:0] dp_rd_edge_o,
+    output logic                          dp_rd_first_o,
+    output logic                          dp_rd_last_o,
+    output logic                          dp_rd_init_o,
+    output logic                          dp_rd_check_o,
+    output logic           [         1:0] dp_rd_bank_o,
+    input  logic                          row_cnu_i,
+    input  logic                          row_done_i,
+    input  logic                          row_parity_i,
     // datapath write-back
-    output logic                           dp_wr_valid_o,
-    output logic           [    COL_W-1:0] dp_wr_col_o,
-    output logic           [   EDGE_W-1:0] dp_wr_edge_o,
-    output logic                           dp_wr_first_o,
-    output logic                           dp_wr_last_o,
-    output logic           [          1:0] dp_wr_bank_o,
-    output logic                           dp_wr_snap_o,
-    input  logic                           wr_done_i,
-    input  logic                           wr_changed_i,
-    input  logic                           wb_valid_i,
-    input  logic           [    COL_W-1:0] wb_col_i,
+    output logic                          dp_wr_valid_o,
+    output logic           [   COL_W-1:0] dp_wr_col_o,
+    output logic           [  EDGE_W-1:0] dp_wr_edge_o,
+    output logic                          dp_wr_first_o,
+    output logic                          dp_wr_last_o,
+    output logic           [         1:0] dp_wr_bank_o,
+    output logic                          dp_wr_snap_o,
+    input  logic                          wr_done_i,
+    input  logic                          wr_changed_i,
+    input  logic                          wb_valid_i,
+    input  logic           [   COL_W-1:0] wb_col_i,
     // hard-decision snapshot
-    output logic                           snap_rd_valid_o,
-    output logic           [      COL_W:0] snap_rd_addr_o,
-    output logic           [     ZC_W-1:0] snap_rd_shift_o,
-    output logic                           snap_rd_last_o,
-    output logic                           snap_rs_valid_o,
-    output logic           [      COL_W:0] snap_rs_addr_o,
+    output logic                          snap_rd_valid_o,
+    output logic           [     COL_W:0] snap_rd_addr_o,
+    output logic           [    ZC_W-1:0] snap_rd_shift_o,
+    output logic                          snap_rd_last_o,
+    output logic                          snap_rs_valid_o,
+    output logic           [     COL_W:0] snap_rs_addr_o,
     // readout sink
-    output logic                           ro_start_o,
-    output logic                           ro_emit_o,
-    output logic                           ro_crc_o,
-    output crc_sel_e                       crc_sel_o,
-    output logic           [     ZC_W-1:0] ro_count_o,
-    output logic           [    ROB_W-1:0] rob_o,
-    input  logic                           ro_pop_i,
-    input  logic                           ro_push_i,
-    input  logic                           ro_done_i,
-    input  logic                           ro_crc_zero_i,
-    input  logic                           ro_all_zero_i,
+    output logic                          ro_start_o,
+    output logic                          ro_emit_o,
+    output logic                          ro_crc_o,
+    output crc_sel_e                      crc_sel_o,
+    output logic           [    ZC_W-1:0] ro_count_o,
+    output logic           [   ROB_W-1:0] rob_o,
+    input  logic                          ro_pop_i,
+    input  logic                          ro_push_i,
+    input  logic                          ro_done_i,
+    input  logic                          ro_crc_zero_i,
+    input  logic                          ro_all_zero_i,
     // result
-    output wz_eng_result_t                 res_o,
-    output logic                           res_valid_o,
-    input  logic                           res_ready_i,
-    output logic                           blk_done_o
+    output wz_eng_result_t                res_o,
+    output logic                          res_valid_o,
+    input  logic                          res_ready_i,
+    output logic                          blk_done_o
 );
 
   localparam int unsigned ROW_BANKS = 4;
@@ -124,15 +129,31 @@ module wz_ldpc_ctl
   logic         [MAX_ROWS-1:0] active_q;
   logic         [   ROW_W-1:0] last_row_q;  // highest active row
   logic                        job_abort;
-  // verilator lint_off UNUSEDSIGNAL
-  // The engine takes a handful of fields from the job entry.
-  wz_job_t                     start_job;
-  // verilator lint_on UNUSEDSIGNAL
 
-  assign start_job = job_table_i[start_i.alloc.tag.slot];
-  assign job_abort = job_table_i[slot_q].abort;
+  assign job_abort = slots_i.abort[slot_q];
   assign ld_zc_o   = zc_q;
   assign offset_o  = offset_q;
+
+  // JOB CONTEXT
+  // The slot of the offered block is read while start_valid_i is high, and the
+  // block is taken only once the answer belongs to that slot. A block waiting
+  // behind a busy engine therefore starts without the extra cycle.
+  logic [SLOT_W-1:0] ctx_slot_q;
+  logic              ctx_asked_q;
+  logic              ctx_hit;
+
+  assign ctx_slot_o = start_i.alloc.tag.slot;
+  assign ctx_hit    = ctx_asked_q && (ctx_slot_q == start_i.alloc.tag.slot);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_slot_q  <= '0;
+      ctx_asked_q <= 1'b0;
+    end else begin
+      ctx_slot_q  <= start_i.alloc.tag.slot;
+      ctx_asked_q <= start_valid_i;
+    end
+  end
 
   logic [      6:0] sb_cols;  // circular-buffer columns, N / Zc
   logic [ROW_W-1:0] active_top;
@@ -174,17 +195,17 @@ module wz_ldpc_ctl
       rob_q      <= start_i.alloc.rob;
       info_q     <= start_i.info;
       has_data_q <= start_i.has_data;
-      bg2_q      <= start_job.desc.bg2;
-      zc_q       <= start_job.seg.zc;
-      ils_q      <= start_job.seg.ils;
-      kp_q       <= start_job.seg.kp;
-      k_q        <= start_job.seg.k;
-      ncb_q      <= start_job.seg.ncb;
-      max_iter_q <= start_job.desc.max_iter;
-      et_mode_q  <= start_job.et_mode;
-      offset_q   <= start_job.offset;
-      crc_en_q   <= (start_job.desc.crc_type != CRC_TYPE_NONE);
-      crc_sel_q  <= start_job.cb_crc_sel;
+      bg2_q      <= ctx_i.bg2;
+      zc_q       <= ctx_i.zc;
+      ils_q      <= ctx_i.ils;
+      kp_q       <= ctx_i.kp;
+      k_q        <= ctx_i.k;
+      ncb_q      <= ctx_i.ncb;
+      max_iter_q <= ctx_i.max_iter;
+      et_mode_q  <= ctx_i.et_mode;
+      offset_q   <= ctx_i.offset;
+      crc_en_q   <= ctx_i.crc_en;
+      crc_sel_q  <= ctx_i.cb_crc_sel;
     end
     if (state_q == ST_SETUP) begin
       tz_q      <= zc_tz;
@@ -424,7 +445,7 @@ module wz_ldpc_ctl
   ) u_term (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .job_table_i    (job_table_i),
+      .slot_abort_i   (slots_i.abort),
       .sys_cols_i     (sys_cols),
       .crc_en_i       (crc_en_q),
       .crc_sel_i      (crc_sel_q),
@@ -712,7 +733,7 @@ module wz_ldpc_ctl
   assign converged_now = !parity_fail_q && !changed_q;
   assign iter_next     = iter_q + rd_iter_q;
   assign iter_stop     = (et_mode_q == ET_SYNDROME && converged_now) || iter_next == max_iter_q;
-  assign start_ready_o = run_q && (state_q == ST_IDLE || release_wait);
+  assign start_ready_o = run_q && ctx_hit && (state_q == ST_IDLE || release_wait);
   assign start_fire    = start_valid_i && start_ready_o;
   assign ro_begin      = (state_q == ST_RO_START) && !res_busy;
   assign release_wait  = ro_begin;

@@ -6,7 +6,7 @@ module wz_ldpc_term
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
-    input  wz_job_t        [NUM_SLOTS-1:0] job_table_i,
+    input  logic           [NUM_SLOTS-1:0] slot_abort_i,
     // block
     input  logic           [          4:0] sys_cols_i,
     input  logic                           crc_en_i,
@@ -191,7 +191,7 @@ module wz_ldpc_term
 
   assign res_busy_o = res_wait_q || res_valid_o;
   assign res_o      = res_q;
-  assign res_abort  = job_table_i[res_slot_q].abort;
+  assign res_abort  = slot_abort_i[res_slot_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

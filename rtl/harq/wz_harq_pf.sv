@@ -5,7 +5,10 @@ module wz_harq_pf
 (
     input  logic                          clk_i,
     input  logic                          rst_ni,
-    input  wz_job_t       [NUM_SLOTS-1:0] job_table_i,
+    input  logic          [NUM_SLOTS-1:0] accepted_i,
+    input  logic          [NUM_SLOTS-1:0] harq_wait_i,
+    output logic          [   SLOT_W-1:0] ctx_slot_o,
+    input  wz_harq_ctx_t                  ctx_i,
     input  wz_blk_alloc_t                 pf_req_i,
     input  logic                          pf_req_valid_i,
     output logic                          pf_req_ready_o,
@@ -38,7 +41,7 @@ module wz_harq_pf
 
   typedef enum logic {
     HS_SCAN,
-    HS_ORDER
+    HS_WAIT
   } header_state_e;
 
   typedef enum logic {
@@ -74,8 +77,7 @@ module wz_harq_pf
   // HEADER ISSUER
   header_state_e                   header_state_q;
   logic          [      CTX_W-1:0] header_ctx_q;
-  logic                            settle_q;
-  logic                            blocked;
+  logic                            header_wait;
   logic                            header_pending;
   logic                            header_bypass;
   logic                            header_want;
@@ -87,6 +89,7 @@ module wz_harq_pf
   logic          [    SB_COLS-1:0] line_map_q;
   logic                            line_pending;
   logic                            line_bypass;
+  logic                            line_wait;
   logic                            line_start;
   logic          [    SB_COLS-1:0] issue_map;
   logic                            issue_line;
@@ -169,6 +172,7 @@ module wz_harq_pf
   assign pf_req_ready_o = live_q && (state_q[tail_q] == PF_FREE);
   assign alloc = pf_req_valid_i && pf_req_ready_o;
   assign alloc_slot = pf_req_i.tag.slot;
+  assign ctx_slot_o = alloc_slot;
 
   // DONE, in block order
   assign pf_done_valid_o = (state_q[head_q] == PF_ACTIVE) && issued_q[head_q] &&
@@ -185,38 +189,32 @@ module wz_harq_pf
     end
   end
   assign rec_valid_o = done_fire;
-  assign rec_rob_o   = rob_q[head_q];
+  assign rec_rob_o = rob_q[head_q];
 
   // SAME-BASE WAIT
-  wz_harq_order u_order (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .job_table_i(job_table_i),
-      .job_page_i (rec_q[header_ctx_q].job_page),
-      .job_idx_i  (rec_q[header_ctx_q].job_idx),
-      .blocked_o  (blocked)
-  );
+  // Sampled on every issue, never latched, because the older job can leave
+  // and its slot can be refilled while this block waits.
+  assign header_wait = harq_wait_i[rec_q[header_ctx_q].slot];
+  assign line_wait = harq_wait_i[rec_q[line_ctx_q].slot];
 
   // HEADER ISSUER
   assign ar_free = !ar_valid_q || ar_ready_i;
   assign header_pending = (state_q[header_ctx_q] == PF_ACTIVE) && !header_passed_q[header_ctx_q];
   assign header_bypass = (header_state_q == HS_SCAN) && header_pending &&
       (!rec_q[header_ctx_q].combine || rec_q[header_ctx_q].skip);
-  assign header_want = (header_state_q == HS_ORDER) && settle_q && !blocked;
+  assign header_want = (header_state_q == HS_WAIT) && !header_wait;
   assign issue_header = header_want && ar_free && read_room;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       header_state_q <= HS_SCAN;
       header_ctx_q   <= '0;
-      settle_q       <= 1'b0;
     end else begin
-      settle_q <= (header_state_q == HS_ORDER);
       if (header_bypass || issue_header) begin
         header_state_q <= HS_SCAN;
         header_ctx_q   <= header_ctx_q + 1'b1;
       end else if (header_pending) begin
-        header_state_q <= HS_ORDER;
+        header_state_q <= HS_WAIT;
       end
     end
   end
@@ -235,7 +233,7 @@ module wz_harq_pf
   assign issue_map = (issue_state_q == LS_LINES) ? line_map_q : rec_q[line_ctx_q].prior_map;
   assign issue_col = first_col(issue_map);
   assign issue_line = (line_start || (issue_state_q == LS_LINES)) && (issue_map != '0) &&
-      !rec_q[line_ctx_q].integrity && !header_want && ar_free && read_room;
+      !rec_q[line_ctx_q].integrity && !line_wait && !header_want && ar_free && read_room;
 
   always_comb begin
     issue_finish = line_bypass;
@@ -554,34 +552,34 @@ module wz_harq_pf
       for (int unsigned c = 0; c < CTX_NUM; c++) begin
         logic [PEND_W-1:0] pending_next;
 
-        // Latch the job's parameters now, as the job table entry can change
-        // before write-back ends.
+        // The job context arrives one cycle after the request is taken, and
+        // is latched then, as the job can leave the table before write-back ends.
         if (alloc && (CTX_W'(c) == tail_q)) begin
-          state_q[c]              <= PF_LOAD;
-          rob_q[c]                <= pf_req_i.rob;
-          buf_q[c]                <= pf_req_i.buf_idx;
-          header_ok_q[c]          <= 1'b0;
-          usable_q[c]             <= 1'b0;
-          header_passed_q[c]      <= 1'b0;
-          issued_q[c]             <= 1'b0;
-          rec_q[c]                <= '0;
-          rec_q[c].job_page       <= job_table_i[alloc_slot].desc.harq_base[ADDR_W-1:12];
-          rec_q[c].job_idx        <= pf_req_i.tag.idx;
-          rec_q[c].params.harq_id <= job_table_i[alloc_slot].desc.harq_id;
-          rec_q[c].params.bg2     <= job_table_i[alloc_slot].desc.bg2;
-          rec_q[c].params.zc      <= job_table_i[alloc_slot].seg.zc;
-          rec_q[c].params.ncb     <= job_table_i[alloc_slot].seg.ncb;
-          rec_q[c].params.kp      <= job_table_i[alloc_slot].seg.kp;
-          rec_q[c].params.blk     <= pf_req_i.tag.blk;
-          rec_q[c].combine        <= job_table_i[alloc_slot].desc.combine;
-          rec_q[c].skip           <= !job_table_i[alloc_slot].accepted;
+          state_q[c]          <= PF_LOAD;
+          rob_q[c]            <= pf_req_i.rob;
+          buf_q[c]            <= pf_req_i.buf_idx;
+          header_ok_q[c]      <= 1'b0;
+          usable_q[c]         <= 1'b0;
+          header_passed_q[c]  <= 1'b0;
+          issued_q[c]         <= 1'b0;
+          rec_q[c]            <= '0;
+          rec_q[c].slot       <= alloc_slot;
+          rec_q[c].params.blk <= pf_req_i.tag.blk;
+          rec_q[c].skip       <= !accepted_i[alloc_slot];
         end
 
         page_next_q[c] <= rec_q[c].blk_page[PAGE_W-1:4] + 1'b1;
 
         if (state_q[c] == PF_LOAD) begin
           state_q[c] <= PF_ACTIVE;
-          rec_q[c].blk_page <= rec_q[c].job_page +
+          rec_q[c].params.harq_id <= ctx_i.harq_id;
+          rec_q[c].params.bg2 <= ctx_i.bg2;
+          rec_q[c].params.zc <= ctx_i.zc;
+          rec_q[c].params.ncb <= ctx_i.ncb;
+          rec_q[c].params.kp <= ctx_i.kp;
+          rec_q[c].combine <= ctx_i.combine;
+
+          rec_q[c].blk_page <= ctx_i.page +
               PAGE_W'({rec_q[c].params.blk, 3'b000}) + PAGE_W'(rec_q[c].params.blk);
         end
 
@@ -666,7 +664,7 @@ module wz_harq_pf
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_header |->
                    rec_q[header_ctx_q].combine && !rec_q[header_ctx_q].skip)
   else $error("wz_harq_pf: header read for a block that needs none");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) header_state_q == HS_ORDER |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni) header_state_q == HS_WAIT |->
                    header_pending)
   else $error("wz_harq_pf: header issuer waiting on a passed block");
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_state_q == LS_LINES |->

@@ -64,15 +64,14 @@ package wz_harq_pkg;
 
   // Block record, latched at prefill start and read by write-back
   typedef struct packed {
-    logic [PAGE_W-1:0]     job_page;      // HARQ_BASE of the job
-    logic [PAGE_W-1:0]     blk_page;      // image of this block
-    logic [RING_IDX_W-1:0] job_idx;
-    hdr_params_t           params;
-    logic                  combine;
-    logic                  skip;          // block of a rejected job
-    logic                  prior_absent;
-    logic                  integrity;
-    logic [SB_COLS-1:0]    prior_map;     // columns loaded from a usable prior
+    logic [PAGE_W-1:0]  blk_page;      // image of this block
+    logic [SLOT_W-1:0]  slot;
+    hdr_params_t        params;
+    logic               combine;
+    logic               skip;          // block of a rejected job
+    logic               prior_absent;
+    logic               integrity;
+    logic [SB_COLS-1:0] prior_map;     // columns loaded from a usable prior
   } blk_rec_t;
 
   function automatic logic [BEAT_CNT_W-1:0] data_beats(logic [ZC_W-1:0] zc);

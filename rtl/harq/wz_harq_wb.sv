@@ -5,7 +5,7 @@ module wz_harq_wb
 (
     input  logic                          clk_i,
     input  logic                          rst_ni,
-    input  wz_job_t       [NUM_SLOTS-1:0] job_table_i,
+    input  logic          [NUM_SLOTS-1:0] harq_wait_i,
     // Write-back uses the touched columns only, has_data is for the engines.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wz_blk_ready_t                 wb_req_i,
@@ -78,10 +78,10 @@ module wz_harq_wb
 
   // ORDER
   logic        [          CTX_W-1:0] ord_ptr_q;
-  logic                              ord_settle_q;
-  logic                              ord_blocked;
   logic                              ord_waiting;
   logic                              ord_advance;
+  logic                              gen_wait;
+  logic                              li_wait;
 
   // HEADER GENERATOR
   logic                              gen_start;
@@ -160,18 +160,11 @@ module wz_harq_wb
   assign harq_err_o = harq_err_q;
 
   // SAME-BASE WAIT
-  wz_harq_order u_order (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .job_table_i(job_table_i),
-      .job_page_i (rec_q[ord_ptr_q].job_page),
-      .job_idx_i  (rec_q[ord_ptr_q].job_idx),
-      .blocked_o  (ord_blocked)
-  );
-
+  // The header-invalid, the lines and the header-valid each sample the wait
+  // when they are issued.
   assign ord_waiting = (state_q[ord_ptr_q] == WS_ORDER);
   assign ord_advance = ord_waiting &&
-      ((mode_q[ord_ptr_q] == WB_NOTHING) || (ord_settle_q && !ord_blocked));
+      ((mode_q[ord_ptr_q] == WB_NOTHING) || !harq_wait_i[rec_q[ord_ptr_q].slot]);
 
   // HEADER GENERATOR
   always_comb begin
@@ -185,7 +178,8 @@ module wz_harq_wb
     end
   end
 
-  assign gen_start = gen_found && !g1_valid_q && !g2_valid_q &&
+  assign gen_wait = harq_wait_i[rec_q[gen_ctx].slot];
+  assign gen_start = gen_found && !gen_wait && !g1_valid_q && !g2_valid_q &&
       (hdr_addr_count < HDR_CNT_W'(HDR_DEPTH)) && (hdr_beat_count < HDR_CNT_W'(HDR_DEPTH));
 
   wz_harq_crc32 #(
@@ -240,6 +234,7 @@ module wz_harq_wb
   // wb_rd_done.
   assign li_pending = !li_run_q && !li_passed_q[li_ptr_q] && (state_q[li_ptr_q] != WS_FREE);
   assign li_skip = li_pending && (mode_q[li_ptr_q] != WB_FULL) && !rel_ret && rel_ready;
+  assign li_wait = harq_wait_i[rec_q[li_ptr_q].slot];
   assign li_offset = {1'b0, li_col} + 1'b1;
   // As in prefill, the carry of the low four page bits picks a precomputed
   // upper part instead of a full-width add.
@@ -286,7 +281,7 @@ module wz_harq_wb
       .hdr_addr_i      (g2_addr_q),
       .hdr_addr_valid_i(g2_valid_q),
       .hdr_addr_count_o(hdr_addr_count),
-      .line_valid_i    (li_run_q),
+      .line_valid_i    (li_run_q && !li_wait),
       .line_ctx_i      (li_ptr_q),
       .line_addr_i     (li_addr),
       .line_beats_i    (li_line.beats),
@@ -357,12 +352,11 @@ module wz_harq_wb
   // CONTEXT UPDATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      live_q       <= 1'b0;
-      harq_err_q   <= 1'b0;
-      head_q       <= '0;
-      tail_q       <= '0;
-      ord_ptr_q    <= '0;
-      ord_settle_q <= 1'b0;
+      live_q     <= 1'b0;
+      harq_err_q <= 1'b0;
+      head_q     <= '0;
+      tail_q     <= '0;
+      ord_ptr_q  <= '0;
       for (int unsigned c = 0; c < CTX_NUM; c++) begin
         state_q[c]        <= WS_FREE;
         mode_q[c]         <= WB_NOTHING;
@@ -377,9 +371,8 @@ module wz_harq_wb
         page_next_q[c]    <= '0;
       end
     end else begin
-      live_q       <= 1'b1;
-      harq_err_q   <= done_fire && (rec_q[head_q].integrity || wr_err_q[head_q]);
-      ord_settle_q <= ord_waiting && !ord_advance;
+      live_q     <= 1'b1;
+      harq_err_q <= done_fire && (rec_q[head_q].integrity || wr_err_q[head_q]);
       if (alloc) begin
         tail_q <= tail_q + 1'b1;
       end

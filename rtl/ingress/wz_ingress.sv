@@ -7,24 +7,32 @@ module wz_ingress
     parameter type llr_req_t = wz_pkg::llr_req_t,
     parameter type llr_rsp_t = wz_pkg::llr_rsp_t
 ) (
-    input  logic                          clk_i,
+    input  logic                        clk_i,
     // verilator lint_off SYNCASYNCNET
     // The assertions sample rst_ni in their disable condition.
-    input  logic                          rst_ni,
+    input  logic                        rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  llr_req_t                      llr_req_i,
-    output llr_rsp_t                      llr_rsp_o,
-    input  wz_job_t       [NUM_SLOTS-1:0] job_table_i,
+    input  llr_req_t                    llr_req_i,
+    output llr_rsp_t                    llr_rsp_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // The HARQ wait and the packer's fields of the context are not needed here.
+    input  wz_slot_state_t              slots_i,
+    input  wz_slot_tags_t               tags_i,
+    output logic           [SLOT_W-1:0] ctx_slot_o,
+    input  wz_ing_ctx_t                 ctx_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic           [SLOT_W-1:0] pack_ctx_slot_o,
+    input  wz_ing_ctx_t                 pack_ctx_i,
     // verilator lint_off UNUSEDSIGNAL
     // Only DTX_THRESH and TIMEOUT are read here.
-    input  wz_regs_t                      regs_i,
+    input  wz_regs_t                    regs_i,
     // verilator lint_on UNUSEDSIGNAL
-    output wz_beat_t                      beat_o,
-    output logic                          beat_valid_o,
-    input  logic                          beat_ready_i,
-    output wz_ing_flags_t                 ing_flags_o,
-    output logic                          ing_flags_valid_o,
-    output logic                          stray_o
+    output wz_beat_t                    beat_o,
+    output logic                        beat_valid_o,
+    input  logic                        beat_ready_i,
+    output wz_ing_flags_t               ing_flags_o,
+    output logic                        ing_flags_valid_o,
+    output logic                        stray_o
 );
 
   localparam int unsigned HISTORY = 8;
@@ -55,7 +63,8 @@ module wz_ingress
 
   // JOB TABLE SNAPSHOT
   // Registered relative to seq_q, so it is one cycle stale after seq_q moves
-  // and JOB_IDLE waits for snap_stale_q to clear.
+  // and JOB_IDLE waits for snap_stale_q to clear. A slot holds job seq + k
+  // when its lap bit equals bit SLOT_W of seq + k.
   seq_t                 seq_q;
   logic                 snap_stale_q;
   logic                 ready_q;  // job seq is in the table and validated
@@ -73,56 +82,60 @@ module wz_ingress
 
   always_comb begin
     logic [SLOT_W-1:0] slot;
-    seq_t              distance;
+    seq_t              target;
+    logic [  SLOT_W:0] distance;
     logic              chain;
     chain         = 1'b1;
     unvalidated_d = 1'b0;
     vanished_d    = 1'b0;
     for (int unsigned k = 0; k < NUM_SLOTS; k++) begin
-      slot = seq_q[SLOT_W-1:0] + SLOT_W'(k);
-      ready_d[k] = job_table_i[slot].busy && job_table_i[slot].ready &&
-          (job_table_i[slot].idx == seq_q + seq_t'(k));
-      tag_d[k] = job_table_i[slot].desc.tag;
+      target = seq_q + seq_t'(k);
+      slot = target[SLOT_W-1:0];
+      ready_d[k] = slots_i.busy[slot] && slots_i.ready[slot] &&
+          (slots_i.lap[slot] == target[SLOT_W]);
+      tag_d[k] = tags_i[slot];
       if (k != 0) begin
         chain = chain && ready_d[k];
       end
-      later_d[k] = (k != 0) && chain && (job_table_i[slot].status != ST_DUP_TAG) &&
-          (job_table_i[slot].status != ST_DESC_ERR);
+      later_d[k] = (k != 0) && chain && slots_i.takes_beats[slot];
     end
     // A rejected job can complete before its stream closes. When job seq has
     // left the table while a later job is already in it, seq is skipped.
+    // Jobs in the table lie within eight of seq, so the signed distance of
+    // the low index bits tells a later job (1 to 7) from an earlier one.
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      distance = job_table_i[s].idx - seq_q;
-      if (job_table_i[s].busy && !job_table_i[s].ready) begin
+      distance = {slots_i.lap[s], SLOT_W'(s)} - seq_q[SLOT_W:0];
+      if (slots_i.busy[s] && !slots_i.ready[s]) begin
         unvalidated_d = 1'b1;
       end
-      if (job_table_i[s].busy && (distance != '0) && (distance <= seq_t'(NUM_SLOTS))) begin
+      if (slots_i.busy[s] && (distance != '0) && !distance[SLOT_W]) begin
         vanished_d = 1'b1;
       end
     end
   end
 
   // CURRENT JOB FIELDS
-  logic [    SLOT_W-1:0] cur_slot;
-  logic                  cur_busy;
-  logic [RING_IDX_W-1:0] cur_idx;
-  logic                  cur_accepted;
-  tag_t                  cur_tag;
-  logic [       G_W-1:0] cur_g;
-  logic [          30:0] cur_c_init;
-  logic                  cur_takes_beats;
-  logic                  cur_abort;
+  // The context port answers one cycle after the slot is driven. The slot
+  // is seq_q, which holds still from JOB_IDLE into JOB_LOAD, so G and c_init
+  // are valid when the job is loaded.
+  logic [SLOT_W-1:0] cur_slot;
+  logic              cur_present;
+  logic              cur_accepted;
+  tag_t              cur_tag;
+  logic [   G_W-1:0] cur_g;
+  logic [      30:0] cur_c_init;
+  logic              cur_takes_beats;
+  logic              cur_abort;
 
-  assign cur_slot = seq_q[SLOT_W-1:0];
-  assign cur_busy = job_table_i[cur_slot].busy;
-  assign cur_idx = job_table_i[cur_slot].idx;
-  assign cur_accepted = job_table_i[cur_slot].accepted;
-  assign cur_tag = job_table_i[cur_slot].desc.tag;
-  assign cur_g = job_table_i[cur_slot].desc.g_raw[G_W-1:0];
-  assign cur_c_init = job_table_i[cur_slot].desc.c_init;
-  assign cur_takes_beats = (job_table_i[cur_slot].status != ST_DUP_TAG) &&
-      (job_table_i[cur_slot].status != ST_DESC_ERR);
-  assign cur_abort = job_table_i[cur_slot].abort && !job_table_i[cur_slot].closing;
+  assign cur_slot        = seq_q[SLOT_W-1:0];
+  assign ctx_slot_o      = cur_slot;
+  assign cur_present     = slots_i.busy[cur_slot] && (slots_i.lap[cur_slot] == seq_q[SLOT_W]);
+  assign cur_accepted    = slots_i.accepted[cur_slot];
+  assign cur_tag         = tags_i[cur_slot];
+  assign cur_g           = ctx_i.g;
+  assign cur_c_init      = ctx_i.c_init;
+  assign cur_takes_beats = slots_i.takes_beats[cur_slot];
+  assign cur_abort       = slots_i.abort[cur_slot] && !slots_i.closing[cur_slot];
 
   // CONTROL STATE
   state_e                   state_q;
@@ -388,7 +401,7 @@ module wz_ingress
       tag_q         <= tag_d;
       unvalidated_q <= unvalidated_d;
       vanished_q    <= vanished_d;
-      present_q     <= cur_busy && (cur_idx == seq_q);
+      present_q     <= cur_present;
       abort_q       <= cur_abort && !load;
       idle_limit_q  <= regs_i.timeout - 1'b1;
       idle_en_q     <= regs_i.timeout != '0;
@@ -529,7 +542,8 @@ module wz_ingress
   wz_ingress_pack u_pack (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .job_table_i  (job_table_i),
+      .ctx_slot_o   (pack_ctx_slot_o),
+      .ctx_i        (pack_ctx_i),
       .chunk_i      (chunk),
       .chunk_valid_i(chunk_valid),
       .chunk_ready_o(chunk_ready),

@@ -3,18 +3,22 @@ module wz_ingress_pack
   import wz_pkg::*;
   import wz_ingress_pkg::*;
 (
-    input  logic                      clk_i,
+    input  logic                     clk_i,
     // verilator lint_off SYNCASYNCNET
     // The assertions sample rst_ni in their disable condition.
-    input  logic                      rst_ni,
+    input  logic                     rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  wz_job_t   [NUM_SLOTS-1:0] job_table_i,
-    input  wz_chunk_t                 chunk_i,
-    input  logic                      chunk_valid_i,
-    output logic                      chunk_ready_o,
-    input  logic                      credit_i,
-    output wz_beat_t                  beat_o,
-    output logic                      beat_valid_o
+    output logic        [SLOT_W-1:0] ctx_slot_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // G and c_init belong to the policing side.
+    input  wz_ing_ctx_t              ctx_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wz_chunk_t                chunk_i,
+    input  logic                     chunk_valid_i,
+    output logic                     chunk_ready_o,
+    input  logic                     credit_i,
+    output wz_beat_t                 beat_o,
+    output logic                     beat_valid_o
 );
 
   localparam int unsigned LANE_W = $clog2(BEAT_LLRS);
@@ -76,6 +80,25 @@ module wz_ingress_pack
   logic     [        E_W-1:0] head_e1;
   logic     [ RING_IDX_W-1:0] head_idx;
 
+  // CONTEXT READ
+  // The context arrives one cycle after its slot is driven. Until a chunk
+  // of another job waits at the head, the slot after the last job is read
+  // ahead, so the next job usually loads without a gap. Any other slot costs
+  // one cycle at the load.
+  logic     [     SLOT_W-1:0] ctx_slot_q;
+  logic                       ctx_match;
+
+  assign ctx_slot_o = (loaded_q || !chunk_valid_i) ? slot_q + 1'b1 : chunk_i.slot;
+  assign ctx_match  = ctx_slot_q == chunk_i.slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_slot_q <= '0;
+    end else begin
+      ctx_slot_q <= ctx_slot_o;
+    end
+  end
+
   assign head          = lanes_t'((chunk_i.kind == CHUNK_DATA) ? chunk_i.data : '0);
   assign window        = window_t'({head, carry_q});
   assign head_abort    = chunk_valid_i && (chunk_i.kind == CHUNK_ABORT);
@@ -90,16 +113,16 @@ module wz_ingress_pack
   assign blk_end       = marker || rem_short_q;
   assign job_end       = blk_end && (blk_q == last_blk_q);
   assign beat_fill     = (carry_valid_q && carry_fill_q) || (use_head && head_fill);
-  assign load          = !loaded_q && chunk_valid_i;
+  assign load          = !loaded_q && chunk_valid_i && ctx_match;
   assign pop           = go && ((use_head && !head_abort) || (head_abort && job_end));
   assign chunk_ready_o = pop;
   assign blk_next      = blk_q + 1'b1;
   assign next_uses_e0  = blk_next < n_e0_q;
-  assign head_c        = job_table_i[chunk_i.slot].seg.c;
-  assign head_n_e0     = job_table_i[chunk_i.slot].seg.n_e0;
-  assign head_e0       = job_table_i[chunk_i.slot].seg.e0;
-  assign head_e1       = job_table_i[chunk_i.slot].seg.e1;
-  assign head_idx      = job_table_i[chunk_i.slot].idx;
+  assign head_c        = ctx_i.c;
+  assign head_n_e0     = ctx_i.n_e0;
+  assign head_e0       = ctx_i.e0;
+  assign head_e1       = ctx_i.e1;
+  assign head_idx      = ctx_i.idx;
 
   // ROTATOR
   always_comb begin
@@ -115,7 +138,7 @@ module wz_ingress_pack
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       loaded_q    <= 1'b0;
-      slot_q      <= '0;
+      slot_q      <= '1;  // the first job goes to slot 0, which is read ahead
       idx_q       <= '0;
       blk_q       <= '0;
       last_blk_q  <= '0;

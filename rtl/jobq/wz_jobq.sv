@@ -10,39 +10,54 @@ module wz_jobq
     parameter type seg_req_t = wz_pkg::wz_seg_req_t,
     parameter type seg_rsp_t = wz_pkg::wz_seg_rsp_t
 ) (
-    input  logic                          clk_i,
+    input  logic                        clk_i,
     // verilator lint_off SYNCASYNCNET
     // The assertions sample the reset synchronously in their disable condition.
-    input  logic                          rst_ni,
+    input  logic                        rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  apb_req_t                      apb_req_i,
-    output apb_rsp_t                      apb_rsp_o,
-    output axi_req_t                      axi_req_o,
+    input  apb_req_t                    apb_req_i,
+    output apb_rsp_t                    apb_rsp_o,
+    output axi_req_t                    axi_req_o,
     // verilator lint_off UNUSEDSIGNAL
     // The write channels of the system port belong to the output unit.
-    input  axi_rsp_t                      axi_rsp_i,
+    input  axi_rsp_t                    axi_rsp_i,
     // verilator lint_on UNUSEDSIGNAL
-    output seg_req_t                      seg_req_o,
-    output logic                          seg_req_valid_o,
-    input  logic                          seg_req_ready_i,
-    input  seg_rsp_t                      seg_rsp_i,
-    input  logic                          seg_rsp_valid_i,
-    output logic                          seg_rsp_ready_o,
-    output wz_job_t       [NUM_SLOTS-1:0] job_table_o,
-    output wz_regs_t                      regs_o,
-    input  wz_ing_flags_t                 ing_flags_i,
-    input  logic                          ing_flags_valid_i,
-    input  wz_events_t                    events_i,
-    input  logic          [   SLOT_W-1:0] cmpl_start_slot_i,
-    input  logic                          cmpl_start_valid_i,
-    input  wz_cmpl_done_t                 cmpl_done_i,
-    input  logic                          cmpl_done_valid_i,
-    output logic                          irq_o
+    output seg_req_t                    seg_req_o,
+    output logic                        seg_req_valid_o,
+    input  logic                        seg_req_ready_i,
+    input  seg_rsp_t                    seg_rsp_i,
+    input  logic                        seg_rsp_valid_i,
+    output logic                        seg_rsp_ready_o,
+    output wz_slot_state_t              slots_o,
+    output wz_slot_tags_t               tags_o,
+    input  logic           [SLOT_W-1:0] ing_ctx_slot_i,
+    output wz_ing_ctx_t                 ing_ctx_o,
+    input  logic           [SLOT_W-1:0] pack_ctx_slot_i,
+    output wz_ing_ctx_t                 pack_ctx_o,
+    input  logic           [SLOT_W-1:0] rr_ctx_slot_i,
+    output wz_rr_ctx_t                  rr_ctx_o,
+    input  logic           [SLOT_W-1:0] disp_ctx_slot_i,
+    output wz_disp_ctx_t                disp_ctx_o,
+    input  logic           [SLOT_W-1:0] harq_ctx_slot_i,
+    output wz_harq_ctx_t                harq_ctx_o,
+    input  logic           [SLOT_W-1:0] eng_ctx_slot_i    [CFG.engines],
+    output wz_eng_ctx_t                 eng_ctx_o         [CFG.engines],
+    input  logic           [SLOT_W-1:0] out_ctx_slot_i,
+    output wz_out_ctx_t                 out_ctx_o,
+    input  logic           [SLOT_W-1:0] cmpl_ctx_slot_i,
+    output wz_cmpl_ctx_t                cmpl_ctx_o,
+    output wz_regs_t                    regs_o,
+    input  wz_ing_flags_t               ing_flags_i,
+    input  logic                        ing_flags_valid_i,
+    input  wz_events_t                  events_i,
+    input  logic           [SLOT_W-1:0] cmpl_start_slot_i,
+    input  logic                        cmpl_start_valid_i,
+    input  wz_cmpl_done_t               cmpl_done_i,
+    input  logic                        cmpl_done_valid_i,
+    output logic                        irq_o
 );
 
   localparam int unsigned BEATS = DESC_BYTES / SYS_STRB_W;
-  localparam logic [31:0] TBS_16_MAX = 32'd3824;
-  localparam logic [31:0] G_MAX = 32'd16_777_215;
   localparam logic [3:0] DESC_SIZE = 4'($clog2(SYS_STRB_W));
 
   typedef enum logic [1:0] {
@@ -63,6 +78,7 @@ module wz_jobq
 
   wz_job_t [NUM_SLOTS-1:0] table_q;
   logic [NUM_SLOTS-1:0] stored_q;  // descriptor fully received
+  logic [NUM_SLOTS-1:0] takes_beats_q;
   logic [NUM_SLOTS-1:0] desc_err_q;  // a beat of the descriptor returned an error
 
   // REGISTER FILE
@@ -228,10 +244,10 @@ module wz_jobq
   assign desc = table_q[val_slot].desc;
 
   // FIELD CHECKS
-  logic [31:0] kcb;
+  wz_seg_bad_t seg_bad;
   logic [NUM_SLOTS-1:0] tag_match;
 
-  assign kcb = desc.bg2 ? KCB_BG2 : KCB_BG1;
+  assign seg_bad = wz_seg_checks(desc, seg_q, CFG.lanes, CFG.max_cb);
 
   always_comb begin
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
@@ -242,18 +258,15 @@ module wz_jobq
 
   always_comb begin
     bad = '0;
-    bad.crc_type = (desc.crc_type_raw == 2'd3) ||
-        (desc.crc_type_raw == CRC_TYPE_24A && desc.tbs_raw <= TBS_16_MAX) ||
-        (desc.crc_type_raw == CRC_TYPE_16 && desc.tbs_raw > TBS_16_MAX);
-    bad.tbs = (desc.tbs_raw == '0) || (desc.tbs_raw[2:0] != '0) || (desc.tbs_raw > TBS_MAX) ||
-        (desc.crc_type_raw == CRC_TYPE_NONE && desc.tbs_raw > kcb);
-    bad.zc = !seg_q.seg_ok || (desc.zc != seg_q.zc) || (32'(seg_q.zc) > CFG.lanes);
-    bad.seg_align = !seg_q.seg_align_ok;
-    bad.too_many_cb = (32'(seg_q.c) > CFG.max_cb);
-    bad.qm = !(desc.qm inside {4'd1, 4'd2, 4'd4, 4'd6, 4'd8});
-    bad.layers = (desc.layers == '0) || (desc.layers > 3'd4);
-    bad.g_range = (desc.g_raw == '0) || (desc.g_raw > G_MAX) || (seg_q.e0 == '0);
-    bad.ncb = desc.lbrm && (seg_q.ncb < NCB_W'(seg_q.k));
+    bad.crc_type = seg_bad.crc_type;
+    bad.tbs = seg_bad.tbs;
+    bad.zc = seg_bad.zc;
+    bad.seg_align = seg_bad.seg_align;
+    bad.too_many_cb = seg_bad.too_many_cb;
+    bad.qm = seg_bad.qm;
+    bad.layers = seg_bad.layers;
+    bad.g_range = seg_bad.g_range;
+    bad.ncb = seg_bad.ncb;
     bad.iter = (desc.max_iter == '0) || (desc.max_iter > ITER_W'(MAX_ITER));
     bad.et = (desc.et_mode_raw == 2'd3) ||
         (desc.et_mode_raw == ET_CRC && desc.crc_type_raw == CRC_TYPE_NONE);
@@ -394,6 +407,7 @@ module wz_jobq
     if (!rst_ni) begin
       table_q <= '0;
       stored_q <= '0;
+      takes_beats_q <= '0;
       desc_err_q <= '0;
       stored_idx_q <= '0;
     end else begin
@@ -410,6 +424,7 @@ module wz_jobq
           table_q[s].status <= ST_OK;
           stored_q[s] <= 1'b0;
           desc_err_q[s] <= 1'b0;
+          takes_beats_q[s] <= 1'b0;
         end
 
         // descriptor beats
@@ -435,6 +450,7 @@ module wz_jobq
           table_q[s].cb_crc_sel <= cb_crc_sel;
           table_q[s].offset <= desc.offset_raw[OFFSET_W-1:0];
           table_q[s].et_mode <= et_mode_e'(desc.et_mode_raw);
+          takes_beats_q[s] <= (status_q != ST_DESC_ERR) && (status_q != ST_DUP_TAG);
         end
 
         // stream flags
@@ -455,6 +471,7 @@ module wz_jobq
           table_q[s].busy <= 1'b0;
           table_q[s].ready <= 1'b0;
           table_q[s].accepted <= 1'b0;
+          takes_beats_q[s] <= 1'b0;
         end
       end
     end
@@ -499,7 +516,186 @@ module wz_jobq
     endcase
   end
 
-  assign job_table_o = table_q;
+  // SAME-PAGE WAIT
+  // The page compare is registered every cycle. At the validation write it
+  // holds the previous cycle, which is the same job and the same pages for
+  // every slot that is still validated.
+  logic [NUM_SLOTS-1:0] same_page_q;
+  logic [NUM_SLOTS-1:0] busy;
+  logic [NUM_SLOTS-1:0] ready;
+  logic [NUM_SLOTS-1:0] lap;
+  logic [NUM_SLOTS-1:0] harq_wait;
+  // verilator lint_off UNUSEDSIGNAL
+  // The masks are read by the coverage and the benches only.
+  logic [NUM_SLOTS-1:0][NUM_SLOTS-1:0] harq_mask;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      same_page_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        same_page_q[s] <= table_q[s].desc.harq_base[ADDR_W-1:12] == desc.harq_base[ADDR_W-1:12];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      busy[s]  = table_q[s].busy;
+      ready[s] = table_q[s].ready;
+      lap[s]   = table_q[s].idx[SLOT_W];
+    end
+  end
+
+  wz_jobq_hmask u_hmask (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .busy_i       (busy),
+      .ready_i      (ready),
+      .lap_i        (lap),
+      .set_valid_i  (val_state_q == V_WRITE),
+      .set_slot_i   (val_slot),
+      .same_page_i  (same_page_q),
+      .fetch_valid_i(fetch),
+      .fetch_slot_i (head_slot),
+      .done_valid_i (cmpl_ok),
+      .done_slot_i  (cmpl_done_i.slot),
+      .mask_o       (harq_mask),
+      .wait_o       (harq_wait)
+  );
+
+  // SLOT STATE
+  always_comb begin
+    slots_o = '0;
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      slots_o.busy[s]     = table_q[s].busy;
+      slots_o.ready[s]    = table_q[s].ready;
+      slots_o.accepted[s] = table_q[s].accepted;
+      slots_o.abort[s]    = table_q[s].abort;
+      slots_o.closing[s]  = table_q[s].closing;
+      tags_o[s]           = table_q[s].desc.tag;
+    end
+    slots_o.lap         = lap;
+    slots_o.takes_beats = takes_beats_q;
+    slots_o.harq_wait   = harq_wait;
+  end
+
+  // CONTEXT READ PORTS
+  // verilator lint_off UNUSEDSIGNAL
+  // Each consumer gets only its own fields of the table entry.
+  function automatic wz_ing_ctx_t ing_fields(wz_job_t job);
+    wz_ing_ctx_t ctx;
+    ctx.idx    = job.idx;
+    ctx.g      = job.desc.g_raw[G_W-1:0];
+    ctx.c_init = job.desc.c_init;
+    ctx.c      = job.seg.c;
+    ctx.n_e0   = job.seg.n_e0;
+    ctx.e0     = job.seg.e0;
+    ctx.e1     = job.seg.e1;
+    return ctx;
+  endfunction
+
+  function automatic wz_rr_ctx_t rr_fields(wz_job_t job);
+    wz_rr_ctx_t ctx;
+    ctx.bg2       = job.desc.bg2;
+    ctx.qm        = job.desc.qm;
+    ctx.zc        = job.seg.zc;
+    ctx.kp        = job.seg.kp;
+    ctx.k         = job.seg.k;
+    ctx.f         = job.seg.f;
+    ctx.ncb       = job.seg.ncb;
+    ctx.e0        = job.seg.e0;
+    ctx.e1        = job.seg.e1;
+    ctx.n_e0      = job.seg.n_e0;
+    ctx.row_start = job.seg.row_start;
+    return ctx;
+  endfunction
+
+  function automatic wz_harq_ctx_t harq_fields(wz_job_t job);
+    wz_harq_ctx_t ctx;
+    ctx.page    = job.desc.harq_base[ADDR_W-1:12];
+    ctx.harq_id = job.desc.harq_id;
+    ctx.combine = job.desc.combine;
+    ctx.bg2     = job.desc.bg2;
+    ctx.zc      = job.seg.zc;
+    ctx.ncb     = job.seg.ncb;
+    ctx.kp      = job.seg.kp;
+    return ctx;
+  endfunction
+
+  function automatic wz_eng_ctx_t eng_fields(wz_job_t job);
+    wz_eng_ctx_t ctx;
+    ctx.bg2        = job.desc.bg2;
+    ctx.zc         = job.seg.zc;
+    ctx.ils        = job.seg.ils;
+    ctx.kp         = job.seg.kp;
+    ctx.k          = job.seg.k;
+    ctx.ncb        = job.seg.ncb;
+    ctx.max_iter   = job.desc.max_iter;
+    ctx.et_mode    = job.et_mode;
+    ctx.offset     = job.offset;
+    ctx.crc_en     = (job.desc.crc_type != CRC_TYPE_NONE);
+    ctx.cb_crc_sel = job.cb_crc_sel;
+    return ctx;
+  endfunction
+
+  function automatic wz_out_ctx_t out_fields(wz_job_t job);
+    wz_out_ctx_t ctx;
+    ctx.c        = job.seg.c;
+    ctx.crc_none = (job.desc.crc_type == CRC_TYPE_NONE);
+    ctx.kp       = job.seg.kp;
+    ctx.l_cb     = job.seg.l_cb;
+    ctx.zc       = job.seg.zc;
+    ctx.b_bits   = job.seg.b_bits;
+    ctx.out_addr = addr_t'(job.desc.out_addr);
+    ctx.rpt_addr = addr_t'(job.desc.rpt_addr);
+    return ctx;
+  endfunction
+
+  function automatic wz_cmpl_ctx_t cmpl_fields(wz_job_t job);
+    wz_cmpl_ctx_t ctx;
+    ctx.idx           = job.idx;
+    ctx.status        = job.status;
+    ctx.ing_truncated = job.ing_truncated;
+    ctx.ing_overrun   = job.ing_overrun;
+    ctx.ing_timeout   = job.ing_timeout;
+    ctx.c             = job.seg.c;
+    ctx.tag           = job.desc.tag;
+    ctx.cookie        = job.desc.cookie;
+    return ctx;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ing_ctx_o  <= '0;
+      pack_ctx_o <= '0;
+      rr_ctx_o   <= '0;
+      disp_ctx_o <= '0;
+      harq_ctx_o <= '0;
+      out_ctx_o  <= '0;
+      cmpl_ctx_o <= '0;
+    end else begin
+      ing_ctx_o  <= ing_fields(table_q[ing_ctx_slot_i]);
+      pack_ctx_o <= ing_fields(table_q[pack_ctx_slot_i]);
+      rr_ctx_o   <= rr_fields(table_q[rr_ctx_slot_i]);
+      disp_ctx_o <= '{c: table_q[disp_ctx_slot_i].seg.c};
+      harq_ctx_o <= harq_fields(table_q[harq_ctx_slot_i]);
+      out_ctx_o  <= out_fields(table_q[out_ctx_slot_i]);
+      cmpl_ctx_o <= cmpl_fields(table_q[cmpl_ctx_slot_i]);
+    end
+  end
+
+  for (genvar e = 0; e < CFG.engines; e++) begin : g_eng_ctx
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        eng_ctx_o[e] <= '0;
+      end else begin
+        eng_ctx_o[e] <= eng_fields(table_q[eng_ctx_slot_i[e]]);
+      end
+    end
+  end
 
 `ifndef SYNTHESIS
   // ASSERTIONS

@@ -9,36 +9,40 @@ module wz_out
     localparam int unsigned ENGINES = CFG.engines,
     localparam int unsigned LANES = CFG.lanes
 ) (
-    input  logic                           clk_i,
+    input  logic                         clk_i,
     // verilator lint_off SYNCASYNCNET
     // The assertions sample rst_ni in their disable condition.
-    input  logic                           rst_ni,
+    input  logic                         rst_ni,
     // verilator lint_on SYNCASYNCNET
     // verilator lint_off UNUSEDSIGNAL
-    // Only the output fields of a job and of the registers are read here.
-    input  wz_job_t        [NUM_SLOTS-1:0] job_table_i,
-    input  wz_regs_t                       regs_i,
+    // Only part of the slot state and of the registers is read here.
+    input  wz_slot_state_t               slots_i,
+    input  wz_regs_t                     regs_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  wz_blk_alloc_t                  rob_alloc_i,
-    input  logic                           rob_alloc_valid_i,
-    output logic                           rob_release_o,
-    input  wz_hd_word_t    [  ENGINES-1:0] hd_i,
-    input  logic           [  ENGINES-1:0] hd_valid_i,
-    output logic           [  ENGINES-1:0] hd_ready_o,
-    input  wz_eng_result_t [  ENGINES-1:0] res_i,
-    input  logic           [  ENGINES-1:0] res_valid_i,
-    output logic           [  ENGINES-1:0] res_ready_o,
-    input  wz_harq_done_t                  harq_done_i,
-    input  logic                           harq_done_valid_i,
-    output logic                           harq_done_ready_o,
-    output axi_req_t                       axi_req_o,
-    input  axi_rsp_t                       axi_rsp_i,
-    output logic           [   SLOT_W-1:0] cmpl_start_slot_o,
-    output logic                           cmpl_start_valid_o,
-    output wz_cmpl_done_t                  cmpl_done_o,
-    output logic                           cmpl_done_valid_o,
-    output logic                           out_err_o,
-    output logic                           blk_fail_o
+    output logic           [ SLOT_W-1:0] ctx_slot_o,
+    input  wz_out_ctx_t                  ctx_i,
+    output logic           [ SLOT_W-1:0] cmpl_ctx_slot_o,
+    input  wz_cmpl_ctx_t                 cmpl_ctx_i,
+    input  wz_blk_alloc_t                rob_alloc_i,
+    input  logic                         rob_alloc_valid_i,
+    output logic                         rob_release_o,
+    input  wz_hd_word_t    [ENGINES-1:0] hd_i,
+    input  logic           [ENGINES-1:0] hd_valid_i,
+    output logic           [ENGINES-1:0] hd_ready_o,
+    input  wz_eng_result_t [ENGINES-1:0] res_i,
+    input  logic           [ENGINES-1:0] res_valid_i,
+    output logic           [ENGINES-1:0] res_ready_o,
+    input  wz_harq_done_t                harq_done_i,
+    input  logic                         harq_done_valid_i,
+    output logic                         harq_done_ready_o,
+    output axi_req_t                     axi_req_o,
+    input  axi_rsp_t                     axi_rsp_i,
+    output logic           [ SLOT_W-1:0] cmpl_start_slot_o,
+    output logic                         cmpl_start_valid_o,
+    output wz_cmpl_done_t                cmpl_done_o,
+    output logic                         cmpl_done_valid_o,
+    output logic                         out_err_o,
+    output logic                         blk_fail_o
 );
 
   localparam int unsigned CHUNK_CNT_W = $clog2(LANES + 1);
@@ -108,11 +112,13 @@ module wz_out
   logic           [RING_IDX_W-1:0] seq_q;
   logic           [    SLOT_W-1:0] slot;
   // verilator lint_off UNUSEDSIGNAL
-  // A job entry and a block result carry more than the walker needs.
-  wz_job_t                         job;
+  // A block result carries more than the walker needs.
   wz_eng_result_t                  blk_res_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic                            job_ready;
+  logic           [RING_IDX_W-1:0] look_seq;  // job whose context is read
+  logic           [    SLOT_W-1:0] look_slot;
+  logic                            look_ready;
+  logic                            ctx_ready_q;  // ctx_i holds the validated job at seq_q
   logic                            accepted_q;
   logic                            single_q;
   logic                            crc_none_q;
@@ -129,8 +135,17 @@ module wz_out
   out_summary_t                    acc_q;  // job outcome so far
 
   assign slot = seq_q[SLOT_W-1:0];
-  assign job = job_table_i[slot];
-  assign job_ready = job.busy && job.ready && job.idx == seq_q;
+
+  // JOB CONTEXT
+  // While the summary of a job is pushed, the context of the next job is
+  // already read, so a job that is ready by then starts without a lost cycle.
+  // The lap bit tells the job at seq from the one eight before it, which may
+  // still be waiting for its completion record.
+  assign look_seq = (walk_q == WALK_SUMMARY) ? seq_q + 1'b1 : seq_q;
+  assign look_slot = look_seq[SLOT_W-1:0];
+  assign look_ready = slots_i.busy[look_slot] && slots_i.ready[look_slot] &&
+      (slots_i.lap[look_slot] == look_seq[SLOT_W]);
+  assign ctx_slot_o = look_slot;
 
   // Read credits
   logic                   rd_pending_q;
@@ -217,6 +232,7 @@ module wz_out
       seq_q        <= '0;
       rob_q        <= '0;
       rd_pending_q <= 1'b0;
+      ctx_ready_q  <= 1'b0;
       accepted_q   <= 1'b0;
       single_q     <= 1'b0;
       crc_none_q   <= 1'b0;
@@ -234,19 +250,21 @@ module wz_out
       acc_q        <= '0;
     end else begin
       rd_pending_q <= rd_en;
+      ctx_ready_q  <= look_ready && !ctx_ready_q &&
+          ((walk_q == WALK_IDLE) || (walk_q == WALK_SUMMARY && summary_done));
       case (walk_q)
         WALK_IDLE: begin
-          if (job_ready) begin
+          if (ctx_ready_q) begin
             walk_q     <= WALK_START;
-            accepted_q <= job.accepted;
-            single_q   <= (job.seg.c == (CB_W + 2)'(1'b1));
-            crc_none_q <= (job.desc.crc_type == CRC_TYPE_NONE);
-            last_blk_q <= CB_W'(job.seg.c - 1'b1);
-            payload_q  <= job.seg.kp - KP_W'(job.seg.l_cb);
-            zc_q       <= job.seg.zc;
-            out_addr_q <= addr_t'(job.desc.out_addr);
-            b_bits_q   <= job.seg.b_bits;
-            rpt_addr_q <= addr_t'(job.desc.rpt_addr);
+            accepted_q <= slots_i.accepted[slot];
+            single_q   <= (ctx_i.c == (CB_W + 2)'(1'b1));
+            crc_none_q <= ctx_i.crc_none;
+            last_blk_q <= CB_W'(ctx_i.c - 1'b1);
+            payload_q  <= ctx_i.kp - KP_W'(ctx_i.l_cb);
+            zc_q       <= ctx_i.zc;
+            out_addr_q <= ctx_i.out_addr;
+            b_bits_q   <= ctx_i.b_bits;
+            rpt_addr_q <= ctx_i.rpt_addr;
             blk_q      <= '0;
             acc_q      <= '0;
           end
@@ -517,7 +535,9 @@ module wz_out
   wz_out_cmpl u_cmpl (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .job_table_i       (job_table_i),
+      .slots_i           (slots_i),
+      .ctx_slot_o        (cmpl_ctx_slot_o),
+      .ctx_i             (cmpl_ctx_i),
       .regs_i            (regs_i),
       .summary_i         (summary_push),
       .summary_valid_i   (walk_q == WALK_SUMMARY),
@@ -572,6 +592,9 @@ module wz_out
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_q == WALK_START && accepted_q |->
                    payload_q != '0 && zc_q != '0)
   else $error("wz_out: accepted job without payload");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_q == WALK_IDLE && ctx_ready_q |->
+                   slots_i.busy[slot] && slots_i.ready[slot] && slots_i.lap[slot] == seq_q[SLOT_W])
+  else $error("wz_out: job left the table before the walker took it");
 `endif
 
 endmodule

@@ -3,40 +3,42 @@ module wz_out_cmpl
   import wz_pkg::*;
   import wz_out_pkg::*;
 (
-    input  logic                             clk_i,
+    input  logic                              clk_i,
     // verilator lint_off SYNCASYNCNET
     // The assertions sample rst_ni in their disable condition.
-    input  logic                             rst_ni,
+    input  logic                              rst_ni,
     // verilator lint_on SYNCASYNCNET
     // verilator lint_off UNUSEDSIGNAL
-    // Only the completion fields of a job and of the registers are read here.
-    input  wz_job_t       [   NUM_SLOTS-1:0] job_table_i,
-    input  wz_regs_t                         regs_i,
+    // Only the abort bits of the slot state and part of the registers are read here.
+    input  wz_slot_state_t                    slots_i,
+    input  wz_regs_t                          regs_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  out_summary_t                     summary_i,
-    input  logic                             summary_valid_i,
-    output logic                             summary_ready_o,
-    input  logic                             job_start_i,         // walker took a new job
-    input  logic          [      SLOT_W-1:0] job_start_slot_i,
-    input  logic                             issue_valid_i,
-    input  out_wr_tag_t                      issue_tag_i,
-    input  logic                             issue_end_i,
-    input  logic                             resp_valid_i,
-    input  out_wr_tag_t                      resp_tag_i,
-    input  logic                             resp_err_i,
-    input  logic                             crc_done_i,
-    input  logic          [      SLOT_W-1:0] crc_done_slot_i,
-    input  logic                             crc_zero_i,
-    output logic          [      SLOT_W-1:0] cmpl_slot_o,
-    output addr_t                            cmpl_addr_o,
-    output logic          [2*SYS_DATA_W-1:0] cmpl_data_o,
-    output logic                             cmpl_valid_o,
-    input  logic                             cmpl_taken_i,
-    output logic          [      SLOT_W-1:0] cmpl_start_slot_o,
-    output logic                             cmpl_start_valid_o,
-    output wz_cmpl_done_t                    cmpl_done_o,
-    output logic                             cmpl_done_valid_o,
-    output logic                             out_err_o
+    output logic           [      SLOT_W-1:0] ctx_slot_o,
+    input  wz_cmpl_ctx_t                      ctx_i,
+    input  out_summary_t                      summary_i,
+    input  logic                              summary_valid_i,
+    output logic                              summary_ready_o,
+    input  logic                              job_start_i,         // walker took a new job
+    input  logic           [      SLOT_W-1:0] job_start_slot_i,
+    input  logic                              issue_valid_i,
+    input  out_wr_tag_t                       issue_tag_i,
+    input  logic                              issue_end_i,
+    input  logic                              resp_valid_i,
+    input  out_wr_tag_t                       resp_tag_i,
+    input  logic                              resp_err_i,
+    input  logic                              crc_done_i,
+    input  logic           [      SLOT_W-1:0] crc_done_slot_i,
+    input  logic                              crc_zero_i,
+    output logic           [      SLOT_W-1:0] cmpl_slot_o,
+    output addr_t                             cmpl_addr_o,
+    output logic           [2*SYS_DATA_W-1:0] cmpl_data_o,
+    output logic                              cmpl_valid_o,
+    input  logic                              cmpl_taken_i,
+    output logic           [      SLOT_W-1:0] cmpl_start_slot_o,
+    output logic                              cmpl_start_valid_o,
+    output wz_cmpl_done_t                     cmpl_done_o,
+    output logic                              cmpl_done_valid_o,
+    output logic                              out_err_o
 );
 
   // JOB QUEUE
@@ -124,9 +126,8 @@ module wz_out_cmpl
   } cmpl_state_e;
 
   cmpl_state_e                    cmpl_q;
-  // verilator lint_off UNUSEDSIGNAL
-  wz_job_t                        head_job;
-  // verilator lint_on UNUSEDSIGNAL
+  logic        [      SLOT_W-1:0] next_slot_q;  // slot of the next job to complete
+  logic                           head_abort;
   logic                           writes_done;
   logic                           tb_pass;
   status_e                        status;
@@ -137,27 +138,42 @@ module wz_out_cmpl
   logic                           cmpl_resp;
   logic        [  RING_IDX_W-1:0] ring_pos;
   logic        [      SLOT_W-1:0] cmpl_slot_q;
+  logic        [  RING_IDX_W-1:0] cmpl_idx_q;
   logic        [2*SYS_DATA_W-1:0] cmpl_data_q;
 
-  assign head_job = job_table_i[head.slot];
+  // JOB CONTEXT
+  // Jobs complete in sequence order, one summary each, so the slot of the next
+  // head is known in advance. Once a record is latched the read moves on to
+  // that slot, and ctx_i belongs to the head job whenever a record is formed.
+  assign ctx_slot_o = (cmpl_q == CMPL_WAIT) ? next_slot_q : next_slot_q + 1'b1;
+  assign head_abort = slots_i.abort[head.slot];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_slot_q <= '0;
+    end else if (head_pop) begin
+      next_slot_q <= next_slot_q + 1'b1;
+    end
+  end
+
   assign writes_done = !head.accepted || (data_issued_q[head.slot] && rpt_issued_q[head.slot] &&
                                           outstanding_q[head.slot] == '0 &&
                                           crc_done_q[head.slot]);
   assign tb_pass = head.accepted && head.all_pass && (head.single || crc_zero_q[head.slot]);
 
   always_comb begin
-    if (head_job.status != ST_OK) status = head_job.status;
-    else if (head_job.abort) status = ST_ABORTED;
+    if (ctx_i.status != ST_OK) status = ctx_i.status;
+    else if (head_abort) status = ST_ABORTED;
     else if (out_err_q[head.slot]) status = ST_OUTPUT_ERR;
     else if (!tb_pass) status = ST_DECODE_FAIL;
     else status = ST_OK;
 
     job_flags = '0;
-    job_flags[JF_ABORT_SEEN] = head_job.abort;
+    job_flags[JF_ABORT_SEEN] = head_abort;
     if (head.accepted) begin
-      job_flags[JF_TRUNCATED]      = head_job.ing_truncated;
-      job_flags[JF_OVERRUN]        = head_job.ing_overrun;
-      job_flags[JF_TIMEOUT]        = head_job.ing_timeout;
+      job_flags[JF_TRUNCATED]      = ctx_i.ing_truncated;
+      job_flags[JF_OVERRUN]        = ctx_i.ing_overrun;
+      job_flags[JF_TIMEOUT]        = ctx_i.ing_timeout;
       job_flags[JF_DTX]            = head.dtx;
       job_flags[JF_PRIOR_ABSENT]   = head.prior_absent;
       job_flags[JF_HARQ_INTEGRITY] = head.integrity;
@@ -166,10 +182,10 @@ module wz_out_cmpl
       job_flags[JF_TB_CRC_OK]      = tb_pass;
     end
 
-    if (head_job.status inside {ST_DESC_ERR, ST_BAD_CRC_TYPE, ST_BAD_TBS}) c_field = '0;
-    else c_field = head_job.seg.c[7:0];
+    if (ctx_i.status inside {ST_DESC_ERR, ST_BAD_CRC_TYPE, ST_BAD_TBS}) c_field = '0;
+    else c_field = ctx_i.c[7:0];
     // A descriptor that failed to read has no tag or cookie to return.
-    tag_field = (head_job.status == ST_DESC_ERR) ? '0 : head_job.desc.tag;
+    tag_field = (ctx_i.status == ST_DESC_ERR) ? '0 : ctx_i.tag;
 
     record = '0;
     record[0+:TAG_W] = tag_field;
@@ -178,13 +194,13 @@ module wz_out_cmpl
     record[32+:JOB_FLAGS_W] = job_flags;
     record[48+:ITER_W] = head.accepted ? head.max_iter : '0;
     record[64+:CB_W] = head.accepted ? head.fail_count : '0;
-    record[80+:RING_IDX_W] = head_job.idx;
-    record[128+:64] = (head_job.status == ST_DESC_ERR) ? '0 : head_job.desc.cookie;
+    record[80+:RING_IDX_W] = ctx_i.idx;
+    record[128+:64] = (ctx_i.status == ST_DESC_ERR) ? '0 : ctx_i.cookie;
   end
 
   // The address is formed again on every attempt, so a retry after RESTART
   // picks up a CMPL_BASE that software corrected while halted.
-  assign ring_pos = head_job.idx & regs_i.ring_mask;
+  assign ring_pos = cmpl_idx_q & regs_i.ring_mask;
   assign cmpl_addr_o = regs_i.cmpl_base + addr_t'(ring_pos) * addr_t'(CMPL_BYTES);
   assign cmpl_valid_o = (cmpl_q == CMPL_ISSUE) && regs_i.rings_running;
   assign cmpl_resp = resp_valid_i && resp_tag_i.kind == WR_CMPL;
@@ -203,6 +219,7 @@ module wz_out_cmpl
     if (!rst_ni) begin
       cmpl_q      <= CMPL_WAIT;
       cmpl_slot_q <= '0;
+      cmpl_idx_q  <= '0;
       cmpl_data_q <= '0;
     end else begin
       case (cmpl_q)
@@ -210,6 +227,7 @@ module wz_out_cmpl
           if (cmpl_start_valid_o) begin
             cmpl_q      <= CMPL_ISSUE;
             cmpl_slot_q <= head.slot;
+            cmpl_idx_q  <= ctx_i.idx;
             cmpl_data_q <= record;
           end
         end
@@ -241,6 +259,8 @@ module wz_out_cmpl
   else $error("wz_out_cmpl: completion response out of turn");
   assert property (@(posedge clk_i) disable iff (!rst_ni) summary_count <= 4'(NUM_SLOTS))
   else $error("wz_out_cmpl: job queue above its depth");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid |-> head.slot == next_slot_q)
+  else $error("wz_out_cmpl: job summaries out of sequence order");
 `endif
 
 endmodule

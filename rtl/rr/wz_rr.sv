@@ -10,7 +10,12 @@ module wz_rr
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input wz_job_t [NUM_SLOTS-1:0] job_table_i,
+    // Only the assertions read the slot state.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wz_slot_state_t              slots_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic           [SLOT_W-1:0] ctx_slot_o,
+    input  wz_rr_ctx_t                  ctx_i,
 
     input  wz_beat_t beat_i,
     input  logic     beat_valid_i,
@@ -81,10 +86,7 @@ module wz_rr
   wz_blk_tag_t tag_q;
   logic blk_ready_q;
   wz_blk_info_t info_q;
-  // Only a few fields of the job table entry are used here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wz_job_t job;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wz_rr_ctx_t job;
   logic e_sel;
 
   logic [ZC_W-1:0] zc_q;
@@ -101,12 +103,17 @@ module wz_rr
   logic [ROW_STREAMS-1:0][ZC_W-1:0] start_lane_q;
   logic [ROW_STREAMS-1:0][NCB_W-1:0] start_pos;
 
+  wz_beat_t beat;  // skid entry, else the port
+  logic beat_valid;
   logic beat_fire;
   logic blk_fire;
   logic drained;
 
-  assign job = job_table_i[tag_q.slot];
-  assign e_sel = (tag_q.blk >= job.seg.n_e0);
+  // The context of the block's job is read in the cycle the block is taken
+  // and arrives in StSetup, the only state that uses it.
+  assign ctx_slot_o = blk_i.tag.slot;
+  assign job = ctx_i;
+  assign e_sel = (tag_q.blk >= job.n_e0);
   assign blk_fire = blk_valid_i && blk_ready_o;
   assign blk_ready_o = blk_ready_q;
 
@@ -116,7 +123,7 @@ module wz_rr
       StIdle:   if (blk_fire) state_d = StSetup;
       StSetup:  state_d = StStart;
       StStart:  state_d = StStream;
-      StStream: if (beat_fire && beat_i.last) state_d = StDrain;
+      StStream: if (beat_fire && beat.last) state_d = StDrain;
       StDrain:  if (drained) state_d = StDone;
       StDone:   if (done_ready_i) state_d = StIdle;
       default:  state_d = StIdle;
@@ -137,8 +144,8 @@ module wz_rr
     if (blk_fire) begin
       tag_q <= blk_i.tag;
     end
-    if (beat_fire && beat_i.last) begin
-      info_q <= beat_i.info;
+    if (beat_fire && beat.last) begin
+      info_q <= beat.info;
     end
   end
 
@@ -147,18 +154,18 @@ module wz_rr
     if (state_q == StSetup) begin
       logic [  E_W-1:0] e_len;
       logic [NCB_W-1:0] kept;
-      e_len = e_sel ? job.seg.e1 : job.seg.e0;
-      kept  = job.seg.ncb - NCB_W'(job.seg.f);
-      zc_q           <= job.seg.zc;
-      qm_q           <= job.desc.qm;
-      ncb_q          <= job.seg.ncb;
-      fill_start_q   <= NCB_W'(job.seg.kp) - NCB_W'({job.seg.zc, 1'b0});
-      fill_end_q     <= NCB_W'(job.seg.k) - NCB_W'({job.seg.zc, 1'b0});
-      fill_end_col_q <= job.desc.bg2 ? COL_W'(BG2_SYS_COLS - 2) : COL_W'(BG1_SYS_COLS - 2);
+      e_len = e_sel ? job.e1 : job.e0;
+      kept  = job.ncb - NCB_W'(job.f);
+      zc_q           <= job.zc;
+      qm_q           <= job.qm;
+      ncb_q          <= job.ncb;
+      fill_start_q   <= NCB_W'(job.kp) - NCB_W'({job.zc, 1'b0});
+      fill_end_q     <= NCB_W'(job.k) - NCB_W'({job.zc, 1'b0});
+      fill_end_col_q <= job.bg2 ? COL_W'(BG2_SYS_COLS - 2) : COL_W'(BG1_SYS_COLS - 2);
       kept_q         <= kept;
-      fill_len_q     <= NCB_W'(job.seg.f);
-      repeat_q       <= (job.desc.qm != QM_W'(1)) && (e_len > E_W'(kept));
-      unique case (job.desc.qm)
+      fill_len_q     <= NCB_W'(job.f);
+      repeat_q       <= (job.qm != QM_W'(1)) && (e_len > E_W'(kept));
+      unique case (job.qm)
         4'd2: room_limit_q <= QCNT_W'(QUEUE_DEPTH - 8);
         4'd4: room_limit_q <= QCNT_W'(QUEUE_DEPTH - 4);
         4'd6: room_limit_q <= QCNT_W'(QUEUE_DEPTH - 3);
@@ -166,9 +173,9 @@ module wz_rr
         default: room_limit_q <= QCNT_W'(QUEUE_DEPTH - BEAT_LLRS);
       endcase
       for (int unsigned row = 0; row < ROW_STREAMS; row++) begin
-        if (QM_W'(row) < job.desc.qm) begin
-          start_col_q[row]  <= job.seg.row_start[e_sel][row].col - COL_W'(2);
-          start_lane_q[row] <= job.seg.row_start[e_sel][row].lane;
+        if (QM_W'(row) < job.qm) begin
+          start_col_q[row]  <= job.row_start[e_sel][row].col - COL_W'(2);
+          start_lane_q[row] <= job.row_start[e_sel][row].lane;
         end else begin
           start_col_q[row]  <= '0;
           start_lane_q[row] <= '0;
@@ -194,7 +201,39 @@ module wz_rr
   logic [RUN_W-1:0] pop_count;
   logic room;
 
-  assign beat_llr = beat_i.data;
+  // INPUT SKID
+  // The port ready comes from a flop, so the queue counts and the row pick
+  // stay off the output path. A beat that arrives while the rows are full
+  // waits in the skid register and is spread from there.
+  wz_beat_t skid_q;
+  logic skid_valid_q;
+  logic skid_valid_d;
+  logic port_ready_q;
+  logic port_fire;
+
+  assign port_fire = beat_valid_i && port_ready_q;
+  assign beat = skid_valid_q ? skid_q : beat_i;
+  assign beat_valid = skid_valid_q || port_fire;
+  assign skid_valid_d = skid_valid_q ? !beat_fire : port_fire && !beat_fire;
+  assign beat_ready_o = port_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_valid_q <= 1'b0;
+      port_ready_q <= 1'b0;
+    end else begin
+      skid_valid_q <= skid_valid_d;
+      port_ready_q <= !skid_valid_d && (state_d == StStream);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!skid_valid_q) begin
+      skid_q <= beat_i;
+    end
+  end
+
+  assign beat_llr = beat.data;
 
   // A beat is taken only while every row has room for its share of one
   // more beat, counting the beat being spread and the word leaving now.
@@ -210,8 +249,7 @@ module wz_rr
     end
   end
 
-  assign beat_ready_o = (state_q == StStream) && room;
-  assign beat_fire = beat_valid_i && beat_ready_o;
+  assign beat_fire = beat_valid && (state_q == StStream) && room;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -219,11 +257,11 @@ module wz_rr
       dist_valid_q <= 1'b0;
       dist_count_q <= '0;
     end else begin
-      dist_valid_q <= beat_fire && (beat_i.count != '0);
+      dist_valid_q <= beat_fire && (beat.count != '0);
       if (state_q == StStart) begin
         phase_q <= '0;
       end else if (beat_fire) begin
-        phase_q <= row_wrap(5'(phase_q) + beat_i.count, qm_q);
+        phase_q <= row_wrap(5'(phase_q) + beat.count, qm_q);
       end
       for (int unsigned row = 0; row < ROW_STREAMS; row++) begin
         logic [ROW_IDX_W-1:0] offset;
@@ -234,7 +272,7 @@ module wz_rr
         for (int unsigned slot = 0; slot < BEAT_LLRS; slot++) begin
           logic [SPREAD_W-1:0] lane;
           lane = SPREAD_W'(offset) + SPREAD_W'(slot) * SPREAD_W'(qm_q);
-          if (QM_W'(row) < qm_q && lane < SPREAD_W'(beat_i.count)) begin
+          if (QM_W'(row) < qm_q && lane < SPREAD_W'(beat.count)) begin
             taken = taken + 1'b1;
           end
         end
@@ -565,16 +603,18 @@ module wz_rr
     end
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_fire |-> beat_i.tag == tag_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) port_fire |-> state_q == StStream && !skid_valid_q)
+  else $error("wz_rr: beat taken at the port outside its block");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_fire |-> beat.tag == tag_q)
   else $error("wz_rr: beat tag differs from the assigned block");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   beat_fire |-> beat_i.first == first_expected_q)
+                   beat_fire |-> beat.first == first_expected_q)
   else $error("wz_rr: first flag out of place");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   beat_fire |-> beat_i.count <= 5'(BEAT_LLRS))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_fire |-> beat.count <= 5'(BEAT_LLRS))
   else $error("wz_rr: beat count above 16");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   state_q == StSetup |-> job.busy && job.accepted && job.idx == tag_q.idx)
+                   state_q == StSetup |-> slots_i.busy[tag_q.slot] && slots_i.accepted[tag_q.slot] &&
+                   slots_i.lap[tag_q.slot] == tag_q.idx[SLOT_W])
   else $error("wz_rr: block of a job that is not in the job table");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    state_q == StStream |-> zc_q <= ZC_W'(CFG.lanes) && zc_q != '0)

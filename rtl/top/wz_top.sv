@@ -38,9 +38,28 @@ module wz_top
   );
 
   // SHARED STATE
-  wz_job_t  [NUM_SLOTS-1:0] job_table;
+  wz_slot_state_t           slots;
+  wz_slot_tags_t            tags;
   wz_regs_t                 regs;
   wz_events_t               events;
+
+  // JOB CONTEXT READS
+  logic [SLOT_W-1:0]        ing_ctx_slot;
+  wz_ing_ctx_t              ing_ctx;
+  logic [SLOT_W-1:0]        pack_ctx_slot;
+  wz_ing_ctx_t              pack_ctx;
+  logic [SLOT_W-1:0]        rr_ctx_slot;
+  wz_rr_ctx_t               rr_ctx;
+  logic [SLOT_W-1:0]        disp_ctx_slot;
+  wz_disp_ctx_t             disp_ctx;
+  logic [SLOT_W-1:0]        harq_ctx_slot;
+  wz_harq_ctx_t             harq_ctx;
+  logic [SLOT_W-1:0]        eng_ctx_slot   [ENGINES];
+  wz_eng_ctx_t              eng_ctx        [ENGINES];
+  logic [SLOT_W-1:0]        out_ctx_slot;
+  wz_out_ctx_t              out_ctx;
+  logic [SLOT_W-1:0]        cmpl_ctx_slot;
+  wz_cmpl_ctx_t             cmpl_ctx;
 
   // JOB QUEUE AND SEGMENTATION
   wz_seg_req_t              seg_req;
@@ -93,7 +112,24 @@ module wz_top
       .seg_rsp_i         (seg_rsp),
       .seg_rsp_valid_i   (seg_rsp_valid),
       .seg_rsp_ready_o   (seg_rsp_ready),
-      .job_table_o       (job_table),
+      .slots_o           (slots),
+      .tags_o            (tags),
+      .ing_ctx_slot_i    (ing_ctx_slot),
+      .ing_ctx_o         (ing_ctx),
+      .pack_ctx_slot_i   (pack_ctx_slot),
+      .pack_ctx_o        (pack_ctx),
+      .rr_ctx_slot_i     (rr_ctx_slot),
+      .rr_ctx_o          (rr_ctx),
+      .disp_ctx_slot_i   (disp_ctx_slot),
+      .disp_ctx_o        (disp_ctx),
+      .harq_ctx_slot_i   (harq_ctx_slot),
+      .harq_ctx_o        (harq_ctx),
+      .eng_ctx_slot_i    (eng_ctx_slot),
+      .eng_ctx_o         (eng_ctx),
+      .out_ctx_slot_i    (out_ctx_slot),
+      .out_ctx_o         (out_ctx),
+      .cmpl_ctx_slot_i   (cmpl_ctx_slot),
+      .cmpl_ctx_o        (cmpl_ctx),
       .regs_o            (regs),
       .ing_flags_i       (ing_flags),
       .ing_flags_valid_i (ing_flags_valid),
@@ -142,7 +178,12 @@ module wz_top
       .rst_ni          (rst_sync_n),
       .llr_req_i       (s_llr_req_i),
       .llr_rsp_o       (s_llr_rsp_o),
-      .job_table_i     (job_table),
+      .slots_i         (slots),
+      .tags_i          (tags),
+      .ctx_slot_o      (ing_ctx_slot),
+      .ctx_i           (ing_ctx),
+      .pack_ctx_slot_o (pack_ctx_slot),
+      .pack_ctx_i      (pack_ctx),
       .regs_i          (regs),
       .beat_o          (beat),
       .beat_valid_o    (beat_valid),
@@ -171,7 +212,9 @@ module wz_top
   ) u_rr (
       .clk_i         (clk),
       .rst_ni        (rst_sync_n),
-      .job_table_i   (job_table),
+      .slots_i       (slots),
+      .ctx_slot_o    (rr_ctx_slot),
+      .ctx_i         (rr_ctx),
       .beat_i        (beat),
       .beat_valid_i  (beat_valid),
       .beat_ready_o  (beat_ready),
@@ -227,7 +270,9 @@ module wz_top
   ) u_dispatch (
       .clk_i             (clk),
       .rst_ni            (rst_sync_n),
-      .job_table_i       (job_table),
+      .slots_i           (slots),
+      .ctx_slot_o        (disp_ctx_slot),
+      .ctx_i             (disp_ctx),
       .rob_alloc_o       (rob_alloc),
       .rob_alloc_valid_o (rob_alloc_valid),
       .rob_release_i     (rob_release),
@@ -284,7 +329,9 @@ module wz_top
   ) u_harq (
       .clk_i             (clk),
       .rst_ni            (rst_sync_n),
-      .job_table_i       (job_table),
+      .slots_i           (slots),
+      .ctx_slot_o        (harq_ctx_slot),
+      .ctx_i             (harq_ctx),
       .axi_req_o         (m_axi_harq_req_o),
       .axi_rsp_i         (m_axi_harq_rsp_i),
       .pf_req_i          (pf_req),
@@ -326,7 +373,9 @@ module wz_top
     ) u_engine (
         .clk_i        (clk),
         .rst_ni       (rst_sync_n),
-        .job_table_i  (job_table),
+        .slots_i      (slots),
+        .ctx_slot_o   (eng_ctx_slot[e]),
+        .ctx_i        (eng_ctx[e]),
         .start_i      (eng_start[e]),
         .start_valid_i(eng_start_valid[e]),
         .start_ready_o(eng_start_ready[e]),
@@ -352,7 +401,11 @@ module wz_top
   ) u_out (
       .clk_i             (clk),
       .rst_ni            (rst_sync_n),
-      .job_table_i       (job_table),
+      .slots_i           (slots),
+      .ctx_slot_o        (out_ctx_slot),
+      .ctx_i             (out_ctx),
+      .cmpl_ctx_slot_o   (cmpl_ctx_slot),
+      .cmpl_ctx_i        (cmpl_ctx),
       .regs_i            (regs),
       .rob_alloc_i       (rob_alloc),
       .rob_alloc_valid_i (rob_alloc_valid),
@@ -375,6 +428,7 @@ module wz_top
       .out_err_o         (ev_out_err),
       .blk_fail_o        (ev_blk_fail)
   );
+
 
 `ifndef SYNTHESIS
   // ASSERTIONS

@@ -60,19 +60,25 @@ module wz_formal_dispatch
 `endif
 
   // JOB TABLE
-  // Only the sequencing fields are driven. A slot marked here carries the
-  // ring index the walk is waiting for, any other slot an index it is not.
-  wz_job_t [NUM_SLOTS-1:0] job_table;
+  // Only the sequencing vectors are driven. A slot marked here carries the lap
+  // of the job the walk is waiting for, any other slot the lap before it. The
+  // block count is answered one cycle after the slot is named, as wz_jobq does.
+  wz_slot_state_t slots;
+  logic [SLOT_W-1:0] ctx_slot;
+  wz_disp_ctx_t ctx_q;
 
   always_comb begin
-    job_table = '0;
+    slots = '0;
     for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
-      job_table[slot].busy     = job_busy_i[slot];
-      job_table[slot].ready    = job_ready_i[slot];
-      job_table[slot].accepted = job_accepted_i[slot] && job_ready_i[slot];
-      job_table[slot].idx      = job_here_i[slot] ? u_dispatch.seq_q : ~u_dispatch.seq_q;
-      job_table[slot].seg.c    = (job_blocks_i[slot] == '0) ? 10'd1 : 10'(job_blocks_i[slot]);
+      slots.busy[slot]     = job_busy_i[slot];
+      slots.ready[slot]    = job_ready_i[slot];
+      slots.accepted[slot] = job_accepted_i[slot] && job_ready_i[slot];
+      slots.lap[slot]      = job_here_i[slot] ~^ u_dispatch.seq_q[SLOT_W];
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ctx_q.c <= (job_blocks_i[ctx_slot] == '0) ? 10'd1 : 10'(job_blocks_i[ctx_slot]);
   end
 
   // DUT
@@ -107,7 +113,9 @@ module wz_formal_dispatch
   ) u_dispatch (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
-      .job_table_i       (job_table),
+      .slots_i           (slots),
+      .ctx_slot_o        (ctx_slot),
+      .ctx_i             (ctx_q),
       .rob_alloc_o       (rob_alloc),
       .rob_alloc_valid_o (rob_alloc_valid),
       .rob_release_i     (rob_release),

@@ -14,28 +14,32 @@ module tb_engine;
   always #5 clk = ~clk;
 
   // DUT
-  wz_job_t        [NUM_SLOTS-1:0] job_table;
-  wz_blk_ready_t                  start;
-  logic                           start_valid;
-  logic                           start_ready;
-  logic                           rd_valid;
-  logic           [    COL_W-1:0] rd_col;
-  logic           [     SB_W-1:0] rd_data;
-  logic                           load_done;
-  wz_hd_word_t                    hd;
-  logic                           hd_valid;
-  logic                           hd_ready;
-  wz_eng_result_t                 res;
-  logic                           res_valid;
-  logic                           res_ready;
-  logic                           blk_done;
+  wz_slot_state_t              slots;
+  logic           [SLOT_W-1:0] ctx_slot;
+  wz_eng_ctx_t                 ctx;
+  wz_blk_ready_t               start;
+  logic                        start_valid;
+  logic                        start_ready;
+  logic                        rd_valid;
+  logic           [ COL_W-1:0] rd_col;
+  logic           [  SB_W-1:0] rd_data;
+  logic                        load_done;
+  wz_hd_word_t                 hd;
+  logic                        hd_valid;
+  logic                        hd_ready;
+  wz_eng_result_t              res;
+  logic                        res_valid;
+  logic                        res_ready;
+  logic                        blk_done;
 
   wz_engine #(
       .CFG(CFG)
   ) u_dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
-      .job_table_i  (job_table),
+      .slots_i      (slots),
+      .ctx_slot_o   (ctx_slot),
+      .ctx_i        (ctx),
       .start_i      (start),
       .start_valid_i(start_valid),
       .start_ready_o(start_ready),
@@ -51,6 +55,31 @@ module tb_engine;
       .res_ready_i  (res_ready),
       .blk_done_o   (blk_done)
   );
+
+  // JOB TABLE
+  // Slots without a job of the case carry an empty context and a raised
+  // abort, so a read of the wrong slot cannot decode. A context read is
+  // answered one cycle later with the table as it stood at the request.
+  wz_eng_ctx_t                 job_ctx   [NUM_SLOTS];
+  logic        [NUM_SLOTS-1:0] job_abort;
+
+  always_comb begin
+    slots       = '0;
+    slots.busy  = '1;
+    slots.ready = '1;
+    slots.abort = job_abort;
+  end
+
+  always @(posedge clk) begin
+    ctx <= job_ctx[ctx_slot];
+  end
+
+  task automatic clear_table();
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      job_ctx[slot] = '0;
+    end
+    job_abort = '1;
+  endtask
 
   // SOFT BUFFER
   // Data comes back exactly two cycles after the request. Other cycles carry
@@ -101,6 +130,8 @@ module tb_engine;
   logic [BG1_SYS_COLS-1:0] hd_col_seen;
   logic [ROB_W-1:0] cur_rob;
   longint unsigned cycle;
+  longint unsigned offer_cycle;  // start_valid raised
+  longint unsigned load_done_cycle;
   longint unsigned iter_start_cycle[$];  // first read of row 0 in each iteration
   int et_stops = 0;  // blocks stopped by a passing overlapped CRC check
   bit abort_at_hold = 1'b0;  // raise the abort while a row start waits for a CRC check
@@ -127,6 +158,9 @@ module tb_engine;
     end
     if (load_done) begin
       load_done_count <= load_done_count + 1;
+      if (load_done_count == 0) begin
+        load_done_cycle <= cycle;
+      end
     end
     if (blk_done) begin
       blk_done_count <= blk_done_count + 1;
@@ -204,6 +238,7 @@ module tb_engine;
   int unsigned pair_hd_errors;
   int unsigned pair_loads;
   logic pair_late_load;  // second block loaded before the first one's result
+  logic pair_released_start;  // second block taken as the first one's final readout began
   wz_eng_result_t pair_res[$];
 
   always @(posedge clk) begin
@@ -220,6 +255,9 @@ module tb_engine;
     end
     if (pair_mode && res_valid && res_ready) begin
       pair_res.push_back(res);
+    end
+    if (pair_mode && start_valid && start_ready && pair_loads == 1) begin
+      pair_released_start <= u_dut.u_ctl.release_wait;
     end
     if (pair_mode && load_done) begin
       pair_loads <= pair_loads + 1;
@@ -298,29 +336,20 @@ module tb_engine;
     end
   endtask
 
-  function automatic wz_job_t make_job(case_t tc);
-    wz_job_t job;
+  function automatic wz_eng_ctx_t make_ctx(case_t tc);
+    wz_eng_ctx_t job;
     job = '0;
-    job.busy = 1'b1;
-    job.ready = 1'b1;
-    job.accepted = 1'b1;
-    job.desc.bg2 = tc.bg2[0];
-    job.desc.zc = ZC_W'(tc.zc);
-    job.desc.max_iter = ITER_W'(tc.max_iter);
-    job.desc.crc_type  = (tc.crc_sel == 3) ? CRC_TYPE_NONE :
-        (tc.crc_sel == int'(CRC_SEL_16)) ? CRC_TYPE_16 : CRC_TYPE_24A;
-    job.cb_crc_sel = (tc.crc_sel == 3) ? crc_sel_e'($urandom_range(2)) : crc_sel_e'(tc.crc_sel);
-    job.seg.zc = ZC_W'(tc.zc);
-    job.seg.ils = 3'(tc.ils);
-    job.seg.kp = KP_W'(tc.kp);
-    job.seg.k = K_W'(tc.k);
-    job.seg.f = KP_W'(tc.f);
-    job.seg.c = 10'(tc.c);
-    job.seg.n = NCB_W'((tc.bg2 != 0 ? 50 : 66) * tc.zc);
-    job.seg.ncb = job.seg.n;
-    job.seg.kb = 5'(tc.bg2 != 0 ? BG2_SYS_COLS : BG1_SYS_COLS);
+    job.bg2 = tc.bg2[0];
+    job.zc = ZC_W'(tc.zc);
+    job.ils = 3'(tc.ils);
+    job.kp = KP_W'(tc.kp);
+    job.k = K_W'(tc.k);
+    job.ncb = NCB_W'((tc.bg2 != 0 ? 50 : 66) * tc.zc);
+    job.max_iter = ITER_W'(tc.max_iter);
     job.et_mode = et_mode_e'(tc.et_mode);
     job.offset = OFFSET_W'(tc.offset);
+    job.crc_en = (tc.crc_sel != 3);
+    job.cb_crc_sel = (tc.crc_sel == 3) ? crc_sel_e'($urandom_range(2)) : crc_sel_e'(tc.crc_sel);
     return job;
   endfunction
 
@@ -333,12 +362,9 @@ module tb_engine;
     slot = $urandom_range(NUM_SLOTS - 1);
     cur_rob = ROB_W'($urandom);
     cur_sys_cols = (tc.bg2 != 0) ? BG2_SYS_COLS : BG1_SYS_COLS;
-    job_table = '0;
-    for (int other = 0; other < NUM_SLOTS; other++) begin
-      job_table[other].abort = 1'b1;  // a wrong slot lookup aborts the block
-    end
-    job_table[slot] = make_job(tc);
-    job_table[slot].abort = pre_abort;
+    clear_table();
+    job_ctx[slot]   = make_ctx(tc);
+    job_abort[slot] = pre_abort;
     clear_monitors();
 
     start = '0;
@@ -350,6 +376,7 @@ module tb_engine;
     start.has_data = tc.has_data;
     start.touched = tc.has_data;
     start_valid = 1'b1;
+    offer_cycle = cycle;
     do begin
       @(posedge clk);
     end while (!start_ready);
@@ -365,12 +392,12 @@ module tb_engine;
       wait_cycles++;
       if (abort_at_hold && u_dut.u_ctl.iter_hold && !hold_seen) begin
         hold_seen = 1'b1;
-        job_table[slot].abort = 1'b1;
+        job_abort[slot] = 1'b1;
       end
       if (abort_after > 0 && load_done_count != 0) begin
         abort_after--;
         if (abort_after == 0) begin
-          job_table[slot].abort = 1'b1;
+          job_abort[slot] = 1'b1;
         end
       end
       if (wait_cycles > CASE_CYCLES) begin
@@ -512,6 +539,8 @@ module tb_engine;
         $display("measure case %0d bg2 %0d zc %0d rows %0d cycles per iteration %0d", index,
                  tc.bg2, tc.zc, $countones(u_dut.u_ctl.active_q),
                  (iter_start_cycle[$] - iter_start_cycle[0]) / (iter_start_cycle.size() - 1));
+        $display("measure case %0d offer to load done %0d cycles", index,
+                 load_done_cycle - offer_cycle);
       end
       $display("case %0d bg2 %0d zc %0d et %0d iter %0d/%0d: %s", index, tc.bg2, tc.zc, tc.et_mode,
                res_got.iterations, exp_iter, ok ? "PASS" : "FAIL");
@@ -636,19 +665,17 @@ module tb_engine;
       slot[1] = (slot[0] + 1 + $urandom_range(NUM_SLOTS - 2)) % NUM_SLOTS;
       pair_rob[0] = ROB_W'($urandom);
       pair_rob[1] = pair_rob[0] + ROB_W'(1 + $urandom_range(100));
-      job_table = '0;
-      for (int other = 0; other < NUM_SLOTS; other++) begin
-        job_table[other].abort = 1'b1;
-      end
+      clear_table();
       for (int which = 0; which < 2; which++) begin
-        job_table[slot[which]] = make_job(blk[which].tc);
-        job_table[slot[which]].abort = 1'b0;
+        job_ctx[slot[which]]   = make_ctx(blk[which].tc);
+        job_abort[slot[which]] = 1'b0;
       end
       sb_mem = blk[0].sb;
       pair_hd_count = '{0, 0};
       pair_hd_errors = 0;
       pair_loads = 0;
       pair_late_load = 1'b0;
+      pair_released_start = 1'b0;
       for (int col = 0; col < BG1_SYS_COLS; col++) begin
         pair_hd[0][col] = '0;
         pair_hd[1][col] = '0;
@@ -704,6 +731,11 @@ module tb_engine;
 
       ok = check(wait_cycles < CASE_CYCLES, "watchdog expired", blk[0].index);
       ok &= check(pair_late_load, "second block loaded after the first one's result", blk[0].index);
+      ok &= check(
+          pair_released_start,
+          "second block not taken with the first one's final readout",
+          blk[0].index
+      );
       ok &= check(
           pair_hd_errors == 0, $sformatf("%0d stray hard-bit words", pair_hd_errors), blk[0].index
       );
@@ -802,7 +834,7 @@ module tb_engine;
   string dir;
 
   initial begin
-    job_table   = '0;
+    clear_table();
     start       = '0;
     start_valid = 1'b0;
     ready_pct   = 70;

@@ -434,6 +434,37 @@ def build(rng):
     c.writeback(2, 2, behind, 0, [7], 0, "usable", 0b11, (0, 0, 0))
     cases.append(c.finish())
 
+    # A wait held across a prefill and then across a write-back
+    c = Case("wait_held", rng)
+    job = Job(5, 0xD0, 0x10_0000_0000, 1, 0x1000, 0, 96, 6336, 2000)
+    c.job(job)
+    prior_map = 0b1011
+    prior = c.write_image(job, 0, 1, prior_map)
+    c.cmds.append(f"hold {job.slot} 400 0 {job.image(0):012x}")
+    c.prefill(1, 2, job, 0, 0, prior)
+    c.cmds.append(f"hold {job.slot} 400 0 {job.image(0):012x}")
+    c.writeback(1, 2, job, 0, [0, 6], 0, "usable", prior_map, (0, 0, 0))
+    cases.append(c.finish())
+
+    # A wait raised between the answer to the invalid header and the lines
+    c = Case("wait_raised_mid_block", rng)
+    job = Job(6, 0xD1, 0x10_1000_0000, 0, 0x1001, 1, 128, 8448, 2800)
+    c.job(job)
+    c.prefill(2, 3, job, 1, 0)
+    c.writeback(2, 3, job, 1, [2, 3, 30, 31], 0, "none", 0, (0, 0, 0))
+    c.cmds.append(f"hold {job.slot} 300 1 {job.image(1):012x}")
+    cases.append(c.finish())
+
+    # A wait raised while the only line write is in flight holds the final header
+    c = Case("wait_before_final_header", rng)
+    job = Job(7, 0xD2, 0x10_2000_0000, 0, 0x1002, 0, 384, 25344, 8448)
+    c.job(job)
+    c.cmds.append("latency 60 120")
+    c.prefill(3, 0, job, 0, 0)
+    c.writeback(3, 0, job, 0, [4], 0, "none", 0, (0, 0, 0))
+    c.cmds.append(f"hold {job.slot} 300 2 {job.image(0):012x}")
+    cases.append(c.finish())
+
     # Back-to-back combine blocks against full priors, four blocks ahead
     for name, zc, ncb, kp, blocks, cols in STREAMS:
         c = Case(name, rng)

@@ -18,32 +18,35 @@ module tb_harq;
   always @(posedge clk) cycle <= cycle + 1;
 
   // DUT
-  wz_job_t       [NUM_SLOTS-1:0] job_table;
-  axi_harq_req_t                 axi_req;
-  axi_harq_rsp_t                 axi_rsp;
-  wz_blk_alloc_t                 pf_req;
-  logic                          pf_req_valid;
-  logic                          pf_req_ready;
-  logic                          pf_wr_valid;
-  wz_sb_gaddr_t                  pf_wr_addr;
-  logic          [   BANK_W-1:0] pf_wr_data;
-  wz_pf_done_t                   pf_done;
-  logic                          pf_done_valid;
-  logic                          pf_done_ready;
-  wz_blk_ready_t                 wb_req;
-  logic                          wb_req_valid;
-  logic                          wb_req_ready;
-  logic                          wb_rd_valid;
-  wz_sb_gaddr_t                  wb_rd_addr;
-  logic                          wb_rd_ready;
-  logic          [   BANK_W-1:0] wb_rd_data;
-  logic                          wb_rd_data_valid;
-  logic          [BUF_IDX_W-1:0] wb_rd_done;
-  logic                          wb_rd_done_valid;
-  wz_harq_done_t                 done;
-  logic                          done_valid;
-  logic                          done_ready;
-  logic                          harq_err;
+  wz_slot_state_t                 slots;
+  wz_slot_state_t                 table_state;
+  logic           [   SLOT_W-1:0] ctx_slot;
+  wz_harq_ctx_t                   ctx;
+  axi_harq_req_t                  axi_req;
+  axi_harq_rsp_t                  axi_rsp;
+  wz_blk_alloc_t                  pf_req;
+  logic                           pf_req_valid;
+  logic                           pf_req_ready;
+  logic                           pf_wr_valid;
+  wz_sb_gaddr_t                   pf_wr_addr;
+  logic           [   BANK_W-1:0] pf_wr_data;
+  wz_pf_done_t                    pf_done;
+  logic                           pf_done_valid;
+  logic                           pf_done_ready;
+  wz_blk_ready_t                  wb_req;
+  logic                           wb_req_valid;
+  logic                           wb_req_ready;
+  logic                           wb_rd_valid;
+  wz_sb_gaddr_t                   wb_rd_addr;
+  logic                           wb_rd_ready;
+  logic           [   BANK_W-1:0] wb_rd_data;
+  logic                           wb_rd_data_valid;
+  logic           [BUF_IDX_W-1:0] wb_rd_done;
+  logic                           wb_rd_done_valid;
+  wz_harq_done_t                  done;
+  logic                           done_valid;
+  logic                           done_ready;
+  logic                           harq_err;
 
   wz_harq #(
       .CFG      (WZ_CFG_DEFAULT),
@@ -52,7 +55,9 @@ module tb_harq;
   ) dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
-      .job_table_i       (job_table),
+      .slots_i           (slots),
+      .ctx_slot_o        (ctx_slot),
+      .ctx_i             (ctx),
       .axi_req_o         (axi_req),
       .axi_rsp_i         (axi_rsp),
       .pf_req_i          (pf_req),
@@ -79,6 +84,25 @@ module tb_harq;
       .done_ready_i      (done_ready),
       .harq_err_o        (harq_err)
   );
+
+  // JOB TABLE MODEL
+  // Each slot keeps the older jobs in flight on the same 4 KB HARQ page, taken
+  // when the job is entered, and the wait is their OR gated by busy. A context
+  // read is answered one cycle later from the table as it stood.
+  wz_harq_ctx_t [NUM_SLOTS-1:0] job_ctx;
+  logic [NUM_SLOTS-1:0][NUM_SLOTS-1:0] same_base;
+  logic [NUM_SLOTS-1:0] wait_forced;
+
+  always @(posedge clk) begin
+    ctx <= job_ctx[ctx_slot];
+  end
+
+  always_comb begin
+    slots = table_state;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slots.harq_wait[s] = |(same_base[s] & table_state.busy) || wait_forced[s];
+    end
+  end
 
   // CASE STATE
   string case_name;
@@ -500,6 +524,9 @@ module tb_harq;
   int wb_count;
   int release_slot;
   int release_delay;
+  int hold_slot;
+  int hold_delay;
+  logic [ADDR_W-1:0] job_base[NUM_SLOTS];
 
   task automatic end_case();
     int unsigned start;
@@ -572,6 +599,21 @@ module tb_harq;
     end
   endtask
 
+  task automatic clear_table();
+    table_state = '0;
+    job_ctx     = '0;
+    same_base   = '0;
+    wait_forced = '0;
+  endtask
+
+  function automatic bit hold_reached(int stage, logic [ADDR_W-1:0] image);
+    case (stage)
+      0: return 1;
+      1: return image_hdr[image] == 1;
+      default: return image_lines[image] != 0;
+    endcase
+  endfunction
+
   task automatic begin_case(string name);
     case_name = name;
     errors = 0;
@@ -606,7 +648,7 @@ module tb_harq;
       wb_sent[b]  = 0;
       clear_buffer(b);
     end
-    for (int s = 0; s < NUM_SLOTS; s++) job_table[s] = '0;
+    clear_table();
   endtask
 
   task automatic run_script(string path);
@@ -653,7 +695,7 @@ module tb_harq;
         while (image_hdr[image] != 1 && cycle - start < CASE_LIMIT) @(posedge clk);
         if (image_hdr[image] != 1) fail($sformatf("invalid header of %h never answered", image));
         @(negedge clk);
-        job_table[slot].abort = 1'b1;
+        table_state.abort[slot] = 1'b1;
         if (done_exp.size() == 0) fail("abort after every write-back had finished");
       end else if (cmd == "check_held") begin
         if (!watch_on) fail("the earlier job left the job table before this point");
@@ -684,18 +726,27 @@ module tb_harq;
             kp
         ));
         @(negedge clk);
-        job_table[slot].busy           = busy[0];
-        job_table[slot].ready          = 1'b1;
-        job_table[slot].accepted       = accepted[0];
-        job_table[slot].idx            = RING_IDX_W'(idx);
-        job_table[slot].desc.combine   = combine[0];
-        job_table[slot].desc.bg2       = bg2[0];
-        job_table[slot].desc.harq_id   = 16'(harq_id);
-        job_table[slot].desc.harq_base = 64'(base);
-        job_table[slot].desc.zc        = ZC_W'(zc);
-        job_table[slot].seg.zc         = ZC_W'(zc);
-        job_table[slot].seg.ncb        = NCB_W'(ncb);
-        job_table[slot].seg.kp         = KP_W'(kp);
+        for (int s = 0; s < NUM_SLOTS; s++) same_base[s][slot] = 1'b0;
+        same_base[slot] = '0;
+        for (int s = 0; s < NUM_SLOTS; s++) begin
+          if (s != slot && table_state.busy[s] && table_state.ready[s] &&
+              job_ctx[s].page == base[ADDR_W-1:12]) begin
+            same_base[slot][s] = 1'b1;
+          end
+        end
+        table_state.busy[slot]        = busy[0];
+        table_state.ready[slot]       = 1'b1;
+        table_state.accepted[slot]    = accepted[0];
+        table_state.takes_beats[slot] = 1'b1;
+        table_state.lap[slot]         = idx[SLOT_W];
+        job_base[slot]                = base;
+        job_ctx[slot].page            = base[ADDR_W-1:12];
+        job_ctx[slot].harq_id         = 16'(harq_id);
+        job_ctx[slot].combine         = combine[0];
+        job_ctx[slot].bg2             = bg2[0];
+        job_ctx[slot].zc              = ZC_W'(zc);
+        job_ctx[slot].ncb             = NCB_W'(ncb);
+        job_ctx[slot].kp              = KP_W'(kp);
       end else if (cmd == "release") begin
         logic [ADDR_W-1:0] image;
         void'($fscanf(fd, "%d %d %h", release_slot, release_delay, image));
@@ -705,7 +756,34 @@ module tb_harq;
           begin
             repeat (release_delay) @(posedge clk);
             @(negedge clk);
-            job_table[release_slot].busy = 1'b0;
+            table_state.busy[release_slot] = 1'b0;
+            @(posedge clk);
+            watch_on = 0;
+          end
+        join_none
+      end else if (cmd == "hold") begin
+        // Hold the wait of a slot high for a number of cycles, from now (stage
+        // 0), from the answer to the block's invalid header (1) or from its
+        // first line write (2). No access to the image may be issued meanwhile,
+        // which also covers a wait that rises in the middle of a block.
+        int stage;
+        logic [ADDR_W-1:0] image;
+        int unsigned start;
+        void'($fscanf(fd, "%d %d %d %h", hold_slot, hold_delay, stage, image));
+        start = cycle;
+        while (!hold_reached(stage, image) && cycle - start < CASE_LIMIT) @(posedge clk);
+        if (!hold_reached(stage, image))
+          fail($sformatf("image %h never reached stage %0d", image, stage));
+        @(negedge clk);
+        if (stage == 1 && image_lines[image] != 0) fail("lines written before the hold");
+        wait_forced[hold_slot] = 1'b1;
+        watch_image = image;
+        watch_on = 1;
+        fork
+          begin
+            repeat (hold_delay) @(posedge clk);
+            @(negedge clk);
+            wait_forced[hold_slot] = 1'b0;
             @(posedge clk);
             watch_on = 0;
           end
@@ -717,8 +795,8 @@ module tb_harq;
         // Like dispatch, reuse a buffer only once write-back has released it
         while (wb_sent[buf_idx] && !released[buf_idx]) @(posedge clk);
         wb_sent[buf_idx] = 0;
-        image_hdr[job_table[slot].desc.harq_base[ADDR_W-1:0]+ADDR_W'(STRIDE*blk)] = 0;
-        image_lines[job_table[slot].desc.harq_base[ADDR_W-1:0]+ADDR_W'(STRIDE*blk)] = 0;
+        image_hdr[job_base[slot]+ADDR_W'(STRIDE*blk)] = 0;
+        image_lines[job_base[slot]+ADDR_W'(STRIDE*blk)] = 0;
         pf_seen[buf_idx] = 0;
         released[buf_idx] = 0;
         clear_buffer(buf_idx);
@@ -778,7 +856,7 @@ module tb_harq;
     pf_req       = '0;
     wb_req_valid = 1'b0;
     wb_req       = '0;
-    job_table    = '0;
+    clear_table();
     if (!$value$plusargs("cases=%s", path)) path = "cases.txt";
     repeat (5) @(posedge clk);
     @(negedge clk);

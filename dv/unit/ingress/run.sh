@@ -22,7 +22,7 @@ while read -r file; do
 done < rtl/ingress/ingress.f
 sources+=(dv/unit/ingress/tb_ingress.sv)
 
-verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style ${WZ_COVERAGE:+--coverage-line --coverage-user} \
+verilator --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-style ${WZ_COVERAGE:+--coverage-line --coverage-user} \
   --top-module tb_ingress -Mdir "${out}/obj" -o tb_ingress "${sources[@]}" \
   > "${out}/build.log" 2>&1 || fail_all "build failed (see ${out}/build.log)"
 

@@ -6,25 +6,36 @@ module tb_ingress;
   localparam int unsigned DRAIN = 400;
   localparam int unsigned ABORT_HOLD = 20;
 
-  logic                          clk;
-  logic                          rst_n;
-  llr_req_t                      llr_req;
-  llr_rsp_t                      llr_rsp;
-  wz_job_t       [NUM_SLOTS-1:0] job_table;
-  wz_regs_t                      regs;
-  wz_beat_t                      beat;
-  logic                          beat_valid;
-  logic                          beat_ready;
-  wz_ing_flags_t                 flags;
-  logic                          flags_valid;
-  logic                          stray;
+  logic                           clk;
+  logic                           rst_n;
+  llr_req_t                       llr_req;
+  llr_rsp_t                       llr_rsp;
+  wz_job_t        [NUM_SLOTS-1:0] job_table;
+  wz_slot_state_t                 slots;
+  wz_slot_tags_t                  tags;
+  logic           [   SLOT_W-1:0] ctx_slot;
+  wz_ing_ctx_t                    ctx;
+  logic           [   SLOT_W-1:0] pack_ctx_slot;
+  wz_ing_ctx_t                    pack_ctx;
+  wz_regs_t                       regs;
+  wz_beat_t                       beat;
+  logic                           beat_valid;
+  logic                           beat_ready;
+  wz_ing_flags_t                  flags;
+  logic                           flags_valid;
+  logic                           stray;
 
   wz_ingress u_dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
       .llr_req_i        (llr_req),
       .llr_rsp_o        (llr_rsp),
-      .job_table_i      (job_table),
+      .slots_i          (slots),
+      .tags_i           (tags),
+      .ctx_slot_o       (ctx_slot),
+      .ctx_i            (ctx),
+      .pack_ctx_slot_o  (pack_ctx_slot),
+      .pack_ctx_i       (pack_ctx),
       .regs_i           (regs),
       .beat_o           (beat),
       .beat_valid_o     (beat_valid),
@@ -36,6 +47,41 @@ module tb_ingress;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
+
+  // JOB TABLE MODEL
+  // Slot state and tags follow the table in the same cycle, and each context
+  // read is answered from a register one cycle after its slot.
+  function automatic wz_ing_ctx_t context_of(wz_job_t job);
+    wz_ing_ctx_t entry;
+    entry.idx    = job.idx;
+    entry.g      = job.desc.g_raw[G_W-1:0];
+    entry.c_init = job.desc.c_init;
+    entry.c      = job.seg.c;
+    entry.n_e0   = job.seg.n_e0;
+    entry.e0     = job.seg.e0;
+    entry.e1     = job.seg.e1;
+    return entry;
+  endfunction
+
+  always_comb begin
+    slots = '0;
+    for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
+      slots.busy[slot] = job_table[slot].busy;
+      slots.ready[slot] = job_table[slot].ready;
+      slots.accepted[slot] = job_table[slot].accepted;
+      slots.abort[slot] = job_table[slot].abort;
+      slots.closing[slot] = job_table[slot].closing;
+      slots.lap[slot] = job_table[slot].idx[SLOT_W];
+      slots.takes_beats[slot] = job_table[slot].ready &&
+          !(job_table[slot].status inside {ST_DESC_ERR, ST_DUP_TAG});
+      tags[slot] = job_table[slot].desc.tag;
+    end
+  end
+
+  always @(posedge clk) begin
+    ctx      <= context_of(job_table[ctx_slot]);
+    pack_ctx <= context_of(job_table[pack_ctx_slot]);
+  end
 
   // EXPECTED RESULTS
   typedef struct {

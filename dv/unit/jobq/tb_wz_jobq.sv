@@ -88,7 +88,25 @@ module tb_wz_jobq;
   wz_seg_rsp_t seg_rsp;
   logic seg_rsp_valid;
   logic seg_rsp_ready;
-  wz_job_t [NUM_SLOTS-1:0] job_table;
+  wz_job_t [NUM_SLOTS-1:0] job_table;  // internal table, read for the field checks
+  wz_slot_state_t slots;
+  wz_slot_tags_t tags;
+  logic [SLOT_W-1:0] ing_ctx_slot;
+  wz_ing_ctx_t ing_ctx;
+  logic [SLOT_W-1:0] pack_ctx_slot;
+  wz_ing_ctx_t pack_ctx;
+  logic [SLOT_W-1:0] rr_ctx_slot;
+  wz_rr_ctx_t rr_ctx;
+  logic [SLOT_W-1:0] disp_ctx_slot;
+  wz_disp_ctx_t disp_ctx;
+  logic [SLOT_W-1:0] harq_ctx_slot;
+  wz_harq_ctx_t harq_ctx;
+  logic [SLOT_W-1:0] eng_ctx_slot[CFG.engines];
+  wz_eng_ctx_t eng_ctx[CFG.engines];
+  logic [SLOT_W-1:0] out_ctx_slot;
+  wz_out_ctx_t out_ctx;
+  logic [SLOT_W-1:0] cmpl_ctx_slot;
+  wz_cmpl_ctx_t cmpl_ctx;
   wz_regs_t regs;
   wz_ing_flags_t ing_flags;
   logic ing_flags_valid;
@@ -120,7 +138,24 @@ module tb_wz_jobq;
       .seg_rsp_i         (seg_rsp),
       .seg_rsp_valid_i   (seg_rsp_valid),
       .seg_rsp_ready_o   (seg_rsp_ready),
-      .job_table_o       (job_table),
+      .slots_o           (slots),
+      .tags_o            (tags),
+      .ing_ctx_slot_i    (ing_ctx_slot),
+      .ing_ctx_o         (ing_ctx),
+      .pack_ctx_slot_i   (pack_ctx_slot),
+      .pack_ctx_o        (pack_ctx),
+      .rr_ctx_slot_i     (rr_ctx_slot),
+      .rr_ctx_o          (rr_ctx),
+      .disp_ctx_slot_i   (disp_ctx_slot),
+      .disp_ctx_o        (disp_ctx),
+      .harq_ctx_slot_i   (harq_ctx_slot),
+      .harq_ctx_o        (harq_ctx),
+      .eng_ctx_slot_i    (eng_ctx_slot),
+      .eng_ctx_o         (eng_ctx),
+      .out_ctx_slot_i    (out_ctx_slot),
+      .out_ctx_o         (out_ctx),
+      .cmpl_ctx_slot_i   (cmpl_ctx_slot),
+      .cmpl_ctx_o        (cmpl_ctx),
       .regs_o            (regs),
       .ing_flags_i       (ing_flags),
       .ing_flags_valid_i (ing_flags_valid),
@@ -146,6 +181,8 @@ module tb_wz_jobq;
       .rsp_valid_o(seg_rsp_valid),
       .rsp_ready_i(seg_rsp_ready)
   );
+
+  assign job_table = dut.table_q;
 
   always #1ns clk = ~clk;
 
@@ -176,6 +213,366 @@ module tb_wz_jobq;
       failed++;
       $display("FAIL %s: got 0x%0h, expected 0x%0h", what, got, want);
     end
+  endtask
+
+  // CONTEXT READ PORTS
+  // Every port reads a random slot each cycle and must return that slot's
+  // fields, as the table stood in the cycle of the read, one cycle later.
+  function automatic wz_ing_ctx_t want_ing(wz_job_t job);
+    wz_ing_ctx_t ctx;
+    ctx = '{
+        idx: job.idx,
+        g: job.desc.g_raw[G_W-1:0],
+        c_init: job.desc.c_init,
+        c: job.seg.c,
+        n_e0: job.seg.n_e0,
+        e0: job.seg.e0,
+        e1: job.seg.e1
+    };
+    return ctx;
+  endfunction
+
+  function automatic wz_rr_ctx_t want_rr(wz_job_t job);
+    wz_rr_ctx_t ctx;
+    ctx = '{
+        bg2: job.desc.bg2,
+        qm: job.desc.qm,
+        zc: job.seg.zc,
+        kp: job.seg.kp,
+        k: job.seg.k,
+        f: job.seg.f,
+        ncb: job.seg.ncb,
+        e0: job.seg.e0,
+        e1: job.seg.e1,
+        n_e0: job.seg.n_e0,
+        row_start: job.seg.row_start
+    };
+    return ctx;
+  endfunction
+
+  function automatic wz_harq_ctx_t want_harq(wz_job_t job);
+    wz_harq_ctx_t ctx;
+    ctx = '{
+        page: job.desc.harq_base[47:12],
+        harq_id: job.desc.harq_id,
+        combine: job.desc.combine,
+        bg2: job.desc.bg2,
+        zc: job.seg.zc,
+        ncb: job.seg.ncb,
+        kp: job.seg.kp
+    };
+    return ctx;
+  endfunction
+
+  function automatic wz_eng_ctx_t want_eng(wz_job_t job);
+    wz_eng_ctx_t ctx;
+    ctx = '{
+        bg2: job.desc.bg2,
+        zc: job.seg.zc,
+        ils: job.seg.ils,
+        kp: job.seg.kp,
+        k: job.seg.k,
+        ncb: job.seg.ncb,
+        max_iter: job.desc.max_iter,
+        et_mode: job.et_mode,
+        offset: job.offset,
+        crc_en: job.desc.crc_type != CRC_TYPE_NONE,
+        cb_crc_sel: job.cb_crc_sel
+    };
+    return ctx;
+  endfunction
+
+  function automatic wz_out_ctx_t want_out(wz_job_t job);
+    wz_out_ctx_t ctx;
+    ctx = '{
+        c: job.seg.c,
+        crc_none: job.desc.crc_type == CRC_TYPE_NONE,
+        kp: job.seg.kp,
+        l_cb: job.seg.l_cb,
+        zc: job.seg.zc,
+        b_bits: job.seg.b_bits,
+        out_addr: job.desc.out_addr[47:0],
+        rpt_addr: job.desc.rpt_addr[47:0]
+    };
+    return ctx;
+  endfunction
+
+  function automatic wz_cmpl_ctx_t want_cmpl(wz_job_t job);
+    wz_cmpl_ctx_t ctx;
+    ctx = '{
+        idx: job.idx,
+        status: job.status,
+        ing_truncated: job.ing_truncated,
+        ing_overrun: job.ing_overrun,
+        ing_timeout: job.ing_timeout,
+        c: job.seg.c,
+        tag: job.desc.tag,
+        cookie: job.desc.cookie
+    };
+    return ctx;
+  endfunction
+
+  logic ctx_hold;  // set by a directed check, all ports then read ctx_held_slot
+  logic [SLOT_W-1:0] ctx_held_slot;
+  int unsigned ctx_reads;
+  int unsigned ctx_errors;
+  int unsigned slot_errors;
+
+  task automatic ctx_mismatch(string port, logic [SLOT_W-1:0] slot);
+    ctx_errors++;
+    failed++;
+    if (ctx_errors <= 10)
+      $display("FAIL %s context read of slot %0d at cycle %0d", port, slot, cycle);
+  endtask
+
+  // SAME-PAGE MASK MODEL
+  // The model follows the mask rules from what it sees at the slot vectors
+  // and the completion input, with the pages taken from the placed descriptors.
+  logic [35:0] page_of[int unsigned];
+  logic [NUM_SLOTS-1:0] model_mask[NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] busy_seen;
+  logic [NUM_SLOTS-1:0] ready_seen;
+  int unsigned slot_job[NUM_SLOTS];
+  int unsigned fetch_count;
+  int unsigned wait_cycles;
+  int unsigned mask_errors;
+  logic edge_done;
+  logic [SLOT_W-1:0] edge_done_slot;
+
+  always @(posedge clk) begin
+    edge_done = cmpl_done_valid && cmpl_done.ok;
+    edge_done_slot = cmpl_done.slot;
+  end
+
+  function automatic logic [35:0] job_page(int unsigned index);
+    return page_of.exists(index) ? page_of[index] : '0;
+  endfunction
+
+  task automatic step_mask_model();
+    logic [NUM_SLOTS-1:0] cleared;
+    logic [NUM_SLOTS-1:0] accepted_now;
+    logic [NUM_SLOTS-1:0] row;
+    logic want_wait;
+
+    cleared = slots.busy & ~busy_seen;
+    if (edge_done) cleared[edge_done_slot] = 1'b1;
+    accepted_now = slots.ready & ~ready_seen;
+
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      if (slots.busy[s] && !busy_seen[s]) begin
+        if (fetch_count % NUM_SLOTS != s) begin
+          failed++;
+          $display("FAIL fetch %0d landed in slot %0d", fetch_count, s);
+        end
+        slot_job[s] = fetch_count;
+        fetch_count++;
+      end
+    end
+
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      if (accepted_now[s]) begin
+        row = '0;
+        for (int unsigned j = 0; j < NUM_SLOTS; j++) begin
+          row[j] = (j != s) && busy_seen[j] && ready_seen[j] &&
+              !(edge_done && edge_done_slot == SLOT_W'(j)) &&
+              job_page(slot_job[j]) == job_page(slot_job[s]);
+        end
+        model_mask[s] = row;
+      end
+    end
+
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      if (cleared[s]) model_mask[s] = '0;
+      model_mask[s] &= ~cleared;
+    end
+
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      want_wait = |(model_mask[s] & slots.busy);
+      wait_cycles += 32'(want_wait);
+      if (slots.harq_wait[s] !== want_wait || dut.u_hmask.mask_q[s] !== model_mask[s]) begin
+        mask_errors++;
+        failed++;
+        if (mask_errors <= 10) begin
+          $display("FAIL slot %0d wait %0b mask 0x%0h, expected %0b 0x%0h at cycle %0d", s,
+                   slots.harq_wait[s], dut.u_hmask.mask_q[s], want_wait, model_mask[s], cycle);
+        end
+      end
+    end
+
+    busy_seen  = slots.busy;
+    ready_seen = slots.ready;
+  endtask
+
+  // The checks run at the falling edge, where the table and the ports are stable.
+  initial begin
+    wz_ing_ctx_t want_ing_ctx;
+    wz_ing_ctx_t want_pack_ctx;
+    wz_rr_ctx_t want_rr_ctx;
+    wz_disp_ctx_t want_disp_ctx;
+    wz_harq_ctx_t want_harq_ctx;
+    wz_eng_ctx_t want_eng_ctx[CFG.engines];
+    wz_out_ctx_t want_out_ctx;
+    wz_cmpl_ctx_t want_cmpl_ctx;
+    logic armed;
+
+    armed = 1'b0;
+    ctx_hold = 1'b0;
+    ctx_held_slot = '0;
+    ctx_reads = 0;
+    ctx_errors = 0;
+    slot_errors = 0;
+    mask_errors = 0;
+    wait_cycles = 0;
+    fetch_count = 0;
+    busy_seen = '0;
+    ready_seen = '0;
+    edge_done = 1'b0;
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) model_mask[s] = '0;
+    forever begin
+      @(negedge clk);
+
+      // read results
+      if (armed && rst_n) begin
+        ctx_reads++;
+        if (ing_ctx !== want_ing_ctx) ctx_mismatch("ingress", ing_ctx_slot);
+        if (pack_ctx !== want_pack_ctx) ctx_mismatch("packer", pack_ctx_slot);
+        if (rr_ctx !== want_rr_ctx) ctx_mismatch("rate recovery", rr_ctx_slot);
+        if (disp_ctx !== want_disp_ctx) ctx_mismatch("dispatch", disp_ctx_slot);
+        if (harq_ctx !== want_harq_ctx) ctx_mismatch("harq", harq_ctx_slot);
+        for (int unsigned e = 0; e < CFG.engines; e++) begin
+          if (eng_ctx[e] !== want_eng_ctx[e])
+            ctx_mismatch($sformatf("engine %0d", e), eng_ctx_slot[e]);
+        end
+        if (out_ctx !== want_out_ctx) ctx_mismatch("output", out_ctx_slot);
+        if (cmpl_ctx !== want_cmpl_ctx) ctx_mismatch("completion", cmpl_ctx_slot);
+      end
+
+      // slot vectors
+      if (rst_n) begin
+        for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+          if (slots.busy[s] !== job_table[s].busy || slots.ready[s] !== job_table[s].ready ||
+              slots.accepted[s] !== job_table[s].accepted || slots.abort[s] !== job_table[s].abort ||
+              slots.closing[s] !== job_table[s].closing || slots.lap[s] !== job_table[s].idx[3] ||
+              slots.takes_beats[s] !== (job_table[s].ready && job_table[s].status != ST_DESC_ERR &&
+                                        job_table[s].status != ST_DUP_TAG) ||
+              tags[s] !== job_table[s].desc.tag) begin
+            slot_errors++;
+            failed++;
+            if (slot_errors <= 10) $display("FAIL slot %0d state vectors at cycle %0d", s, cycle);
+          end
+        end
+      end
+
+      // same-page mask
+      if (!rst_n) begin
+        fetch_count = 0;
+        busy_seen   = '0;
+        ready_seen  = '0;
+        for (int unsigned s = 0; s < NUM_SLOTS; s++) model_mask[s] = '0;
+      end else begin
+        step_mask_model();
+      end
+
+      // next reads
+      ing_ctx_slot  = ctx_hold ? ctx_held_slot : SLOT_W'($urandom);
+      pack_ctx_slot = ctx_hold ? ctx_held_slot : SLOT_W'($urandom);
+      rr_ctx_slot   = ctx_hold ? ctx_held_slot : SLOT_W'($urandom);
+      disp_ctx_slot = ctx_hold ? ctx_held_slot : SLOT_W'($urandom);
+      harq_ctx_slot = ctx_hold ? ctx_held_slot : SLOT_W'($urandom);
+      for (int unsigned e = 0; e < CFG.engines; e++) begin
+        eng_ctx_slot[e] = ctx_hold ? ctx_held_slot : SLOT_W'($urandom);
+      end
+      out_ctx_slot  = ctx_hold ? ctx_held_slot : SLOT_W'($urandom);
+      cmpl_ctx_slot = ctx_hold ? ctx_held_slot : SLOT_W'($urandom);
+
+      want_ing_ctx  = want_ing(job_table[ing_ctx_slot]);
+      want_pack_ctx = want_ing(job_table[pack_ctx_slot]);
+      want_rr_ctx   = want_rr(job_table[rr_ctx_slot]);
+      want_disp_ctx = '{c: job_table[disp_ctx_slot].seg.c};
+      want_harq_ctx = want_harq(job_table[harq_ctx_slot]);
+      for (int unsigned e = 0; e < CFG.engines; e++) begin
+        want_eng_ctx[e] = want_eng(job_table[eng_ctx_slot[e]]);
+      end
+      want_out_ctx = want_out(job_table[out_ctx_slot]);
+      want_cmpl_ctx = want_cmpl(job_table[cmpl_ctx_slot]);
+      armed = rst_n;
+    end
+  end
+
+  // STANDALONE MASK
+  // A fetch of a slot that still has bits in its column cannot happen in the
+  // job queue, so the column clear on fetch is driven here on its own.
+  logic [NUM_SLOTS-1:0] alone_busy;
+  logic [NUM_SLOTS-1:0] alone_ready;
+  logic alone_set;
+  logic [SLOT_W-1:0] alone_set_slot;
+  logic [NUM_SLOTS-1:0] alone_same_page;
+  logic alone_fetch;
+  logic [SLOT_W-1:0] alone_fetch_slot;
+  logic alone_done;
+  logic [SLOT_W-1:0] alone_done_slot;
+  logic [NUM_SLOTS-1:0][NUM_SLOTS-1:0] alone_mask;
+  logic [NUM_SLOTS-1:0] alone_wait;
+
+  wz_jobq_hmask u_hmask_alone (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .busy_i       (alone_busy),
+      .ready_i      (alone_ready),
+      .lap_i        ('0),
+      .set_valid_i  (alone_set),
+      .set_slot_i   (alone_set_slot),
+      .same_page_i  (alone_same_page),
+      .fetch_valid_i(alone_fetch),
+      .fetch_slot_i (alone_fetch_slot),
+      .done_valid_i (alone_done),
+      .done_slot_i  (alone_done_slot),
+      .mask_o       (alone_mask),
+      .wait_o       (alone_wait)
+  );
+
+  initial begin
+    alone_busy = '0;
+    alone_ready = '0;
+    alone_set = 1'b0;
+    alone_set_slot = '0;
+    alone_same_page = '0;
+    alone_fetch = 1'b0;
+    alone_fetch_slot = '0;
+    alone_done = 1'b0;
+    alone_done_slot = '0;
+  end
+
+  // Slots 1 and 2 are validated on the page of slot 4, slot 3 is not. Slot 4 is
+  // accepted, then slot 1 is fetched while its bit is still set.
+  task automatic standalone_mask_checks();
+    @(negedge clk);
+    alone_busy = 8'b0001_1110;
+    alone_ready = 8'b0000_1110;
+    alone_same_page = 8'b0001_0110;
+    alone_set = 1'b1;
+    alone_set_slot = 3'd4;
+    @(negedge clk);
+    alone_set = 1'b0;
+    alone_ready[4] = 1'b1;
+    check("standalone mask after acceptance", 64'(alone_mask[4]), 64'h06);
+    check("standalone wait after acceptance", 64'(alone_wait), 64'h10);
+    alone_fetch = 1'b1;
+    alone_fetch_slot = 3'd1;
+    @(negedge clk);
+    alone_fetch = 1'b0;
+    check("standalone column clear on fetch", 64'(alone_mask[4]), 64'h04);
+    check("standalone wait after fetch", 64'(alone_wait), 64'h10);
+    alone_done = 1'b1;
+    alone_done_slot = 3'd2;
+    @(negedge clk);
+    alone_done = 1'b0;
+    alone_busy[2] = 1'b0;
+    alone_ready[2] = 1'b0;
+    check("standalone column clear on completion", 64'(alone_mask[4]), 64'h00);
+    check("standalone wait after completion", 64'(alone_wait), 64'h00);
+    alone_busy  = '0;
+    alone_ready = '0;
   endtask
 
   // APB MASTER
@@ -260,6 +657,7 @@ module tb_wz_jobq;
   task automatic place(int unsigned index, desc_t d, int ring_size);
     longint unsigned addr;
     addr = longint'(DESC_BASE) + 64 * (index % ring_size);
+    page_of[index] = d.harq_base[47:12];
     for (int unsigned beat = 0; beat < 4; beat++) begin
       memory[(addr>>4)+beat] = desc_beat(d, beat);
       error_beat[(addr>>4)+beat] = 1'b0;
@@ -591,6 +989,79 @@ module tb_wz_jobq;
       check("job 0 harq base", 64'(entry.desc.harq_base), 64'h0000_0010_0000_0000);
       check("job 0 read address", 64'(ar_seen[0]), 64'(DESC_BASE));
     end
+
+    // context of job 0 on every read port, BG1 with Zc 192 from iLS 1, K 4224,
+    // F 200, N and Ncb 12672, and G 2000 in one block of E 2000
+    ctx_held_slot = '0;
+    ctx_hold = 1'b1;
+    repeat (3) @(negedge clk);
+    check("ingress ctx idx", 64'(ing_ctx.idx), 0);
+    check("ingress ctx g", 64'(ing_ctx.g), 2000);
+    check("ingress ctx c_init", 64'(ing_ctx.c_init), 64'h1234);
+    check("ingress ctx c", 64'(ing_ctx.c), 1);
+    check("ingress ctx n_e0", 64'(ing_ctx.n_e0), 1);
+    check("ingress ctx e0", 64'(ing_ctx.e0), 2000);
+    check("ingress ctx e1", 64'(ing_ctx.e1), 2000);
+    check("packer ctx", 64'(pack_ctx == ing_ctx), 1);
+    check("rate recovery ctx bg2", 64'(rr_ctx.bg2), 0);
+    check("rate recovery ctx qm", 64'(rr_ctx.qm), 2);
+    check("rate recovery ctx zc", 64'(rr_ctx.zc), 192);
+    check("rate recovery ctx kp", 64'(rr_ctx.kp), 4024);
+    check("rate recovery ctx k", 64'(rr_ctx.k), 4224);
+    check("rate recovery ctx f", 64'(rr_ctx.f), 200);
+    check("rate recovery ctx ncb", 64'(rr_ctx.ncb), 12672);
+    check("rate recovery ctx e0", 64'(rr_ctx.e0), 2000);
+    check("rate recovery ctx e1", 64'(rr_ctx.e1), 2000);
+    check("rate recovery ctx n_e0", 64'(rr_ctx.n_e0), 1);
+    check("dispatch ctx c", 64'(disp_ctx.c), 1);
+    check("harq ctx page", 64'(harq_ctx.page), 64'h100_0000);
+    check("harq ctx id", 64'(harq_ctx.harq_id), 64'h55);
+    check("harq ctx combine", 64'(harq_ctx.combine), 0);
+    check("harq ctx bg2", 64'(harq_ctx.bg2), 0);
+    check("harq ctx zc", 64'(harq_ctx.zc), 192);
+    check("harq ctx ncb", 64'(harq_ctx.ncb), 12672);
+    check("harq ctx kp", 64'(harq_ctx.kp), 4024);
+    for (int unsigned e = 0; e < CFG.engines; e++) begin
+      check($sformatf("engine %0d ctx bg2", e), 64'(eng_ctx[e].bg2), 0);
+      check($sformatf("engine %0d ctx zc", e), 64'(eng_ctx[e].zc), 192);
+      check($sformatf("engine %0d ctx ils", e), 64'(eng_ctx[e].ils), 1);
+      check($sformatf("engine %0d ctx kp", e), 64'(eng_ctx[e].kp), 4024);
+      check($sformatf("engine %0d ctx k", e), 64'(eng_ctx[e].k), 4224);
+      check($sformatf("engine %0d ctx ncb", e), 64'(eng_ctx[e].ncb), 12672);
+      check($sformatf("engine %0d ctx max_iter", e), 64'(eng_ctx[e].max_iter), 8);
+      check($sformatf("engine %0d ctx offset", e), 64'(eng_ctx[e].offset), 2);
+      check($sformatf("engine %0d ctx et_mode", e), 64'(eng_ctx[e].et_mode), 64'(ET_SYNDROME));
+      check($sformatf("engine %0d ctx crc_en", e), 64'(eng_ctx[e].crc_en), 1);
+      check($sformatf("engine %0d ctx cb_crc_sel", e), 64'(eng_ctx[e].cb_crc_sel),
+            64'(CRC_SEL_24A));
+    end
+    check("output ctx c", 64'(out_ctx.c), 1);
+    check("output ctx crc_none", 64'(out_ctx.crc_none), 0);
+    check("output ctx kp", 64'(out_ctx.kp), 4024);
+    check("output ctx l_cb", 64'(out_ctx.l_cb), 0);
+    check("output ctx zc", 64'(out_ctx.zc), 192);
+    check("output ctx b_bits", 64'(out_ctx.b_bits), 4024);
+    check("output ctx out_addr", 64'(out_ctx.out_addr), 64'h0000_0020_0000_0010);
+    check("output ctx rpt_addr", 64'(out_ctx.rpt_addr), 64'h0000_0030_0000_0020);
+    check("completion ctx idx", 64'(cmpl_ctx.idx), 0);
+    check("completion ctx status", 64'(cmpl_ctx.status), 64'(ST_OK));
+    check("completion ctx flags", 64'({
+          cmpl_ctx.ing_truncated, cmpl_ctx.ing_overrun, cmpl_ctx.ing_timeout}), 0);
+    check("completion ctx c", 64'(cmpl_ctx.c), 1);
+    check("completion ctx tag", 64'(cmpl_ctx.tag), 64'h0100);
+    check("completion ctx cookie", 64'(cmpl_ctx.cookie), 64'hC0DE_0000_0000_0100);
+    check("slot 0 vectors", 64'({
+          slots.busy[0],
+          slots.ready[0],
+          slots.accepted[0],
+          slots.takes_beats[0],
+          slots.abort[0],
+          slots.closing[0],
+          slots.lap[0],
+          slots.harq_wait[0]
+          }), 64'b1111_0000);
+    check("slot 0 tag", 64'(tags[0]), 64'h0100);
+    ctx_hold = 1'b0;
     expect_reg(R_DESC_HEAD, 1);
     expect_reg(R_STATUS, {24'd0, 4'd1, 4'b0001});
 
@@ -818,6 +1289,11 @@ module tb_wz_jobq;
     ring_doorbell();
     expect_job(next_index - 3, ST_OK, 16'h0400);
     expect_job(next_index - 2, ST_DUP_TAG, 16'h0400);
+    check("duplicate tag takes no beats", 64'({
+          slots.ready[(next_index-2)%8],
+          slots.accepted[(next_index-2)%8],
+          slots.takes_beats[(next_index-2)%8]
+          }), 64'b100);
     expect_job(next_index - 1, ST_OK, 16'h0401);
     complete_all_until(next_index);
     rejected++;
@@ -834,6 +1310,9 @@ module tb_wz_jobq;
       requests_before = seg_requests;
       ring_doorbell();
       expect_job(base_index, ST_DESC_ERR, 16'h0000);
+      check("read error takes no beats", 64'({
+            slots.ready[base_index%8], slots.accepted[base_index%8], slots.takes_beats[base_index%8]
+            }), 64'b100);
       expect_job(base_index + 1, ST_OK, 16'h0501);
       check("no segmentation for a read error", 64'(seg_requests - requests_before), 1);
     end
@@ -922,6 +1401,75 @@ module tb_wz_jobq;
     complete_all_until(next_index);
     apb_write(R_IRQ_STATUS, 32'h4);
 
+    // SAME-PAGE WAIT
+    // Jobs 0 to 2 of the batch share a HARQ page, job 3 is on the next page.
+    base_index = next_index;
+    post(good(16'h0900));
+    post(good(16'h0901));
+    post(good(16'h0902));
+    d = good(16'h0903);
+    d.harq_base = 64'h0000_0010_0000_1000;
+    post(d);
+    ring_doorbell();
+    expect_job(base_index + 3, ST_OK, 16'h0903);
+    begin
+      logic [NUM_SLOTS-1:0] first;
+      logic [NUM_SLOTS-1:0] second;
+      logic [NUM_SLOTS-1:0] third;
+      logic [NUM_SLOTS-1:0] fourth;
+      first  = NUM_SLOTS'(1) << (base_index % 8);
+      second = NUM_SLOTS'(1) << ((base_index + 1) % 8);
+      third  = NUM_SLOTS'(1) << ((base_index + 2) % 8);
+      fourth = NUM_SLOTS'(1) << ((base_index + 3) % 8);
+      check("wait with three jobs on a page",
+            64'(slots.harq_wait & (first | second | third | fourth)), 64'(second | third));
+      check("mask of the second job", 64'(dut.u_hmask.mask_q[(base_index+1)%8]), 64'(first));
+      check("mask of the third job", 64'(dut.u_hmask.mask_q[(base_index+2)%8]),
+            64'(first | second));
+      check("mask on another page", 64'(dut.u_hmask.mask_q[(base_index+3)%8]), 0);
+      retire_one();
+      check("column cleared by completion", 64'(dut.u_hmask.mask_q[(base_index+2)%8]), 64'(second));
+      check("wait after the first completion", 64'(slots.harq_wait & (second | third | fourth)),
+            64'(third));
+      retire_one();
+      check("wait after the second completion", 64'(slots.harq_wait & (third | fourth)), 0);
+    end
+
+    // A job validated in the cycle that the older job on its page completes gets no bit for it.
+    post(good(16'h0904));
+    @(negedge clk);
+    cmpl_start_slot  = SLOT_W'((base_index + 2) % 8);
+    cmpl_start_valid = 1'b1;
+    @(negedge clk);
+    cmpl_start_valid = 1'b0;
+    ring_doorbell();
+    begin
+      int unsigned limit;
+      limit = 0;
+      // state 6 is V_WRITE, whose table write happens at the next rising edge
+      while (!(dut.val_state_q == 3'd6 && dut.val_slot == SLOT_W'((base_index + 4) % 8))) begin
+        @(negedge clk);
+        limit++;
+        if (limit > 5000) break;
+      end
+      check("validation write of the last job seen", 64'(limit <= 5000), 1);
+    end
+    cmpl_done.slot = SLOT_W'((base_index + 2) % 8);
+    cmpl_done.ok = 1'b1;
+    cmpl_done_valid = 1'b1;
+    @(negedge clk);
+    cmpl_done_valid = 1'b0;
+    check("older job completed", 64'(slots.busy[(base_index+2)%8]), 0);
+    check("last job validated", 64'(slots.ready[(base_index+4)%8]), 1);
+    check("no bit for a job completing at validation", 64'(dut.u_hmask.mask_q[(base_index+4)%8]),
+          0);
+    check("no wait for a job completing at validation", 64'(slots.harq_wait[(base_index+4)%8]), 0);
+    done_count++;
+    apb_write(R_CMPL_TAIL, done_count);
+    complete_all_until(next_index);
+
+    standalone_mask_checks();
+
     // RING SIZE GATES THE FETCH
     // DESC_TAIL is moved beyond the ring on purpose, only the completion ring stops the fetch.
     apb_write(R_CTRL, 0);
@@ -978,6 +1526,11 @@ module tb_wz_jobq;
     repeat (2) @(negedge clk);
     check("irq cleared", 64'(irq), 0);
     expect_reg(R_STATUS, 32'h5);
+
+    // COVERAGE OF THE PER-CYCLE CHECKS
+    check("context reads compared", 64'(ctx_reads > 10000), 1);
+    check("cycles with a same-page wait", 64'(wait_cycles > 100), 1);
+    check("jobs fetched", 64'(fetch_count), 64'(next_index));
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -229,6 +229,12 @@ def build_jobs(rng, with_big):
     job = Job(0, rng)
     job.status, job.accepted, job.c = "BAD_TBS", False, 2
     add(job)
+    # Rejections right behind the failing completion let the walker run eight
+    # jobs ahead of the completions, onto slots that still hold the last lap.
+    for status in ("DESC_ERR", "BAD_QM", "BAD_CRC_TYPE", "BAD_TBS", "BAD_QM", "DESC_ERR"):
+        job = Job(0, rng)
+        job.status, job.accepted, job.c = status, False, rng.randint(1, 4)
+        add(job)
     for _ in range(8):
         c = rng.randint(1, 4)
         zc = rng.choice([16, 64, 120, 208, 384])

@@ -13,28 +13,32 @@ module tb_out;
   always #5 clk = ~clk;
 
   // DUT
-  wz_job_t        [NUM_SLOTS-1:0] job_table;
-  wz_regs_t                       regs;
-  wz_blk_alloc_t                  rob_alloc;
-  logic                           rob_alloc_valid;
-  logic                           rob_release;
-  wz_hd_word_t    [  ENGINES-1:0] hd;
-  logic           [  ENGINES-1:0] hd_valid;
-  logic           [  ENGINES-1:0] hd_ready;
-  wz_eng_result_t [  ENGINES-1:0] res;
-  logic           [  ENGINES-1:0] res_valid;
-  logic           [  ENGINES-1:0] res_ready;
-  wz_harq_done_t                  harq_done;
-  logic                           harq_done_valid;
-  logic                           harq_done_ready;
-  axi_sys_req_t                   axi_req;
-  axi_sys_rsp_t                   axi_rsp;
-  logic           [   SLOT_W-1:0] cmpl_start_slot;
-  logic                           cmpl_start_valid;
-  wz_cmpl_done_t                  cmpl_done;
-  logic                           cmpl_done_valid;
-  logic                           out_err;
-  logic                           blk_fail;
+  wz_slot_state_t               slots;
+  logic           [ SLOT_W-1:0] out_ctx_slot;
+  wz_out_ctx_t                  out_ctx;
+  logic           [ SLOT_W-1:0] cmpl_ctx_slot;
+  wz_cmpl_ctx_t                 cmpl_ctx;
+  wz_regs_t                     regs;
+  wz_blk_alloc_t                rob_alloc;
+  logic                         rob_alloc_valid;
+  logic                         rob_release;
+  wz_hd_word_t    [ENGINES-1:0] hd;
+  logic           [ENGINES-1:0] hd_valid;
+  logic           [ENGINES-1:0] hd_ready;
+  wz_eng_result_t [ENGINES-1:0] res;
+  logic           [ENGINES-1:0] res_valid;
+  logic           [ENGINES-1:0] res_ready;
+  wz_harq_done_t                harq_done;
+  logic                         harq_done_valid;
+  logic                         harq_done_ready;
+  axi_sys_req_t                 axi_req;
+  axi_sys_rsp_t                 axi_rsp;
+  logic           [ SLOT_W-1:0] cmpl_start_slot;
+  logic                         cmpl_start_valid;
+  wz_cmpl_done_t                cmpl_done;
+  logic                         cmpl_done_valid;
+  logic                         out_err;
+  logic                         blk_fail;
 
   wz_out #(
       .CFG      (CFG),
@@ -43,7 +47,11 @@ module tb_out;
   ) u_dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
-      .job_table_i       (job_table),
+      .slots_i           (slots),
+      .ctx_slot_o        (out_ctx_slot),
+      .ctx_i             (out_ctx),
+      .cmpl_ctx_slot_o   (cmpl_ctx_slot),
+      .cmpl_ctx_i        (cmpl_ctx),
       .regs_i            (regs),
       .rob_alloc_i       (rob_alloc),
       .rob_alloc_valid_i (rob_alloc_valid),
@@ -266,6 +274,53 @@ module tb_out;
 
   // JOB TABLE
   // A slot takes the next job once the completion of its previous job was OKAY.
+  // A freed slot gets a random context, so a late read of it shows up in the
+  // records. Context reads are answered one cycle later with the table as it
+  // stood at the request.
+  typedef struct packed {
+    logic                  busy;
+    logic                  ready;
+    logic                  accepted;
+    logic                  abort;
+    logic [RING_IDX_W-1:0] idx;
+    wz_out_ctx_t           out;
+    wz_cmpl_ctx_t          cmpl;
+  } table_entry_t;
+
+  table_entry_t job_table[NUM_SLOTS];
+
+  localparam int unsigned ENTRY_WORDS = ($bits(table_entry_t) + 31) / 32;
+
+  function automatic table_entry_t noise_entry();
+    logic [ENTRY_WORDS*32-1:0] bits;
+    table_entry_t entry;
+    for (int unsigned word = 0; word < ENTRY_WORDS; word++) begin
+      bits[word*32+:32] = $urandom;
+    end
+    entry = table_entry_t'(bits[$bits(table_entry_t)-1:0]);
+    entry.busy = 1'b0;
+    entry.ready = 1'b0;
+    entry.accepted = 1'b0;
+    entry.abort = 1'b0;
+    return entry;
+  endfunction
+
+  always_comb begin
+    slots = '0;
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      slots.busy[s]     = job_table[s].busy;
+      slots.ready[s]    = job_table[s].ready;
+      slots.accepted[s] = job_table[s].accepted;
+      slots.abort[s]    = job_table[s].abort;
+      slots.lap[s]      = job_table[s].idx[SLOT_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    out_ctx  <= job_table[out_ctx_slot].out;
+    cmpl_ctx <= job_table[cmpl_ctx_slot].cmpl;
+  end
+
   int unsigned next_job = 0;
   int unsigned jobs_done = 0;
   int unsigned cmpl_fails = 0;
@@ -275,28 +330,30 @@ module tb_out;
   task automatic fill_slots();
     while (next_job < jobs.size() && !slot_busy[next_job%NUM_SLOTS]) begin
       job_t j;
-      wz_job_t entry;
+      table_entry_t entry;
       j = jobs[next_job];
       entry = '0;
       entry.busy = 1'b1;
       entry.ready = 1'b1;
       entry.accepted = j.accepted;
-      entry.idx = RING_IDX_W'(j.idx);
-      entry.status = j.status;
       entry.abort = j.abort;
-      entry.ing_truncated = j.ing[0];
-      entry.ing_overrun = j.ing[1];
-      entry.ing_timeout = j.ing[2];
-      entry.desc.tag = j.tag;
-      entry.desc.crc_type = j.crc_type;
-      entry.desc.out_addr = 64'(j.out_addr);
-      entry.desc.rpt_addr = 64'(j.rpt_addr);
-      entry.desc.cookie = j.cookie;
-      entry.seg.c = 10'(j.c);
-      entry.seg.kp = KP_W'(j.kp);
-      entry.seg.l_cb = 5'(j.l_cb);
-      entry.seg.zc = ZC_W'(j.zc);
-      entry.seg.b_bits = 26'(j.b_bits);
+      entry.idx = RING_IDX_W'(j.idx);
+      entry.out.c = 10'(j.c);
+      entry.out.crc_none = (j.crc_type == CRC_TYPE_NONE);
+      entry.out.kp = KP_W'(j.kp);
+      entry.out.l_cb = 5'(j.l_cb);
+      entry.out.zc = ZC_W'(j.zc);
+      entry.out.b_bits = 26'(j.b_bits);
+      entry.out.out_addr = j.out_addr;
+      entry.out.rpt_addr = j.rpt_addr;
+      entry.cmpl.idx = RING_IDX_W'(j.idx);
+      entry.cmpl.status = j.status;
+      entry.cmpl.ing_truncated = j.ing[0];
+      entry.cmpl.ing_overrun = j.ing[1];
+      entry.cmpl.ing_timeout = j.ing[2];
+      entry.cmpl.c = 10'(j.c);
+      entry.cmpl.tag = j.tag;
+      entry.cmpl.cookie = j.cookie;
       job_table[next_job%NUM_SLOTS] <= entry;
       slot_busy[next_job%NUM_SLOTS] = 1'b1;
       next_job++;
@@ -316,7 +373,7 @@ module tb_out;
     if (rst_n && cmpl_start_valid) cmpl_starts++;
     if (rst_n && cmpl_done_valid) begin
       if (cmpl_done.ok) begin
-        job_table[cmpl_done.slot].busy <= 1'b0;
+        job_table[cmpl_done.slot] <= noise_entry();
         slot_busy[cmpl_done.slot] = 1'b0;
         jobs_done++;
       end else begin
@@ -544,7 +601,7 @@ module tb_out;
   initial begin
     string path;
     fast = $test$plusargs("fast");
-    job_table = '0;
+    foreach (job_table[i]) job_table[i] = noise_entry();
     regs = '0;
     rob_alloc = '0;
     rob_alloc_valid = 1'b0;

@@ -33,7 +33,7 @@ fi
 
 # BUILD
 sed "s|^|$root/|" rtl/common/common.f rtl/rr/rr.f > "$build/files.f"
-if ! verilator --binary --assert --timing -O2 -j 0 -Wno-fatal ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_rr \
+if ! verilator --binary --assert --timing -O2 -j 2 -Wno-fatal ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_rr \
     -Mdir "$build/obj" -f "$build/files.f" "$root/dv/unit/rr/tb_rr.sv" \
     -o tb_rr > "$build/build.log" 2>&1; then
   echo "testbench build failed (see $build/build.log)"
@@ -42,7 +42,7 @@ if ! verilator --binary --assert --timing -O2 -j 0 -Wno-fatal ${WZ_COVERAGE:+--c
 fi
 
 sed "s|^|$root/|" rtl/common/common.f rtl/dispatch/dispatch.f > "$build/dispatch_files.f"
-if ! verilator --binary --assert --timing -O2 -j 0 -Wno-fatal ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_dispatch \
+if ! verilator --binary --assert --timing -O2 -j 2 -Wno-fatal ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_dispatch \
     -Mdir "$build/obj_dispatch" -f "$build/dispatch_files.f" "$root/dv/unit/rr/tb_dispatch.sv" \
     -o tb_dispatch > "$build/build_dispatch.log" 2>&1; then
   echo "dispatch testbench build failed (see $build/build_dispatch.log)"

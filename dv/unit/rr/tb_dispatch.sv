@@ -27,7 +27,9 @@ module tb_dispatch;
   end
 
   // DEVICE UNDER TEST
-  wz_job_t [NUM_SLOTS-1:0] job_table;
+  wz_slot_state_t slots;
+  logic [SLOT_W-1:0] ctx_slot;
+  wz_disp_ctx_t ctx;
   wz_blk_alloc_t rob_alloc;
   logic rob_alloc_valid;
   logic rob_release;
@@ -76,7 +78,9 @@ module tb_dispatch;
   ) u_dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
-      .job_table_i       (job_table),
+      .slots_i           (slots),
+      .ctx_slot_o        (ctx_slot),
+      .ctx_i             (ctx),
       .rob_alloc_o       (rob_alloc),
       .rob_alloc_valid_o (rob_alloc_valid),
       .rob_release_i     (rob_release),
@@ -367,28 +371,44 @@ module tb_dispatch;
     end
   end
 
-  // JOBS
-  // Job 0 is rejected, job 1 has six blocks and job 2 three.
+  // JOB TABLE MODEL
+  // Slot state and block counts as the job queue keeps them. A context read
+  // is answered one cycle later from the table as it stood.
+  logic [NUM_SLOTS-1:0][CB_W+2-1:0] job_blocks;
+
+  always @(posedge clk) begin
+    ctx.c <= job_blocks[ctx_slot];
+  end
+
   task automatic add_job(int seq, bit accepted, int blocks);
-    wz_job_t job;
-    job = '0;
-    job.busy = 1'b1;
-    job.ready = 1'b1;
-    job.accepted = accepted;
-    job.idx = RING_IDX_W'(seq);
-    job.status = accepted ? ST_OK : ST_BAD_QM;
-    job.seg.c = (CB_W + 2)'(blocks);
-    job_table[seq%NUM_SLOTS] = job;
+    logic [RING_IDX_W-1:0] idx;
+    logic [SLOT_W-1:0] slot;
+    idx                     = RING_IDX_W'(seq);
+    slot                    = idx[SLOT_W-1:0];
+    slots.busy[slot]        = 1'b1;
+    slots.ready[slot]       = 1'b1;
+    slots.accepted[slot]    = accepted;
+    slots.takes_beats[slot] = 1'b1;
+    slots.lap[slot]         = idx[SLOT_W];
+    job_blocks[slot]        = (CB_W + 2)'(blocks);
   endtask
 
+  // JOBS
+  // Job 0 is rejected, job 1 has six blocks and job 2 three. Until job 2 is
+  // added, its slot still holds the accepted job eight before it, which the
+  // walk must not take for job 2.
   initial begin
-    job_table = '0;
+    slots = '0;
+    job_blocks = '0;
     for (int g = 0; g < MAX_BLOCKS; g++) finished[g] = 0;
+    add_job(-6, 1'b1, 4);
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     add_job(0, 1'b0, 0);
     add_job(1, 1'b1, 6);
-    repeat (50) @(posedge clk);
+    while (released < 6 || wb_seen < 6) @(posedge clk);
+    repeat (100) @(posedge clk);
+    check(allocated == 6, "no block taken from the job eight before");
     add_job(2, 1'b1, 3);
     while (released < 9 || wb_seen < 9) @(posedge clk);
     repeat (20) @(posedge clk);

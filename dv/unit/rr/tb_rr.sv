@@ -26,6 +26,9 @@ module tb_rr;
 
   // DEVICE UNDER TEST
   wz_job_t [NUM_SLOTS-1:0] job_table;
+  wz_slot_state_t slots;
+  logic [SLOT_W-1:0] ctx_slot;
+  wz_rr_ctx_t ctx;
   wz_beat_t beat;
   logic beat_valid;
   logic beat_ready;
@@ -47,7 +50,9 @@ module tb_rr;
   ) u_dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
-      .job_table_i  (job_table),
+      .slots_i      (slots),
+      .ctx_slot_o   (ctx_slot),
+      .ctx_i        (ctx),
       .beat_i       (beat),
       .beat_valid_i (beat_valid),
       .beat_ready_o (beat_ready),
@@ -64,6 +69,39 @@ module tb_rr;
       .done_valid_o (done_valid),
       .done_ready_i (done_ready)
   );
+
+  // JOB TABLE MODEL
+  // Slot state follows the table in the same cycle, and a context read is
+  // answered from a register one cycle after its slot.
+  always_comb begin
+    slots = '0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      slots.busy[slot] = job_table[slot].busy;
+      slots.ready[slot] = job_table[slot].ready;
+      slots.accepted[slot] = job_table[slot].accepted;
+      slots.abort[slot] = job_table[slot].abort;
+      slots.closing[slot] = job_table[slot].closing;
+      slots.lap[slot] = job_table[slot].idx[SLOT_W];
+      slots.takes_beats[slot] = job_table[slot].ready &&
+          !(job_table[slot].status inside {ST_DESC_ERR, ST_DUP_TAG});
+    end
+  end
+
+  always @(posedge clk) begin
+    wz_job_t job;
+    job = job_table[ctx_slot];
+    ctx.bg2 <= job.desc.bg2;
+    ctx.qm <= job.desc.qm;
+    ctx.zc <= job.seg.zc;
+    ctx.kp <= job.seg.kp;
+    ctx.k <= job.seg.k;
+    ctx.f <= job.seg.f;
+    ctx.ncb <= job.seg.ncb;
+    ctx.e0 <= job.seg.e0;
+    ctx.e1 <= job.seg.e1;
+    ctx.n_e0 <= job.seg.n_e0;
+    ctx.row_start <= job.seg.row_start;
+  end
 
   // SOFT BUFFER MODEL
   // One buffer with a valid bit per bank word. Reads see writes of earlier
