@@ -252,4 +252,102 @@
 #define WZ_BF_TRUNCATED       0x40u
 #define WZ_BF_NOT_DECODED     0x80u
 
+/* DOWNLINK PAGE, PADDR bit 11 set */
+#define WZ_DL_ID            0x800u
+#define WZ_DL_CTRL          0x804u
+#define WZ_DL_STATUS        0x808u
+#define WZ_DL_RESTART       0x80Cu
+#define WZ_DL_DESC_BASE_LO  0x810u
+#define WZ_DL_DESC_BASE_HI  0x814u
+#define WZ_DL_RING_LOG2     0x818u
+#define WZ_DL_DESC_TAIL     0x81Cu
+#define WZ_DL_DESC_HEAD     0x820u
+#define WZ_DL_CMPL_BASE_LO  0x824u
+#define WZ_DL_CMPL_BASE_HI  0x828u
+#define WZ_DL_CMPL_HEAD     0x82Cu
+#define WZ_DL_CMPL_TAIL     0x830u
+#define WZ_DL_IRQ_STATUS    0x840u
+#define WZ_DL_IRQ_ENABLE    0x844u
+#define WZ_DL_FATAL_INDEX   0x848u
+#define WZ_DL_ABORT         0x850u
+#define WZ_DL_ABORT_STATUS  0x854u
+#define WZ_DL_CNT_DONE      0x870u
+#define WZ_DL_CNT_REJECTED  0x874u
+#define WZ_DL_CNT_BLOCKS    0x878u
+
+/* DL_ID */
+#define WZ_DL_ID_RESET  0x575AD100u
+
+/* DL_CTRL, DL_RESTART, ring bases and indices use the uplink field macros. */
+#define WZ_DL_STATUS_RUNNING_SHIFT  0u
+#define WZ_DL_STATUS_RUNNING_MASK   0x00000001u
+#define WZ_DL_STATUS_HALTED_SHIFT   1u
+#define WZ_DL_STATUS_HALTED_MASK    0x00000002u
+#define WZ_DL_STATUS_IDLE_SHIFT     2u
+#define WZ_DL_STATUS_IDLE_MASK      0x00000004u
+#define WZ_DL_STATUS_BUSY_SHIFT     4u
+#define WZ_DL_STATUS_BUSY_MASK      0x00000070u
+#define WZ_DL_SLOTS                 4u
+
+/* DL_IRQ_STATUS and DL_IRQ_ENABLE, CMPL is a read-only level */
+#define WZ_DL_IRQ_CMPL         0x00000001u
+#define WZ_DL_IRQ_DESC_ERR     0x00000002u
+#define WZ_DL_IRQ_FATAL        0x00000004u
+#define WZ_DL_IRQ_PAYLOAD_ERR  0x00000008u
+#define WZ_DL_IRQ_OUT_ERR      0x00000010u
+#define WZ_DL_IRQ_REJECT       0x00000020u
+#define WZ_DL_IRQ_ERRORS       0x0000003Eu
+
+/* DL_ABORT and DL_ABORT_STATUS use the uplink ABORT field macros. */
+
+/* DOWNLINK DESCRIPTOR, 64 bytes */
+#define WZ_DL_DESC_W0            0x00u
+#define WZ_DL_DESC_ZC            0x04u
+#define WZ_DL_DESC_TBS           0x08u
+#define WZ_DL_DESC_G             0x0Cu
+#define WZ_DL_DESC_NREF          0x10u
+#define WZ_DL_DESC_PAYLOAD_ADDR  0x20u
+#define WZ_DL_DESC_OUT_ADDR      0x28u
+#define WZ_DL_DESC_COOKIE        0x38u
+
+#define WZ_DL_DESC_TAG_SHIFT       0u
+#define WZ_DL_DESC_TAG_MASK        0x0000FFFFu
+#define WZ_DL_DESC_CRC_TYPE_SHIFT  16u
+#define WZ_DL_DESC_CRC_TYPE_MASK   0x00030000u
+#define WZ_DL_DESC_BG_SHIFT        18u
+#define WZ_DL_DESC_BG_MASK         0x00040000u
+#define WZ_DL_DESC_LBRM_SHIFT      19u
+#define WZ_DL_DESC_LBRM_MASK       0x00080000u
+#define WZ_DL_DESC_RV_SHIFT        21u
+#define WZ_DL_DESC_RV_MASK         0x00600000u
+#define WZ_DL_DESC_QM_SHIFT        24u
+#define WZ_DL_DESC_QM_MASK         0x0F000000u
+#define WZ_DL_DESC_LAYERS_SHIFT    28u
+#define WZ_DL_DESC_LAYERS_MASK     0x70000000u
+#define WZ_DL_DESC_ZC_SHIFT        0u
+#define WZ_DL_DESC_ZC_MASK         0x000001FFu
+#define WZ_DL_BUF_ALIGN            16u
+
+/* Downlink status, in addition to the uplink codes */
+#define WZ_ST_PAYLOAD_ERR  0x23u
+
+/* DOWNLINK COMPLETION RECORD, 32 bytes at DL_CMPL_BASE + 32 * (index mod size) */
+#define WZ_DL_CMPL_W0      0x00u
+#define WZ_DL_CMPL_W1      0x04u
+#define WZ_DL_CMPL_W2      0x08u
+#define WZ_DL_CMPL_COOKIE  0x10u
+
+#define WZ_DL_CMPL_TAG_SHIFT         0u
+#define WZ_DL_CMPL_TAG_MASK          0x0000FFFFu
+#define WZ_DL_CMPL_STATUS_SHIFT      16u
+#define WZ_DL_CMPL_STATUS_MASK       0x00FF0000u
+#define WZ_DL_CMPL_C_SHIFT           24u
+#define WZ_DL_CMPL_C_MASK            0xFF000000u
+#define WZ_DL_CMPL_BLOCKS_SHIFT      0u
+#define WZ_DL_CMPL_BLOCKS_MASK       0x000000FFu
+#define WZ_DL_CMPL_ABORT_SEEN_SHIFT  16u
+#define WZ_DL_CMPL_ABORT_SEEN_MASK   0x00010000u
+#define WZ_DL_CMPL_INDEX_SHIFT       16u
+#define WZ_DL_CMPL_INDEX_MASK        0xFFFF0000u
+
 #endif
