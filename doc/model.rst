@@ -26,6 +26,13 @@ What the model covers
   status and flags.
 * Job aborts at a stream position or after a number of the job's HARQ
   bursts, with the iteration count of a block stopped in an engine left open.
+* The downlink encoder (``dl``): payload bits, TB and code-block CRCs,
+  segmentation and filler, LDPC encoding, bit selection with repetition and
+  limited-buffer rate matching, bit interleaving, the packed coded bits of a
+  job and its completion record.
+* Every outcome of the downlink error table: descriptor read error, each
+  validation code, an error on a given payload beat, a coded-bit write error,
+  a completion write error with its restart, and an abort before block n.
 
 Descriptor read errors other than through the fault file, the register block
 and all timing are outside the model.
@@ -56,6 +63,12 @@ The checks run with ``python3 -m pytest -q dv/model/tests`` or
    * - Decoder
      - Noiseless codewords decode in one iteration with SYN_OK, and noisy BG1
        blocks at high SNR give the same hard bits as ``nrLDPCDecode``
+   * - Downlink job
+     - The coded bits of whole jobs built from ``nrCRCEncode``,
+       ``nrCodeBlockSegmentLDPC``, ``nrLDPCEncode`` and the per-block rate
+       matcher of ``nrRateMatchLDPC``: every Qm, both graphs, every RV,
+       several layers, repetition, BG2 Zc 2 with filler and CRC type none,
+       C = 1 with CRC16, C = 152 and odd E with Qm 1
 
 Some parts cannot be checked against py3gpp:
 
@@ -76,6 +89,58 @@ Some parts cannot be checked against py3gpp:
   specification and checked only by the model's own directed tests.
 * HARQ images, policing, reports and completions have no counterpart in
   py3gpp.
+* ``nrRateMatchLDPC`` asserts one layer, so the downlink checks compute E_r
+  themselves and call its per-block routine. It also fixes Ncb to N, so
+  limited-buffer rate matching of the downlink is checked against a direct
+  transcription of the selection and interleaving loops of TS 38.212
+  clauses 5.4.2.1 and 5.4.2.2 in the test file, which shares no code with
+  the model.
+* The default ``nrLDPCEncode`` algorithm fails on BG2 blocks with K_b below
+  10 (B of 640 or less). The Zc 2 case uses its second algorithm
+  (``thangaraj``), whose choice of the lifting set is right for Zc 2.
+* ``nrCRCEncode`` needs minutes for the 1.28 Mbit transport block of the
+  C = 152 case, so that case attaches its TB CRC with the model. Its CRC24A
+  is checked against ``nrCRCEncode`` on shorter inputs.
+
+Downlink model
+--------------
+
+``dl.run_job`` takes a downlink descriptor, the payload bytes and the events of
+the job (``DlEvents``) and returns the coded bits of every block, the bytes
+written at OUT_ADDR and the 32-byte completion record. ``dl.run`` models a
+ring of jobs and applies DUP_TAG against the previous three jobs that were not
+descriptor errors, which assumes they are still in the table.
+
+The outcome of each event follows the downlink error table:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Status
+     - BLOCKS_WRITTEN
+   * - ``desc_err``
+     - DESC_ERR, TAG, C and COOKIE 0
+     - 0
+   * - Failed validation
+     - The rule's code
+     - 0
+   * - ``payload_errors`` (beat indices from PAYLOAD_ADDR)
+     - PAYLOAD_ERR
+     - Blocks before the first block that has a bit on a failed beat
+   * - ``out_error_addr`` inside the written bytes
+     - OUTPUT_ERR
+     - C
+   * - ``abort_before`` n
+     - ABORTED with ABORT_SEEN
+     - n, or C when n is larger
+   * - ``cmpl_write_error``
+     - Unchanged, the record is written again after DL_RESTART
+     - Unchanged
+
+A block's payload bits are the TBS bits of the payload followed by the TB CRC,
+split into blocks of K' - L_CB bits. The TB CRC is not read from memory, so a
+block only touches the beats that hold its payload bits.
 
 Stimulus
 --------

@@ -129,3 +129,117 @@ reach its hold position. STATUS is the ABORT_STATUS value expected right after
 the write (1 when the job is found, 2 when the request is ignored). The model
 computes its expectation from the same positions, so the outcome does not
 depend on when exactly the write lands within its window.
+
+Downlink vectors
+----------------
+
+Written by ``python3 -m wz_model.gen_dl --test NAME --seed S --out DIR``. The
+directory holds the top-level files above for the uplink jobs of the run (there
+may be none), and the downlink lines are added to them. The testbench reads the
+downlink lines only when it is built with ``WZ_DOWNLINK``.
+
+``DIR/config.txt`` gets these keys:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Key
+     - Meaning
+   * - ``dl_desc_base``, ``dl_cmpl_base``
+     - Downlink ring bases (hex)
+   * - ``dl_ring_log2``, ``dl_jobs``
+     - Downlink ring size and number of downlink descriptors
+   * - ``dl_max_cycles``
+     - Added to the watchdog bound
+   * - ``dl_restarts``
+     - Optional. Number of DL_RESTART writes the run must need
+   * - ``dl_reset_writes``
+     - Optional. With ``+reset_mid_traffic``, the reset follows this many
+       coded-bit beats, and DL_ID is the first access after it
+   * - ``axi_ready_pct``
+     - Optional. Ready percentage of both memories, unless given as a plusarg
+   * - ``dl_loopback DOWN UP A``
+     - Optional, one line per pair. Uplink job UP takes the coded bits of
+       downlink job DOWN as LLRs of magnitude A, built by the testbench
+
+``mem_init.txt`` also holds the downlink descriptors and payloads.
+``expect.txt`` holds every downlink completion record and the coded bytes of
+every job whose BLOCKS_WRITTEN does not depend on timing. For the other jobs
+(aborts) ``expect_mask.txt`` masks byte 4 of the record, and the coded bits are
+compared by the downlink checker. ``faults.txt`` can hold
+``slverr_beat ADDR``, which answers the one read beat that holds ``ADDR`` with
+SLVERR while the rest of its burst returns OKAY. Coded-bit and completion
+write errors use ``slverr_sys``.
+
+``DIR/dl_jobs.txt`` lists every downlink job and the end of each of its blocks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Meaning
+   * - ``job N TAG STATUS PAYLOAD_ADDR BEATS OUT_ADDR G LO HI WINDOW``
+     - Job N with its expected status, payload beats read when it runs to the
+       end, and BLOCKS_WRITTEN between LO and HI. WINDOW is 1 when
+       BLOCKS_WRITTEN is taken from the record written by the block
+   * - ``end N R BITS``
+     - Job N has BITS coded bits up to the end of block R (decimal)
+
+TAG, STATUS and the addresses are hexadecimal, the rest decimal.
+``DIR/dl_coded.txt`` holds the coded bytes of every block of the WINDOW jobs in
+the ``mem_init.txt`` format. The prefix of BLOCKS_WRITTEN blocks must be written
+with a zero tail in its last byte, and no byte of the buffer after it.
+
+``DIR/dl_aborts.txt`` (optional) has one line ``dl_abort TAG BEATS QUIET`` per
+DL_ABORT write. The payload reads of the job stop after BEATS beats. Once the
+job has been fetched and coded-bit traffic has been quiet for QUIET cycles,
+DL_ABORT is written, DL_ABORT_STATUS must read 1, and the reads resume.
+
+Downlink tests
+~~~~~~~~~~~~~~
+
+Run with ``WZ_DOWNLINK=1 dv/tb/run_top.sh NAME SEED``, which builds the
+testbench with the define into ``build/top/obj_dl``. Without the define the
+script fails these tests at once. ``dv/tests/cases/dl_suite.txt`` lists the
+downlink runs for ``WZ_DOWNLINK=1 dv/tb/run_suite.sh``, which also runs every
+uplink test on the same build. ``WZ_DOWNLINK=1 dv/tb/run_slot.sh`` adds the
+downlink slot alone (``dl``) and beside the uplink RV2 case (``dl_rv2``), each
+timed from the first downlink descriptor read against the same 172,800 cycles.
+
+``dv/unit/dl_bfm/run.sh`` checks the testbench's own parts on model vectors:
+the single-beat fault, the read hold and the ID ranges of the memory model, the
+downlink checker on a correct and on a damaged coded-bit prefix, and the
+loopback beats against the model's uplink stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Content
+   * - ``dl_basic``
+     - Every Qm, both graphs, every RV, several layers, LBRM and a rejected job
+   * - ``dl_repeat``
+     - E above the number of non-filler positions, with and without LBRM
+   * - ``dl_zc2``
+     - BG2 Zc 2 with filler and CRC type none
+   * - ``dl_crc16``
+     - Single-block jobs with CRC16
+   * - ``dl_c152``
+     - The largest transport block, 152 blocks
+   * - ``dl_e_odd``
+     - Qm 1 and one layer with odd E
+   * - ``dl_mixed``
+     - Uplink and downlink jobs together, latency 5 to 120 cycles, 60 % ready
+   * - ``dl_payload_straddle``
+     - SLVERR on the beat that holds the end of block 1 and the start of
+       block 2, so one block is written
+   * - ``dl_out_err``
+     - A failed coded-bit write, then a descriptor read error
+   * - ``dl_cmpl_err``
+     - A failed completion write, the halt and the rewritten record
+   * - ``dl_abort``
+     - Aborts before the first payload beat and in the middle of block 2
+   * - ``dl_reset``
+     - Reset during coded-bit writes, DL_ID read in the first cycle after it
+   * - ``dl_loopback``
+     - The coded bits of two downlink jobs decoded on the uplink

@@ -28,7 +28,25 @@ module wz_axi_mem
     longint          ready_cycle;
     longint          aw_cycle;
     int unsigned     bytes;
+    logic [255:0]    bad_beats;    // beats answered with SLVERR inside an OKAY burst
   } burst_t;
+
+  // Expected AXI ID by address, for ports shared by several requesters
+  typedef struct {
+    addr_t           base;
+    addr_t           limit;
+    logic [ID_W-1:0] read_id;
+    logic [ID_W-1:0] write_id;
+  } id_range_t;
+
+  // R beats inside [base, limit) stop after the given count until released
+  typedef struct {
+    addr_t       base;
+    addr_t       limit;
+    int unsigned beats;
+    int unsigned returned;
+    bit          armed;
+  } read_hold_t;
 
   // CONTENTS AND SETTINGS
   byte_mem_t mem;
@@ -37,6 +55,9 @@ module wz_axi_mem
   write_log_t write_log;
   write_log_t read_log;
   addr_t faults[$];
+  addr_t beat_faults[$];  // single read beats answered with SLVERR
+  id_range_t id_map[$];  // empty: ID 0 for reads and 1 for writes
+  read_hold_t read_holds[$];
   range_t allowed[$];
   bit check_allowed = 0;
   int unsigned lat_min = 1;
@@ -71,6 +92,9 @@ module wz_axi_mem
     write_log.delete();
     read_log.delete();
     faults.delete();
+    beat_faults.delete();
+    id_map.delete();
+    read_holds.delete();
     allowed.delete();
     check_allowed   = 0;
     errors_injected = 0;
@@ -86,7 +110,8 @@ module wz_axi_mem
     string line;
     string line_kind;
     addr_t addr;
-    faults.delete();
+    if (kind == "slverr_beat") beat_faults.delete();
+    else faults.delete();
     fd = $fopen(path, "r");
     if (fd == 0) return -1;
     while ($fgets(
@@ -98,10 +123,11 @@ module wz_axi_mem
         $fclose(fd);
         return -1;
       end
-      if (line_kind == kind) faults.push_back(addr);
+      if (line_kind == kind && kind == "slverr_beat") beat_faults.push_back(addr);
+      else if (line_kind == kind) faults.push_back(addr);
     end
     $fclose(fd);
-    return faults.size();
+    return kind == "slverr_beat" ? beat_faults.size() : faults.size();
   endfunction
 
   function automatic int load_allowed(string path);
@@ -153,6 +179,44 @@ module wz_axi_mem
       end
     end
     return RESP_OKAY;
+  endfunction
+
+  // Marks the beats of a read burst that hold a single-beat fault, each fault once.
+  function automatic logic [255:0] take_beat_faults(addr_t addr, int unsigned len);
+    logic [255:0] mask = '0;
+    int unsigned span = (len + 1) * BYTES;
+    addr_t limit = addr + addr_t'(span);
+    for (int i = beat_faults.size() - 1; i >= 0; i--) begin
+      if (beat_faults[i] >= addr && beat_faults[i] < limit) begin
+        mask[int'((beat_faults[i]-addr)/addr_t'(BYTES))] = 1'b1;
+        beat_faults.delete(i);
+        errors_injected++;
+      end
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [ID_W-1:0] expected_id(addr_t addr, bit write);
+    foreach (id_map[i]) begin
+      if (addr >= id_map[i].base && addr < id_map[i].limit)
+        return write ? id_map[i].write_id : id_map[i].read_id;
+    end
+    return write ? ID_W'(1) : ID_W'(0);
+  endfunction
+
+  function automatic bit read_held(addr_t addr);
+    foreach (read_holds[i]) begin
+      if (read_holds[i].armed && addr >= read_holds[i].base && addr < read_holds[i].limit &&
+          read_holds[i].returned >= read_holds[i].beats)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void count_held_beat(addr_t addr);
+    foreach (read_holds[i]) begin
+      if (addr >= read_holds[i].base && addr < read_holds[i].limit) read_holds[i].returned++;
+    end
   endfunction
 
   function automatic void check_address(string channel, logic [ID_W-1:0] id, addr_t addr,
@@ -215,12 +279,14 @@ module wz_axi_mem
       // Read address
       if (req_i.ar_valid && rsp_o.ar_ready) begin
         check_address("AR", req_i.ar.id, req_i.ar.addr, req_i.ar.len, req_i.ar.size, req_i.ar.burst,
-                      req_i.ar.lock, req_i.ar.cache, req_i.ar.prot, req_i.ar.qos, '0);
+                      req_i.ar.lock, req_i.ar.cache, req_i.ar.prot, req_i.ar.qos, expected_id(
+                      req_i.ar.addr, 1'b0));
         burst             = '{default: 0};
         burst.id          = req_i.ar.id;
         burst.addr        = req_i.ar.addr;
         burst.len         = int'(req_i.ar.len);
         burst.resp        = take_fault(req_i.ar.addr, int'(req_i.ar.len));
+        burst.bad_beats   = take_beat_faults(req_i.ar.addr, int'(req_i.ar.len));
         burst.ready_cycle = cycle + longint'(latency());
         reads.push_back(burst);
         if (reads.size() > max_reads_open) max_reads_open = reads.size();
@@ -231,19 +297,25 @@ module wz_axi_mem
       // Read data
       if (rsp_o.r_valid && !req_i.r_ready) r_backpressure++;
       if (rsp_o.r_valid && req_i.r_ready) begin
+        count_held_beat(reads[0].addr + addr_t'(reads[0].beat * BYTES));
         reads[0].beat++;
         if (reads[0].beat > reads[0].len) void'(reads.pop_front());
       end
       if (!(rsp_o.r_valid && !req_i.r_ready)) begin
-        if (reads.size() > 0 && reads[0].ready_cycle <= cycle && $urandom_range(
+        if (reads.size() > 0 && reads[0].ready_cycle <= cycle && !read_held(
+                reads[0].addr + addr_t'(reads[0].beat * BYTES)
+            ) && $urandom_range(
                 99
             ) < ready_pct) begin
+          logic [1:0] resp;
+          resp = reads[0].resp;
+          if (resp == RESP_OKAY && reads[0].bad_beats[reads[0].beat]) resp = RESP_SLVERR;
           rsp_o.r_valid <= 1'b1;
           rsp_o.r.id    <= reads[0].id;
-          rsp_o.r.resp  <= reads[0].resp;
+          rsp_o.r.resp  <= resp;
           rsp_o.r.last  <= reads[0].beat == reads[0].len;
           // Error beats carry random data, which the block must not use.
-          if (reads[0].resp == RESP_OKAY)
+          if (resp == RESP_OKAY)
             rsp_o.r.data <= read_beat(reads[0].addr + addr_t'(reads[0].beat * BYTES));
           else rsp_o.r.data <= {(DATA_W / 32) {$urandom()}};
         end else begin
@@ -255,7 +327,8 @@ module wz_axi_mem
       // Write address
       if (req_i.aw_valid && rsp_o.aw_ready) begin
         check_address("AW", req_i.aw.id, req_i.aw.addr, req_i.aw.len, req_i.aw.size, req_i.aw.burst,
-                      req_i.aw.lock, req_i.aw.cache, req_i.aw.prot, req_i.aw.qos, ID_W'(1));
+                      req_i.aw.lock, req_i.aw.cache, req_i.aw.prot, req_i.aw.qos, expected_id(
+                      req_i.aw.addr, 1'b1));
         if (check_allowed && !inside_allowed(req_i.aw.addr, (int'(req_i.aw.len) + 1) * BYTES)) begin
           $display("ERROR %s: write at 0x%012h len %0d outside every allowed range", NAME,
                    req_i.aw.addr, req_i.aw.len);

@@ -23,6 +23,7 @@ module wz_cmpl_checker
   job_info_t   jobs      [$];
   addr_t       cmpl_base;
   int unsigned ring_size;
+  range_t      unchecked [$];  // written ranges checked elsewhere, e.g. a stopped job's output
 
   // JOB DECODING
   function automatic logic [31:0] word_at(const ref byte_mem_t mem, input addr_t addr);
@@ -164,6 +165,7 @@ module wz_cmpl_checker
   endfunction
 
   function automatic bit in_job_output(addr_t addr);
+    foreach (unchecked[i]) if (addr >= unchecked[i].base && addr < unchecked[i].limit) return 1;
     foreach (jobs[index]) begin
       if (addr >= jobs[index].out_addr && addr < jobs[index].out_limit) return 1;
       if (addr >= jobs[index].rpt_addr && addr < jobs[index].rpt_limit) return 1;

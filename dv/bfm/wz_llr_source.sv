@@ -51,6 +51,11 @@ module wz_llr_source #(
     return beats.size();
   endfunction
 
+  // Appends a beat built by the testbench during the run.
+  function automatic void push_beat(logic [TAG_W-1:0] tuser, logic tlast, logic [BEAT_W-1:0] tdata);
+    beats.push_back('{tuser: tuser, tlast: tlast, tdata: tdata});
+  endfunction
+
   function automatic bit finished();
     return accepted == beats.size();
   endfunction

@@ -6,18 +6,26 @@ cd "$root"
 bound=172800
 jobs=${SLOT_JOBS:-1}
 out=build/slot
+binary=build/top/obj/Vwz_tb
+cases=(rv0 rv1 rv2 rv3 low_rate)
+slot_args=()
+# WZ_DOWNLINK=1 adds the downlink slot, alone (dl) and beside the uplink RV2 case (dl_rv2).
+if [[ -n "${WZ_DOWNLINK:-}" ]]; then
+  binary=build/top/obj_dl/Vwz_tb
+  cases+=(dl dl_rv2)
+  slot_args=(--downlink)
+fi
 mkdir -p "$out"
 dv/tb/run_top.sh --build || exit 1
-(cd dv/model && python3 -m wz_model.slot --seed 1 --out "$root/$out") > "$out/gen.log" 2>&1 || {
+(cd dv/model && python3 -m wz_model.slot --seed 1 --out "$root/$out" "${slot_args[@]}") > "$out/gen.log" 2>&1 || {
   echo "slot vector generation failed"; tail -5 "$out/gen.log"; echo "0 passed, 1 failed"; exit 1; }
 
 # RUNS
-cases=(rv0 rv1 rv2 rv3 low_rate)
 for name in "${cases[@]}"; do
   dir=$out/$name
   [[ -d "$dir" ]] || continue
   while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
-  timeout 7200 build/top/obj/Vwz_tb +dir="$dir" +test=slot_${name} +verilator+seed+1 \
+  timeout 7200 "$binary" +dir="$dir" +test=slot_${name} +verilator+seed+1 \
     +verilator+rand+reset+2 > "$dir/run.log" 2>&1 &
 done
 wait
@@ -32,7 +40,14 @@ for name in "${cases[@]}"; do
     echo "${name}: no vectors" | tee -a "$out/result.txt"; failed=$((failed + 1)); continue
   fi
   cycles=$(sed -n 's/^slot time: .* \([0-9]*\) cycles$/\1/p' "$dir/run.log")
-  if ! grep -q '^PASS ' "$dir/run.log" || [[ -z "$cycles" ]]; then
+  # The downlink bound runs from the first downlink descriptor read.
+  dl_cycles=$(sed -n 's/^dl slot time: .* \([0-9]*\) cycles$/\1/p' "$dir/run.log")
+  if [[ "$name" == dl ]]; then
+    cycles=$dl_cycles
+  elif [[ "$name" == dl_rv2 && -n "$dl_cycles" ]] && ((dl_cycles > cycles)); then
+    cycles=$dl_cycles
+  fi
+  if ! grep -q '^PASS ' "$dir/run.log" || [[ -z "$cycles" ]] || [[ "$name" == dl* && -z "$dl_cycles" ]]; then
     echo "${name}: run failed (see $dir/run.log)" | tee -a "$out/result.txt"
     failed=$((failed + 1)); continue
   fi

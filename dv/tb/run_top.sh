@@ -23,6 +23,12 @@ obj=$base/obj
 if [[ "$engines" != 2 ]]; then
   obj=$base/obj_engines$engines
 fi
+# WZ_DOWNLINK=1 builds the testbench with its downlink side into a separate folder.
+downlink_flags=()
+if [[ -n "${WZ_DOWNLINK:-}" ]]; then
+  obj=${obj}_dl
+  downlink_flags=(+define+WZ_DOWNLINK -Idv/tb)
+fi
 binary=$obj/Vwz_tb
 sim_timeout=${TOP_TIMEOUT:-3600}
 
@@ -38,6 +44,9 @@ sources=(
 if [[ -n "${WZ_COVERAGE:-}" ]]; then
   sources+=(dv/cov/wz_cov_top.sv)
 fi
+if [[ -n "${WZ_DOWNLINK:-}" ]]; then
+  sources=("${sources[@]:0:5}" dv/bfm/wz_dl_checker.sv "${sources[@]:5}")
+fi
 
 # BUILD
 # SYMRSVDWORD: wz_pkg has a job table field named abort, which Verilator renames in C++.
@@ -52,7 +61,7 @@ build() {
   echo "building $binary"
   verilator --binary --timing --assert \
     --x-assign unique --x-initial unique \
-    -Wno-SYMRSVDWORD -GENGINES="$engines" "${coverage_flags[@]}" \
+    -Wno-SYMRSVDWORD -GENGINES="$engines" "${coverage_flags[@]}" "${downlink_flags[@]}" \
     -j "${JOBS:-$(nproc)}" -Mdir "$obj" -o Vwz_tb \
     -f rtl/wz.f "${sources[@]}" --top-module wz_tb > "$obj.log" 2>&1
   local status=$?
@@ -79,6 +88,15 @@ seed=$2
 shift 2
 extra=("$@")
 generator_test=$test
+generator=gen_top
+if [[ "$test" == dl_* ]]; then
+  generator=gen_dl
+  if [[ -z "${WZ_DOWNLINK:-}" ]]; then
+    echo "FAIL $test seed $seed: downlink tests need WZ_DOWNLINK=1"
+    exit 1
+  fi
+  [[ "$test" == dl_reset ]] && extra+=(+reset_mid_traffic)
+fi
 if [[ "$test" == reset_mid_traffic ]]; then
   # The seed picks the job set under the reset, unless RESET_BASE_TEST names one.
   bases=(back_to_back dr2_flush_then_retx multi_block combine)
@@ -97,7 +115,7 @@ fi
 # VECTORS
 rm -rf "$out"
 mkdir -p "$out"
-if ! (cd dv/model && python3 -m wz_model.gen_top --test "$generator_test" --seed "$seed" --out "$out") \
+if ! (cd dv/model && python3 -m wz_model.$generator --test "$generator_test" --seed "$seed" --out "$out") \
   > "$out/gen.log" 2>&1; then
   tail -5 "$out/gen.log"
   echo "FAIL $test seed $seed: vector generation failed"

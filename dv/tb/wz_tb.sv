@@ -49,6 +49,34 @@ module wz_tb #(
 
   localparam logic [31:0] ID_VALUE = 32'h575A_0100;
 
+`ifdef WZ_DOWNLINK
+  // DOWNLINK REGISTER OFFSETS
+  localparam logic [11:0] REG_DL_ID = 12'h800;
+  localparam logic [11:0] REG_DL_CTRL = 12'h804;
+  localparam logic [11:0] REG_DL_STATUS = 12'h808;
+  localparam logic [11:0] REG_DL_RESTART = 12'h80C;
+  localparam logic [11:0] REG_DL_DESC_BASE_LO = 12'h810;
+  localparam logic [11:0] REG_DL_DESC_BASE_HI = 12'h814;
+  localparam logic [11:0] REG_DL_RING_LOG2 = 12'h818;
+  localparam logic [11:0] REG_DL_DESC_TAIL = 12'h81C;
+  localparam logic [11:0] REG_DL_DESC_HEAD = 12'h820;
+  localparam logic [11:0] REG_DL_CMPL_BASE_LO = 12'h824;
+  localparam logic [11:0] REG_DL_CMPL_BASE_HI = 12'h828;
+  localparam logic [11:0] REG_DL_CMPL_HEAD = 12'h82C;
+  localparam logic [11:0] REG_DL_CMPL_TAIL = 12'h830;
+  localparam logic [11:0] REG_DL_IRQ_STATUS = 12'h840;
+  localparam logic [11:0] REG_DL_IRQ_ENABLE = 12'h844;
+  localparam logic [11:0] REG_DL_FATAL_INDEX = 12'h848;
+  localparam logic [11:0] REG_DL_ABORT = 12'h850;
+  localparam logic [11:0] REG_DL_ABORT_STATUS = 12'h854;
+  localparam logic [11:0] REG_DL_CNT_DONE = 12'h870;
+  localparam logic [11:0] REG_DL_CNT_REJECTED = 12'h874;
+  localparam logic [11:0] REG_DL_CNT_BLOCKS = 12'h878;
+  localparam logic [11:0] REG_DL_UNMAPPED = 12'hFFC;
+
+  localparam logic [31:0] DL_ID_VALUE = 32'h575A_D100;
+`endif
+
   // RUN SETTINGS
   string         test_name = "top";
   string         vector_dir;
@@ -70,6 +98,7 @@ module wz_tb #(
   bit            incremental;  // doorbell and CMPL_TAIL advanced during the run
   bit            check_balance;  // config key engine_balance
   int unsigned   sys_write_hold;  // config key, cycles
+  bit            ready_pct_given;  // +axi_ready_pct overrides the config key
 
   // TESTBENCH STATE
   logic          clk = 1'b0;
@@ -166,6 +195,27 @@ module wz_tb #(
   );
 
   wz_cmpl_checker u_checker ();
+
+`ifdef WZ_DOWNLINK
+  // DOWNLINK SETTINGS
+  bit dl_active;  // the vectors hold downlink jobs
+  addr_t dl_desc_base;
+  addr_t dl_cmpl_base;
+  int unsigned dl_ring_log2 = 3;
+  int unsigned dl_job_count;
+  longint dl_max_cycles;
+  int unsigned dl_restarts_expected;
+  int unsigned dl_reset_writes;  // reset after this many coded-bit beats
+  int unsigned dl_loop_down[$];  // downlink job whose coded bits feed uplink job dl_loop_up
+  int unsigned dl_loop_up[$];
+  int unsigned dl_loop_amplitude = 16;
+  int unsigned dl_restarts = 0;
+  bit dl_finished;
+
+  wz_dl_checker u_dl_checker ();
+
+  `include "wz_tb_dl.svh"
+`endif
 
   // IRQ MONITOR
   bit irq_seen_since_start = 0;
@@ -310,6 +360,15 @@ module wz_tb #(
     $display(
         "slot time: first beat offered at cycle %0d, last completion response at cycle %0d, %0d cycles",
         first_offer_cycle, last_cmpl_b_cycle, last_cmpl_b_cycle - first_offer_cycle);
+`ifdef WZ_DOWNLINK
+    if (dl_active)
+      $display(
+          "dl slot time: first descriptor read at cycle %0d, last completion response at cycle %0d, %0d cycles",
+          dl_first_read_cycle,
+          dl_last_cmpl_b_cycle,
+          dl_last_cmpl_b_cycle - dl_first_read_cycle
+      );
+`endif
     $display("PASS %s (cycle %0d)", test_name, cycle);
     $finish;
   endtask
@@ -364,8 +423,12 @@ module wz_tb #(
         "gap_pct": gap_pct = value.atoi();
         "engine_balance": check_balance = value.atoi() != 0;
         "sys_write_hold": sys_write_hold = value.atoi();
+        "axi_ready_pct": if (!ready_pct_given) axi_ready_pct = value.atoi();
         default: ;
       endcase
+`ifdef WZ_DOWNLINK
+      read_dl_config(key, value, line);
+`endif
     end
     $fclose(fd);
     foreach (required[i])
@@ -409,6 +472,9 @@ module wz_tb #(
     if (u_checker.load_mask({vector_dir, "/expect_mask.txt"}) < 0)
       fail("cannot load expect_mask.txt");
     read_aborts({vector_dir, "/aborts.txt"});
+`ifdef WZ_DOWNLINK
+    load_downlink();
+`endif
   endtask
 
   // RESET
@@ -426,7 +492,13 @@ module wz_tb #(
     #(QUARTER_PERIOD);
     rst_n = 1'b1;
     @(posedge clk);
+`ifdef WZ_DOWNLINK
+    if (dl_reset_writes > 0)
+      reg_expect(REG_DL_ID, 32'hFFFF_FFFF, DL_ID_VALUE, "DL_ID in the first cycle after reset");
+    else reg_expect(REG_ID, 32'hFFFF_FFFF, ID_VALUE, "ID in the first cycle after reset");
+`else
     reg_expect(REG_ID, 32'hFFFF_FFFF, ID_VALUE, "ID in the first cycle after reset");
+`endif
     if (u_apb.aborted) fail("first access after reset did not complete");
     reg_expect(REG_CTRL, 32'h0000_0003, 32'h0, "CTRL after reset");
   endtask
@@ -550,6 +622,9 @@ module wz_tb #(
     reg_expect(REG_STATUS, 32'h0000_00F6, 32'h0000_0004, "STATUS at the end");
 
     // Drain
+`ifdef WZ_DOWNLINK
+    while (dl_active && !dl_finished && !aborting) @(posedge clk);
+`endif
     idle_wait = 0;
     while (!(u_sys_mem.idle() && u_harq_mem.idle()) && idle_wait < DRAIN_CYCLES && !aborting) begin
       @(posedge clk);
@@ -597,6 +672,12 @@ module wz_tb #(
     int unsigned beats = u_stream.beats.size();
     int unsigned trigger = beats > 0 ? $urandom_range(beats, 1) : 0;
     int unsigned delay = $urandom_range(31, 0);
+`ifdef WZ_DOWNLINK
+    if (dl_reset_writes > 0) begin
+      while (!run_done && dl_coded_beats < dl_reset_writes) @(posedge clk);
+      trigger = 0;
+    end
+`endif
     while (!run_done && u_stream.accepted < trigger) @(posedge clk);
     repeat (delay) @(posedge clk);
     aborting = 1;
@@ -795,7 +876,7 @@ module wz_tb #(
     $asserton;
 
     void'($value$plusargs("test=%s", test_name));
-    void'($value$plusargs("axi_ready_pct=%d", axi_ready_pct));
+    ready_pct_given = $value$plusargs("axi_ready_pct=%d", axi_ready_pct);
     void'($value$plusargs("cmpl_fault=%d", completion_fault));
     if ($value$plusargs("engines=%d", engines_asked) && engines_asked != ENGINES) begin
       fail($sformatf("+engines=%0d given to a build with %0d engines", engines_asked, ENGINES));
@@ -816,6 +897,9 @@ module wz_tb #(
     end
 
     read_config({vector_dir, "/config.txt"});
+`ifdef WZ_DOWNLINK
+    max_cycles += dl_max_cycles;
+`endif
     load_vectors();
     if (errors > 0) finish_run(1);
     $display(
@@ -829,7 +913,14 @@ module wz_tb #(
     if (reset_mode) begin
       fork
         begin
+`ifdef WZ_DOWNLINK
+          fork
+            run_job_set();
+            run_dl_job_set();
+          join
+`else
           run_job_set();
+`endif
           run_done = 1;
         end
         inject_reset();
@@ -844,10 +935,26 @@ module wz_tb #(
       run_job_set();
       run_aborts();
       hold_system_writes();
+`ifdef WZ_DOWNLINK
+      run_dl_job_set();
+      run_dl_aborts();
+      run_dl_loopback();
+`endif
     join
     if (check_balance) check_engine_balance();
     errors += u_checker.check_completions(u_sys_mem.write_log, job_count);
+`ifdef WZ_DOWNLINK
+    check_downlink();
+    begin
+      write_log_t uplink_reads;
+      foreach (u_sys_mem.read_log[i])
+      if (!dl_active || !u_dl_checker.is_dl_read(u_sys_mem.read_log[i].addr))
+        uplink_reads.push_back(u_sys_mem.read_log[i]);
+      errors += u_checker.check_descriptor_reads(uplink_reads, desc_base, job_count);
+    end
+`else
     errors += u_checker.check_descriptor_reads(u_sys_mem.read_log, desc_base, job_count);
+`endif
     errors += u_checker.check_write_order(u_sys_mem.mem, u_sys_mem.write_log, u_harq_mem.write_log);
     expect_path = {vector_dir, "/expect.txt"};
     errors += u_checker.check_memory(

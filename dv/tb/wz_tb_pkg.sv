@@ -23,6 +23,13 @@ package wz_tb_pkg;
     addr_t limit;  // exclusive
   } range_t;
 
+  // One stream beat built by the testbench
+  typedef struct {
+    logic [TAG_W-1:0]  tuser;
+    logic              tlast;
+    logic [BEAT_W-1:0] tdata;
+  } beat_rec_t;
+
   // Register state that the expected memory implies at the end of a run
   typedef struct {
     int unsigned rejected;

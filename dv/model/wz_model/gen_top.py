@@ -721,6 +721,24 @@ def t_readout_overlap(run):
     run.notes.append("with one engine, the Zc 104 block of job 1 loads while the Zc 384 readout of job 0 drains")
 
 
+def t_overrun_slot_reuse(run):
+    desc, _, _ = run.add_job(4000, rate=0.6)
+    stream = run.streams[-1]
+    stream[-1].tlast = 0
+    run.hold = len(stream)
+    stream.extend(run.beats(desc.tag, run.rng.integers(-128, 128, 16)))
+    run.add_job(1000, override={"qm": 3}, expect_ok=False)
+    run.streams[-1] = []
+    for _ in range(6):
+        run.add_job(1000, bg2=1, rate=0.5)
+    run.add_job(2000, bg2=1, rate=0.5)
+    last, _, _ = run.add_job(1000, bg2=1, rate=0.5)
+    run.abort(last.tag, "beats", run.hold)
+    run.notes.append(
+        "the overrun beat of job 0 is held until job 9 is fetched, so job 0 has completed and job 8 holds its slot"
+    )
+
+
 TESTS = {
     "smoke": t_smoke,
     "qm_layers_rv": t_qm_layers_rv,
@@ -761,6 +779,7 @@ TESTS = {
     "abort_mid_writeback": t_abort_mid_writeback,
     "abort_rejected": t_abort_rejected,
     "readout_overlap": t_readout_overlap,
+    "overrun_slot_reuse": t_overrun_slot_reuse,
 }
 
 

@@ -3,10 +3,14 @@ import os
 
 import numpy as np
 
-from . import gen_top, seg
+from . import gen_dl, gen_top, seg
 
 SLOT_TBS = 1179864
 SLOT_G = 1257984
+
+# Downlink slot: 273 PRBs, 12 symbols, 4 layers, 256-QAM, BG1 MCS 27, RV0
+DL_SLOT_TBS = 1179864
+DL_SLOT_G = 1257984
 
 # QPSK at code rate 0.1 on the same slot geometry, so E is about three
 # times the buffer length and every block repeats.
@@ -68,12 +72,27 @@ def build_low_rate(seed):
     return run
 
 
+def build_downlink(seed, uplink=None):
+    """The downlink slot job, alone or beside an uplink run."""
+    if uplink is None:
+        uplink = gen_top.TopRun(seed)
+        uplink.latency = {"sys": (100, 100), "harq": (100, 100)}
+        uplink.gap_pct = 0
+    run = gen_dl.DlRun(seed, uplink=uplink)
+    desc = run.add_job(DL_SLOT_TBS, crc_type=seg.CRC_24A, qm=8, layers=4, rv=0, g=DL_SLOT_G)
+    _, sg, _ = gen_dl.dl.validate(desc)
+    assert sg.c == 141 and sorted(set(sg.e)) == [8896, 8928]
+    run.notes.append("downlink slot target case, RV0")
+    return run
+
+
 def main():
     parser = argparse.ArgumentParser(description="Slot-target vectors, one directory per RV")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     parser.add_argument("--rv", type=int, nargs="*", default=[0, 1, 2, 3])
     parser.add_argument("--no-low-rate", action="store_true", help="skip the low-rate QPSK case")
+    parser.add_argument("--downlink", action="store_true", help="add the downlink slot, alone and beside RV2")
     args = parser.parse_args()
     bits = preload = None
     for rv in args.rv:
@@ -82,6 +101,12 @@ def main():
         results = run.write(os.path.join(args.out, f"rv{rv}"))
         res = results[0]
         print(f"rv{rv}: status {res.status:02x} flags {res.flags:03x} blocks {len(res.reports)} failed {res.failed_blocks}")
+    if args.downlink:
+        res = build_downlink(args.seed).write(os.path.join(args.out, "dl"))[0]
+        print(f"dl: status {res.status:02x} blocks {res.blocks_written}")
+        beside, _ = build(args.seed, 2, bits, preload)
+        res = build_downlink(args.seed, beside).write(os.path.join(args.out, "dl_rv2"))[0]
+        print(f"dl_rv2: downlink status {res.status:02x} blocks {res.blocks_written}")
     if not args.no_low_rate:
         res = build_low_rate(args.seed).write(os.path.join(args.out, "low_rate"))[0]
         print(f"low_rate: status {res.status:02x} flags {res.flags:03x} blocks {len(res.reports)} failed {res.failed_blocks}")
