@@ -124,6 +124,31 @@ means the covering test does not exist yet.
      - major
      - wz_harq keeps two blocks of prefill and two of write-back in flight.
      - HARQ unit test (two blocks in flight), ``make slot``
+   * - DR-14
+     - A combine retransmission B is validated in the cycle its flush job A
+       on the same HARQ base has its completion written. B's same-base mask
+       takes the bit of A's slot while that slot is being freed, so the bit
+       outlives A. Job D then takes the slot on another base, B waits for D,
+       and D's completion waits behind B's in ring order, so the rings hang.
+     - critical
+     - The per-slot same-base mask is set at acceptance and a slot's bit is
+       cleared in every mask both when the slot completes and when it is
+       refilled, so a bit taken in the completion cycle is gone before a
+       newer job can hold the slot.
+     - Top test ``dr14_retx_same_cycle``, seeds 1 to 6 (A's completion
+       response released 358 to 375 cycles after B's last descriptor beat,
+       around B's validation)
+   * - DR-15
+     - A flush job F on the HARQ base of a running combine job A is aborted
+       right after acceptance. Its blocks become empty markers that write
+       only the header with VALID 0. If that write skips the same-base wait,
+       it lands before A's final header, and the retransmission R combines
+       with A's image instead of reporting PRIOR_ABSENT.
+     - critical
+     - Every HARQ access of a block, read or write, marker headers included,
+       waits while an older job on the same HARQ base is in flight.
+     - Top test ``dr15_flush_abort_behind_combine`` (abort written after
+       F's fetch and before A's completion)
    * - R2-1
      - RV2 combine with every prior absent. Systematic columns stay at zero,
        the all-zero hard bits pass CRC24B and CRC24A, and software gets a false

@@ -79,6 +79,12 @@ directory holds one test run of one or more jobs.
      - Percentage of stream cycles with TVALID low
    * - ``engine_balance``
      - Optional. 1 adds the engine balance check of the ``engine_balance`` test
+   * - ``meet``
+     - Optional, ``meet FIRST SECOND OFFSET`` (signed OFFSET), one line per
+       pair in ring order. The write response of job FIRST's completion and
+       the last read beat of job SECOND's descriptor are held until both are
+       due, then the response is given OFFSET cycles after that beat. A pair
+       that is never due together fails the run.
 
 ``DIR/mem_init.txt``, lines ``addr bytes``: the memory model is preloaded with
 ``bytes`` (hex, first byte leftmost) starting at ``addr``. Descriptors and HARQ

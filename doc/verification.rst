@@ -304,6 +304,22 @@ and the reset test.
      - Two single-block flush jobs on one HARQ base and HARQ_ID, the second
        DTX, HARQ write latency 100, then a combine retransmission of the
        second that must report PRIOR_ABSENT
+   * - ``dr14_retx_same_cycle``
+     - Three rounds of a flush job and its combine retransmission on one HARQ
+       base, six fillers and a flush job on another base in the freed slot 0.
+       The flush job's completion response is released 358 to 375 cycles
+       after the retransmission's last descriptor beat (config ``meet``), one
+       offset per round, so seeds 1 to 6 take each offset once. The
+       retransmission's next stream beat follows that descriptor beat by 371
+       cycles, a few cycles after its validation, so the window holds the
+       validation cycle.
+   * - ``dr15_flush_abort_behind_combine``
+     - Three-block combine job against a valid prior, HARQ latency 300 to
+       500, a flush job on the same base aborted before any completion, then
+       a combine retransmission that must report PRIOR_ABSENT on every block.
+       Odd seeds hold the stream at the flush job's first beat, even seeds at
+       the combine job's fourth beat, so that the abort comes about 100
+       cycles after the flush job's fetch.
    * - ``engine_balance``
      - Two-block job split over both engines, completion time bound
    * - ``harq_wr_err_line``, ``harq_wr_err_header``

@@ -45,6 +45,21 @@ module wz_axi_mem
   bit hold_writes = 0;  // AWREADY and WREADY low and no new write response
   int errors = 0;
 
+  // HELD BEATS
+  // The read beat at read_gate_addr and the response of the write burst holding
+  // write_gate_addr wait while their gate is armed and closed, so that the testbench can
+  // release the two in a chosen order. Each *_gate_cycle is the handshake of the held item.
+  bit read_gate_armed = 0;
+  bit read_gate_open = 0;
+  addr_t read_gate_addr;
+  bit read_gate_waiting = 0;  // the held beat is due and not presented
+  longint read_gate_cycle = -1;
+  bit write_gate_armed = 0;
+  bit write_gate_open = 0;
+  addr_t write_gate_addr;
+  bit write_gate_waiting = 0;
+  longint write_gate_cycle = -1;
+
   // COVERAGE COUNTERS
   int unsigned max_reads_open = 0;
   int unsigned max_writes_open = 0;
@@ -72,8 +87,14 @@ module wz_axi_mem
     read_log.delete();
     faults.delete();
     allowed.delete();
-    check_allowed   = 0;
-    errors_injected = 0;
+    check_allowed    = 0;
+    errors_injected  = 0;
+    read_gate_armed  = 0;
+    read_gate_open   = 0;
+    read_gate_cycle  = -1;
+    write_gate_armed = 0;
+    write_gate_open  = 0;
+    write_gate_cycle = -1;
   endfunction
 
   function automatic longint preload(string path);
@@ -193,6 +214,19 @@ module wz_axi_mem
     return 0;
   endfunction
 
+  function automatic bit read_gated();
+    return read_gate_armed && reads.size() > 0 &&
+        reads[0].addr + addr_t'(reads[0].beat * BYTES) == read_gate_addr;
+  endfunction
+
+  function automatic bit write_gated();
+    int unsigned span;
+    if (!write_gate_armed || responses.size() == 0) return 0;
+    span = (responses[0].len + 1) * BYTES;
+    return write_gate_addr >= responses[0].addr &&
+        write_gate_addr < responses[0].addr + addr_t'(span);
+  endfunction
+
   function automatic logic [DATA_W-1:0] read_beat(addr_t addr);
     logic [DATA_W-1:0] data;
     for (int i = 0; i < BYTES; i++) data[8*i+:8] = peek(addr + addr_t'(i));
@@ -231,13 +265,17 @@ module wz_axi_mem
       // Read data
       if (rsp_o.r_valid && !req_i.r_ready) r_backpressure++;
       if (rsp_o.r_valid && req_i.r_ready) begin
+        if (read_gated()) read_gate_cycle = cycle;
         reads[0].beat++;
         if (reads[0].beat > reads[0].len) void'(reads.pop_front());
       end
+      // An opened gate presents its beat at once, without the random ready draw.
+      read_gate_waiting = read_gated() && !read_gate_open && reads[0].ready_cycle <= cycle;
       if (!(rsp_o.r_valid && !req_i.r_ready)) begin
-        if (reads.size() > 0 && reads[0].ready_cycle <= cycle && $urandom_range(
+        if (reads.size() > 0 && reads[0].ready_cycle <= cycle && !read_gate_waiting &&
+            ((read_gated() && read_gate_open) || $urandom_range(
                 99
-            ) < ready_pct) begin
+            ) < ready_pct)) begin
           rsp_o.r_valid <= 1'b1;
           rsp_o.r.id    <= reads[0].id;
           rsp_o.r.resp  <= reads[0].resp;
@@ -306,11 +344,14 @@ module wz_axi_mem
         record.resp     = responses[0].resp;
         record.aw_cycle = responses[0].aw_cycle;
         record.b_cycle  = cycle;
+        if (write_gated()) write_gate_cycle = cycle;
         write_log.push_back(record);
         void'(responses.pop_front());
       end
+      write_gate_waiting = write_gated() && !write_gate_open && responses[0].ready_cycle <= cycle;
       if (!(rsp_o.b_valid && !req_i.b_ready)) begin
-        if (!hold_writes && responses.size() > 0 && responses[0].ready_cycle <= cycle) begin
+        if (!hold_writes && responses.size() > 0 && responses[0].ready_cycle <= cycle &&
+            !write_gate_waiting) begin
           rsp_o.b_valid <= 1'b1;
           rsp_o.b.id    <= responses[0].id;
           rsp_o.b.resp  <= responses[0].resp;

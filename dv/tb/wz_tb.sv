@@ -49,6 +49,13 @@ module wz_tb #(
 
   localparam logic [31:0] ID_VALUE = 32'h575A_0100;
 
+  typedef struct {
+    int unsigned first;   // job whose completion response is held
+    int unsigned second;  // job whose last descriptor beat is held
+    int          offset;  // cycles from that beat to the response
+  } meet_t;
+  typedef meet_t meet_list_t[$];
+
   // RUN SETTINGS
   string         test_name = "top";
   string         vector_dir;
@@ -70,6 +77,7 @@ module wz_tb #(
   bit            incremental;  // doorbell and CMPL_TAIL advanced during the run
   bit            check_balance;  // config key engine_balance
   int unsigned   sys_write_hold;  // config key, cycles
+  meet_list_t    meets;  // config key meet, in ring order
 
   // TESTBENCH STATE
   logic          clk = 1'b0;
@@ -364,6 +372,12 @@ module wz_tb #(
         "gap_pct": gap_pct = value.atoi();
         "engine_balance": check_balance = value.atoi() != 0;
         "sys_write_hold": sys_write_hold = value.atoi();
+        "meet": begin
+          meet_t meet;
+          if ($sscanf(line, "meet %d %d %d", meet.first, meet.second, meet.offset) == 3)
+            meets.push_back(meet);
+          else fail($sformatf("malformed config line '%s'", line));
+        end
         default: ;
       endcase
     end
@@ -692,8 +706,9 @@ module wz_tb #(
       while (trigger_progress(request.trigger, index) < request.count && !aborting) @(posedge clk);
       if (request.trigger == "beats" && index >= 0) wait_fetched(index);
       if (aborting) return;
-      $display("abort of tag 0x%04h at cycle %0d after %0d beats (%s %0d)", request.tag, cycle,
-               u_stream.accepted, request.trigger, request.count);
+      $display("abort of tag 0x%04h at cycle %0d after %0d beats (%s %0d), %0d completions written",
+               request.tag, cycle, u_stream.accepted, request.trigger, request.count,
+               u_checker.completions_written(u_sys_mem.write_log));
       reg_write(REG_ABORT, {1'b1, 15'h0, request.tag});
       reg_expect(REG_ABORT_STATUS, 32'h3, 32'(request.status), $sformatf(
                  "ABORT_STATUS after the abort of tag 0x%04h", request.tag));
@@ -779,6 +794,84 @@ module wz_tb #(
     $display("cover: %0d block results taken while system writes were held", results_while_held);
   endtask
 
+  // COMPLETION AND VALIDATION MEETING
+  // Holds the completion write response of one job and the last descriptor beat of a later
+  // one until both are due, then releases them offset cycles apart, to bring the later job's
+  // validation close to the cycle the earlier job's slot is freed. The log gives both
+  // handshakes and the first beat the later job takes at the port once its descriptor is
+  // in. Two of its beats can already sit in the input buffer, so that beat follows the
+  // validation by a few cycles.
+  localparam longint MEET_WAIT_CYCLES = 200000;
+
+  bit            meet_watch = 0;
+  logic   [15:0] meet_tag;
+  longint        meet_beat_cycle = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && meet_watch && meet_beat_cycle < 0 && llr_req.tvalid && llr_rsp.tready &&
+        llr_req.tuser == meet_tag)
+      meet_beat_cycle <= cycle;
+  end
+
+  task automatic steer_meets();
+    foreach (meets[i]) begin
+      meet_t meet = meets[i];
+      int unsigned size = 1 << ring_log2;
+      int unsigned completion_offset = CMPL_BYTES * (meet.first % size);
+      int unsigned descriptor_offset = 64 * (meet.second % size) + 48;  // last beat
+      longint waited = 0;
+      longint clock_skew;
+      longint descriptor_cycle;
+
+      u_sys_mem.write_gate_addr = cmpl_base + addr_t'(completion_offset);
+      u_sys_mem.read_gate_addr = desc_base + addr_t'(descriptor_offset);
+      u_sys_mem.write_gate_open = 0;
+      u_sys_mem.read_gate_open = 0;
+      u_sys_mem.write_gate_cycle = -1;
+      u_sys_mem.read_gate_cycle = -1;
+      u_sys_mem.write_gate_armed = 1;
+      u_sys_mem.read_gate_armed = 1;
+      meet_tag = u_checker.jobs[meet.second].tag;
+      meet_beat_cycle = -1;
+
+      // A block that needs the descriptor before it writes the completion would never
+      // have both due, so the gates open after a long wait and the run fails.
+      while (!(u_sys_mem.write_gate_waiting && u_sys_mem.read_gate_waiting) &&
+             waited < MEET_WAIT_CYCLES && !aborting) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (aborting) return;
+      meet_watch = 1;
+      if (meet.offset >= 0) begin
+        u_sys_mem.read_gate_open = 1;
+        wait_cycles(meet.offset);
+        u_sys_mem.write_gate_open = 1;
+      end else begin
+        u_sys_mem.write_gate_open = 1;
+        wait_cycles(-meet.offset);
+        u_sys_mem.read_gate_open = 1;
+      end
+      while ((u_sys_mem.read_gate_cycle < 0 || u_sys_mem.write_gate_cycle < 0 ||
+              meet_beat_cycle < 0) && !aborting)
+      @(posedge clk);
+      if (aborting) return;
+      meet_watch = 0;
+      u_sys_mem.write_gate_armed = 0;
+      u_sys_mem.read_gate_armed = 0;
+
+      clock_skew = cycle - u_sys_mem.cycle;
+      descriptor_cycle = u_sys_mem.read_gate_cycle + clock_skew;
+      if (waited >= MEET_WAIT_CYCLES) begin
+        fail($sformatf("meet %0d/%0d never had both handshakes due", meet.first, meet.second));
+      end else begin
+        $display("cover: meet %0d/%0d response at %0d (asked %0d), next beat at %0d", meet.first,
+                 meet.second, u_sys_mem.write_gate_cycle - u_sys_mem.read_gate_cycle, meet.offset,
+                 meet_beat_cycle - descriptor_cycle);
+      end
+    end
+  endtask
+
   // MAIN SEQUENCE
   initial begin
     string expect_path;
@@ -844,6 +937,7 @@ module wz_tb #(
       run_job_set();
       run_aborts();
       hold_system_writes();
+      steer_meets();
     join
     if (check_balance) check_engine_balance();
     errors += u_checker.check_completions(u_sys_mem.write_log, job_count);

@@ -244,6 +244,31 @@ def test_top_combine_dtx_keeps_image():
     assert not results[1].reports[1]["flags"] & top.BF_PRIOR_ABSENT
 
 
+def test_top_same_base_meets():
+    offsets = set()
+    for seed in range(1, 7):
+        run = gen_top.build("dr14_retx_same_cycle", seed)
+        _, results, _, _ = run.evaluate()
+        for first, second, offset in run.meets:
+            offsets.add(offset)
+            older, newer, refill = (run.descriptors[i] for i in (first, second, first + 8))
+            assert older.harq_base == newer.harq_base and not older.combine and newer.combine
+            assert refill.harq_base != older.harq_base
+            assert not any(b["flags"] & top.BF_PRIOR_ABSENT for b in results[second].reports)
+    assert offsets == set(range(gen_top.MEET_FIRST, gen_top.MEET_FIRST + gen_top.MEET_SPAN))
+
+    run = gen_top.build("dr15_flush_abort_behind_combine", 1)
+    mem, results, _, _ = run.evaluate()
+    combine, flush, retx = results[:3]
+    assert not any(b["flags"] & top.BF_PRIOR_ABSENT for b in combine.reports)
+    assert flush.status == seg.ST_ABORTED
+    assert all(b["flags"] == top.BF_ABORTED | top.BF_NOT_DECODED for b in flush.reports)
+    assert all(b["flags"] & top.BF_PRIOR_ABSENT for b in retx.reports)
+    for r in range(len(retx.reports)):
+        head = harq.unpack_header(mem.read(harq.image_base(run.descriptors[2].harq_base, r), 32))
+        assert head["valid"] and head["harq_id"] == run.descriptors[0].harq_id
+
+
 def test_top_abort_rejected_and_mid_writeback():
     run = gen_top.build("abort_rejected", 1)
     _, results, dropped, _ = run.evaluate()

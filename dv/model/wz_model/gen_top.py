@@ -14,10 +14,17 @@ RPT_BASE = 0x3000_0000
 RPT_STRIDE = 0x1000
 HARQ_BASE = 0x4000_0000
 HARQ_PROCESS_STRIDE = 0x60_0000
+# The retransmission of dr14_retx_same_cycle takes its next stream beat 371 cycles after
+# its last descriptor beat, a few cycles after its validation. The completion response of
+# the older job is swept over the cycles before that, one offset per round, so seeds 1 to 6
+# take every offset once.
+MEET_FIRST = 358
+MEET_SPAN = 18
 
 
 class TopRun:
     def __init__(self, seed, ring_log2=4):
+        self.seed = seed
         self.rng = np.random.default_rng(seed)
         self.cfg = top.Config(ring_log2=ring_log2)
         self.descriptors = []
@@ -32,6 +39,7 @@ class TopRun:
         self.engine_balance = False
         self.sys_write_hold = 0  # cycles the system write channel is held from its first address
         self.labels = None  # (kind, variant) per job in jobs.txt
+        self.meets = []  # (first, second, offset): completion response of first against descriptor of second
 
     # JOBS
 
@@ -217,7 +225,8 @@ class TopRun:
     def bound_applies(self):
         """The run keeps to the conditions of the completion-time bound."""
         slowest = max(self.latency["sys"][1], self.latency["harq"][1])
-        return slowest <= top.BOUND_LATENCY and not self.aborts and not self.sys_write_hold
+        held = self.aborts or self.sys_write_hold or self.meets
+        return slowest <= top.BOUND_LATENCY and not held
 
     def bound_lines(self, results):
         """jobs.txt: closing beat and decode allowance of every job."""
@@ -263,6 +272,8 @@ class TopRun:
             emit("config.txt", "engine_balance 1")
         if self.sys_write_hold:
             emit("config.txt", f"sys_write_hold {self.sys_write_hold}")
+        for first, second, offset in self.meets:
+            emit("config.txt", f"meet {first} {second} {offset}")
 
         files["mem_init.txt"] = []
         for index, desc in enumerate(self.descriptors):
@@ -721,6 +732,51 @@ def t_readout_overlap(run):
     run.notes.append("with one engine, the Zc 104 block of job 1 loads while the Zc 384 readout of job 0 drains")
 
 
+def t_dr14_retx_same_cycle(run, rounds=3):
+    run.cfg.ring_log2 = 5
+    run.latency = {"sys": (20, 40), "harq": (60, 120)}
+    flush = dict(tbs=3000, bg2=1, rate=0.8, et=seg.ET_SYNDROME, ebn0=1.5)
+    first, bits, _ = run.add_job(**flush)
+    for number in range(rounds):
+        run.reprocess(first, bits, rv=2, combine=1, ebn0=3.0)
+        offset = MEET_FIRST + (rounds * (run.seed - 1) + number) % MEET_SPAN
+        run.meets.append((len(run.descriptors) - 2, len(run.descriptors) - 1, offset))
+        for filler in range(6):
+            if filler % 2:
+                run.add_job(1000 + 8 * filler, override={"qm": 3}, expect_ok=False)
+            else:
+                run.add_job(400 + 8 * filler, bg2=1, rate=0.5, et=seg.ET_SYNDROME)
+        first, bits, _ = run.add_job(**flush)
+    run.notes.append(
+        "jobs 8k and 8k+1 share a HARQ base, job 8k+8 takes their slot 0 on another base, and the "
+        "completion response of job 8k is released against the last descriptor beat of job 8k+1"
+    )
+
+
+def t_dr15_flush_abort_behind_combine(run):
+    run.latency = {"sys": (10, 40), "harq": (300, 500)}
+    bits = run.rng.integers(0, 2, 20496).astype(np.uint8)
+    combine, _, _ = run.add_job(20496, rate=0.8, rv=2, combine=1, tb_bits=bits, process=0)
+    run.preload_prior(combine, bits)
+    flush, _ = run.reprocess(combine, bits, rv=0, combine=0)
+    # Odd seeds write the abort once the combine job has all its beats, even seeds with the
+    # stream held after 4 beats, which brings it about 100 cycles after the flush job's fetch.
+    if run.seed % 2:
+        run.abort_at_beat(1, 0)
+    else:
+        run.hold = 4
+        run.abort(flush.tag, "beats", run.hold)
+    run.reprocess(combine, bits, rv=3, combine=1)
+    run.add_job(2000, bg2=1, rate=0.5, process=1)
+    results = run.evaluate()[1]
+    assert all(b["flags"] & top.BF_PRIOR_ABSENT == 0 for b in results[0].reports)
+    assert all(b["flags"] & top.BF_PRIOR_ABSENT for b in results[2].reports)
+    run.notes.append(
+        f"flush job 1 is aborted with the stream held at beat {run.hold} and writes its headers invalid "
+        "after combine job 0, so job 2 reports PRIOR_ABSENT"
+    )
+
+
 TESTS = {
     "smoke": t_smoke,
     "qm_layers_rv": t_qm_layers_rv,
@@ -761,6 +817,8 @@ TESTS = {
     "abort_mid_writeback": t_abort_mid_writeback,
     "abort_rejected": t_abort_rejected,
     "readout_overlap": t_readout_overlap,
+    "dr14_retx_same_cycle": t_dr14_retx_same_cycle,
+    "dr15_flush_abort_behind_combine": t_dr15_flush_abort_behind_combine,
 }
 
 
