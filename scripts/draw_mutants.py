@@ -43,10 +43,26 @@ UNIT_TEST = {
     "engine": "unit:engine",
     "dispatch": "unit:rr",
     "out": "unit:out",
+    "dl": "unit:dlq",
+}
+
+# Files whose own bench is not the one of their folder
+FILE_TEST = {
+    "rtl/seg/wz_seg_arb.sv": "unit:sys_arb",
+    "rtl/dl/wz_sys_arb.sv": "unit:sys_arb",
+    "rtl/dl/wz_enc.sv": "unit:enc",
+    "rtl/dl/wz_enc_par.sv": "unit:enc",
+    "rtl/dl/wz_enc_rot.sv": "unit:enc",
+    "rtl/dl/wz_enc_src.sv": "unit:enc",
+    "rtl/dl/wz_enc_src_col.sv": "unit:enc",
+    "rtl/dl/wz_enc_src_rd.sv": "unit:enc",
+    "rtl/dl/wz_rm.sv": "unit:rm",
+    "rtl/dl/wz_rm_row.sv": "unit:rm",
+    "rtl/dl/wz_rm_wr.sv": "unit:rm",
 }
 
 
-def candidates():
+def candidates(tests):
     rows = []
     for unit in UNIT_TEST:
         for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
@@ -54,6 +70,9 @@ def candidates():
             if text and "generated" in text[0].lower():
                 continue
             rel = str(path.relative_to(ROOT))
+            test = FILE_TEST.get(rel, UNIT_TEST[unit])
+            if tests and test not in tests:
+                continue
             in_checks = False
             for number, line in enumerate(text, start=1):
                 if "ifndef SYNTHESIS" in line:
@@ -73,7 +92,7 @@ def candidates():
                         if locate(text, ["", *row]) != (number - 1, ""):
                             break
                         kind = "control" if CONTROL.search(code) else "data"
-                        rows.append((rel, number, kind, old, new, UNIT_TEST[unit], above, below))
+                        rows.append((rel, number, kind, old, new, test, above, below))
                         break
     return rows
 
@@ -105,12 +124,14 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, required=True, help="new for every draw, given in the commit message")
     parser.add_argument("--count", type=int, default=6, help="rows to add, half of them control")
+    parser.add_argument("--tests", default="", help="draw only lines whose test is listed, e.g. unit:enc,unit:rm")
     args = parser.parse_args()
 
     if not TABLE.exists():
         TABLE.write_text(HEADER)
     taken, next_id = drawn_lines()
-    rows = [r for r in candidates() if (r[0], r[1]) not in taken]
+    tests = set(filter(None, args.tests.split(",")))
+    rows = [r for r in candidates(tests) if (r[0], r[1]) not in taken]
     control = [r for r in rows if r[2] == "control"]
     data = [r for r in rows if r[2] == "data"]
     half = args.count // 2
