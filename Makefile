@@ -54,6 +54,7 @@ coverage:
 
 mutants:
 	$(PYTHON) scripts/run_mutants.py --jobs $(JOBS)
+	$(PYTHON) dv/mutants/eqy/run.py M42
 
 synth:
 	BUILD=$(BUILD) syn/synth.sh

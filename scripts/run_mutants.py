@@ -10,6 +10,7 @@ import subprocess
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 WAIVERS = ROOT / "dv/mutants/waivers.tsv"
+EQUIVALENT = ROOT / "dv/mutants/equivalent.tsv"
 WORK = ROOT / "build/mutants"
 RESULT = re.compile(r"^(\d+) passed, (\d+) failed", re.M)
 COLUMNS = 11  # id, file, line, class, old, new, test, two lines above, two below
@@ -123,6 +124,12 @@ def read_table():
     return rows
 
 
+def listed_ids(path):
+    if not path.exists():
+        return set()
+    return {r.split("\t")[0] for r in path.read_text().splitlines()[1:] if r.strip()}
+
+
 def show_locations(rows):
     for row in rows:
         path = ROOT / row[1]
@@ -148,24 +155,32 @@ def main():
     if args.locate:
         show_locations(rows)
         return 0
-    waived = set()
-    if WAIVERS.exists():
-        waived = {r.split("\t")[0] for r in WAIVERS.read_text().splitlines()[1:] if r.strip()}
+    waived = listed_ids(WAIVERS)
+    equivalent = listed_ids(EQUIVALENT)
+    both = sorted(waived & equivalent)
+    if both:
+        raise SystemExit(f"{', '.join(both)} listed as both waived and equivalent")
     WORK.mkdir(parents=True, exist_ok=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for ident, outcome, detail in pool.map(lambda r: run_one(r, args.timeout), rows):
             if outcome == "survived" and ident in waived:
                 outcome = "waived"
+            elif outcome == "survived" and ident in equivalent:
+                outcome = "equivalent"
+            elif outcome == "killed" and ident in equivalent:
+                outcome = "killed but listed equivalent"
             print(f"{ident} {outcome} {detail}".rstrip(), flush=True)
             results.append(outcome)
 
     # SUMMARY
     # A row whose line is gone or ambiguous was not run, so it counts against the
-    # table until it is removed, like a build error or a time-out.
+    # table until it is removed, like a build error or a time-out. A killed row
+    # listed as equivalent fails too, because a test that tells the mutant apart
+    # contradicts its proof.
     counts = {outcome: results.count(outcome) for outcome in dict.fromkeys(results)}
     print(", ".join(f"{count} {outcome}" for outcome, count in counts.items()))
-    killed = results.count("killed") + results.count("waived")
+    killed = results.count("killed") + results.count("waived") + results.count("equivalent")
     other = len(results) - killed
     print(f"{killed} passed, {other} failed")
     return 0 if other == 0 else 1
