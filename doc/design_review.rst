@@ -8,7 +8,8 @@ repetition, CRC early termination and HARQ prefill was reviewed the same way
 from its unit notes, which added R3-1 to R3-7. Rows S-1 to S-5 are faults
 that synthesis and layout found later, and C-1 to C-3 come from a reading of
 the engine, HARQ and CRC code after those changes and from the fault
-campaign. Each row gives the failing case, its severity, the
+campaign. Rows DR-14 to DR-18 come from the review of the per-unit job
+context ports and the downlink encode path. Each row gives the failing case, its severity, the
 fix now in the design, and the test or run that covers it. "Not yet written"
 means the covering test does not exist yet.
 
@@ -131,13 +132,15 @@ means the covering test does not exist yet.
        outlives A. Job D then takes the slot on another base, B waits for D,
        and D's completion waits behind B's in ring order, so the rings hang.
      - critical
-     - The per-slot same-base mask is set at acceptance and a slot's bit is
-       cleared in every mask both when the slot completes and when it is
-       refilled, so a bit taken in the completion cycle is gone before a
-       newer job can hold the slot.
+     - The wait reaches wz_harq as a live per-slot vector, the mask ANDed
+       with busy. A mask is set at acceptance only from slots that are busy,
+       validated and not completing in that cycle, and column j of every
+       mask is cleared when slot j completes and again when it is refilled.
      - Top test ``dr14_retx_same_cycle``, seeds 1 to 6 (A's completion
        response released 358 to 375 cycles after B's last descriptor beat,
-       around B's validation)
+       around B's validation). Job queue unit test (acceptance in the
+       completion cycle), mask assertions and the ``hmask`` proof (a set bit
+       names a busy, older job)
    * - DR-15
      - A flush job F on the HARQ base of a running combine job A is aborted
        right after acceptance. Its blocks become empty markers that write
@@ -149,6 +152,29 @@ means the covering test does not exist yet.
        waits while an older job on the same HARQ base is in flight.
      - Top test ``dr15_flush_abort_behind_combine`` (abort written after
        F's fetch and before A's completion)
+   * - DR-16
+     - The 1,000-bit port figure cannot hold for wz_jobq, which serves every
+       consumer, nor for a segmentation response with 16 row start points.
+     - minor
+     - The figure applies to each consumer. wz_jobq carries the sum of the
+       context ports.
+     - Port bits per unit listed by ``make synth``
+   * - DR-17
+     - A payload beat holds the last bytes of block 0 and the first of block
+       1 and returns SLVERR. Stopping at the next block boundary would encode
+       block 0 from undefined data, write it and count it as written.
+     - major
+     - A block is encoded and written only if every beat that carries any of
+       its bits returned OKAY, so the job stops before block 0.
+     - Top test ``dl_payload_straddle``, encoder unit case ``bg1_c3_slverr``
+   * - DR-18
+     - The downlink plan left the sharing of m_axi_sys, the place of the
+       downlink tests and the meaning of sharing the base-graph tables open.
+     - minor
+     - wz_sys_arb shares the port by ID, downlink correctness runs in ``make
+       test``, and the encoder reads the decoder's generated table package
+       through its own instance.
+     - The downlink tests above, ``sys_arb`` proof
    * - R2-1
      - RV2 combine with every prior absent. Systematic columns stay at zero,
        the all-zero hard bits pass CRC24B and CRC24A, and software gets a false

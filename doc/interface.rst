@@ -74,11 +74,14 @@ AXI usage
 Both masters issue INCR bursts of full-width beats (AxSIZE equal to the bus
 width), AxLOCK, AxCACHE, AxPROT and AxQOS zero. No burst crosses a 4 KB
 boundary. Write data is never issued ahead of its address by more than the
-burst in flight. The system master uses ID 0 for descriptor reads and ID 1 for
-all writes. The HARQ master uses ID 0 for reads and ID 1 for writes, and
-every read of one ID returns in order. The block keeps RREADY and BREADY high
-whenever it has a transaction of that channel outstanding, except the system
-port's RREADY while a descriptor is being stored, which is at most one cycle.
+burst in flight. The system master gives each of its five requesters its own ID
+(see Downlink system port): ID 0 for uplink descriptor reads and ID 1 for
+uplink writes, IDs 2 to 4 for the downlink. The HARQ master uses ID 0 for reads
+and ID 1 for writes. Reads of one ID return in order, and so do write
+responses of one ID. The HARQ master keeps RREADY and BREADY high whenever it
+has a transaction of that channel outstanding. On the system master, RREADY
+and BREADY come from two-entry response slices and are low only while a slice
+holds a beat that its requester has not yet taken.
 
 Write strobes are all ones except on the last beat of a hard-bit write, where
 only the bytes of the transport block are enabled.
@@ -1362,11 +1365,13 @@ Downlink errors
    * - Completion write error
      - The downlink rings halt (see Downlink rings).
    * - DL_ABORT naming a job in the table whose completion has not started
-     - The job ends at the next block boundary of its encoding: blocks already
-       handed to rate matching are written, no later block is encoded, and the
-       completion carries ABORTED (unless a rejection, DESC_ERR or PAYLOAD_ERR
-       takes precedence) with ABORT_SEEN set and BLOCKS_WRITTEN as written.
-       A job aborted before its first block is encoded writes no coded bits.
+     - The job ends at a block boundary. The abort is taken when the payload
+       reader starts a block, so the blocks already handed to rate matching
+       and at most the one block being read are written, and no later block.
+       With n blocks handed to rate matching when DL_ABORT is written, n or
+       n + 1 blocks (at most C) are written. The completion carries ABORTED
+       (unless a rejection, DESC_ERR or PAYLOAD_ERR takes precedence) with
+       ABORT_SEEN set and BLOCKS_WRITTEN as written.
    * - DL_ABORT naming a tag not in the downlink table, or a job whose
        completion is being written
      - Ignored. DL_ABORT_STATUS bit 1 set, bit 0 cleared.

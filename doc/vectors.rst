@@ -141,8 +141,7 @@ Downlink vectors
 
 Written by ``python3 -m wz_model.gen_dl --test NAME --seed S --out DIR``. The
 directory holds the top-level files above for the uplink jobs of the run (there
-may be none), and the downlink lines are added to them. The testbench reads the
-downlink lines only when it is built with ``WZ_DOWNLINK``.
+may be none), and the downlink lines are added to them.
 
 ``DIR/config.txt`` gets these keys:
 
@@ -204,13 +203,11 @@ DL_ABORT is written, DL_ABORT_STATUS must read 1, and the reads resume.
 Downlink tests
 ~~~~~~~~~~~~~~
 
-Run with ``WZ_DOWNLINK=1 dv/tb/run_top.sh NAME SEED``, which builds the
-testbench with the define into ``build/top/obj_dl``. Without the define the
-script fails these tests at once. ``dv/tests/cases/dl_suite.txt`` lists the
-downlink runs for ``WZ_DOWNLINK=1 dv/tb/run_suite.sh``, which also runs every
-uplink test on the same build. ``WZ_DOWNLINK=1 dv/tb/run_slot.sh`` adds the
-downlink slot alone (``dl``) and beside the uplink RV2 case (``dl_rv2``), each
-timed from the first downlink descriptor read against the same 172,800 cycles.
+Run with ``dv/tb/run_top.sh NAME SEED``. The downlink runs are listed in
+``dv/tests/cases/top_suite.txt`` with the uplink ones, and ``dv/tb/run_slot.sh``
+runs the downlink slot alone (``dl``) and beside the uplink RV2 case
+(``dl_rv2``), each timed from the first downlink descriptor read against the
+same 172,800 cycles.
 
 ``dv/unit/dl_bfm/run.sh`` checks the testbench's own parts on model vectors:
 the single-beat fault, the read hold and the ID ranges of the memory model, the

@@ -8,4 +8,5 @@
 -f rtl/harq/harq.f
 -f rtl/engine/engine.f
 -f rtl/out/out.f
+-f rtl/dl/dl.f
 rtl/top/wz_top.sv

@@ -2,7 +2,7 @@
 # Runs every unit testbench and sums their results.
 set -u
 cd "$(dirname "$0")/.."
-units=(seg jobq crc ingress rr harq engine out)
+units=(seg jobq crc ingress rr harq engine out dlq enc rm sys_arb dl_bfm)
 passed=0
 failed=0
 # WZ_COVERAGE=1 runs instrumented builds where dv/cov/run.sh --reuse finds them.

@@ -127,8 +127,10 @@ the end of a job the partial beat is written with zeros above the last bit and
 strobes up to byte ceil(bits / 8) - 1 of the beat. A job with no bits writes
 nothing.
 
-Beats wait in a 32-beat FIFO. A burst is up to 16 beats, ends at a 4 KB
-boundary, and gets its address only when all of its beats are buffered. W is
+Beats wait in a 32-beat FIFO. A burst is 16 beats, shorter only where it ends
+at a 4 KB boundary or at the end of the job, and gets its address only when all
+of its beats are buffered. The testbench fails a job that has a burst after a
+short one. W is
 offered together with AW, and AW can run two bursts ahead of W. A new job
 starts packing only after every burst of the previous one has its address, so
 the buffered beats always belong to one job.

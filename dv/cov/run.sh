@@ -8,7 +8,7 @@ cd "$root"
 out=build/cov
 reuse=0
 [[ "${1:-}" == --reuse ]] && reuse=1
-units=(seg jobq crc ingress rr harq engine out)
+units=(seg jobq crc ingress rr harq engine out dlq enc rm sys_arb)
 passed=0
 failed=0
 

@@ -7,14 +7,9 @@ bound=172800
 jobs=${SLOT_JOBS:-1}
 out=build/slot
 binary=build/top/obj/Vwz_tb
-cases=(rv0 rv1 rv2 rv3 low_rate)
-slot_args=()
-# WZ_DOWNLINK=1 adds the downlink slot, alone (dl) and beside the uplink RV2 case (dl_rv2).
-if [[ -n "${WZ_DOWNLINK:-}" ]]; then
-  binary=build/top/obj_dl/Vwz_tb
-  cases+=(dl dl_rv2)
-  slot_args=(--downlink)
-fi
+# The downlink slot runs alone (dl) and beside the uplink RV2 case (dl_rv2).
+cases=(rv0 rv1 rv2 rv3 low_rate dl dl_rv2)
+slot_args=(--downlink)
 mkdir -p "$out"
 dv/tb/run_top.sh --build || exit 1
 (cd dv/model && python3 -m wz_model.slot --seed 1 --out "$root/$out" "${slot_args[@]}") > "$out/gen.log" 2>&1 || {

@@ -23,12 +23,8 @@ obj=$base/obj
 if [[ "$engines" != 2 ]]; then
   obj=$base/obj_engines$engines
 fi
-# WZ_DOWNLINK=1 builds the testbench with its downlink side into a separate folder.
-downlink_flags=()
-if [[ -n "${WZ_DOWNLINK:-}" ]]; then
-  obj=${obj}_dl
-  downlink_flags=(+define+WZ_DOWNLINK -Idv/tb)
-fi
+# The downlink side of the testbench is an include file.
+include_flags=(-Idv/tb)
 binary=$obj/Vwz_tb
 sim_timeout=${TOP_TIMEOUT:-3600}
 
@@ -38,14 +34,12 @@ sources=(
   dv/bfm/wz_llr_source.sv
   dv/bfm/wz_axi_mem.sv
   dv/bfm/wz_cmpl_checker.sv
+  dv/bfm/wz_dl_checker.sv
   dv/tb/wz_sva_top.sv
   dv/tb/wz_tb.sv
 )
 if [[ -n "${WZ_COVERAGE:-}" ]]; then
   sources+=(dv/cov/wz_cov_top.sv)
-fi
-if [[ -n "${WZ_DOWNLINK:-}" ]]; then
-  sources=("${sources[@]:0:5}" dv/bfm/wz_dl_checker.sv "${sources[@]:5}")
 fi
 
 # BUILD
@@ -61,7 +55,7 @@ build() {
   echo "building $binary"
   verilator --binary --timing --assert \
     --x-assign unique --x-initial unique \
-    -Wno-SYMRSVDWORD -GENGINES="$engines" "${coverage_flags[@]}" "${downlink_flags[@]}" \
+    -Wno-SYMRSVDWORD -GENGINES="$engines" "${coverage_flags[@]}" "${include_flags[@]}" \
     -j "${JOBS:-$(nproc)}" -Mdir "$obj" -o Vwz_tb \
     -f rtl/wz.f "${sources[@]}" --top-module wz_tb > "$obj.log" 2>&1
   local status=$?
@@ -91,10 +85,6 @@ generator_test=$test
 generator=gen_top
 if [[ "$test" == dl_* ]]; then
   generator=gen_dl
-  if [[ -z "${WZ_DOWNLINK:-}" ]]; then
-    echo "FAIL $test seed $seed: downlink tests need WZ_DOWNLINK=1"
-    exit 1
-  fi
   [[ "$test" == dl_reset ]] && extra+=(+reset_mid_traffic)
 fi
 if [[ "$test" == reset_mid_traffic ]]; then

@@ -56,7 +56,8 @@ module wz_sva_top
   ))
   else $error("sva: sys W dropped or changed before WREADY");
   assert property (@(posedge clk) disable iff (!rst_n)
-                   m_axi_sys_req_o.ar_valid |-> m_axi_sys_req_o.ar.id == 0 &&
+                   m_axi_sys_req_o.ar_valid |-> m_axi_sys_req_o.ar.id inside {
+                     SYS_ID_JOBQ, SYS_ID_DLQ, SYS_ID_ENC_SRC} &&
                    m_axi_sys_req_o.ar.burst == BURST_INCR &&
                    m_axi_sys_req_o.ar.size == SYS_SIZE &&
                    inside_4k(
@@ -64,7 +65,8 @@ module wz_sva_top
   ))
   else $error("sva: sys AR with a wrong ID, burst, size or 4 KB crossing");
   assert property (@(posedge clk) disable iff (!rst_n)
-                   m_axi_sys_req_o.aw_valid |-> m_axi_sys_req_o.aw.id == 1 &&
+                   m_axi_sys_req_o.aw_valid |-> m_axi_sys_req_o.aw.id inside {
+                     SYS_ID_OUT, SYS_ID_DLQ, SYS_ID_RM} &&
                    m_axi_sys_req_o.aw.burst == BURST_INCR &&
                    m_axi_sys_req_o.aw.size == SYS_SIZE &&
                    inside_4k(

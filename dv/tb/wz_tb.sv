@@ -49,7 +49,6 @@ module wz_tb #(
 
   localparam logic [31:0] ID_VALUE = 32'h575A_0100;
 
-`ifdef WZ_DOWNLINK
   // DOWNLINK REGISTER OFFSETS
   localparam logic [11:0] REG_DL_ID = 12'h800;
   localparam logic [11:0] REG_DL_CTRL = 12'h804;
@@ -75,7 +74,6 @@ module wz_tb #(
   localparam logic [11:0] REG_DL_UNMAPPED = 12'hFFC;
 
   localparam logic [31:0] DL_ID_VALUE = 32'h575A_D100;
-`endif
 
   typedef struct {
     int unsigned first;   // job whose completion response is held
@@ -204,7 +202,6 @@ module wz_tb #(
 
   wz_cmpl_checker u_checker ();
 
-`ifdef WZ_DOWNLINK
   // DOWNLINK SETTINGS
   bit dl_active;  // the vectors hold downlink jobs
   addr_t dl_desc_base;
@@ -223,7 +220,6 @@ module wz_tb #(
   wz_dl_checker u_dl_checker ();
 
   `include "wz_tb_dl.svh"
-`endif
 
   // IRQ MONITOR
   bit irq_seen_since_start = 0;
@@ -368,7 +364,6 @@ module wz_tb #(
     $display(
         "slot time: first beat offered at cycle %0d, last completion response at cycle %0d, %0d cycles",
         first_offer_cycle, last_cmpl_b_cycle, last_cmpl_b_cycle - first_offer_cycle);
-`ifdef WZ_DOWNLINK
     if (dl_active)
       $display(
           "dl slot time: first descriptor read at cycle %0d, last completion response at cycle %0d, %0d cycles",
@@ -376,7 +371,6 @@ module wz_tb #(
           dl_last_cmpl_b_cycle,
           dl_last_cmpl_b_cycle - dl_first_read_cycle
       );
-`endif
     $display("PASS %s (cycle %0d)", test_name, cycle);
     $finish;
   endtask
@@ -440,9 +434,7 @@ module wz_tb #(
         end
         default: ;
       endcase
-`ifdef WZ_DOWNLINK
       read_dl_config(key, value, line);
-`endif
     end
     $fclose(fd);
     foreach (required[i])
@@ -486,9 +478,7 @@ module wz_tb #(
     if (u_checker.load_mask({vector_dir, "/expect_mask.txt"}) < 0)
       fail("cannot load expect_mask.txt");
     read_aborts({vector_dir, "/aborts.txt"});
-`ifdef WZ_DOWNLINK
     load_downlink();
-`endif
   endtask
 
   // RESET
@@ -506,13 +496,9 @@ module wz_tb #(
     #(QUARTER_PERIOD);
     rst_n = 1'b1;
     @(posedge clk);
-`ifdef WZ_DOWNLINK
     if (dl_reset_writes > 0)
       reg_expect(REG_DL_ID, 32'hFFFF_FFFF, DL_ID_VALUE, "DL_ID in the first cycle after reset");
     else reg_expect(REG_ID, 32'hFFFF_FFFF, ID_VALUE, "ID in the first cycle after reset");
-`else
-    reg_expect(REG_ID, 32'hFFFF_FFFF, ID_VALUE, "ID in the first cycle after reset");
-`endif
     if (u_apb.aborted) fail("first access after reset did not complete");
     reg_expect(REG_CTRL, 32'h0000_0003, 32'h0, "CTRL after reset");
   endtask
@@ -636,9 +622,7 @@ module wz_tb #(
     reg_expect(REG_STATUS, 32'h0000_00F6, 32'h0000_0004, "STATUS at the end");
 
     // Drain
-`ifdef WZ_DOWNLINK
     while (dl_active && !dl_finished && !aborting) @(posedge clk);
-`endif
     idle_wait = 0;
     while (!(u_sys_mem.idle() && u_harq_mem.idle()) && idle_wait < DRAIN_CYCLES && !aborting) begin
       @(posedge clk);
@@ -686,12 +670,10 @@ module wz_tb #(
     int unsigned beats = u_stream.beats.size();
     int unsigned trigger = beats > 0 ? $urandom_range(beats, 1) : 0;
     int unsigned delay = $urandom_range(31, 0);
-`ifdef WZ_DOWNLINK
     if (dl_reset_writes > 0) begin
       while (!run_done && dl_coded_beats < dl_reset_writes) @(posedge clk);
       trigger = 0;
     end
-`endif
     while (!run_done && u_stream.accepted < trigger) @(posedge clk);
     repeat (delay) @(posedge clk);
     aborting = 1;
@@ -990,9 +972,7 @@ module wz_tb #(
     end
 
     read_config({vector_dir, "/config.txt"});
-`ifdef WZ_DOWNLINK
     max_cycles += dl_max_cycles;
-`endif
     load_vectors();
     if (errors > 0) finish_run(1);
     $display(
@@ -1006,14 +986,10 @@ module wz_tb #(
     if (reset_mode) begin
       fork
         begin
-`ifdef WZ_DOWNLINK
           fork
             run_job_set();
             run_dl_job_set();
           join
-`else
-          run_job_set();
-`endif
           run_done = 1;
         end
         inject_reset();
@@ -1029,15 +1005,12 @@ module wz_tb #(
       run_aborts();
       hold_system_writes();
       steer_meets();
-`ifdef WZ_DOWNLINK
       run_dl_job_set();
       run_dl_aborts();
       run_dl_loopback();
-`endif
     join
     if (check_balance) check_engine_balance();
     errors += u_checker.check_completions(u_sys_mem.write_log, job_count);
-`ifdef WZ_DOWNLINK
     check_downlink();
     begin
       write_log_t uplink_reads;
@@ -1046,9 +1019,6 @@ module wz_tb #(
         uplink_reads.push_back(u_sys_mem.read_log[i]);
       errors += u_checker.check_descriptor_reads(uplink_reads, desc_base, job_count);
     end
-`else
-    errors += u_checker.check_descriptor_reads(u_sys_mem.read_log, desc_base, job_count);
-`endif
     errors += u_checker.check_write_order(u_sys_mem.mem, u_sys_mem.write_log, u_harq_mem.write_log);
     expect_path = {vector_dir, "/expect.txt"};
     errors += u_checker.check_memory(

@@ -209,6 +209,18 @@ module wz_sys_arb
   logic r_in_ready;
   logic b_in_ready;
 
+  // The response slices have room in reset, so their READY is held low until
+  // the cycle after release.
+  logic up_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      up_q <= 1'b0;
+    end else begin
+      up_q <= 1'b1;
+    end
+  end
+
   wz_fifo #(
       .data_t(r_t),
       .DEPTH (SLICE_DEPTH)
@@ -216,7 +228,7 @@ module wz_sys_arb
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_data_i  (m_rsp_i.r),
-      .in_valid_i (m_rsp_i.r_valid),
+      .in_valid_i (m_rsp_i.r_valid && up_q),
       .in_ready_o (r_in_ready),
       .out_data_o (r_out),
       .out_valid_o(r_out_valid),
@@ -231,7 +243,7 @@ module wz_sys_arb
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_data_i  (m_rsp_i.b),
-      .in_valid_i (m_rsp_i.b_valid),
+      .in_valid_i (m_rsp_i.b_valid && up_q),
       .in_ready_o (b_in_ready),
       .out_data_o (b_out),
       .out_valid_o(b_out_valid),
@@ -271,8 +283,8 @@ module wz_sys_arb
     m_req_o.aw_valid = aw_out_valid;
     m_req_o.w        = w_out.w;
     m_req_o.w_valid  = w_out_valid;
-    m_req_o.r_ready  = r_in_ready;
-    m_req_o.b_ready  = b_in_ready;
+    m_req_o.r_ready  = r_in_ready && up_q;
+    m_req_o.b_ready  = b_in_ready && up_q;
   end
 
 `ifndef SYNTHESIS

@@ -1,4 +1,4 @@
-// Top level of the PUSCH decode subsystem.
+// Top level of the PUSCH decode and PDSCH encode subsystem.
 module wz_top
   import wz_pkg::*;
 #(
@@ -37,6 +37,52 @@ module wz_top
       .rst_no(rst_sync_n)
   );
 
+  // APB PAGES
+  apb_req_t up_apb_req;
+  apb_rsp_t up_apb_rsp;
+  apb_req_t dl_apb_req;
+  apb_rsp_t dl_apb_rsp;
+
+  wz_apb_page #(
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_apb_page (
+      .clk_i    (clk),
+      .rst_ni   (rst_sync_n),
+      .apb_req_i(s_apb_req_i),
+      .apb_rsp_o(s_apb_rsp_o),
+      .up_req_o (up_apb_req),
+      .up_rsp_i (up_apb_rsp),
+      .dl_req_o (dl_apb_req),
+      .dl_rsp_i (dl_apb_rsp)
+  );
+
+  // SYSTEM PORT
+  // Requester index equals the AXI ID of its transfers.
+  sys_req_t [SYS_REQUESTERS-1:0] sys_req;
+  sys_rsp_t [SYS_REQUESTERS-1:0] sys_rsp;
+
+  wz_sys_arb #(
+      .req_t(sys_req_t),
+      .rsp_t(sys_rsp_t)
+  ) u_sys_arb (
+      .clk_i  (clk),
+      .rst_ni (rst_sync_n),
+      .req_i  (sys_req),
+      .rsp_o  (sys_rsp),
+      .m_req_o(m_axi_sys_req_o),
+      .m_rsp_i(m_axi_sys_rsp_i)
+  );
+
+  // SEGMENTATION REQUESTS
+  // Requester 0 is the uplink queue, 1 the downlink queue.
+  wz_seg_req_t [1:0] seg_reqs;
+  logic        [1:0] seg_reqs_valid;
+  logic        [1:0] seg_reqs_ready;
+  wz_seg_rsp_t [1:0] seg_rsps;
+  logic        [1:0] seg_rsps_valid;
+  logic        [1:0] seg_rsps_ready;
+
   // SHARED STATE
   wz_slot_state_t           slots;
   wz_slot_tags_t            tags;
@@ -68,11 +114,7 @@ module wz_top
   wz_seg_rsp_t              seg_rsp;
   logic                     seg_rsp_valid;
   logic                     seg_rsp_ready;
-  // Only the AR and R fields of the job queue's request are used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  sys_req_t                 jobq_axi_req;
-  /* verilator lint_on UNUSEDSIGNAL */
-  sys_req_t                 out_axi_req;
+  logic                     up_irq;
   wz_ing_flags_t            ing_flags;
   logic                     ing_flags_valid;
   wz_cmpl_done_t            cmpl_done;
@@ -102,16 +144,16 @@ module wz_top
   ) u_jobq (
       .clk_i             (clk),
       .rst_ni            (rst_sync_n),
-      .apb_req_i         (s_apb_req_i),
-      .apb_rsp_o         (s_apb_rsp_o),
-      .axi_req_o         (jobq_axi_req),
-      .axi_rsp_i         (m_axi_sys_rsp_i),
-      .seg_req_o         (seg_req),
-      .seg_req_valid_o   (seg_req_valid),
-      .seg_req_ready_i   (seg_req_ready),
-      .seg_rsp_i         (seg_rsp),
-      .seg_rsp_valid_i   (seg_rsp_valid),
-      .seg_rsp_ready_o   (seg_rsp_ready),
+      .apb_req_i         (up_apb_req),
+      .apb_rsp_o         (up_apb_rsp),
+      .axi_req_o         (sys_req[SYS_ID_JOBQ]),
+      .axi_rsp_i         (sys_rsp[SYS_ID_JOBQ]),
+      .seg_req_o         (seg_reqs[0]),
+      .seg_req_valid_o   (seg_reqs_valid[0]),
+      .seg_req_ready_i   (seg_reqs_ready[0]),
+      .seg_rsp_i         (seg_rsps[0]),
+      .seg_rsp_valid_i   (seg_rsps_valid[0]),
+      .seg_rsp_ready_o   (seg_rsps_ready[0]),
       .slots_o           (slots),
       .tags_o            (tags),
       .ing_ctx_slot_i    (ing_ctx_slot),
@@ -138,7 +180,27 @@ module wz_top
       .cmpl_start_valid_i(cmpl_start_valid),
       .cmpl_done_i       (cmpl_done),
       .cmpl_done_valid_i (cmpl_done_valid),
-      .irq_o             (irq_o)
+      .irq_o             (up_irq)
+  );
+
+  wz_seg_arb #(
+      .req_t(wz_seg_req_t),
+      .rsp_t(wz_seg_rsp_t)
+  ) u_seg_arb (
+      .clk_i          (clk),
+      .rst_ni         (rst_sync_n),
+      .req_i          (seg_reqs),
+      .req_valid_i    (seg_reqs_valid),
+      .req_ready_o    (seg_reqs_ready),
+      .rsp_o          (seg_rsps),
+      .rsp_valid_o    (seg_rsps_valid),
+      .rsp_ready_i    (seg_rsps_ready),
+      .seg_req_o      (seg_req),
+      .seg_req_valid_o(seg_req_valid),
+      .seg_req_ready_i(seg_req_ready),
+      .seg_rsp_i      (seg_rsp),
+      .seg_rsp_valid_i(seg_rsp_valid),
+      .seg_rsp_ready_o(seg_rsp_ready)
   );
 
   wz_seg #(
@@ -155,14 +217,6 @@ module wz_top
       .rsp_valid_o(seg_rsp_valid),
       .rsp_ready_i(seg_rsp_ready)
   );
-
-  // The system port is split by channel: jobq owns AR and R, wz_out owns AW, W and B.
-  always_comb begin
-    m_axi_sys_req_o          = out_axi_req;
-    m_axi_sys_req_o.ar       = jobq_axi_req.ar;
-    m_axi_sys_req_o.ar_valid = jobq_axi_req.ar_valid;
-    m_axi_sys_req_o.r_ready  = jobq_axi_req.r_ready;
-  end
 
   // STREAM FRONT END
   wz_beat_t beat;
@@ -419,8 +473,8 @@ module wz_top
       .harq_done_i       (harq_done),
       .harq_done_valid_i (harq_done_valid),
       .harq_done_ready_o (harq_done_ready),
-      .axi_req_o         (out_axi_req),
-      .axi_rsp_i         (m_axi_sys_rsp_i),
+      .axi_req_o         (sys_req[SYS_ID_OUT]),
+      .axi_rsp_i         (sys_rsp[SYS_ID_OUT]),
       .cmpl_start_slot_o (cmpl_start_slot),
       .cmpl_start_valid_o(cmpl_start_valid),
       .cmpl_done_o       (cmpl_done),
@@ -429,6 +483,139 @@ module wz_top
       .blk_fail_o        (ev_blk_fail)
   );
 
+
+  // DOWNLINK ENCODE PATH
+  wz_dl_slot_state_t     dl_slots;
+  wz_dl_job_tag_t        dl_job;
+  logic                  dl_job_valid;
+  logic                  dl_job_ready;
+  logic [DL_SLOT_W-1:0]  src_ctx_slot;
+  wz_dl_src_ctx_t        src_ctx;
+  logic [DL_SLOT_W-1:0]  enc_ctx_slot;
+  wz_dl_enc_ctx_t        enc_ctx;
+  logic [DL_SLOT_W-1:0]  rm_ctx_slot;
+  wz_dl_rm_ctx_t         rm_ctx;
+  wz_dl_sys_t            enc_sys;
+  logic                  enc_sys_valid;
+  logic                  enc_sys_ready;
+  wz_dl_cw_t             cw;
+  logic                  cw_valid;
+  logic                  cw_ready;
+  logic                  cw_rd_valid;
+  logic                  cw_rd_buf;
+  logic [COL_W-1:0]      cw_rd_col;
+  logic [MAX_LANES-1:0]  cw_rd_data;
+  logic                  cw_free_valid;
+  logic                  cw_free_buf;
+  wz_dl_done_t           dl_done;
+  logic                  dl_done_valid;
+  logic                  dl_done_ready;
+  logic                  dl_irq;
+
+  wz_dlq #(
+      .CFG      (CFG),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t),
+      .axi_req_t(sys_req_t),
+      .axi_rsp_t(sys_rsp_t),
+      .seg_req_t(wz_seg_req_t),
+      .seg_rsp_t(wz_seg_rsp_t)
+  ) u_dlq (
+      .clk_i          (clk),
+      .rst_ni         (rst_sync_n),
+      .apb_req_i      (dl_apb_req),
+      .apb_rsp_o      (dl_apb_rsp),
+      .axi_req_o      (sys_req[SYS_ID_DLQ]),
+      .axi_rsp_i      (sys_rsp[SYS_ID_DLQ]),
+      .seg_req_o      (seg_reqs[1]),
+      .seg_req_valid_o(seg_reqs_valid[1]),
+      .seg_req_ready_i(seg_reqs_ready[1]),
+      .seg_rsp_i      (seg_rsps[1]),
+      .seg_rsp_valid_i(seg_rsps_valid[1]),
+      .seg_rsp_ready_o(seg_rsps_ready[1]),
+      .slots_o        (dl_slots),
+      .job_o          (dl_job),
+      .job_valid_o    (dl_job_valid),
+      .job_ready_i    (dl_job_ready),
+      .src_ctx_slot_i (src_ctx_slot),
+      .src_ctx_o      (src_ctx),
+      .enc_ctx_slot_i (enc_ctx_slot),
+      .enc_ctx_o      (enc_ctx),
+      .rm_ctx_slot_i  (rm_ctx_slot),
+      .rm_ctx_o       (rm_ctx),
+      .done_i         (dl_done),
+      .done_valid_i   (dl_done_valid),
+      .done_ready_o   (dl_done_ready),
+      .irq_o          (dl_irq)
+  );
+
+  wz_enc_src #(
+      .CFG      (CFG),
+      .axi_req_t(sys_req_t),
+      .axi_rsp_t(sys_rsp_t)
+  ) u_enc_src (
+      .clk_i      (clk),
+      .rst_ni     (rst_sync_n),
+      .job_i      (dl_job),
+      .slots_i    (dl_slots),
+      .ctx_i      (src_ctx),
+      .job_valid_i(dl_job_valid),
+      .job_ready_o(dl_job_ready),
+      .ctx_slot_o (src_ctx_slot),
+      .axi_req_o  (sys_req[SYS_ID_ENC_SRC]),
+      .axi_rsp_i  (sys_rsp[SYS_ID_ENC_SRC]),
+      .sys_o      (enc_sys),
+      .sys_valid_o(enc_sys_valid),
+      .sys_ready_i(enc_sys_ready)
+  );
+
+  wz_enc #(
+      .CFG(CFG)
+  ) u_enc (
+      .clk_i          (clk),
+      .rst_ni         (rst_sync_n),
+      .sys_i          (enc_sys),
+      .sys_valid_i    (enc_sys_valid),
+      .sys_ready_o    (enc_sys_ready),
+      .ctx_slot_o     (enc_ctx_slot),
+      .ctx_i          (enc_ctx),
+      .cw_o           (cw),
+      .cw_valid_o     (cw_valid),
+      .cw_ready_i     (cw_ready),
+      .cw_rd_valid_i  (cw_rd_valid),
+      .cw_rd_buf_i    (cw_rd_buf),
+      .cw_rd_col_i    (cw_rd_col),
+      .cw_rd_data_o   (cw_rd_data),
+      .cw_free_valid_i(cw_free_valid),
+      .cw_free_buf_i  (cw_free_buf)
+  );
+
+  wz_rm #(
+      .CFG      (CFG),
+      .axi_req_t(sys_req_t),
+      .axi_rsp_t(sys_rsp_t)
+  ) u_rm (
+      .clk_i          (clk),
+      .rst_ni         (rst_sync_n),
+      .cw_i           (cw),
+      .cw_valid_i     (cw_valid),
+      .cw_ready_o     (cw_ready),
+      .cw_rd_valid_o  (cw_rd_valid),
+      .cw_rd_buf_o    (cw_rd_buf),
+      .cw_rd_col_o    (cw_rd_col),
+      .cw_rd_data_i   (cw_rd_data),
+      .cw_free_valid_o(cw_free_valid),
+      .cw_free_buf_o  (cw_free_buf),
+      .ctx_slot_o     (rm_ctx_slot),
+      .ctx_i          (rm_ctx),
+      .axi_req_o      (sys_req[SYS_ID_RM]),
+      .axi_rsp_i      (sys_rsp[SYS_ID_RM]),
+      .done_o         (dl_done),
+      .done_valid_o   (dl_done_valid),
+      .done_ready_i   (dl_done_ready)
+  );
+
+  assign irq_o = up_irq || dl_irq;
 
 `ifndef SYNTHESIS
   // ASSERTIONS

@@ -204,7 +204,11 @@ class DlRun:
                     expect.append(f"{desc.out_addr + offset:x} {res.coded[offset:offset + 64].hex()}")
 
             # Every job is listed, so the testbench knows the ranges it may read and write.
+            # An abort may also let the block being read finish, so BLOCKS_WRITTEN is
+            # n or n + 1 for n blocks handed to rate matching when the abort is written.
             lo = hi = res.blocks_written
+            if res.index in windows:
+                hi = min(len(res.block_bits), lo + 1)
             beats = dl.payload_beats(desc.tbs) if accepted else 0
             lines["dl_jobs.txt"].append(
                 f"job {res.index} {desc.tag:04x} {res.status:02x} {desc.payload_addr:x} {beats} "

@@ -226,7 +226,8 @@ class TopRun:
         """The run keeps to the conditions of the completion-time bound."""
         slowest = max(self.latency["sys"][1], self.latency["harq"][1])
         held = self.aborts or self.sys_write_hold or self.meets
-        return slowest <= top.BOUND_LATENCY and not held
+        # The bound is for uplink jobs; a downlink-only run has none to check.
+        return slowest <= top.BOUND_LATENCY and not held and bool(self.descriptors)
 
     def bound_lines(self, results):
         """jobs.txt: closing beat and decode allowance of every job."""

@@ -39,7 +39,7 @@ tally $? "slang (see $build/slang.log)"
 
 # BUILD
 if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
-  --top-module tb_rm -Mdir "$build/obj" -o tb_rm "${sources[@]}" dv/unit/rm/tb_rm.sv \
+  ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_rm -Mdir "$build/obj" -o tb_rm "${sources[@]}" dv/unit/rm/tb_rm.sv \
   >"$build/build.log" 2>&1; then
   tally 1 "bench build (see $build/build.log)"
   echo "$passed passed, $failed failed"
@@ -60,8 +60,10 @@ cat "$build/gen.log"
 # measure run has no stalls and prints the merge rate of every job.
 simulate() {
   local log=$build/$1.log
+  local data=$build/$1.dat
   shift
-  timeout 1800 "$build/obj/tb_rm" +dir="$vectors" +verilator+seed+"$seed" "$@" >"$log" 2>&1
+  timeout 1800 "$build/obj/tb_rm" +dir="$vectors" +verilator+seed+"$seed" \
+    ${WZ_COVERAGE:+"+verilator+coverage+file+$data"} "$@" >"$log" 2>&1
   local rc=$?
   grep "^FAIL\|^ERROR\|^case" "$log"
   local line

@@ -300,6 +300,7 @@ module tb_rm;
   int unsigned b_due[$];
   int unsigned w_beat = 0;
   int unsigned job_bursts[MAX_JOBS];
+  bit          job_short[MAX_JOBS];  // a burst shorter than 16 beats and its 4 KB room was seen
   int unsigned written[longint unsigned];
   byte unsigned mem[longint unsigned];
   longint unsigned job_last_byte[MAX_JOBS];
@@ -333,6 +334,9 @@ module tb_rm;
         if (axi_req.aw.id != SYS_ID_RM || axi_req.aw.size != 3'd4 || axi_req.aw.burst != BURST_INCR)
           fail("AW with a wrong ID, size or burst type");
         if (br.beats > 16) fail("burst longer than 16 beats");
+        // Only the last burst of a job may stop short of 16 beats and of the 4 KB boundary.
+        if (job_short[j]) fail("burst after a short burst of the same job");
+        if (br.beats < 16 && (br.addr & 64'hFFF) + 64'(br.beats) * 16 < 64'd4096) job_short[j] = 1;
         if ((br.addr & 64'hFFF) + 64'(br.beats) * 16 > 64'd4096) fail("burst crosses 4 KB");
         if (br.addr[3:0] != 0) fail("unaligned burst");
         aw_queue.push_back(br);

@@ -51,7 +51,7 @@ fi
 
 # BUILD
 if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
-  --top-module tb_sys_arb -Mdir "$build/obj" -o tb_sys_arb "${sources[@]}" dv/unit/sys_arb/tb_sys_arb.sv \
+  ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_sys_arb -Mdir "$build/obj" -o tb_sys_arb "${sources[@]}" dv/unit/sys_arb/tb_sys_arb.sv \
   >"$build/build.log" 2>&1; then
   tally 1 "bench build (see $build/build.log)"
   echo "$passed passed, $failed failed"
@@ -77,8 +77,10 @@ fi
 # RUN
 simulate() {
   local log=$build/$1.log
+  local data=$build/$1.dat
   shift
-  timeout 900 "$build/obj/tb_sys_arb" +verilator+seed+"$seed" "$@" >"$log" 2>&1
+  timeout 900 "$build/obj/tb_sys_arb" +verilator+seed+"$seed" \
+    ${WZ_COVERAGE:+"+verilator+coverage+file+$data"} "$@" >"$log" 2>&1
   local rc=$?
   grep "^ERROR\|^transfers\|^measure" "$log"
   local line
@@ -96,9 +98,10 @@ simulate() {
 
 # SEGMENTATION ARBITER
 if verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
-  --top-module tb_seg_arb -Mdir "$build/obj_seg" -o tb_seg_arb rtl/common/wz_pkg.sv rtl/seg/wz_seg_arb.sv \
+  ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_seg_arb -Mdir "$build/obj_seg" -o tb_seg_arb rtl/common/wz_pkg.sv rtl/seg/wz_seg_arb.sv \
   dv/unit/sys_arb/tb_seg_arb.sv >"$build/build_seg.log" 2>&1; then
-  timeout 300 "$build/obj_seg/tb_seg_arb" +verilator+seed+"$seed" >"$build/seg_arb.log" 2>&1
+  timeout 300 "$build/obj_seg/tb_seg_arb" +verilator+seed+"$seed" \
+    ${WZ_COVERAGE:+"+verilator+coverage+file+$build/seg_arb.dat"} >"$build/seg_arb.log" 2>&1
   rc=$?
   grep "^seg_arb\|^ERROR" "$build/seg_arb.log"
   ! grep -q "%Error\|Assertion failed" "$build/seg_arb.log" && [ $rc -eq 0 ] &&
