@@ -3,7 +3,7 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
 build=${BUILD:-build}/synth
-units=(${SYNTH_UNITS:-wz_engine wz_top wz_jobq wz_seg wz_ingress wz_rr wz_harq wz_dispatch wz_out})
+units=(${SYNTH_UNITS:-wz_engine wz_top wz_jobq wz_seg wz_ingress wz_rr wz_harq wz_dispatch wz_out wz_dlq wz_enc_src wz_enc wz_rm wz_sys_arb})
 platform=$FLOW_HOME/platforms/asap7
 mkdir -p "$build/lib"
 
