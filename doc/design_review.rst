@@ -9,7 +9,8 @@ from its unit notes, which added R3-1 to R3-7. Rows S-1 to S-5 are faults
 that synthesis and layout found later, and C-1 to C-3 come from a reading of
 the engine, HARQ and CRC code after those changes and from the fault
 campaign. Rows DR-14 to DR-18 come from the review of the per-unit job
-context ports and the downlink encode path. Each row gives the failing case, its severity, the
+context ports and the downlink encode path, and R4-1 and R4-2 from a reading
+of the context port RTL. Each row gives the failing case, its severity, the
 fix now in the design, and the test or run that covers it. "Not yet written"
 means the covering test does not exist yet.
 
@@ -334,3 +335,25 @@ means the covering test does not exist yet.
        specification. The completion bound does not allow for the wait, and
        the miss is listed.
      - ``make faults`` (batch 43, job 4)
+   * - R4-1
+     - Job 0 receives its G LLRs without TLAST and stays in the overrun
+       discard while the stream pauses. It completes, job 8 takes slot 0, and
+       the extra beat then arrives. The OVERRUN flag for slot 0 lands on job
+       8, whose stream was exact.
+     - major
+     - Stream flags carry the job's ring index and wz_jobq applies a flag
+       only while the slot holds that job. The interface specification now
+       says that an overrun beat taken after the record is formed changes no
+       record. The fault was present before the context ports.
+     - Top test ``overrun_slot_reuse``
+   * - R4-2
+     - Job 0 is held in the overrun discard while jobs 1 to 8, all
+       descriptor errors, complete behind it and jobs 9 to 16 take every
+       slot. With only the lap bit, job 9 at distance 8 looks older than job
+       1, so ingress never skips the departed jobs and TREADY stays low for
+       good.
+     - critical
+     - The slot state carries the fetch index, and ingress skips job *seq*
+       once it has been fetched and its slot no longer holds it, with the
+       full 16-bit index compared.
+     - Top test ``vanished_eighth``

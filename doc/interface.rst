@@ -607,7 +607,8 @@ Within the current accepted job:
 * G LLRs received and no TLAST: the job is complete for decoding. Later beats
   with its tag are discarded until one with TLAST, and the job is flagged
   OVERRUN. A beat with another tag ends the discard and is judged by the rules
-  above.
+  above. The flag reaches the completion record only if the extra beat is
+  taken before the record is formed. A later one changes no job's record.
 * The inactivity timeout: while the current job (accepted or rejected) still
   expects beats and TIMEOUT is nonzero, a counter advances in every cycle in
   which the current job consumes no beat although the block could take one

@@ -82,9 +82,11 @@ unchanged and every decision comes one cycle after the beat was taken.
 
 The snapshot of the job table is registered relative to the sequence
 counter. A slot holds job *seq* + k when its lap bit equals bit 3 of
-*seq* + k. Jobs in the table lie within eight of *seq*, so the 4-bit
-difference between {lap, slot} and the low bits of *seq* tells a later job
-(1 to 7) from an earlier one, which is what the skip of a vanished job needs.
+*seq* + k. Job *seq* has left the table when the fetch index in the slot
+state is past *seq* and its slot no longer holds it, and it is then skipped.
+The full 16-bit index is compared, because a run of departed jobs can be
+longer than the eight slots (eight descriptor errors behind a job held in an
+overrun discard, for one).
 After the counter moves we wait one cycle for a fresh snapshot, and a job
 then spends one cycle in ``JOB_LOAD``. The context port is driven with the
 slot of *seq* at all times, and since *seq* holds still from ``JOB_IDLE``
@@ -226,9 +228,11 @@ follows, and the testbench model follows the same choices.
 * Rule-3 drops are not signalled. ``wz_events_t`` has one stream event, which
   is used for STRAY, so CNT_DROPPED sees only rule-4 drops.
 * A job in ``JOB_REJECT`` whose slot no longer holds it is closed, and in
-  ``JOB_IDLE`` a missing job *seq* is skipped when a later job is already in
-  the table. This covers a rejected job completed by wz_out before its stream
-  ends.
+  ``JOB_IDLE`` a missing job *seq* is skipped once it has been fetched. This
+  covers a rejected job completed by wz_out before its stream ends.
+* Stream flags carry the job's ring index, and wz_jobq drops a flag whose job
+  has left its slot. An overrun beat that arrives after its job completed
+  therefore sets no flag on the job that refilled the slot.
 
 The unit expects every fetched job, DESC_ERR included, to reach ``ready``,
 and ``accepted`` to stay set after an abort.

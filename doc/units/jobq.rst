@@ -141,11 +141,16 @@ the table, so a consumer sees ``ready`` and ``harq_wait`` of a slot together.
      - The job is validated and its status is neither DESC_ERR nor DUP_TAG
    * - ``harq_wait``
      - An older job on the same HARQ page is still in flight
+   * - ``head``
+     - Not per slot: the ring index of the next fetch (DESC_HEAD), so every
+       job before it has been fetched
 
 Jobs in flight span fewer than eight consecutive ring indices, so ``{lap,
 slot}`` compared with the low four bits of a sequence number tells which job a
 slot holds. The signed four-bit difference orders two jobs. All vectors come
 straight from flops, except ``harq_wait``, which is an OR over one mask row.
+Stream flags from wz_ingress carry the job's ring index and are applied only
+while the slot still holds that job.
 
 Context reads
 -------------

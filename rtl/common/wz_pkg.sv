@@ -452,6 +452,7 @@ package wz_pkg;
     logic [NUM_SLOTS-1:0] lap;
     logic [NUM_SLOTS-1:0] takes_beats;  // validated, status neither DESC_ERR nor DUP_TAG
     logic [NUM_SLOTS-1:0] harq_wait;  // an older job on the same HARQ base is in flight
+    logic [RING_IDX_W-1:0] head;  // ring index of the next fetch, every job before it was fetched
   } wz_slot_state_t;
 
   typedef logic [NUM_SLOTS-1:0][TAG_W-1:0] wz_slot_tags_t;
@@ -634,10 +635,11 @@ package wz_pkg;
 
   // Job flags set by ingress while the job streams
   typedef struct packed {
-    logic [SLOT_W-1:0] slot;
-    logic              truncated;
-    logic              overrun;
-    logic              timeout;
+    logic [SLOT_W-1:0]     slot;
+    logic [RING_IDX_W-1:0] idx;  // a flag for a job that has left its slot is dropped
+    logic                  truncated;
+    logic                  overrun;
+    logic                  timeout;
   } wz_ing_flags_t;
 
   // Completion written, reported to the register block

@@ -71,7 +71,7 @@ module wz_ingress
   logic [NUM_SLOTS-1:0] later_q;  // job seq + k may claim a beat from the current job
   tag_t [NUM_SLOTS-1:0] tag_q;  // tag of job seq + k
   logic                 unvalidated_q;
-  logic                 vanished_q;  // a job after seq is in the table
+  logic                 vanished_q;  // job seq was fetched
   logic                 present_q;  // the slot of seq holds job seq
 
   logic [NUM_SLOTS-1:0] ready_d;  // job seq + k is in the table and validated
@@ -83,7 +83,7 @@ module wz_ingress
   always_comb begin
     logic [SLOT_W-1:0] slot;
     seq_t              target;
-    logic [  SLOT_W:0] distance;
+    seq_t              ahead;
     logic              chain;
     chain         = 1'b1;
     unvalidated_d = 1'b0;
@@ -99,19 +99,17 @@ module wz_ingress
       end
       later_d[k] = (k != 0) && chain && slots_i.takes_beats[slot];
     end
-    // A rejected job can complete before its stream closes. When job seq has
-    // left the table while a later job is already in it, seq is skipped.
-    // Jobs in the table lie within eight of seq, so the signed distance of
-    // the low index bits tells a later job (1 to 7) from an earlier one.
+    // A rejected job can complete before its stream closes. Job seq has left
+    // the table when it was fetched (the fetch index is past it) and its slot
+    // no longer holds it, and it is then skipped. A run of departed jobs can
+    // be longer than the eight slots, so the full index is compared.
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      distance = {slots_i.lap[s], SLOT_W'(s)} - seq_q[SLOT_W:0];
       if (slots_i.busy[s] && !slots_i.ready[s]) begin
         unvalidated_d = 1'b1;
       end
-      if (slots_i.busy[s] && (distance != '0) && !distance[SLOT_W]) begin
-        vanished_d = 1'b1;
-      end
     end
+    ahead = slots_i.head - seq_q;
+    vanished_d = (ahead != '0) && !ahead[RING_IDX_W-1];
   end
 
   // CURRENT JOB FIELDS
@@ -211,7 +209,7 @@ module wz_ingress
     issue      = 1'b0;
     issue_kind = CHUNK_DATA;
     flag_valid = 1'b0;
-    flag       = '{slot: cur_slot, default: 1'b0};
+    flag       = '{slot: cur_slot, idx: seq_q, default: 1'b0};
     load       = 1'b0;
     rem_step   = 1'b0;
 

@@ -454,7 +454,8 @@ module wz_jobq
         end
 
         // stream flags
-        if (ing_flags_valid_i && ing_flags_i.slot == SLOT_W'(s)) begin
+        if (ing_flags_valid_i && ing_flags_i.slot == SLOT_W'(s) && table_q[s].busy &&
+            table_q[s].idx == ing_flags_i.idx) begin
           table_q[s].ing_truncated <= table_q[s].ing_truncated || ing_flags_i.truncated;
           table_q[s].ing_overrun   <= table_q[s].ing_overrun || ing_flags_i.overrun;
           table_q[s].ing_timeout   <= table_q[s].ing_timeout || ing_flags_i.timeout;
@@ -579,6 +580,7 @@ module wz_jobq
     slots_o.lap         = lap;
     slots_o.takes_beats = takes_beats_q;
     slots_o.harq_wait   = harq_wait;
+    slots_o.head        = desc_head;
   end
 
   // CONTEXT READ PORTS
@@ -717,8 +719,14 @@ module wz_jobq
   else $error("wz_jobq: completion for a slot without a validated job");
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_start_valid_i |-> table_q[cmpl_start_slot_i].ready)
   else $error("wz_jobq: completion start for a slot without a validated job");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ing_flags_valid_i |-> table_q[ing_flags_i.slot].busy)
-  else $error("wz_jobq: stream flags for a free slot");
+  // A flag may name a job that has completed, never one not yet fetched.
+  logic [RING_IDX_W-1:0] flag_age;
+
+  assign flag_age = desc_head - ing_flags_i.idx;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ing_flags_valid_i |->
+                   (flag_age != '0) && !flag_age[RING_IDX_W-1])
+  else $error("wz_jobq: stream flags for a job not yet fetched");
   assert property (@(posedge clk_i) disable iff (!rst_ni) val_state_q != V_IDLE |-> table_q[val_slot].busy && stored_q[val_slot])
   else $error("wz_jobq: validating a slot without a stored descriptor");
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch |-> !table_q[head_slot].busy)

@@ -739,6 +739,7 @@ def t_overrun_slot_reuse(run):
     stream[-1].tlast = 0
     run.hold = len(stream)
     stream.extend(run.beats(desc.tag, run.rng.integers(-128, 128, 16)))
+    stream[-1].after_completion = True
     run.add_job(1000, override={"qm": 3}, expect_ok=False)
     run.streams[-1] = []
     for _ in range(6):
@@ -747,7 +748,8 @@ def t_overrun_slot_reuse(run):
     last, _, _ = run.add_job(1000, bg2=1, rate=0.5)
     run.abort(last.tag, "beats", run.hold)
     run.notes.append(
-        "the overrun beat of job 0 is held until job 9 is fetched, so job 0 has completed and job 8 holds its slot"
+        "the overrun beat of job 0 is held until job 9 is fetched, so job 0 has completed without OVERRUN "
+        "and job 8 holds its slot"
     )
 
 
@@ -796,6 +798,25 @@ def t_dr15_flush_abort_behind_combine(run):
     )
 
 
+def t_vanished_eighth(run):
+    run.cfg.ring_log2 = 5
+    run.add_job(4000, rate=0.6)
+    stream = run.streams[-1]
+    stream[-1].tlast = 0
+    run.hold = len(stream)
+    for index in range(1, 9):
+        run.add_job(1000, bg2=1, rate=0.5)
+        run.streams[-1] = []
+        run.faults.append(("slverr_sys", run.cfg.desc_base + 64 * index + 16))
+    for _ in range(8):
+        run.add_job(1000, bg2=1, rate=0.5)
+    run.abort(run.descriptors[-1].tag, "beats", run.hold)
+    run.notes.append(
+        "job 0 waits for TLAST after its G LLRs until job 16 is fetched, so descriptor-error jobs 1 to 8 "
+        "have left the table and job 9 sits eight ahead of the stream"
+    )
+
+
 TESTS = {
     "smoke": t_smoke,
     "qm_layers_rv": t_qm_layers_rv,
@@ -837,6 +858,7 @@ TESTS = {
     "abort_rejected": t_abort_rejected,
     "readout_overlap": t_readout_overlap,
     "overrun_slot_reuse": t_overrun_slot_reuse,
+    "vanished_eighth": t_vanished_eighth,
     "dr14_retx_same_cycle": t_dr14_retx_same_cycle,
     "dr15_flush_abort_behind_combine": t_dr15_flush_abort_behind_combine,
 }

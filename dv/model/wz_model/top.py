@@ -48,6 +48,9 @@ class Beat:
     tuser: int
     tlast: int
     data: bytes  # 16 bytes, lane 0 first
+    # The beat reaches the block after its job's completion record was formed,
+    # so an overrun it shows is reported on no job.
+    after_completion: bool = False
 
 
 @dataclasses.dataclass
@@ -195,7 +198,8 @@ def police(jobs, beats, timeout, cuts=None):
         advance()
         if discard is not None:
             if beat.tuser == jobs[discard][0]:
-                states[discard].overrun = True
+                if not beat.after_completion:
+                    states[discard].overrun = True
                 if beat.tlast:
                     discard = None
                 continue

@@ -63,8 +63,11 @@ module tb_ingress;
     return entry;
   endfunction
 
+  logic [RING_IDX_W-1:0] fetch_head = '0;  // one past the newest job placed in the table
+
   always_comb begin
     slots = '0;
+    slots.head = fetch_head;
     for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
       slots.busy[slot] = job_table[slot].busy;
       slots.ready[slot] = job_table[slot].ready;
@@ -374,6 +377,10 @@ module tb_ingress;
           ));
           @(negedge clk);
           job_table[a] = make_job(b, c, d, e, f, g, h, i, j, k, l);
+          // Jobs are placed in ring order, so the fetch index follows the newest one.
+          if (16'(b + 1 - fetch_head) != 0 && 16'(b + 1 - fetch_head) < 16'h8000) begin
+            fetch_head = 16'(b + 1);
+          end
         end
         "B": begin
           void'($fscanf(fd, "%d %d %h", a, b, data));
