@@ -12,13 +12,13 @@ Data flow
 
                APB              m_axi_sys AR/R                 m_axi_sys AW/W/B
                 |                     |                               ^
-          +-----v---------------------v---+  job table  +-------------+------------+
-          | wz_jobq  registers, rings,     |------------>| wz_out  reorder buffer,  |
-          |          validation            |  (by slot)  |  desegmentation, TB CRC  |
-          +-----+-----------^--------------+             +-------------^------------+
+          +-----v---------------------v---+  context    +-------------+------------+
+          | wz_jobq  registers, rings,     |  ports and  | wz_out  reorder buffer,  |
+          |          validation, job table |  slot state | desegmentation, TB CRC   |
+          +-----+-----------^--------------+------------>+-------------^------------+
                 | request   | response                                | hard bits, results
           +-----v-----------+----+                         +-----------+-----------+
-          | wz_seg  divider      |                         | wz_engine | wz_engine |
+          | wz_seg_arb, wz_seg   |                         | wz_engine | wz_engine |
           +----------------------+                         |  ctl, dp, |  ctl, dp, |
    s_llr  +------------+   +-------+   +--------------+    |  crc      |  crc      |
    ------>| wz_ingress |-->| wz_rr |-->| wz_dispatch  |--->+-----------+-----------+
@@ -29,10 +29,39 @@ Data flow
                                        | wz_harq      |<----> m_axi_harq
                                        +--------------+
 
-We pass only tags between units. A job lives in one place, the job table in
-wz_jobq, which every unit reads by slot. A block carries its tag (slot, ring
-index, block index, last), its reorder entry, its soft buffer and the
-per-block state that ingress measured (``wz_blk_info_t``).
+    APB page 1                                                  m_axi_sys
+          |                                                         ^
+    +-----v-----+    +------------+    +---------+    +--------+    |
+    | wz_dlq    |--->| wz_enc_src |--->| wz_enc  |--->| wz_rm  |----+
+    | rings,    |    | TB and CB  |    | parity, |    | select,|
+    | validation|    | CRC, filler|    | 2 cw    |    | inter- |
+    +-----------+    +------------+    | buffers |    | leave  |
+                                       +---------+    +--------+
+
+We pass only tags between units. An uplink job lives in one place, the job
+table in wz_jobq, and no other unit sees the table whole. Each consumer has
+its own read port: it drives a slot and gets, one cycle later from a register
+in wz_jobq, a context struct with only the fields it uses (``wz_ing_ctx_t``,
+``wz_rr_ctx_t`` and so on in the package). The bits that change during a
+job's life (busy, ready, accepted, abort, closing, the lap bit of the ring
+index, takes-beats and the same-base HARQ wait) reach every consumer as
+per-slot vectors in ``wz_slot_state_t``. Consumers latch the context when a
+block or job starts. A block carries its tag (slot, ring index, block index,
+last), its reorder entry, its soft buffer and the per-block state that ingress
+measured (``wz_blk_info_t``).
+
+The same-base wait is kept in wz_jobq as one mask per slot of the older jobs
+in flight on the same 4 KB HARQ page. A mask is set when its job is validated,
+only from slots that are busy, validated and not completing in that cycle.
+Column j of every mask is cleared when slot j completes and when it is
+fetched again, so a bit always names a live, older job. The wait of slot s is
+its mask ANDed with busy, reduced by OR, and wz_harq samples it live before
+every HARQ read and write of a block.
+
+The downlink encode path follows the same scheme with its own job table of
+four slots in wz_dlq and its own context ports. Its jobs pass through
+wz_enc_src, wz_enc and wz_rm in ring order, one block at a time, as (slot,
+block) tags with the block's data.
 
 Units
 -----
@@ -62,6 +91,20 @@ Units
    * - wz_out
      - Reorder buffer, desegmentation, TB CRC, hard-bit, report and completion
        writes
+   * - wz_dlq
+     - Downlink registers (APB page 1), descriptor and completion rings,
+       validation through the shared segmentation rules, abort
+   * - wz_enc_src
+     - Payload reads, TB CRC and CB CRC24B, code-block split with filler,
+       systematic columns
+   * - wz_enc
+     - Parity at one circulant per cycle from the decoder's base-graph tables,
+       two codeword buffers
+   * - wz_rm
+     - Bit selection from k0, bit interleaving, concatenation and coded-bit
+       writes
+   * - wz_sys_arb
+     - Sharing of m_axi_sys by ID among the five requesters
 
 Ordering
 --------
@@ -73,6 +116,12 @@ Dispatch reserves the entry before the block starts, so the oldest block
 always has a place to land and two engines finishing out of order cannot
 deadlock the reorder buffer. wz_out releases entries in order, which also puts
 completions in ring order.
+
+The system port is shared by wz_sys_arb. Each requester has its own AXI ID
+(0 wz_jobq, 1 wz_out, 2 wz_dlq, 3 wz_enc_src, 4 wz_rm). AR and AW are granted
+by round robin per burst, W follows AW order, and R and B return by ID through
+two-entry slices, so no port input reaches a port output in the same cycle.
+wz_seg serves both job queues through a round-robin request arbiter.
 
 Back-pressure runs from the engines to the stream. When no soft buffer is
 free, rate recovery stalls and ingress lowers TREADY. No LLR is dropped.
@@ -107,3 +156,11 @@ Memories
      - 1
      - 8 entries
      - flops
+   * - Downlink job table
+     - 1
+     - 4 entries
+     - flops
+   * - Codeword buffer
+     - 2
+     - 68 words of 384 bits
+     - wz_ram_1r1w

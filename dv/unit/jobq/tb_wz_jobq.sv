@@ -1067,10 +1067,13 @@ module tb_wz_jobq;
 
     // stream flags are ORed into the entry
     @(negedge clk);
-    ing_flags = '{slot: 3'd0, truncated: 1'b1, overrun: 1'b0, timeout: 1'b0};
+    ing_flags = '{slot: 3'd0, idx: 16'd0, truncated: 1'b1, overrun: 1'b0, timeout: 1'b0};
     ing_flags_valid = 1'b1;
     @(negedge clk);
-    ing_flags = '{slot: 3'd0, truncated: 1'b0, overrun: 1'b0, timeout: 1'b1};
+    ing_flags = '{slot: 3'd0, idx: 16'd0, truncated: 1'b0, overrun: 1'b0, timeout: 1'b1};
+    @(negedge clk);
+    // a late flag of the job eight before, which has left the slot, is dropped
+    ing_flags = '{slot: 3'd0, idx: 16'hFFF8, truncated: 1'b0, overrun: 1'b1, timeout: 1'b0};
     @(negedge clk);
     ing_flags_valid = 1'b0;
     check("ingress flags", 64'({
