@@ -136,15 +136,17 @@ cycles in normal operation.
 Job context
 ~~~~~~~~~~~
 
-``ctx_slot_o`` carries the slot of ``start_i`` whenever a block is offered, and
-wz_jobq answers on ``ctx_i`` one cycle later. The control keeps the slot it
-asked for in the previous cycle and raises ``start_ready_o`` only when that
-slot matches the offered block and ``start_valid_i`` was already high then.
-The context is latched with the block, so the setup step is unchanged. A
-block that waits behind a busy engine starts without delay, because its
-context arrives while the engine is still decoding. Only a block offered to an
-idle engine waits the one cycle. The abort is taken from ``slots_i.abort`` of
-the running block's slot in every cycle.
+``ctx_slot_o`` is a register that follows the slot of ``start_i``, and
+wz_jobq answers on ``ctx_i`` one cycle after it. The slot is registered so
+that no start port reaches an output port in the same cycle, because the
+engine is timed as a box at the top and a path through it would be missed
+there. ``start_i`` holds still while it is offered, so the control raises
+``start_ready_o`` once the block has been offered for two cycles, and the
+context is then the offered block's. The context is latched with the block,
+so the setup step is unchanged. A block that waits behind a busy engine
+starts without delay, because its context arrives while the engine is still
+decoding. A block offered to an idle engine waits two cycles. The abort is
+taken from ``slots_i.abort`` of the running block's slot in every cycle.
 
 CRC early termination
 ~~~~~~~~~~~~~~~~~~~~~
@@ -408,9 +410,8 @@ check pass when the last iteration did not converge. The readout overlaps the
 next block's load.
 
 The measurement also prints the cycles from offering a block to an idle
-engine until ``load_done_o``. It is 71 at Zc 384 on BG1, one more than with
-the whole job table at the port, because the engine waits for its context
-read. A block that queues behind a busy engine has its context by the time
+engine until ``load_done_o``. It was 70 at Zc 384 on BG1 with the whole job
+table at the port, and the context read adds two cycles to it. A block that queues behind a busy engine has its context by the time
 the engine is free, and the overlap cases check that it is still taken as the
 final readout of the previous block begins.
 

@@ -324,6 +324,20 @@ module wz_rm
   assign rows_clear = (state_q == S_CTX);
   assign rows_ready = !(|(row_pending & row_active));
 
+  // Bits per row of each E value
+  logic [E_W-1:0] e0_row_q;
+  logic [E_W-1:0] e1_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e0_row_q <= '0;
+      e1_row_q <= '0;
+    end else begin
+      if (e0_div_done) e0_row_q <= e0_quot;
+      if (e1_div_done) e1_row_q <= e1_quot;
+    end
+  end
+
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     assign row_active[r] = (QM_W'(r) < qm_q);
     assign row_load[r]   = row_load_go && row_active[r];
@@ -364,19 +378,6 @@ module wz_rm
     );
   end
 
-  // Bits per row of each E value
-  logic [E_W-1:0] e0_row_q;
-  logic [E_W-1:0] e1_row_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      e0_row_q <= '0;
-      e1_row_q <= '0;
-    end else begin
-      if (e0_div_done) e0_row_q <= e0_quot;
-      if (e1_div_done) e1_row_q <= e1_quot;
-    end
-  end
 
   // READ SCHEDULE
   // One column read per cycle goes to the next row that wants one, round robin.

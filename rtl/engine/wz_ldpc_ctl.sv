@@ -135,23 +135,30 @@ module wz_ldpc_ctl
   assign offset_o  = offset_q;
 
   // JOB CONTEXT
-  // The slot of the offered block is read while start_valid_i is high, and the
-  // block is taken only once the answer belongs to that slot. A block waiting
-  // behind a busy engine therefore starts without the extra cycle.
+  // The slot of the offered block is read from a register, so no start port
+  // reaches an output port in the same cycle (the engine is a timing box at
+  // the top). The answer comes one cycle after the read, and start_i holds
+  // still while it is offered, so the block is taken once it has been offered
+  // for two cycles. A block waiting behind a busy engine starts without delay.
   logic [SLOT_W-1:0] ctx_slot_q;
-  logic              ctx_asked_q;
+  logic [       1:0] offer_age_q;  // cycles the block has been offered, up to 2
   logic              ctx_hit;
+  logic              start_fire;
 
-  assign ctx_slot_o = start_i.alloc.tag.slot;
-  assign ctx_hit    = ctx_asked_q && (ctx_slot_q == start_i.alloc.tag.slot);
+  assign ctx_slot_o = ctx_slot_q;
+  assign ctx_hit    = offer_age_q[1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctx_slot_q  <= '0;
-      ctx_asked_q <= 1'b0;
+      offer_age_q <= '0;
     end else begin
-      ctx_slot_q  <= start_i.alloc.tag.slot;
-      ctx_asked_q <= start_valid_i;
+      ctx_slot_q <= start_i.alloc.tag.slot;
+      if (!start_valid_i || start_fire) begin
+        offer_age_q <= '0;
+      end else if (!offer_age_q[1]) begin
+        offer_age_q <= offer_age_q + 1'b1;
+      end
     end
   end
 
@@ -726,7 +733,6 @@ module wz_ldpc_ctl
   // MAIN SEQUENCE
   logic converged_now;
   logic run_q;  // keeps start_ready_o low in reset
-  logic start_fire;
   logic [ITER_W-1:0] iter_next;
   logic iter_stop;
 
