@@ -14,16 +14,19 @@ set_clock_uncertainty -hold 10 [get_clocks core_clock]
 
 # The ports face flops of neighbouring units on the same clock tree, so their
 # delays are given against a virtual clock that carries the expected insertion
-# delay. Without it every input that reaches a flop directly looks early once
-# the clock is propagated, and hold repair buffers thousands of endpoints.
-set io_latency 150
+# delay. Without it every input that reaches a flop directly, the unit's reset
+# included, looks early once the clock is propagated, and hold repair buffers
+# thousands of endpoints. The latency is a source latency because the flow
+# propagates every clock after clock-tree synthesis, which drops an ideal one.
+# 350 ps is the slow-corner insertion delay measured on the wider units.
+set io_latency 350
 if {[info exists ::env(WZ_IO_LATENCY)]} {
   set io_latency $::env(WZ_IO_LATENCY)
 }
 create_clock -name io_clock -period $clk_period
+set_clock_latency -source $io_latency [get_clocks io_clock]
 # Stands for the tree until clock-tree synthesis propagates the real one
 set_clock_latency $io_latency [get_clocks core_clock]
-set_clock_latency $io_latency [get_clocks io_clock]
 set_clock_uncertainty -setup 50 [get_clocks io_clock]
 set_clock_uncertainty -hold 10 [get_clocks io_clock]
 
