@@ -27,8 +27,11 @@ for tool in verilator slang python3; do
   fi
 done
 
+# The encoder's own files, not the whole downlink list, so lint sees no unused unit.
 sources=(-f rtl/common/common.f rtl/crc/wz_crc.sv rtl/engine/wz_ldpc_rom_pkg.sv
-  rtl/engine/wz_ldpc_shift.sv -f rtl/dl/dl.f)
+  rtl/engine/wz_ldpc_shift.sv rtl/dl/wz_enc_pkg.sv rtl/dl/wz_enc_src_rd.sv
+  rtl/dl/wz_enc_src_col.sv rtl/dl/wz_enc_src.sv rtl/dl/wz_enc_rot.sv rtl/dl/wz_enc_par.sv
+  rtl/dl/wz_enc.sv)
 
 # LINT
 verilator --lint-only -Wall lint/waivers.vlt dv/unit/enc/lint.vlt "${sources[@]}" \
