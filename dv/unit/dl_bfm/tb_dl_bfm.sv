@@ -187,7 +187,7 @@ module tb_dl_bfm;
     check(u_checker.check_windows(mem, written) == 1, "flipped coded bit flagged");
     mem[out+addr_t'(middle)] ^= 8'h10;
 
-    mem[entry+4] = 8'd3;
+    mem[entry+4] = 8'(u_checker.jobs[window].blocks_hi + 1);
     check(u_checker.check_windows(mem, written) == 1, "BLOCKS_WRITTEN outside the window flagged");
     mem[entry+4] = 8'd2;
 
