@@ -1,12 +1,15 @@
 Top-level verification
 ======================
 
-The top-level testbench drives ``wz_top`` at its ports only. It is written
-from the interface specification and reads the vector files that the
-reference model writes (see *Vector files*). Every expected value comes from
-the model. The testbench never looks inside the design, except that the
-engine balance check watches the engine start and result handshakes (see
-Engine balance).
+The top-level testbench drives ``wz_top`` at its ports only, on the uplink
+decode path and on the downlink encode path. It is written from the interface
+specification and reads the vector files that the reference models write (see
+*Vector files*). Every expected value comes from the models. The uplink model
+is ``dv/model/wz_model/top.py`` and the downlink model is
+``dv/model/wz_model/dl.py``, whose CRC, segmentation, encoding and rate
+matching are checked against py3gpp in ``dv/model/tests/test_dl.py``. The
+testbench never looks inside the design, except that the engine balance check
+watches the engine start and result handshakes (see Engine balance).
 
 Testbench
 ---------
@@ -27,6 +30,10 @@ configuration with ``CFG.engines`` = 1. Runs with ``+engines=1`` use it.
      - ``dv/tb/wz_tb.sv``
      - Top: ``wz_top`` with the default configuration, the models, the reset
        sequences, register programming, completion polling and the watchdog
+   * - (include)
+     - ``dv/tb/wz_tb_dl.svh``
+     - Downlink side of ``wz_tb``: ring programming, polling, aborts,
+       loopback, monitors and register checks
    * - ``wz_apb_master``
      - ``dv/bfm/wz_apb_master.sv``
      - ``apb_read`` and ``apb_write`` tasks
@@ -40,6 +47,10 @@ configuration with ``CFG.engines`` = 1. Runs with ``+engines=1`` use it.
    * - ``wz_cmpl_checker``
      - ``dv/bfm/wz_cmpl_checker.sv``
      - End-of-run memory comparison and completion order
+   * - ``wz_dl_checker``
+     - ``dv/bfm/wz_dl_checker.sv``
+     - Downlink descriptor, payload and completion reads and writes, coded
+       bits of stopped jobs, loopback beats
    * - ``wz_sva_top``
      - ``dv/tb/wz_sva_top.sv``
      - Concurrent assertions on the ``wz_top`` ports, bound into the design
@@ -72,6 +83,10 @@ A run proceeds as follows:
 #. The completion order, the descriptor reads, the write order and the
    memory contents are checked.
 
+When the vectors hold downlink jobs (``dl_jobs.txt``), the downlink job set
+runs beside the uplink one from step 4 on (see Downlink). The drain of step 7
+then also waits for the last downlink completion.
+
 The run prints one ``PASS`` or ``FAIL`` line. A failing run exits through
 ``$fatal``, so its exit status is nonzero.
 
@@ -99,6 +114,22 @@ Memory is a sparse byte array. Every burst is recorded with its address, beat
 and byte counts, response and the cycles of its address handshake and, for
 writes, of its response.
 
+The system memory has four further controls, which the downlink tests and
+``dr14_retx_same_cycle`` use:
+
+- An ID map gives the expected read and write ID of every address range. The
+  downlink rings, each job's payload and each job's coded-bit buffer are
+  entered from the vectors. Addresses outside the map expect read ID 0 and
+  write ID 1.
+- ``slverr_beat ADDR`` in ``faults.txt`` answers only the read beat that holds
+  ADDR with SLVERR, once, while the rest of its burst returns OKAY.
+- A read hold stops R beats inside a range after a given count until the
+  testbench releases it.
+- A pair of gates holds the read beat at one address and the write response of
+  the burst that holds another address. The ``meet`` steering of the
+  testbench opens them in a chosen order (see Tests). An opened read gate
+  presents its beat at once, without the random ready draw.
+
 Checks
 ------
 
@@ -119,8 +150,13 @@ Checks
    * - AR, AW and W held stable until READY
      - ``wz_axi_mem`` and ``wz_sva_top``
    * - INCR bursts of full width, no 4 KB crossing, aligned address, zero
-       AxLOCK, AxCACHE, AxPROT and AxQOS, read ID 0 and write ID 1
+       AxLOCK, AxCACHE, AxPROT and AxQOS
      - ``wz_axi_mem`` and ``wz_sva_top``
+   * - AXI IDs: on the HARQ port read ID 0 and write ID 1. On the system port
+       reads carry 0, 2 or 3 and writes 1, 2 or 4, and each burst carries the
+       ID of the requester that owns its address range (job queue 0, output 1,
+       downlink queue 2, payload reader 3, rate matcher 4)
+     - ``wz_sva_top`` (ID sets) and ``wz_axi_mem`` (ID per range)
    * - WLAST on the last beat and only there
      - ``wz_axi_mem``
    * - Partial strobes only on the last beat of a system write, full strobes
@@ -141,8 +177,9 @@ Checks
        ``expect_mask.txt`` where a byte is listed there), no byte written on
        both ports, no written byte outside ``expect.txt``
      - ``wz_cmpl_checker``
-   * - System reads only inside the descriptor ring, every descriptor up to
-       the job count read exactly once
+   * - Uplink system reads only inside the descriptor ring, every descriptor
+       up to the job count read exactly once (reads of downlink rings and
+       payloads are taken out first)
      - ``wz_cmpl_checker``
    * - Hard-bit, report and HARQ write responses of an accepted job before its
        completion address is issued (ranges shared by two accepted jobs are
@@ -241,12 +278,130 @@ cycles after its first beat, where T_stream runs from the first to the last
 beat taken and T_block is the longer of the two block times. Both blocks on
 one engine would need about T_stream / 2 + 2 T_block.
 
+Downlink
+--------
+
+The downlink job set runs in its own thread beside the uplink one. DL_ID
+(0x575AD100), the unmapped offset 0xFFC and DL_STATUS are read. The ring
+bases and DL_RING_LOG2 are written with DL_IRQ_ENABLE at 0, then DL_CTRL with
+RING_EN. DL_RING_LOG2 and DL_STATUS are read back and DL_DESC_TAIL is written
+with the job count. The thread reads DL_CMPL_HEAD every 100 cycles until it
+equals the job count. A HALTED ring must show DL_IRQ_STATUS.FATAL and a
+DL_FATAL_INDEX equal to DL_CMPL_HEAD, and it is restarted by clearing FATAL
+and writing DL_RESTART. The run must need exactly the restarts that
+``dl_restarts`` gives.
+
+The downlink interrupt terms stay disabled until the end of the run, so
+``irq_o`` follows the uplink alone during the uplink checks. The downlink
+terms are checked last, with the uplink causes already cleared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Where
+   * - DL_ID, the unmapped offset and DL_STATUS after reset, DL_RING_LOG2 and
+       RUNNING after programming
+     - ``wz_tb_dl.svh``
+   * - DL_CMPL_HEAD never decreases and never passes the downlink completions
+       written with OKAY or the job count. DL_DESC_HEAD equals the job count
+       at the end.
+     - ``wz_tb_dl.svh``
+   * - Every downlink descriptor up to the job count read exactly once, none
+       beyond
+     - ``wz_dl_checker``
+   * - Every payload beat read at most once, every beat of a job that ends
+       with OK or OUTPUT_ERR read, nothing read for a rejected or DESC_ERR job
+     - ``wz_dl_checker``
+   * - No payload read of a job issued after its failed beat (see below)
+     - ``wz_tb_dl.svh``
+   * - Completion entries filled once each with OKAY, in index order, none
+       beyond the job count, no write straddling the ring
+     - ``wz_dl_checker``
+   * - Completion records, and the coded bytes of every accepted job whose
+       BLOCKS_WRITTEN does not depend on timing, equal to ``expect.txt`` byte
+       by byte
+     - ``wz_cmpl_checker``
+   * - Coded bits of an aborted job inside its window (see Downlink aborts)
+     - ``wz_dl_checker``
+   * - DL_CNT_DONE, DL_CNT_REJECTED, and DL_CNT_BLOCKS equal to the sum of
+       BLOCKS_WRITTEN over the jobs
+     - ``wz_tb_dl.svh``
+   * - DL_IRQ_STATUS with CMPL set, FATAL clear, and DESC_ERR, PAYLOAD_ERR,
+       OUT_ERR and REJECT set exactly when the expected statuses call for
+       them. DL_STATUS RUNNING and IDLE at the end.
+     - ``wz_tb_dl.svh``
+   * - ``irq_o`` high four cycles after DL_CTRL.CMPL_IE is set, low after
+       DL_CMPL_TAIL catches up, equal to the OR of the set causes with
+       DL_IRQ_ENABLE at 0x3E, and low after write-one-to-clear
+     - ``wz_tb_dl.svh``
+
+Payload reads after an error
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A monitor follows every payload read (ID 3) beat by beat and maps each beat
+to its job. The first beat of a job answered with an error records its cycle.
+A later payload AR of that job fails the run when it was first presented more
+than four cycles after that beat. An AR presented earlier, or within the four
+cycles, may still be accepted, because the reader can have decided on it
+before the error reached it. The ``dl_payload_straddle`` test fails
+the beat that holds the end of block 1 and the start of block 2, so the job
+must stop after block 0 with PAYLOAD_ERR.
+
+Downlink aborts
+~~~~~~~~~~~~~~~
+
+An abort is tied to the payload reads of its job. ``dl_aborts.txt`` gives the
+tag, a beat count n_b and a quiet time, which the generator sets to 2,000
+cycles. The system memory holds the job's payload beats after n_b. The
+testbench waits until n_b beats have returned and DL_DESC_HEAD has passed the
+job, then for the longest system latency plus 64 cycles, and then until no
+coded-bit address or beat has been taken for the quiet time. It writes DL_ABORT,
+expects DL_ABORT_STATUS 1 and releases the hold.
+
+The model counts the blocks whose payload lies wholly inside the first n_b
+beats. Once coded-bit traffic has been quiet these n blocks are written. The
+block being read when the abort lands may still finish, so BLOCKS_WRITTEN is
+accepted anywhere from n to n + 1 (at most C). ``expect_mask.txt`` masks byte
+4 of the record (BLOCKS_WRITTEN), and the rest of the record is compared as
+usual. The downlink checker reads BLOCKS_WRITTEN back from the record, checks
+that it lies in the window, and compares the coded bits of that many blocks
+with the model's (``dl_coded.txt``), with a zero tail in the last byte. Every
+byte of that prefix must have been written, and no byte of the job's buffer
+beyond it. The buffer is left out of the check for bytes written outside
+``expect.txt``, and DL_CNT_BLOCKS uses the value read back. Each aborted job
+prints ``cover: downlink job N stopped after B blocks, K coded bits``.
+
+Downlink reset and loopback
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dl_reset`` runs with ``+reset_mid_traffic``, and ``dl_reset_writes`` moves
+the reset to 0 to 31 cycles after the given number of coded-bit beats (40).
+DL_ID is then the access in the first cycle after release. The job set is replayed
+and checked as in the uplink reset test.
+
+In ``dl_loopback`` each listed uplink job takes the coded bits of a downlink
+job. Once that downlink completion is written with OKAY, the testbench reads
+the coded bits from the system memory, scrambles them with the uplink job's
+C_INIT, maps them to LLRs of +16 and -16 and appends the beats with the uplink
+job's tag to the stream. The model builds the uplink job's stream from its own
+coded bits, so the uplink job decodes as expected only when the design's coded
+bits equal the model's.
+
+``dv/unit/dl_bfm`` checks these testbench parts on model vectors before they
+are trusted at the top: the single-beat fault, the read hold and the ID map of
+the memory model, the downlink checker on a correct prefix and on prefixes
+with a flipped bit, an extra byte or a BLOCKS_WRITTEN outside the window, the
+completion order check, and the loopback beats against the model's uplink
+stream.
+
 Tests
 -----
 
 Every test of ``python3 -m wz_model.gen_top --list`` runs at seed 1, and
-``dv/tests/cases/top_suite.txt`` adds further seeds, back-pressure settings
-and the reset test.
+``dv/tests/cases/top_suite.txt`` adds further seeds, back-pressure settings,
+the reset test and the downlink tests. ``run_top.sh`` takes the vectors of a
+test whose name starts with ``dl_`` from ``python3 -m wz_model.gen_dl``.
 
 .. list-table::
    :header-rows: 1
@@ -312,7 +467,10 @@ and the reset test.
        offset per round, so seeds 1 to 6 take each offset once. The
        retransmission's next stream beat follows that descriptor beat by 371
        cycles, a few cycles after its validation, so the window holds the
-       validation cycle.
+       validation cycle. The testbench holds both handshakes with the memory
+       gates until both are due and then opens them the given number of
+       cycles apart. A pair that is not due together within 200,000 cycles
+       fails the run.
    * - ``dr15_flush_abort_behind_combine``
      - Three-block combine job against a valid prior, HARQ latency 300 to
        500, a flush job on the same base aborted before any completion, then
@@ -320,6 +478,19 @@ and the reset test.
        Odd seeds hold the stream at the flush job's first beat, even seeds at
        the combine job's fourth beat, so that the abort comes about 100
        cycles after the flush job's fetch.
+   * - ``overrun_slot_reuse``
+     - Job 0 gets its G LLRs without TLAST, and its extra beat with TLAST is
+       held until job 9 is fetched. Job 1 is rejected without beats, and jobs 2
+       to 9 are small BG2 jobs, so job 8 takes slot 0 after job 0 completes.
+       Job 9 is aborted once fetched, which releases the beat. No job may
+       report OVERRUN (design review row R4-1).
+   * - ``vanished_eighth``
+     - Ring of 32. Job 0 gets its G LLRs without TLAST and the stream is held
+       there until job 16 is fetched. Jobs 1 to 8 fail their descriptor reads
+       and have no beats, so they complete and leave while jobs 9 to 16 take
+       every slot. Ingress must skip the departed jobs and take job 9's beats,
+       which close job 0 (design review row R4-2). Job 16 is aborted once
+       fetched, which releases the stream.
    * - ``engine_balance``
      - Two-block job split over both engines, completion time bound
    * - ``harq_wr_err_line``, ``harq_wr_err_header``
@@ -360,6 +531,52 @@ and the reset test.
      - SLVERR on the first write of completion N: HALTED, FATAL and
        FATAL_INDEX, RESTART, and the same completion written again
 
+The downlink tests run at seed 1, and the suite adds seed 2 of ``dl_basic``,
+``dl_abort`` and ``dl_reset`` and seeds 2 and 3 of ``dl_mixed``. Payload and
+coded-bit buffers start at a random beat of their 4 KB page, so bursts split
+at the page boundary.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``dl_basic``
+     - Nine jobs: every Qm, both base graphs, every RV, one to four layers,
+       limited-buffer rate matching on both graphs, and a job rejected with
+       BAD_QM
+   * - ``dl_repeat``
+     - E above the circular buffer, with and without limited-buffer rate
+       matching
+   * - ``dl_zc2``
+     - BG2 at Zc 2 with CRC type none and filler, every RV
+   * - ``dl_crc16``
+     - Single-block jobs with CRC16, down to TBS 24
+   * - ``dl_c152``
+     - The largest transport block, 152 code blocks at Qm 8 and four layers
+   * - ``dl_e_odd``
+     - Qm 1 and one layer with odd E, up to 80,001 bits
+   * - ``dl_mixed``
+     - Four uplink and five downlink jobs together, system latency 5 to 120
+       cycles, 20 % stream gaps and 60 % ready (40 % at seed 3)
+   * - ``dl_payload_straddle``
+     - SLVERR on the payload beat shared by blocks 1 and 2, so only block 0
+       is written and the job ends with PAYLOAD_ERR
+   * - ``dl_out_err``
+     - SLVERR on a coded-bit write of job 0 (OUTPUT_ERR, every block still
+       written), then SLVERR on the descriptor read of job 1 (DESC_ERR)
+   * - ``dl_cmpl_err``
+     - SLVERR on the first write of completion 1: HALTED, FATAL, DL_RESTART
+       and the record written again
+   * - ``dl_abort``
+     - Job 0 aborted before its first payload beat returns, job 2 half way
+       through the payload of block 2
+   * - ``dl_reset``
+     - Two uplink and two downlink jobs, reset after 40 coded-bit beats, then
+       the whole run again
+   * - ``dl_loopback``
+     - The coded bits of two downlink jobs decoded as uplink jobs
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -389,6 +606,12 @@ meant for.
    * - block results taken while held
      - Engine results handed over while the system write channel is held,
        printed only by runs with ``sys_write_hold``
+   * - meet
+     - Completion response and next stream beat of the later job, in cycles
+       from its last descriptor beat, against the offset asked for
+       (``dr14_retx_same_cycle``)
+   * - downlink job stopped
+     - Blocks and coded bits written by an aborted downlink job
 
 Running
 -------
@@ -400,7 +623,9 @@ A single test runs as::
    dv/tb/run_top.sh TEST SEED [plusargs]
 
 It writes the vectors to ``build/top/TEST_SEED`` through
-``python3 -m wz_model.gen_top`` and leaves ``run.log`` beside them.
+``python3 -m wz_model.gen_top`` (``gen_dl`` for the downlink tests) and leaves
+``run.log`` beside them. The downlink side is compiled into every build, and a
+run whose vectors have no ``dl_jobs.txt`` leaves it idle.
 
 .. list-table::
    :header-rows: 1
@@ -460,13 +685,29 @@ after a passing run, checks every completion against the bound with
 with ``+axi_ready_pct``, ``+cmpl_fault``, ``+incremental`` or
 ``+reset_mid_traffic`` leave those conditions and are not checked.
 
+Slot time
+---------
+
+``make slot`` runs ``dv/tb/run_slot.sh``, which times the slot cases on the
+default build one after another (``SLOT_JOBS`` runs more at once) against
+172,800 cycles. Both memories answer after exactly 100 cycles and the stream
+has no gaps. The uplink cases ``rv0`` to ``rv3`` and ``low_rate`` are timed
+from the first beat offered to the last completion response. The downlink
+case ``dl`` is one job (TBS 1,179,864, G 1,257,984, BG1, Qm 8, four layers,
+RV0, C = 141) timed from the first downlink descriptor read to the last
+downlink completion response. ``dl_rv2`` runs the same job beside the uplink
+RV2 case and reports the longer of the two times. The script writes
+``build/slot/result.txt`` and fails when a case is over the bound or its run
+fails.
+
 Status
 ------
 
 ``dv/tb/run_suite.sh`` runs every generator test at seed 1 plus the runs of
-``dv/tests/cases/top_suite.txt`` (71 runs, four of them on the one-engine
-build). We ran it with ``JOBS=3`` from random initial state, and all 71
-passed. Runs that are expected to fail are listed in
+``dv/tests/cases/top_suite.txt``. That makes 99 runs, four of them on the
+one-engine build and 18 of them downlink runs. The last run gave
+``99 passed, 0 failed`` (the instrumented run of ``.ci/run`` on a clean clone of commit 2b79b25).
+Runs that are expected to fail are listed in
 ``dv/tests/cases/known_failures.txt``, which is empty.
 
 ``wz_dispatch`` indexes its buffer arrays at their own width, so the
@@ -480,19 +721,35 @@ with ``+cmpl_fault``, the tests with complete streams at seeds 20 to 23 with
 Those campaigns found the difference over CNT_DROPPED (the specification now
 says that rule-3 drops are not counted) and the failure of
 ``abort_before_stream``, whose cause was in the HARQ write-back line issuer
-and is fixed. They were not repeated after the last RTL changes.
+and is fixed. They were not repeated after the last RTL changes, and they
+predate the downlink tests.
+
+Unit benches
+------------
+
+``make test-unit`` runs ``scripts/run_units.sh``, which runs the bench of each
+unit in turn and sums their ``N passed, N failed`` lines. The benches are seg,
+jobq, crc, ingress, rr, harq, engine and out on the uplink, and dlq, enc, rm
+and sys_arb on the downlink. The sys_arb bench also runs the wz_seg_arb bench
+and the sys_arb formal harness in simulation. Each unit note describes its
+own bench. The last entry, dl_bfm, tests no RTL. It is the self-test of the
+downlink testbench parts described under Downlink reset and loopback.
+
+The rm bench checks that only the last burst of a job stops short of both 16
+beats and the 4 KB boundary. This check kills mutant M35 (see Mutants).
 
 Formal proofs
 -------------
 
-Four blocks are proved with SymbiYosys on small harnesses in ``dv/formal``.
+Six blocks are proved with SymbiYosys on small harnesses in ``dv/formal``.
 Each harness instantiates the unmodified RTL and drives it from free inputs,
 which it turns into legal traffic by construction (for example, an offer that
 was not taken is repeated unchanged). No proof rests on an ``assume``. The RTL
 is read with ``SYNTHESIS`` defined, because the formal front end accepts only
 properties of one boolean expression and the RTL assertions use implications.
-Each harness therefore states every property twice, once as a single
-expression for the solver and once as an implication for Verilator.
+Each harness therefore states its properties as single expressions for the
+solver, and where an implication reads better in simulation it states them a
+second time for Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -508,7 +765,7 @@ expression for the solver and once as an implication for Verilator.
        pushed before it. The count equals pushes minus pops and never passes
        DEPTH, and the handshakes follow the count.
      - ``abc pdr``, unbounded
-     - proved, under 1 s
+     - PASS, 1 s
    * - ``wz_bitpack``
      - IN_W 4, OUT_W 2, messages up to 31 bits
      - A tracked input bit leaves at its own stream position with its value.
@@ -517,7 +774,7 @@ expression for the solver and once as an implication for Verilator.
        last word is partial. A word is offered whenever a whole word is held
        or the last chunk has been taken.
      - ``abc pdr``, unbounded
-     - proved, 5 s
+     - PASS, 5 s
    * - ``wz_seg_div``
      - 6-bit dividend, 4-bit divisor
      - For every start with ``dividend >> qbits < divisor``, quotient times
@@ -525,7 +782,7 @@ expression for the solver and once as an implication for Verilator.
        the divisor. ``done_o`` rises exactly ``qbits`` cycles after the start,
        with ``busy_o`` high until then.
      - ``abc pdr``, unbounded
-     - proved, 6 s
+     - PASS, 10 s
    * - ``wz_dispatch``
      - two engines, 32 lanes
      - A soft buffer is allocated only after both the engine load done and the
@@ -536,12 +793,28 @@ expression for the solver and once as an implication for Verilator.
        and write-back is requested only for an owned buffer. At most eight
        reorder entries are in use.
      - ``abc bmc3``, bounded, depth 20
-     - passes, 30 s
+     - PASS, 39 s (the cover task 5 s)
    * - ``wz_dispatch``
      - one engine, 32 lanes
      - The same properties
      - ``abc pdr``, unbounded
-     - proved, 2 min
+     - PASS, 63 s
+   * - ``wz_jobq_hmask``
+     - eight slots, in an abstract job ring
+     - Every set mask bit names a busy slot whose job is older than the
+       slot's own. No slot waits on itself, a free slot has an empty mask, and
+       the wait output is the OR of the slot's mask.
+     - ``abc pdr``, unbounded
+     - PASS, 7 s
+   * - ``wz_sys_arb``
+     - three requesters, grant-order depth 2, 2-bit IDs and payloads
+     - W leaves in the grant order of AW, and no more writes are granted than
+       the arbiter can hold. Per requester and channel (AR, AW, W, R and B) at
+       most two transfers are held, and none while the channel is idle. R and
+       B reach only the requester of their ID. AR, AW and W at the master and
+       R and B at each requester hold still while stalled.
+     - ``abc pdr``, unbounded
+     - PASS, 5 s
 
 The dispatch harness replaces ``wz_sb_buf`` with a stand-in without storage
 (``wz_sb_buf_stub.sv``), because the buffer contents never reach the
@@ -550,6 +823,16 @@ block-count bits per slot, and a slot flagged as current carries the ring
 index the walk waits for. Prefill, rate recovery and write-back answer only
 for a buffer that was handed to them, and each engine holds at most two
 started buffers and decodes one block at a time. The data ports are idle.
+
+The hmask harness keeps an abstract ring of eight slots. Fetch and validation
+run in ring order and completions come in any order, and each slot carries the
+lap bit of its job, from which the harness derives which job is older. The
+same-base flags are free inputs in every cycle. The sys_arb harness drives
+three requesters and the slave from registers that change only after a
+handshake, so every channel is stable by construction. Any burst length and
+any response ID is allowed, and IDs that name no requester are folded onto
+requester 0. W beats carry the index of their requester, and a shadow queue
+of the AW grants gives the order W must follow.
 
 With two engines ``abc pdr`` did not converge within ten minutes, so that
 configuration is proved to a bound only. A cover run (``dispatch_cover.sby``)
@@ -565,6 +848,12 @@ and ``out_last_o`` missing when a message ends on a word boundary (found only
 by the progress property), a divider done one cycle early and a strict
 comparison in the subtract step, and a dispatch release after the load done
 alone (found at step 12 with one engine and with two). Every mutant failed.
+For the sys_arb proof, mutants that take W from the AW winner instead of the
+head of the grant order, or that drop one B response, fail within five steps.
+No such run is recorded for the hmask proof.
+
+The equivalence proof of mutant M42 is run by ``make mutants`` and is
+described under Mutants.
 
 Random simulation
 ~~~~~~~~~~~~~~~~~
@@ -574,14 +863,18 @@ The same harnesses run together in ``wz_formal_tb`` on Verilator with
 cycles with random stimulus, random initial state and one reset halfway. It
 fails unless it sees at least 100 of each of these events: tracked FIFO
 tokens leaving, tracked bits leaving, divisions with more than two quotient
-bits, buffer allocations and buffer releases.
+bits, buffer allocations, buffer releases and hmask validations in a cycle in
+which some slot waits. The sys_arb harness is not in this testbench. Its own random run
+of 200,000 cycles is part of the sys_arb unit bench.
 
 Running
 ~~~~~~~
 
-``dv/formal/run.sh`` runs every proof with ``sby -f`` into
-``build/formal/<block>``, then builds the testbench and runs it at seeds 1 to
-3. It ends with the line ``N passed, N failed``. A proof that fails, errors
+``dv/formal/run.sh`` runs the eight proof files (``fifo``, ``bitpack``,
+``seg_div``, ``dispatch``, ``dispatch_cover``, ``dispatch_one``, ``hmask`` and
+``sys_arb``) with ``sby -f`` into ``build/formal/<proof>``, then builds the
+testbench and runs it at seeds 1 to 3. It ends with the line ``N passed, N
+failed`` over 11 entries. A proof that fails, errors
 or times out counts as failed.
 
 .. list-table::
@@ -597,7 +890,8 @@ or times out counts as failed.
      - ``1 2 3``
      - Seeds of the random simulation
 
-The current result is ``9 passed, 0 failed`` in about three minutes.
+The current result is ``11 passed, 0 failed`` in
+about two and a half minutes of proof time (the run of ``.ci/run`` on commit 2b79b25, with other jobs on the machine).
 
 Coverage
 --------
@@ -610,11 +904,24 @@ own ``coverage.dat``. ``WZ_COVERAGE=1`` selects this build in
 and ``BUILD_DIR`` moves a unit bench out of its usual folder. Without the
 variable the scripts behave as before.
 
-``dv/cov/run.sh`` runs the top suite, then the eight unit benches side by side,
-merges the data with ``verilator_coverage`` and writes ``build/cov/summary.txt``
-(per-file table, cover point counts, exclusions), ``build/cov/uncovered.txt``
-and an annotated source tree in ``build/cov/annotated``. ``make coverage``
-runs it. The whole run takes about eight minutes on eight cores.
+``make coverage`` runs ``dv/cov/run.sh``, which runs the top suite and then
+twelve unit benches side by side (seg, jobq, crc, ingress, rr, harq, engine,
+out, dlq, enc, rm and sys_arb). It merges the data with ``verilator_coverage``
+and writes ``build/cov/summary.txt`` (per-file table, cover point counts,
+exclusions), ``build/cov/uncovered.txt`` and an annotated source tree in
+``build/cov/annotated``.
+
+``make ci`` does not run the tests a second time for coverage. It runs
+``WZ_COVERAGE=1 make test`` once, so the model tests, the unit benches of
+``scripts/run_units.sh`` (into ``build/cov/<unit>``) and the top suite (into
+``build/cov/top``) run on instrumented builds, and their pass and fail
+results are the test results of the run. After the formal proofs,
+``dv/cov/run.sh --reuse`` checks that each suite run and each of the twelve
+units wrote coverage data and merges every ``.dat`` file under
+``build/cov``. It fails when ``build/cov`` does not exist. Because it merges
+whatever data it finds, ``build/cov`` must be cleared before an instrumented
+run whose test list has changed, to avoid counting runs that are no longer
+in the suite.
 
 We count only files under ``rtl/``. A point is summed over every instance and
 every run, so a line of ``wz_fifo`` is covered when any of its instances
@@ -643,6 +950,14 @@ in four groups:
   a small function of the same shape confirms.
 - default arms of case statements that list every state of their enum
 - tracking logic under ``ifndef SYNTHESIS`` that only feeds assertions
+
+A range that matches no point is reported as stale and fails the run, but a
+range that an edit moved onto other code is not caught by the script. Seven
+ranges had moved that way (in ``wz_crc``, ``wz_ldpc_dp``, ``wz_rr`` twice,
+``wz_ldpc_ctl``, ``wz_out`` and ``wz_out_cmpl``, three of them already before
+the context ports) and excluded other code until they were set back on the
+lines they name, so the printed first lines must be read after every RTL
+edit.
 
 Cover points
 ~~~~~~~~~~~~
@@ -688,10 +1003,11 @@ channels have no back-pressure point.
 Results
 ~~~~~~~
 
-We ran ``make coverage`` with ``JOBS=3``. It gave ``82 passed, 0 failed``,
-with the top suite at 69 runs (three on the one-engine build) and every unit
-bench passing. Totals over ``rtl/`` are 99.9 % of line points (1,369 of
-1,371) and 98.4 % of branch points (1,111 of 1,129).
+The figures below come from ``dv/cov/run.sh --reuse`` in ``make ci``, over
+the 99 top suite runs and the twelve units. It gave
+``116 passed, 0 failed`` on the data of the ``.ci/run`` test run of commit 2b79b25, merged again after the exclusions were moved to the lines they name (commit 9394388). Totals over ``rtl/`` are
+99.1 % (2,403 of 2,425) of line points and
+97.6 % (1,784 of 1,827) of branch points.
 
 .. list-table::
    :header-rows: 1
@@ -700,60 +1016,59 @@ bench passing. Totals over ``rtl/`` are 99.9 % of line points (1,369 of
      - Lines
      - Branches
    * - common
-     - 5 / 5
-     - 18 / 18
+     - 6 / 6
+     - 28 / 28
    * - crc
-     - 19 / 19
-     - 30 / 30
+     - 21 / 21
+     - 26 / 26
    * - dispatch
-     - 77 / 77
-     - 62 / 62
+     - 80 / 80
+     - 66 / 66
+   * - dl
+     - 737 / 756
+     - 560 / 587
    * - engine
-     - 274 / 274
-     - 202 / 205
+     - 363 / 363
+     - 229 / 231
    * - harq
-     - 164 / 164
-     - 179 / 179
+     - 156 / 156
+     - 177 / 177
    * - ingress
-     - 190 / 192
-     - 143 / 150
+     - 210 / 212
+     - 150 / 156
    * - jobq
-     - 196 / 196
-     - 131 / 132
-   * - out
+     - 309 / 309
      - 144 / 144
-     - 162 / 165
+   * - out
+     - 147 / 147
+     - 168 / 171
    * - rr
-     - 143 / 143
-     - 84 / 87
+     - 210 / 210
+     - 123 / 126
    * - seg
-     - 152 / 152
-     - 100 / 101
+     - 164 / 165
+     - 113 / 115
    * - top
-     - 5 / 5
+     - none
      - none
 
-All 70 cover points are hit. ``harq_wr_err_line`` and ``harq_wr_err_header``
+All of the 70 cover points are hit. The
+intended sources are these: ``harq_wr_err_line`` and ``harq_wr_err_header``
 reach ``cover_harq_wr_err``, ``combine_dtx`` reaches
 ``cover_harq_combine_dtx``, and ``rob_full`` holds every reorder entry
 allocated (``cover_rob_full``). The one-engine runs record no points for the
 second engine, so ``cover_engine_1`` and ``cover_engines_together`` come from
-the default build.
+the default build. Every cover point watches the uplink path. The downlink
+units are measured by their line and branch points only.
 
-The branches left open at the top and in the unit benches are:
-
-- ``wz_ingress``: a beat of a later job while the current job streams
-  (lines 293 and 298), a beat of a closed job in JOB_FILL and JOB_ABORT, a
-  job that vanishes before it is ready, and the abort of a rejected job
-- ``wz_rr`` and ``wz_seg``: a rate-recovery start position inside the filler
-  (``wz_rr`` line 263, ``wz_seg`` line 463), and DONE held by the dispatcher
-- ``wz_ldpc_ctl``: a job aborted while its block's readout drains (line
-  699), the end of the iteration bound reached on a converged iteration (line
-  815), and a final readout start held for a cycle (line 831)
-- single wait arms in ``wz_jobq`` (segmentation not ready), ``wz_out`` (a
-  start or summary that waits) and
-  ``wz_out_cmpl`` (rings still running in CMPL_HALTED), and a run-length
-  limit in ``wz_rr_row``
+``build/cov/uncovered.txt`` lists the points left open. In the downlink units
+they are mostly default arms of case statements that list every state or Qm
+value, and in ``wz_rm`` the arms of ``row_of`` and ``elem_of``, which end in
+``return`` and which Verilator 5.052 line coverage does not count (the reason
+of the ``row_wrap`` exclusion of ``wz_rr``). We added no exclusion for them.
+The uplink units leave a few branches of ``wz_ingress`` (a beat of a later
+job while the current job streams, a beat of a closed job during a fill),
+``wz_out``, ``wz_rr``, ``wz_seg`` and the engine, as before the downlink.
 
 Fault campaign
 --------------
@@ -893,32 +1208,25 @@ BATCHES x 20 jobs are checked.
 Result
 ~~~~~~
 
-We ran ``make faults`` (``dv/tb/run_faults.sh`` with ``JOBS=3``) at the
-defaults. It ends with ``2000 passed, 0 failed`` (100 %). Every job completed
-with the model's status and bytes within its bound T_job. The latency column
-is the largest completion time minus the allowance, that is the part of the
-fixed drain of 1,000 cycles that a job used, so a negative value means the job
-finished inside its allowance alone. The closest job used 67 % of its bound
-(an ``early_tlast`` job of batch 64, 1,883 of 2,811 cycles), and the longest
-tail beyond the allowance was 127 cycles, on a DESC_ERR job. The model shows no
-neighbour difference.
+The figures below are from ``make faults`` (``dv/tb/run_faults.sh``) at the
+defaults, which ``make ci`` does not run. It ends with
+``1999 passed, 1 failed`` (99.95 %), measured with ``JOBS=3`` on a tree whose RTL, testbench and model equal commit 53defc2. The latency column is
+the largest completion time minus the allowance, that is the part of the fixed
+drain of 1,000 cycles that a job used, so a negative value means the job
+finished inside its allowance alone. The closest job used
+55 % of its bound (an ``early_tlast`` job of batch 36, 2,866 of 5,202 cycles),
+and the longest tail beyond the allowance was
+136 cycles among the passing jobs, on a DESC_ERR job. The one miss is job 4 of batch 43 (seed 1043), a ``foreign_tag`` fault of the ``tail`` variant, which completed 2,166 cycles after its input against a bound of 1,789 with the model's status and bytes, for the reason below. The model shows
+no neighbour difference.
 
-The same run on the design as it now stands (``JOBS=2``) ends with
-``1999 passed, 1 failed`` (99.95 %), still above the 99 % target. The miss is
-job 4 of batch 43 (seed 1043), a ``foreign_tag`` fault of the ``tail``
-variant. Its status and bytes match the model, but its completion came 2,207
-cycles after its input against a bound of 1,789. The foreign beat at the head
-of the input buffer waits, as the Stream section of the interface
-specification requires, while any fetched job is not yet validated. Validation
-takes 367 cycles a job, one job at a time, and four more descriptors were
-fetched during the wait, so it lasted 2,199 cycles. The beat that closes job 4
-had already been taken into the two-beat input buffer, and the campaign
-measures the close at that handshake, so the wait falls inside the measured
-time although the bound does not allow for it. Measured from the cycle the
-block took a beat again, job 4 completed in 431 cycles. Before the registered
-TREADY the same wait held the closing beat at the port, so the run passed. We
-left the bound and the campaign's measure unchanged. The table below is from
-the earlier run.
+The completion bound does not allow for one wait that the interface
+specification requires. A foreign beat at the head of the input buffer waits
+while any fetched job is not yet validated, and the campaign measures the
+close of a job at the handshake of its closing beat, which can already sit in
+the two-beat input buffer behind the foreign beat. A ``foreign_tag`` job of
+the ``tail`` variant can therefore miss its bound while its status and bytes
+match the model. Such a miss is listed in the summary and counts against the
+99 % target. We left the bound and the campaign's measure unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -930,51 +1238,51 @@ the earlier run.
    * - ``bad_field``
      - 185
      - 185
-     - 49
+     - 51
    * - ``desc_slverr``
      - 188
      - 188
-     - 127
+     - 136
    * - ``dtx``
      - 164
      - 164
-     - -549
+     - -544
    * - ``early_tlast``
      - 171
      - 171
-     - 72
+     - -188
    * - ``foreign_tag``
      - 184
-     - 184
-     - -353
+     - 183
+     - 1377
    * - ``lost_stream``
      - 36
      - 36
-     - -556
+     - -559
    * - ``overrun``
      - 194
      - 194
-     - -460
+     - -382
    * - ``slverr_hard_bits``
      - 175
      - 175
-     - -434
+     - -474
    * - ``slverr_harq_read``
      - 149
      - 149
-     - -629
+     - -754
    * - ``stale_harq_id``
      - 175
      - 175
-     - -703
+     - -706
    * - ``stale_header_crc``
      - 181
      - 181
-     - -644
+     - -674
    * - ``stale_line_crc``
      - 198
      - 198
-     - -612
+     - -855
 
 Before the fix of the HARQ line issuer after a context ring wrap, the same
 batches stopped at design assertions in 18 of 100 batches (``wz_dispatch``:
@@ -983,6 +1291,38 @@ free buffer", ``wz_harq_wb``: "line written before the header invalid
 response"). They needed several faulted jobs in flight, for example the
 faults of jobs 0, 2, 4, 5, 6 and 7 of batch seed 1003. These batches are the
 ones to rerun first after a change in dispatch or HARQ write-back.
+
+Mutants
+-------
+
+``make mutants`` checks that the tests can fail. ``scripts/run_mutants.py``
+applies each row of ``dv/mutants/mutants.tsv`` (one-line RTL faults) to a copy
+of the tree and runs the test named in the row, and the table, its columns and
+the drawing rules are described in the *Mutants* note. The
+table holds 40 rows. M35 to M44 were drawn with seed 59 from the downlink
+units only, five from control lines and five from the rest, and each runs
+against the bench of its own unit (``unit:rm``, ``unit:enc`` or
+``unit:dlq``).
+
+The runner reports one outcome per row. A row passes when it is ``killed``,
+``equivalent`` (survived and listed in ``equivalent.tsv`` with a proof) or
+``waived`` (survived and listed in ``waivers.tsv``, at most two rows). A row
+listed as equivalent that a test kills fails as ``killed but listed
+equivalent``, because the test contradicts the proof. A row in both files
+stops the runner.
+
+- M35 widens the short-burst condition of ``wz_rm_wr`` so that a burst can
+  stop short in the middle of a job. The rm bench now fails any burst that
+  follows a short burst of the same job, which kills it.
+- M42 changes only the reset value of ``g_whole_q`` in ``wz_dlq``. The
+  register is read only when V_STATUS loads the status, and V_STATUS is
+  entered only from V_SUM, which writes it. ``dv/mutants/eqy/run.py M42``
+  proves with ``abc pdr`` on the whole of ``wz_dlq`` that every V_STATUS
+  cycle is preceded by a V_SUM since reset or since the last status, and a
+  cover reaches V_STATUS. ``make mutants`` runs this proof after the runner.
+- M20 and M31 stay waived with their written reasons.
+
+The last run gave ``37 killed, 2 waived, 1 equivalent`` and ``40 passed, 0 failed`` with six jobs on commit 9394388, then ``M42 PASS`` from the equivalence run.
 
 Fixed-point loss
 ----------------

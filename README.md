@@ -1,30 +1,38 @@
 # Wildspitze-LDPC
 
-A 5G NR PUSCH decode subsystem in SystemVerilog. It takes demapped 8-bit LLRs
-on an AXI4-Stream port and returns checked transport blocks. In between it
-descrambles, rate-recovers, combines with the HARQ soft buffer and decodes on
-two 384-lane layered offset min-sum engines, with one clock (384 MHz in the
-ASAP7 reference flow), two AXI4 masters and APB4 registers.
+A 5G NR PUSCH decode and PDSCH encode subsystem in SystemVerilog. On the
+uplink it takes demapped 8-bit LLRs on an AXI4-Stream port and returns checked
+transport blocks. In between it descrambles, rate-recovers, combines with the
+HARQ soft buffer and decodes on two 384-lane layered offset min-sum engines.
+On the downlink it reads transport blocks from memory and writes their coded
+bits back after CRC attachment, segmentation, LDPC encoding and rate matching.
+There is one clock (384 MHz in the ASAP7 reference flow), two AXI4 masters and
+APB4 registers.
 
 ```
-             APB             m_axi_sys AR/R               m_axi_sys AW/W/B
-              |                    |                              ^
-        +-----v--------------------v--+  job table  +-------------+------------+
-        | wz_jobq  registers, rings,  |------------>| wz_out  reorder buffer,  |
-        |          validation         |  (by slot)  |  desegmentation, TB CRC  |
-        +-----+-----------^-----------+             +-------------^------------+
+             APB                 m_axi_sys (shared by ID in wz_sys_arb)
+              |                    ^                              ^
+        +-----v--------------------+---+  context   +-------------+------------+
+        | wz_jobq  registers, rings,   |  ports,    | wz_out  reorder buffer,  |
+        |          validation, table   |  slot state| desegmentation, TB CRC   |
+        +-----+-----------^------------+----------->+-------------^------------+
               | request   | response                              | hard bits, results
         +-----v-----------+----+                       +-----------+-----------+
-        | wz_seg  divider      |                       | wz_engine | wz_engine |
-        +----------------------+                       +-----------+-----------+
- s_llr  +------------+   +-------+   +--------------+              ^
+        | wz_seg_arb, wz_seg   |                       | wz_engine | wz_engine |
+        +-----^----------------+                       +-----------+-----------+
+ s_llr  +-----|------+   +-------+   +--------------+              ^
  ------>| wz_ingress |-->| wz_rr |-->| wz_dispatch  |--------------+
-        +------------+   +-------+   | 4 soft bufs  |
-                                     +------^-------+
-                                            | prefill, write-back
-                                     +------v-------+
-                                     | wz_harq      |<----> m_axi_harq
-                                     +--------------+
+        +-----|------+   +-------+   | 4 soft bufs  |
+              |                      +------^-------+
+              |                             | prefill, write-back
+              |                      +------v-------+
+              |                      | wz_harq      |<----> m_axi_harq
+              |                      +--------------+
+        +-----+-----+    +------------+    +---------+    +--------+
+ APB -->| wz_dlq    |--->| wz_enc_src |--->| wz_enc  |--->| wz_rm  |--> m_axi_sys
+ page 1 | rings,    |    | TB, CB CRC |    | parity, |    | select,|
+        | validation|    | filler     |    | 2 bufs  |    | leave  |
+        +-----------+    +------------+    +---------+    +--------+
 ```
 
 ## Features
@@ -42,12 +50,24 @@ ASAP7 reference flow), two AXI4 masters and APB4 registers.
   result bit for bit.
 - HARQ soft combining with header and per-line CRC-32 integrity checks, flush
   and combine modes, header reads ahead of line reads, and write-back of only
-  the touched lines.
+  the touched lines. Every HARQ access waits live on a per-slot mask of older
+  jobs on the same HARQ base.
 - Two decoder engines (one in the reduced configuration) with 1 to 32
   iterations, early termination by syndrome or by code-block CRC checked while
   the next iteration runs, and a per-job min-sum offset.
 - Reorder buffer across the two engines, transport-block CRC check, hard-bit
   output, a 16-byte report per code block and a 32-byte completion record.
+- The job table stays in the job queue. Each unit reads only its own fields
+  through a registered context port and sees per-slot state vectors, so no
+  unit apart from the data buses has more than about 1,000 port bits.
+- Downlink encoder with its own rings, registers (APB page 1), four job slots
+  and completions: payload reads, TB and CB CRCs, code-block segmentation with
+  filler, parity at one circulant per cycle from the decoder's base-graph
+  tables, rate matching with limited buffer and bit interleaving at 16 coded
+  bits per cycle, concatenation at bit granularity, and the specified outcome
+  for every payload, write and completion error and for aborts.
+- The system port is shared by five requesters, each with its own AXI ID,
+  with AR and AW by round robin per burst and W in AW order.
 
 The interface is specified in `doc/interface.rst`, the register header is
 `include/wz_regs.h`.
@@ -56,11 +76,12 @@ The interface is specified in `doc/interface.rst`, the register header is
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL, one folder per unit, file lists `rtl/wz.f` and `rtl/*/*.f` |
-| `dv/model/` | Bit-exact Python reference model and vector generators |
+| `rtl/` | RTL, one folder per unit (`rtl/dl/` for the downlink), file lists `rtl/wz.f` and `rtl/*/*.f` |
+| `dv/model/` | Bit-exact Python reference model and vector generators, uplink and downlink |
 | `dv/tb/`, `dv/bfm/` | Top-level testbench and bus-functional models |
 | `dv/unit/` | Unit testbenches |
-| `dv/mutants/` | Mutant table (deliberate test bugs) |
+| `dv/formal/` | SymbiYosys proofs and their harnesses |
+| `dv/mutants/` | Mutant table (deliberate test bugs) and equivalence proofs |
 | `doc/` | Specification, architecture, unit notes, design review, verification |
 | `syn/` | Elaboration check, synthesis and timing scripts, layout configuration and constraints |
 | `dv/gl/`, `dv/macros/` | Gate-level checks and the simulation models of the ASAP7 RAM macros |
@@ -74,139 +95,192 @@ The test command used by CI is
 make ci
 ```
 
-which runs `make lint`, `make elab`, `make test`, `make formal`,
-`make coverage` and `make mutants`, about 21 minutes on eight cores. It needs Verilator 5.052,
-slang, Yosys with `read_slang`, Python 3 with NumPy, SciPy and py3gpp 0.6.0
-(`.ci/run` installs the Python packages). `make elab` reads the whole design
-at full size. Other targets: `make slot`, `make faults`, `make fxp`,
-`make synth` (about an hour), `make pnr` and `make gl`, which need the
-OpenROAD flow in `$FLOW_HOME` and OpenSTA.
+which runs `make lint`, `make elab`, the tests of `make test` once with
+coverage instrumentation, `make formal`, the coverage check on the data of
+those tests (`dv/cov/run.sh --reuse`) and `make mutants`. It needs
+Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy, SciPy and
+py3gpp 0.6.0 (`.ci/run` installs the Python packages). `make elab` reads the
+whole design at full size. Other targets: `make test`, `make coverage` (runs the
+suites again instrumented), `make slot`, `make faults`, `make fxp`, `make synth`
+(more than an hour), `make pnr` and `make gl`, which need the OpenROAD flow
+in `$FLOW_HOME` and OpenSTA.
 
 ## Measured results
 
-These are the figures of release 1.0. Each names the command that measured
-it, and targets are the requirements' figures.
+The figures below were measured on commit 2b79b25 of this tree unless the
+row names another commit. The tree is not yet a release, because `make pnr`
+does not pass on every unit. Each figure names the command that measured it,
+and targets are the requirements' figures. Commits after 2b79b25 change only
+documents and the coverage exclusions.
 
 | Result | Target | Measured | Command |
 |---|---|---|---|
-| Slot time, worst of RV0 to RV3 (BG1 Zc 384, C = 141, 8 iterations, ET off, 100-cycle latency) | 172,800 cycles | 154,998 at RV2 (RV0 83,553, RV1 149,953, RV3 105,444) | `make slot` |
-| Low-rate slot (BG1 Zc 384, QPSK, rate 0.1, C = 4, E about 3.2 times the buffer, flush) | 172,800 cycles | 23,698 | `make slot` |
-| Fault handling, 2,000 jobs with one injected fault each | 99 % with the model's status within the specified completion bound | 1,999 of 2,000 (99.95 %), no neighbour difference; the miss is listed below | `make faults` |
-| Fixed-point loss at 10 % BLER against the best py3gpp decoder option (normalized min-sum) | at most 0.3 dB worse | 0.08 dB (BG1 rate 1/3), 0.02 dB (BG2 rate 1/5), 0.08 dB (RV0 plus RV2), 2,000 blocks per point, run on a tree whose model files are identical to this one | `make fxp` |
-| Top-level suite (random initial state, back-pressure, errors, resets, aborts, one-engine build) | all pass | 71 of 71 runs pass | `make test-top` |
-| Unit testbenches (seg, jobq, crc, ingress, rr, harq, engine, out) | all pass | all pass (seg 400, jobq 658, crc 603, ingress 21, rr 615, harq 23, engine 112, out 35 checks), one listed HARQ rate case | `make test-unit` |
-| Line and branch coverage of `rtl/` (Verilator coverage points) | 90 % | 98.6 % of line points, 98.5 % of branch points, 70 of 70 cover points | `make coverage` |
-| Formal proofs (FIFO, bit packer, divider, buffer ownership) | all proved | 4 proofs hold (3 unbounded; buffer ownership with two engines bounded at depth 20, unbounded with one engine) | `make formal` |
-| Mutants killed | 30, at most two waived | 28 killed, 2 waived (M20 unreachable, M31 equivalent) | `make mutants` |
+| Slot time, worst of RV0 to RV3 (BG1 Zc 384, C = 141, 8 iterations, ET off, 100-cycle latency) | 172,800 cycles | 155,003 at RV2 (RV0 83,554, RV1 149,958, RV3 105,440), on commit 1e12835, before the engine's context slot register | `make slot` |
+| Low-rate slot (BG1 Zc 384, QPSK, rate 0.1, C = 4, E about 3.2 times the buffer, flush) | 172,800 cycles | 23,700, same run | `make slot` |
+| Downlink slot (BG1 MCS 27, TBS 1,179,864, C = 141, G = 1,257,984, RV0, 100-cycle latency), from the first downlink descriptor read to the last downlink completion | 172,800 cycles | 79,884, same run | `make slot` |
+| Downlink slot beside the uplink RV2 slot, each measured as above | both within 172,800 cycles | uplink 155,350, downlink 79,883, same run | `make slot` |
+| Fault handling, 2,000 jobs with one injected fault each | 99 % with the model's status within the specified completion bound | on commit 53defc2, whose RTL, testbench and model equal 2b79b25: 1,999 of 2,000 (99.95 %), no neighbour difference; the miss is listed below | `make faults` |
+| Fixed-point loss at 10 % BLER against the best py3gpp decoder option (normalized min-sum) | at most 0.3 dB worse | 0.08 dB (BG1 rate 1/3), 0.02 dB (BG2 rate 1/5), 0.08 dB (RV0 plus RV2), 2,000 blocks per point, not rerun on this tree, whose decoder model files are unchanged since that run | `make fxp` |
+| Top-level suite (uplink and downlink, random initial state, back-pressure, errors, resets, aborts, one-engine build) | all pass | 99 of 99 runs pass (18 downlink, 4 on the one-engine build) | `make test-top` |
+| Unit testbenches (13 benches) | all pass | all pass (seg 400, jobq 840, crc 603, ingress 21, rr 615, harq 26, engine 112, out 35, dlq 10,702, enc 111, rm 74, sys_arb 11, dl_bfm 24 checks), one listed HARQ rate case | `make test-unit` |
+| Reference model and its py3gpp cross-checks, uplink and downlink | all pass | 54 of 54 | `make test-model` |
+| Line and branch coverage of `rtl/` (Verilator coverage points) | 90 % | 99.1 % of line points (2,403 of 2,425), 97.6 % of branch points (1,784 of 1,827), 70 of 70 cover points, on the data of the `.ci/run` test run with the exclusions of commit 9394388 | `make ci` (coverage on the data of its test run) |
+| Formal proofs (FIFO, bit packer, divider, buffer ownership, same-base mask, system port arbiter) | all proved | 7 proofs hold (6 unbounded; buffer ownership with two engines bounded at depth 20, unbounded with one engine), and the harnesses pass 3 random simulations | `make formal` |
+| Mutants (40 rows, deliberate test bugs) | 30 faults, each survivor killed by a new test or proved equivalent, at most two waived | 37 killed, 2 waived (M20 unreachable for accepted jobs, M31 argued equivalent), 1 proved equivalent by SymbiYosys (M42) | `make mutants` |
 | Decoder cycles per iteration, BG1 Zc 384, RV2 (28 active rows) and all columns | | 259 and 377, the same with CRC early termination | `dv/unit/engine/run.sh measure` |
 | Rate recovery, Zc 384, with and without repetition, Qm 1 to 8 | 16 LLRs per cycle | 15.98 to 16.00 LLRs per cycle | `dv/unit/rr/run.sh` |
+| Downlink rate matching, merge rate while a job runs | 16 coded bits per cycle at Zc 16 and above | 15.96 at Zc 384 Qm 8 (10 blocks), 15.09 to 15.61 at Zc 16, 7.72 at Zc 8 | `dv/unit/rm/run.sh` |
 | HARQ prefill, R channel busy from the first header to the last line, 100-cycle latency | 90 % | 98.0 % at Zc 384, 90.8 % at Zc 64 (66-column priors), 87.3 % at Zc 64 with 24-column priors | `dv/unit/harq/run.sh` |
-| Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` | every unit meets, worst +250 ps (`wz_rr`), no input-to-output path at `wz_top`; per unit below | `make synth` |
-| Layout per unit, ASAP7, 2,604 ps, slow and fast corners | every unit routed, no DRC, no negative slack | `wz_crc`, `wz_seg` and `wz_ingress` routed with no DRC and positive slack at both corners; the other six units not routed (below) | `make pnr` |
-| Gate-level reset release from X (Icarus, PDK cell models, whole design at 32 lanes) | every control output known | all 13 outputs known in each of the 64 cycles checked after release (TREADY, every AXI VALID and READY, PREADY, irq), 832 checks | `make gl` |
-| Gate-level top-level test (Verilator, netlist of the whole design at 32 lanes, 414,309 cells with 92 RAM macros) | the model's vectors match | `small_zc` seed 1 passes | `make gl` |
+| Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | all 14 units meet on commit 53defc2, worst +528.1 ps (`wz_top`), no input-to-output path at `wz_top` or `wz_engine`; per unit below | `make synth` |
+| Layout per unit, ASAP7, 2,604 ps, slow and fast corners | every unit routed, no DRC, no negative slack | `wz_crc`, `wz_seg` and `wz_sys_arb` routed with no DRC and positive slack at both corners; `wz_jobq` and `wz_enc_src` passed global routing and were killed in detailed routing for memory, `wz_dlq` still routing; the other units not laid out on this RTL (below) | `make pnr` |
+| Gate-level checks | reset from X and one top-level test | not rerun on this tree; the last run was on the decoder before the context ports and the downlink | `make gl` |
 
-Synthesis and timing per unit from `make synth` (Yosys and OpenSTA, ASAP7
-RVT slow corner, 2,604 ps, before placement, RAM wrappers as black boxes with
-the macro arcs). Each unit is synthesized on its own at full size. The top row
-has both engines boxed with the arcs of their own port slacks.
+`.ci/run` on a clean clone of commit 2b79b25 reached the end of the coverage step in 30 minutes on eight cores, and `make mutants` then took 15 minutes with six jobs, both while layouts and a synthesis ran on the same machine, so about 45 minutes in all. It was not timed on an idle machine.
 
-| Unit | Cells | Worst setup slack | Worst path |
-|---|---|---|---|
-| `wz_engine` (384 lanes) | 603,905 | +485.4 ps | `wr_bank_q` to the column rotation register |
-| `wz_top` (engines boxed) | 437,978 | +632.7 ps | `m_axi_sys` response to the done counter |
-| `wz_dispatch` | 134,648 | +676.9 ps | engine read valid to write-back read ready |
-| `wz_rr` | 92,853 | +250.0 ps | row queue count to `beat_ready_o` |
-| `wz_harq` | 66,529 | +981.4 ps | job table to the same-base wait |
-| `wz_out` | 63,908 | +725.9 ps | registers to completion start |
-| `wz_jobq` | 49,433 | +680.2 ps | completion done to the done counter |
-| `wz_ingress` | 32,976 | +908.4 ps | DTX threshold register to its product |
-| `wz_seg` | 9,791 | +1,086.6 ps | request to the B register |
+Synthesis and timing per unit from `make synth` on commit 53defc2, whose RTL
+equals 2b79b25 (Yosys and OpenSTA, ASAP7 RVT slow corner, 2,604 ps, before
+placement, RAM wrappers as black boxes with the macro arcs). Each unit is synthesized on its own at full size. The top row has
+both engines boxed with the arcs of their own port slacks. Port bits count
+every port of the unit. Apart from the data buses (LLR beats, soft-buffer
+words, engine load and readout, the AXI and APB structs), no consumer of the
+job context carries more than about 1,000 port bits, and wz_jobq carries the
+sum of the context ports.
 
-Layout per unit from `syn/run_pnr.sh` (the stock OpenROAD flow, ASAP7,
-slow corner WC and fast corner BC, minimum and maximum delays on every port).
-Each unit was run on its own call with `PNR_UNITS`, several side by side,
-with `PNR_MAX_CELLS=100000` so that the larger units were placed too. The
-detailed route of `wz_ingress` was killed for memory once and resumed from its
-global route with the machine otherwise idle. Slacks of units that did not
-finish are the flow's own figures at the last stage reached (WC, estimated
-wires). Every unit was laid out from the RTL of this tree, except that the
-`wz_harq` run predates the move of one assignment and one simulation-only
-assertion, and the engine ran with a 2 um macro halo before the halo was
-widened to 5 um.
+| Unit | Cells | Port bits | Worst setup slack | Worst path |
+|---|---|---|---|---|
+| `wz_engine` (384 lanes) | 602,468 | 4,046 | +549.8 ps | `wr_bank_q` to the column rotation register |
+| `wz_top` (engines boxed) | 590,625 | 1,410 | +528.1 ps | rate matcher context register to a row queue |
+| `wz_dispatch` | 134,072 | 8,417 | +556.4 ps | context port to the context slot (port to port) |
+| `wz_rr` | 87,046 | 1,438 | +715.8 ps | row queue count to a row pointer |
+| `wz_jobq` | 64,550 | 2,662 | +635.4 ps | completion done to the done counter |
+| `wz_rm` | 62,035 | 1,322 | +590.6 ps | row phase to a row queue |
+| `wz_out` | 61,592 | 2,016 | +682.3 ps | registers to completion start (port to port) |
+| `wz_harq` | 59,082 | 1,776 | +970.2 ps | prefill request to the context slot (port to port) |
+| `wz_enc` | 36,570 | 950 | +1,092.8 ps | context port to the parity span register |
+| `wz_enc_src` | 33,026 | 1,025 | +830.1 ps | column ready to the read credit count |
+| `wz_ingress` | 29,251 | 1,038 | +816.9 ps | DTX threshold register to its product |
+| `wz_dlq` | 27,404 | 1,869 | +635.9 ps | done report to the block counter |
+| `wz_seg` | 9,791 | 577 | +1,086.6 ps | request to the B register |
+| `wz_sys_arb` | 6,909 | 2,702 | +539.8 ps | requester request to requester ready (port to port) |
 
-| Unit | Size | Stage reached | Cells | WC setup / hold | BC setup / hold | DRC | Wire |
-|---|---|---|---|---|---|---|---|
-| `wz_crc` | full | routed | 2,603 | +1,228.8 / +66.2 ps | +1,526.0 / +28.2 ps | 0 | 11,958 um |
-| `wz_seg` | full | routed | 11,691 | +1,092.5 / +39.7 ps | +1,485.0 / +26.9 ps | 0 | 39,260 um |
-| `wz_ingress` | full | routed | 41,545 | +642.8 / +65.3 ps | +1,215.0 / +21.5 ps | 0 | 145,697 um |
-| `wz_jobq` | full | global route, detailed route stopped by hand at 17.5 GB | 77,853 | +477.6 / +28.7 ps | | | |
-| `wz_harq` | full | clock tree, global route congested | 85,836 | +649.7 / +20.0 ps | | | |
-| `wz_out` | 32 lanes | clock tree, global route congested | 57,700 | +127.2 / +20.0 ps | | | |
-| `wz_dispatch` | 32 lanes | placement, clock-tree hold repair at its buffer limit | 35,732 | +588.4 / +22.7 ps | | | |
-| `wz_rr` | full | placement, stopped to free memory | 95,897 | -4.2 / +24.8 ps | | | |
-| `wz_engine` | 32 lanes | placement, stopped to free memory | 102,217 | +263.9 / -6.9 ps (hold not yet repaired) | | | |
+The port bits include the data buses: the soft-buffer words and engine load
+data of `wz_dispatch` (two 3,072-bit engine ports), the engine's load and
+readout words, the AXI structs of `wz_jobq`, `wz_out`, `wz_harq`, `wz_dlq`,
+`wz_enc_src`, `wz_rm` and `wz_sys_arb` (five requester ports), and the LLR
+beats of `wz_ingress` and `wz_rr`. `wz_jobq` also carries the sum of the
+context ports of every consumer.
+
+Layout per unit from `syn/run_pnr.sh` (the stock OpenROAD flow, ASAP7, slow
+corner WC and fast corner BC, minimum and maximum delays on every port, the
+port delays against a virtual clock with 350 ps of insertion delay). Units
+were run several side by side, each from a worktree of the commit named in its
+row.
+
+| Unit | Size | Commit | Stage reached | Cells | WC setup / hold | BC setup / hold | DRC | Hold buffers |
+|---|---|---|---|---|---|---|---|---|
+| `wz_crc` | full | 646c0f3 | routed | 2,605 | +1,226.8 / +61.2 ps | +1,523.9 / +28.4 ps | 0 | 0 |
+| `wz_seg` | full | 646c0f3 | routed | 11,697 | +1,087.1 / +32.7 ps | +1,483.6 / +27.1 ps | 0 | 192 |
+| `wz_sys_arb` | full | d3aad6b | routed | 9,557 | +408.3 / +39.6 ps | +729.7 / +41.5 ps | 0 | 129 |
+| `wz_jobq` | full | 89954fe | global route; detailed route killed for memory at 14.7 GB, a fifth of the way through its first pass | 79,327 | +499.9 / +28.3 ps after global route | | | 8,599 |
+| `wz_dlq` | full | 82c719b | detailed route, first pass, still running | 36,939 | +366.7 / +19.4 ps after global route | | | 645 |
+| `wz_enc_src` | full | d3aad6b | global route; detailed route killed for memory at 11.0 GB after an hour, with violations left | 39,457 | +511.3 / +20.9 ps after global route | | | 5 after global route |
 
 ## Known issues
 
 Each line is a missed target, a check not run or a weakness found, with its
 reason.
 
-- Layout is complete for `wz_crc`, `wz_seg` and `wz_ingress` only. Detailed
-  routing in this flow needs about 350 MB per thousand cells (`wz_ingress`
-  peaked at 14.9 GB with 41,545 cells, `wz_jobq` reached 17.5 GB a fifth of
-  the way through its first pass with 77,853 cells), so on this 23 GB machine
-  no unit much above 55,000 cells routes, and `wz_ingress` routed only with
-  the machine otherwise idle. `wz_harq` and `wz_out` fail global routing with
-  congestion. Their 9,000-bit port lists put pins two tracks apart on two
-  layers per edge, and the die is sized from the ports. `wz_dispatch` stops in
-  clock-tree hold repair at the flow's buffer limit after 7,241 hold buffers.
-  Hold repair inserts thousands of buffers in every wide unit (9,786 for
-  9,941 endpoints in `wz_jobq`, 10,891 in `wz_harq`), which also swells the
-  routed cell counts. The likely cause, from the endpoint counts and not
-  checked path by path, is that the port delays are set against the ideal
-  clock while the flops see the propagated insertion delay, so every input
-  that reaches a flop directly (the descriptor data into the job table, for
-  one) looks early. Port delays that carry the expected insertion delay
-  should remove most of them. `wz_rr` misses setup by 4.2 ps after
-  placement, and it and the engine were stopped before global routing to
-  free memory. A full
-  layout needs units with narrower ports or a hierarchical floorplan of the
-  top, and a larger machine.
-- `make faults` misses one job of 2,000 (batch 43, seed 1043, job 4, a
-  foreign-tag fault at the end of the job's stream). Its status and bytes
-  match the model, but it completes 2,207 cycles after its input against its
-  bound of 1,789. The foreign beat waits at the head of the input buffer while
-  fetched jobs are validated (2,199 cycles here), as the interface
-  specification requires, and the beat that closes job 4 is already inside
-  the two-beat input buffer, so the campaign's close time falls before the
-  wait. The completion bound does not allow for this wait, and the registered
-  TREADY moved the measured close ahead of it.
+- Layout is complete for `wz_crc`, `wz_seg` and `wz_sys_arb` only, so this
+  tree is not a release. On the new RTL with narrow context ports, the die of
+  every unit is now sized from its cells (40 % utilization) rather than its
+  ports, and `wz_jobq` (79,327 cells after clock-tree synthesis, its third
+  attempt), `wz_dlq` (36,939) and `wz_enc_src` (39,457) passed global routing
+  with positive setup and hold slack. Detailed routing still needs more memory
+  than this machine has when runs share it: `wz_jobq` was killed by the kernel
+  at 14.7 GB a fifth of the way through its first pass and `wz_enc_src` at
+  11.0 GB after an hour, while three layouts, a synthesis and the test runs
+  shared 23 GB. `wz_dlq` was still routing when the work stopped.
+  `wz_ingress` was routed on the decoder before the context ports (41,545
+  cells, WC +642.8 / +65.3 ps, BC +1,215.0 / +21.5 ps, no DRC) and was not
+  rerun. `wz_harq`, `wz_out`, `wz_dispatch`, `wz_rr`, `wz_engine`, `wz_enc`
+  and `wz_rm` have not been laid out on the new RTL. Their last runs, on the
+  earlier RTL, ended in global routing with congestion (`wz_harq`, `wz_out`
+  at 32 lanes), in clock-tree hold repair (`wz_dispatch` at 32 lanes) and
+  after placement (`wz_rr` at -4.2 ps, a path now fixed in the RTL with
+  +715.8 ps before placement, and the engine at 32 lanes). `wz_rr` (87,046
+  cells) and `wz_harq` (59,082) have no size that `wz_cfg_t` reduces, and the
+  engine at 32 lanes placed 102,217 cells, so all three stay above the 40,000
+  cells past which a unit is placed at a reduced size. Routing them one at a
+  time on an otherwise idle machine, or a machine with more memory, is the
+  next step.
+- The runs of `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_enc_src` and `wz_jobq`
+  used the first form of the port latency, an ideal latency that the flow
+  drops when it propagates the clock, so `wz_jobq` still inserted 8,599 hold
+  buffers in clock-tree synthesis, its worst hold path being the reset. With the latency as a
+  source latency (the constraints as they are now) `wz_dlq` needed 193. The
+  `wz_sys_arb` run predates the gating of its response READY in reset, and
+  the `wz_enc_src` run the stop of payload reads after an error beat.
+- `make ci` should take about 30 minutes on eight cores. The one timed run
+  took about 45 minutes while layouts and a synthesis shared the machine, and
+  it has not been timed on an idle one.
+- `make gl` (gate-level reset from X and the top-level test on the netlist)
+  was not rerun after the context ports and the downlink path, so it has not
+  been run on this tree.
 - The gate-level top-level test runs at 32 lanes, the smallest configuration
   of the top, so only tests whose lifting sizes are at most 32 apply
   (`small_zc`). Its cell models are written from the Liberty functions and
-  carry no timing. They are compared with the PDK's models on random stimulus,
-  and the reset check uses the PDK's own models.
+  carry no timing.
 - Synthesis timing is before placement, with the RAM wrappers as black boxes
   carrying the macro arcs and the engines boxed at the top with arcs from
   their own port slacks. The 1,472-deep sign RAM has no matching macro and is
   timed as a register-to-register bound with the same arcs.
+- The completion bound of `make faults` does not allow for the wait of a
+  foreign beat at the head of the input buffer while fetched jobs are
+  validated, which the interface specification requires, so a `foreign_tag`
+  job whose closing beat is already in the input buffer can miss its bound
+  with the right status and bytes. `make faults` misses one job of 2,000 this
+  way (batch 43, seed 1043, job 4, 2,166 cycles against a bound of 1,789).
 - The HARQ unit case `stream_zc64_24` keeps the R channel busy on 87.3 % of
   cycles, under 90 %. At Zc 64 each header holds one of the 32 read slots for
   a round trip, and with 15-column priors the four prefill contexts limit it
   further (about 73 % by hand calculation, not measured).
 - Rate recovery runs below 16 LLRs per cycle at small lifting sizes when two
-  rows meet at distance 0 or 1 (12.0 at Zc 36 and 10.1 at Zc 15, Qm 2), because
-  the trailing row pops only after the row it waits for. The window between
-  distances 17 and 64 is covered by an assertion and by reasoning, not by any
-  stimulus.
+  rows meet at distance 0 or 1 (12.0 at Zc 36 and 10.1 at Zc 15, Qm 2). The
+  window between distances 17 and 64 is covered by an assertion and by
+  reasoning, not by any stimulus.
+- Downlink rate matching runs below 16 bits per cycle under Zc 16, at most Zc
+  bits per cycle (7.7 at Zc 8, under 2 at Zc 2), and each block boundary and
+  each job's setup (about 30 cycles with four sequential divisions) cost
+  cycles, so short jobs run below the steady rate.
+- The downlink payload reader takes the next job only after the previous
+  job's reads have drained, which costs about one memory latency per job.
+- An aborted downlink job writes n or n + 1 blocks for n blocks handed to rate
+  matching when DL_ABORT is written, as specified, so its exact block count is
+  timing-dependent. The tests check the window.
 - Two mutants are waived: M20 is unreachable for accepted jobs (a bounded
   check of 36 cycles, the unbounded proof did not finish in 40 minutes) and
-  M31 is argued equivalent by reading the code, without an eqy proof.
-- `wz_seg` takes 361 cycles per job and validation is one job at a time, which
-  limits very short jobs.
+  M31 is argued equivalent by reading the code, without an eqy proof. M42 is
+  proved equivalent by SymbiYosys.
+- `wz_seg` takes 361 cycles per job, validation is one job at a time, and the
+  uplink and downlink queues share it by round robin, so a downlink validation
+  can delay an uplink one by one segmentation job.
 - The engine keeps its four banks of finished check-node records in flops
-  (4 x 6,912 bits at 384 lanes). They are a register bank read whole, not an
-  inferred memory, but they are above the 4,096 bits that the layout flow
-  accepts for one array and will need attention when the full engine is
-  placed.
+  (4 x 6,912 bits at 384 lanes), above the 4,096 bits that the layout flow
+  accepts for one array.
+- A block offered to an idle engine now waits two cycles for its context
+  (offer to load done 72 cycles at Zc 384, 70 before the context ports).
+  Blocks queued behind a busy engine are not delayed.
+- `wz_dispatch`, `wz_harq` and `wz_rr` drive their context slot, and `wz_out`
+  its completion start, combinationally from inputs, which gives each a
+  port-to-port path in its own layout, timed against both port budgets
+  (`make synth` leaves +556.4 ps on the one of `wz_dispatch`).
+- Weaknesses found by reading the context port RTL, without a failing case at
+  the ports: the completion record takes the stream flags from a context read
+  one cycle old, so a flag set in the cycle before the record is formed is
+  lost; an ABORT of the job that refilled a slot ends the overrun discard of
+  the departed job early; the same-base mask also holds older rejected and
+  descriptor-error jobs (the latter with an unchecked HARQ base), which only
+  adds wait time; the model's policing window (current job plus eight) does
+  not allow for rejected jobs that have already left the table.
+- No cover point of the top-level coverage watches the downlink path; its
+  coverage comes from the line and branch points of the unit and top tests.
