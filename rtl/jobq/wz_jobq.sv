@@ -221,15 +221,7 @@ module wz_jobq
   logic [E_W+CB_W-1:0] g_part1_q;
 
   typedef struct packed {
-    logic crc_type;
-    logic tbs;
-    logic zc;
-    logic seg_align;
-    logic too_many_cb;
-    logic qm;
-    logic layers;
-    logic g_range;
-    logic ncb;
+    wz_seg_bad_t seg;  // segmentation rules shared with the downlink queue
     logic iter;
     logic et;
     logic offset;
@@ -258,15 +250,7 @@ module wz_jobq
 
   always_comb begin
     bad = '0;
-    bad.crc_type = seg_bad.crc_type;
-    bad.tbs = seg_bad.tbs;
-    bad.zc = seg_bad.zc;
-    bad.seg_align = seg_bad.seg_align;
-    bad.too_many_cb = seg_bad.too_many_cb;
-    bad.qm = seg_bad.qm;
-    bad.layers = seg_bad.layers;
-    bad.g_range = seg_bad.g_range;
-    bad.ncb = seg_bad.ncb;
+    bad.seg = seg_bad;
     bad.iter = (desc.max_iter == '0) || (desc.max_iter > ITER_W'(MAX_ITER));
     bad.et = (desc.et_mode_raw == 2'd3) ||
         (desc.et_mode_raw == ET_CRC && desc.crc_type_raw == CRC_TYPE_NONE);
@@ -283,15 +267,15 @@ module wz_jobq
 
   always_comb begin
     status = ST_OK;
-    if (bad_q.crc_type) status = ST_BAD_CRC_TYPE;
-    else if (bad_q.tbs) status = ST_BAD_TBS;
-    else if (bad_q.zc) status = ST_BAD_ZC;
-    else if (bad_q.seg_align) status = ST_BAD_SEG_ALIGN;
-    else if (bad_q.too_many_cb) status = ST_TOO_MANY_CB;
-    else if (bad_q.qm) status = ST_BAD_QM;
-    else if (bad_q.layers) status = ST_BAD_LAYERS;
-    else if (bad_q.g_range || !g_whole_q) status = ST_BAD_G;
-    else if (bad_q.ncb) status = ST_BAD_NCB;
+    if (bad_q.seg.crc_type) status = ST_BAD_CRC_TYPE;
+    else if (bad_q.seg.tbs) status = ST_BAD_TBS;
+    else if (bad_q.seg.zc) status = ST_BAD_ZC;
+    else if (bad_q.seg.seg_align) status = ST_BAD_SEG_ALIGN;
+    else if (bad_q.seg.too_many_cb) status = ST_TOO_MANY_CB;
+    else if (bad_q.seg.qm) status = ST_BAD_QM;
+    else if (bad_q.seg.layers) status = ST_BAD_LAYERS;
+    else if (bad_q.seg.g_range || !g_whole_q) status = ST_BAD_G;
+    else if (bad_q.seg.ncb) status = ST_BAD_NCB;
     else if (bad_q.iter) status = ST_BAD_ITER;
     else if (bad_q.et) status = ST_BAD_ET;
     else if (bad_q.offset) status = ST_BAD_OFFSET;
@@ -570,13 +554,13 @@ module wz_jobq
   always_comb begin
     slots_o = '0;
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      slots_o.busy[s]     = table_q[s].busy;
-      slots_o.ready[s]    = table_q[s].ready;
       slots_o.accepted[s] = table_q[s].accepted;
       slots_o.abort[s]    = table_q[s].abort;
       slots_o.closing[s]  = table_q[s].closing;
       tags_o[s]           = table_q[s].desc.tag;
     end
+    slots_o.busy        = busy;
+    slots_o.ready       = ready;
     slots_o.lap         = lap;
     slots_o.takes_beats = takes_beats_q;
     slots_o.harq_wait   = harq_wait;
