@@ -110,8 +110,11 @@ in `$FLOW_HOME` and OpenSTA.
 The figures below were measured on commit 2b79b25 of this tree unless the
 row names another commit. The tree is not yet a release, because `make pnr`
 does not pass on every unit. Each figure names the command that measured it,
-and targets are the requirements' figures. Commits after 2b79b25 change only
-documents and the coverage exclusions.
+and targets are the requirements' figures. Commits after 2b79b25 change
+documents, the coverage exclusions and, in 1c720f6, the grouping of the job
+queue's validation flags and slot-state vectors without a change of logic,
+checked by lint, the job queue bench, four top-level tests and its six
+mutant rows.
 
 | Result | Target | Measured | Command |
 |---|---|---|---|
