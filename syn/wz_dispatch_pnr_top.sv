@@ -63,7 +63,10 @@ module wz_dispatch_pnr_top
       tag_w: WZ_CFG_DEFAULT.tag_w,
       sys_id_w: WZ_CFG_DEFAULT.sys_id_w,
       harq_id_w: WZ_CFG_DEFAULT.harq_id_w,
-      harq_stride: WZ_CFG_DEFAULT.harq_stride
+      harq_stride: WZ_CFG_DEFAULT.harq_stride,
+      uci_slots: WZ_CFG_DEFAULT.uci_slots,
+      pol_list: WZ_CFG_DEFAULT.pol_list,
+      pol_pe: WZ_CFG_DEFAULT.pol_pe
   };
 
   wz_dispatch #(

@@ -88,6 +88,9 @@ package wz_pkg;
     int unsigned sys_id_w;
     int unsigned harq_id_w;
     int unsigned harq_stride;
+    int unsigned uci_slots;
+    int unsigned pol_list;  // paths of the UCI list decoder
+    int unsigned pol_pe;  // f and g units per path
   } wz_cfg_t;
 
   localparam wz_cfg_t WZ_CFG_DEFAULT = '{
@@ -99,7 +102,10 @@ package wz_pkg;
       tag_w: TAG_W,
       sys_id_w: SYS_ID_W,
       harq_id_w: HARQ_ID_W,
-      harq_stride: HARQ_STRIDE
+      harq_stride: HARQ_STRIDE,
+      uci_slots: 4,
+      pol_list: 8,
+      pol_pe: 16
   };
 
   // AXI4 CHANNELS

@@ -12,7 +12,10 @@ module wz_formal_dispatch
         tag_w: TAG_W,
         sys_id_w: SYS_ID_W,
         harq_id_w: HARQ_ID_W,
-        harq_stride: HARQ_STRIDE
+        harq_stride: HARQ_STRIDE,
+        uci_slots: 4,
+        pol_list: 8,
+        pol_pe: 16
     },
     localparam int unsigned ENGINES = CFG.engines,
     localparam int unsigned BUFS = 2 * ENGINES

@@ -16,7 +16,10 @@ module tb_wz_jobq;
       tag_w: TAG_W,
       sys_id_w: SYS_ID_W,
       harq_id_w: HARQ_ID_W,
-      harq_stride: HARQ_STRIDE
+      harq_stride: HARQ_STRIDE,
+      uci_slots: 4,
+      pol_list: 8,
+      pol_pe: 16
   };
   localparam longint unsigned WATCHDOG = 200_000;
 

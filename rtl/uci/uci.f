@@ -1,0 +1,1 @@
+rtl/uci/wz_uci_pkg.sv
