@@ -10,7 +10,8 @@ that synthesis and layout found later, and C-1 to C-3 come from a reading of
 the engine, HARQ and CRC code after those changes and from the fault
 campaign. Rows DR-14 to DR-18 come from the review of the per-unit job
 context ports and the downlink encode path, and R4-1 and R4-2 from a reading
-of the context port RTL. Each row gives the failing case, its severity, the
+of the context port RTL. Rows DR-20 to DR-22 come from the review of the
+polar UCI decode plan, whose units are not yet in wz_top. Each row gives the failing case, its severity, the
 fix now in the design, and the test or run that covers it. "Not yet written"
 means the covering test does not exist yet.
 
@@ -176,6 +177,50 @@ means the covering test does not exist yet.
        test``, and the encoder reads the decoder's generated table package
        through its own instance.
      - The downlink tests above, ``sys_arb`` proof
+   * - DR-20
+     - HARQ-ACK with A = 20, E = 1,024 and N = 256. LLRs arrive in triangle
+       column order, so position 38 receives e_294, e_806, e_550 and e_38 in
+       that order. Saturating after each addition, values -100, +100, +100
+       and 0 give +100 in sequence order and +27 in arrival order. A
+       first-write rule would also add a repetition onto the previous
+       block's stale value.
+     - major
+     - Repetitions are accumulated at 16 bits with no saturation and
+       saturated once as the decoder reads them. Each position has a written
+       bit cleared when the buffer is taken for a segment, and unwritten
+       positions read 0, or +127 for shortening.
+     - Planned, not yet written: top tests ``uci_rep_saturating`` (repetition
+       with saturating values, compared with the model) and
+       ``uci_buffer_reuse`` (back-to-back segments of different N through one
+       channel buffer), and the wz_pol_src unit bench
+   * - DR-21
+     - The UE sends no HARQ-ACK, A = 16 (CRC6 with parity-check bits), with
+       noise at normal scale, so the magnitude test does not fire. Accepting
+       any of the 8 paths whose CRC6 holds passes about 12 % of such blocks
+       as OK with random bits, and all-zero LLRs decode to the all-zero
+       codeword and pass.
+     - major
+     - With CRC6 only the rank-0 path's CRC is checked. A segment whose LLRs
+       are all zero is DTX whatever the threshold. The completion reports
+       each segment's metric without normalization and its magnitude sum.
+     - Planned, not yet written: ``make fxp`` DTX runs of noise-only blocks
+       with CRC6 and CRC11, at least 2,000 blocks each, false success rate
+       against the CRC's, and top test ``uci_all_zero`` (all-zero segment
+       reports DTX)
+   * - DR-22
+     - At an information bit where the 8th and 9th candidates tie, an RTL
+       that keeps paths in place and a model that compacts them in rank
+       order keep different survivors and write different payloads. The
+       metric width, normalization, LLR widths and the sign of zero were
+       also open.
+     - major
+     - The interface specification fixes survivor placement (rank order into
+       slots 0 to 7, ties to the smaller candidate index), normalization
+       (subtract the rank-0 survivor's metric), the 12-bit saturating metric,
+       8-bit LLRs at every stage and zero as bit 0.
+     - Planned, not yet written: wz_pol_dec unit bench compared bit-exactly
+       with the model over many random noisy blocks, low-SNR blocks where
+       ties are common included, and a directed tie case ``uci_list_tie``
    * - R2-1
      - RV2 combine with every prior absent. Systematic columns stay at zero,
        the all-zero hard bits pass CRC24B and CRC24A, and software gets a false

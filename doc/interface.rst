@@ -44,7 +44,7 @@ released through a two-flop synchronizer inside the block.
      - out / in
      - AXI4 master, 128-bit data, 48-bit address, 4-bit ID
      - Descriptor reads, hard-bit, report and completion writes, downlink
-       payload reads and coded-bit writes
+       payload reads and coded-bit writes, UCI LLR reads and payload writes
    * - ``m_axi_harq_req_o`` / ``m_axi_harq_rsp_i``
      - out / in
      - AXI4 master, 256-bit data, 48-bit address, 4-bit ID
@@ -74,9 +74,10 @@ AXI usage
 Both masters issue INCR bursts of full-width beats (AxSIZE equal to the bus
 width), AxLOCK, AxCACHE, AxPROT and AxQOS zero. No burst crosses a 4 KB
 boundary. Write data is never issued ahead of its address by more than the
-burst in flight. The system master gives each of its five requesters its own ID
+burst in flight. The system master gives each of its requesters its own ID
 (see Downlink system port): ID 0 for uplink descriptor reads and ID 1 for
-uplink writes, IDs 2 to 4 for the downlink. The HARQ master uses ID 0 for reads
+uplink writes, IDs 2 to 4 for the downlink and IDs 5 to 7 for UCI (see UCI
+system port). The HARQ master uses ID 0 for reads
 and ID 1 for writes. Reads of one ID return in order, and so do write
 responses of one ID. The HARQ master keeps RREADY and BREADY high whenever it
 has a transaction of that channel outstanding. On the system master, RREADY
@@ -1017,8 +1018,9 @@ own ring order, and neither ring imposes an order on the other.
 Downlink registers
 ~~~~~~~~~~~~~~~~~~
 
-The downlink registers are the second APB page, offsets 0x800 to 0xFFF (PADDR
-bit 11 set). Offsets 0x000 to 0x7FF keep the uplink map. Access rules are those
+The downlink registers are the second APB page, offsets 0x800 to 0xBFF
+(PADDR[11:10] equal to 2). Offsets 0x000 to 0x7FF keep the uplink map, and
+0xC00 to 0xFFF are the UCI page (see UCI registers). Access rules are those
 of the uplink page (two-cycle access, unmapped offsets read 0, PSTRB ignored).
 
 .. list-table::
@@ -1422,6 +1424,744 @@ Downlink throughput
 Rate matching produces 16 coded bits per cycle for Zc of 16 and above. Encoding
 takes one circulant per cycle and overlaps the rate matching of the previous
 block through two codeword buffers.
+
+UCI decoder
+-----------
+
+The block also decodes uplink control information carried on PUSCH with polar
+codes, as TS 38.212 sections 6.3.2.2 to 6.3.2.5 define it for payloads of 12
+bits and more. The demultiplexer upstream writes the descrambled LLRs of one
+UCI part (HARQ-ACK, CSI part 1 or CSI part 2) into system memory. Software
+places a 64-byte UCI descriptor in a third ring and writes the UCI doorbell.
+The block reads the LLRs, recovers the rate-matched code block or blocks,
+decodes them with a CRC-aided successive-cancellation list decoder of list
+size 8, writes the payload bits back to memory and then a 32-byte completion
+record in a third completion ring. Payloads below 12 bits use the small block
+codes and are rejected.
+
+UCI jobs have their own rings, registers, four job slots and completion order.
+They never wait on an uplink or downlink job and impose no order on the other
+rings. They share only ``m_axi_sys`` (see UCI system port). Every fetched UCI
+descriptor, accepted or rejected, gets exactly one completion, in UCI ring
+order.
+
+The path is specified here ahead of its integration. wz_top does not yet
+contain the UCI units, so the UCI page reads as unmapped and no UCI requester
+appears on ``m_axi_sys``.
+
+UCI registers
+~~~~~~~~~~~~~
+
+The UCI registers are the third APB page, offsets 0xC00 to 0xFFF (PADDR[11:10]
+equal to 3). The downlink page keeps offsets 0x800 to 0xBFF and the uplink page
+0x000 to 0x7FF. Access rules are those of the uplink page. The register set is
+the downlink page's at offset 0x400 higher, with the DTX threshold at the
+uplink's offset within the page and two more counters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0xC00
+     - UCI_ID
+     - RO
+     - 0x575AC100
+     - Block identifier 0x575A, UCI page, version 1.0
+   * - 0xC04
+     - UCI_CTRL
+     - RW
+     - 0
+     - [0] RING_EN, [1] CMPL_IE
+   * - 0xC08
+     - UCI_STATUS
+     - RO
+     - 0
+     - [0] RUNNING (RING_EN and not HALTED), [1] HALTED, [2] IDLE (no UCI slot
+       busy), [6:4] number of busy UCI slots
+   * - 0xC0C
+     - UCI_RESTART
+     - WO
+     -
+     - Writing 1 to bit 0 clears HALTED and resumes the UCI rings
+   * - 0xC10
+     - UCI_DESC_BASE_LO
+     - RW
+     - 0
+     - Descriptor ring base [31:0], bits [5:0] ignored
+   * - 0xC14
+     - UCI_DESC_BASE_HI
+     - RW
+     - 0
+     - Descriptor ring base [47:32] in [15:0]
+   * - 0xC18
+     - UCI_RING_LOG2
+     - RW
+     - 0
+     - [3:0] log2 of the size of both UCI rings, 1 to 12, 0 or above 12
+       treated as 1
+   * - 0xC1C
+     - UCI_DESC_TAIL
+     - RW
+     - 0
+     - [15:0] software producer index (doorbell)
+   * - 0xC20
+     - UCI_DESC_HEAD
+     - RO
+     - 0
+     - [15:0] index of the next descriptor the block will fetch
+   * - 0xC24
+     - UCI_CMPL_BASE_LO
+     - RW
+     - 0
+     - Completion ring base [31:0], bits [4:0] ignored
+   * - 0xC28
+     - UCI_CMPL_BASE_HI
+     - RW
+     - 0
+     - Completion ring base [47:32] in [15:0]
+   * - 0xC2C
+     - UCI_CMPL_HEAD
+     - RO
+     - 0
+     - [15:0] one past the last completion written with OKAY
+   * - 0xC30
+     - UCI_CMPL_TAIL
+     - RW
+     - 0
+     - [15:0] software consumer index
+   * - 0xC40
+     - UCI_IRQ_STATUS
+     - RW1C
+     - 0
+     - Error causes, see below. Bit 0 is read-only.
+   * - 0xC44
+     - UCI_IRQ_ENABLE
+     - RW
+     - 0
+     - Enable per error cause, same bit positions
+   * - 0xC48
+     - UCI_FATAL_INDEX
+     - RO
+     - 0
+     - [15:0] ring index of the completion whose write failed
+   * - 0xC50
+     - UCI_ABORT
+     - WO
+     -
+     - [15:0] tag, [31] go. Requests an abort of every UCI job in the table
+       that holds the tag.
+   * - 0xC54
+     - UCI_ABORT_STATUS
+     - RO
+     - 0
+     - [0] last abort request found at least one job, [1] it was ignored
+   * - 0xC60
+     - UCI_DTX_THRESH
+     - RW
+     - 0
+     - [6:0] mean LLR magnitude below which a segment is DTX, 0 leaves only
+       the all-zero rule
+   * - 0xC70
+     - UCI_CNT_DONE
+     - RO
+     - 0
+     - UCI completions written with OKAY
+   * - 0xC74
+     - UCI_CNT_REJECTED
+     - RO
+     - 0
+     - UCI jobs rejected by validation or descriptor error
+   * - 0xC78
+     - UCI_CNT_BLOCKS
+     - RO
+     - 0
+     - Segments decoded
+   * - 0xC7C
+     - UCI_CNT_CRC_FAIL
+     - RO
+     - 0
+     - Decoded segments whose chosen path failed its CRC
+   * - 0xC80
+     - UCI_CNT_DTX
+     - RO
+     - 0
+     - Segments found DTX
+
+Counters are 32 bits and wrap.
+
+UCI_IRQ_STATUS bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+     - Set when
+   * - 0
+     - CMPL
+     - Read-only level: UCI_CMPL_HEAD differs from UCI_CMPL_TAIL
+   * - 1
+     - DESC_ERR
+     - A UCI descriptor read returned SLVERR or DECERR
+   * - 2
+     - FATAL
+     - A UCI completion write returned an error response, the UCI rings are
+       halted
+   * - 3
+     - LLR_ERR
+     - An LLR read returned SLVERR or DECERR
+   * - 4
+     - OUT_ERR
+     - A payload write returned an error response
+   * - 5
+     - REJECT
+     - A UCI job was rejected by validation
+
+``irq_o`` is the OR of the uplink, downlink and UCI conditions. The UCI
+condition is (CMPL and UCI_CTRL.CMPL_IE) or (UCI_IRQ_STATUS[5:1] and
+UCI_IRQ_ENABLE[5:1]) nonzero. DTX and CRC failures are outcomes of a job and
+raise no cause.
+
+UCI rings
+~~~~~~~~~
+
+The UCI rings follow the rules of the uplink rings with their own registers.
+Descriptor *i* is at UCI_DESC_BASE + 64 * (i mod size) and its completion at
+UCI_CMPL_BASE + 32 * (i mod size). There are four UCI job slots, and job *i*
+occupies slot *i* mod 4 from fetch until its completion is written with OKAY.
+A fetch needs RUNNING, UCI_DESC_HEAD different from UCI_DESC_TAIL, a free
+slot, and UCI_DESC_HEAD minus UCI_CMPL_TAIL below the ring size. A completion
+write error halts the UCI rings only. It sets HALTED and UCI_IRQ_STATUS.FATAL,
+records the index in UCI_FATAL_INDEX, and the same completion is written again
+after UCI_RESTART. While halted, jobs already accepted keep reading LLRs,
+decoding and writing payloads.
+
+UCI descriptor
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Bits
+     - Field
+     - Meaning
+   * - 0x00
+     - [15:0]
+     - TAG
+     - Job tag, used by UCI_ABORT and copied to the completion
+   * - 0x04
+     - [10:0]
+     - A
+     - Payload size in bits
+   * - 0x08
+     - [31:0]
+     - E_UCI
+     - Number of rate-matched bits of the UCI part, which is the number of
+       LLRs in memory
+   * - 0x10
+     - [47:0]
+     - LLR_ADDR
+     - LLRs of the part, 16-byte aligned
+   * - 0x18
+     - [47:0]
+     - PAYLOAD_ADDR
+     - Payload buffer, 16-byte aligned
+   * - 0x38
+     - [63:0]
+     - COOKIE
+     - Copied to the completion record
+
+Unused bits and offsets are ignored. Address bits [63:48] are ignored.
+
+Tags need not be unique. UCI_ABORT acts on every job that holds its tag, so
+software that aborts single jobs should use a running sequence number.
+
+UCI code parameters
+~~~~~~~~~~~~~~~~~~~
+
+The block derives the code of a job from A and E_UCI alone, with TS 38.212
+sections 5.2.1, 5.3.1 and 5.4.1 and the UCI rules of section 6.3.2. Every
+ratio is compared by cross-multiplication.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+   * - L
+     - 6 (CRC6) for 12 <= A <= 19, 11 (CRC11) for A >= 20
+   * - C
+     - 2 when A >= 1013, or when A >= 360 and E_UCI >= 1088, otherwise 1
+   * - A'
+     - ceil(A / C) C. When A' differs from A (A odd with C = 2), one filler bit
+       of value 0 leads segment 0 only.
+   * - K
+     - A' / C + L, the bits of each segment: its A' / C payload bits (filler
+       included in segment 0), then the CRC of those bits
+   * - E_r
+     - floor(E_UCI / C), the same for both segments
+   * - n_PC
+     - 3 for 12 <= A <= 19, 0 for A >= 20
+   * - n_PC^wm
+     - 1 when n_PC = 3 and E_r - K + 3 > 192, otherwise 0
+   * - n1
+     - With m = ceil(log2 E_r): m - 1 when 8 E_r <= 9 * 2^(m - 1) and
+       16 K < 9 E_r, otherwise m
+   * - n2
+     - ceil(log2 (8 K)), from R_min = 1/8
+   * - N
+     - 2^n with n = max(min(n1, n2, 10), 5)
+   * - Mode
+     - Repetition when E_r >= N. Otherwise puncturing when 16 K <= 7 E_r,
+       else shortening.
+   * - T
+     - The smallest integer with T (T + 1) / 2 >= E_r, at most 128
+
+The CRCs are those of TS 38.212 section 5.1: g_CRC6(D) = D^6 + D^5 + 1 and
+g_CRC11(D) = D^11 + D^10 + D^9 + D^5 + 1. The register starts at zero, bits
+enter first bit first and nothing is inverted. A segment's K bits pass when
+their remainder is zero.
+
+With C = 2 and E_UCI odd, the last LLR (byte 2 E_r) belongs to no segment and
+is not read.
+
+UCI validation
+~~~~~~~~~~~~~~
+
+Every fetched UCI descriptor is checked in the order below. The first failing
+check gives the job's status. A rejected job reads no LLRs and writes only its
+completion.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Code
+     - Rejected when
+   * - DESC_ERR
+     - 0x01
+     - The descriptor read returned SLVERR or DECERR
+   * - UCI_SMALL_A
+     - 0x30
+     - A < 12
+   * - UCI_BAD_A
+     - 0x31
+     - A > 1706
+   * - UCI_BAD_E
+     - 0x32
+     - E_UCI is 0, or E_r > 8192
+   * - UCI_K_GT_E
+     - 0x33
+     - K + n_PC > E_r
+   * - BAD_ALIGN
+     - 0x1E
+     - LLR_ADDR or PAYLOAD_ADDR not 16-byte aligned
+
+There is no DUP_TAG rule for UCI jobs.
+
+Code construction
+~~~~~~~~~~~~~~~~~
+
+Construction follows TS 38.212 section 5.3.1.2 with the reliability sequence
+Q_0^1023 of table 5.3.1.2-1 and the sub-block interleaver pattern P of table
+5.4.1.1-1. Q_0^(N-1) is the sequence restricted to indices below N, in
+increasing reliability, and J(n) = P(floor(32 n / N)) N / 32 + (n mod N / 32).
+
+* Q_F,tmp is empty for repetition. For puncturing it holds J(n) for n = 0 to
+  N - E_r - 1, and also the indices 0 to ceil(3N/4 - E_r/2) - 1 when
+  E_r >= 3N/4, otherwise 0 to ceil(9N/16 - E_r/4) - 1. For shortening it
+  holds J(n) for n = E_r to N - 1.
+* Q_I is the set of the K + n_PC most reliable indices of Q_0^(N-1) that are
+  not in Q_F,tmp.
+* With n_PC = 3, n_PC - n_PC^wm parity-check bits take the least reliable
+  indices of Q_I. With n_PC^wm = 1 the remaining one takes the index of
+  minimum row weight 2^popcount(i) among the K most reliable indices of Q_I,
+  the most reliable one on a tie.
+* Every other index of Q_I is an information index. Every index outside Q_I
+  is frozen.
+
+There is no input bit interleaving (I_IL = 0), and the coded-bit interleaver
+is on (I_BIL = 1).
+
+Rate recovery
+~~~~~~~~~~~~~
+
+LLRs in memory. Each LLR is one signed byte, positive meaning bit 0. A value
+of -128 is taken as -127. The byte at LLR_ADDR + r E_r + k is f_k of segment
+r, for k from 0 to E_r - 1, where f is the output of the coded-bit interleaver
+of TS 38.212 section 5.4.1.3. Segment 1's LLRs follow segment 0's with no gap.
+
+Triangle. The interleaver writes e_0 to e_(E_r-1) row by row into a triangle
+of T rows, row i holding T - i entries, and reads it column by column from row
+0 down, skipping entries past e_(E_r-1). The entry in row i and column j holds
+e_m with m = i T - i (i - 1) / 2 + j. The block applies the inverse, so each
+f_k is taken as the e_m it was read from.
+
+De-selection. e_m belongs to the circular position n = m mod N for
+repetition, n = m + N - E_r for puncturing and n = m for shortening. Position
+n is the sub-block interleaved y_n, which is the natural-order bit d_J(n).
+
+Accumulation. Each natural position i of the channel buffer holds a 16-bit
+signed sum and a written bit, both cleared when the buffer is taken for a
+segment. Each e_m is added to the sum of its position d_J(n) at full width
+with no saturation and sets its written bit, so the result does not depend on
+the order in which repetitions arrive.
+
+Decoder input. Position i enters the decoder as its sum saturated once to
+-127 to 127 when it was written. An unwritten position enters as 0, or as
++127 when the segment's mode is shortening. Unwritten positions are the
+punctured and shortened ones, since the rest all receive at least one LLR.
+
+DTX. MAG_SUM of a segment is the sum over its E_r LLRs, after the -128 clamp,
+of their magnitudes (24 bits). A segment is DTX when MAG_SUM <
+UCI_DTX_THRESH E_r, or when MAG_SUM is 0 (every LLR zero) whatever the
+threshold. A DTX segment is not decoded, and its payload bits are written as
+zeros.
+
+Polar decoding
+~~~~~~~~~~~~~~
+
+The decoder is defined bit-exactly. It runs the successive-cancellation
+recursion of the encoder d = u G_N, G_N the n-th Kronecker power of
+[[1, 0], [1, 1]], over the N decoder input values with list size 8.
+
+LLR arithmetic. Every LLR in the tree is 8-bit signed in -127 to 127. A node
+of 2M values a_0 .. a_(M-1), b_0 .. b_(M-1) (first half a, second half b)
+gives its first child f(a_j, b_j) and, once the first child's partial sums
+x_j are known, its second child g(a_j, b_j, x_j). Its own partial sums are
+(x XOR x', x'), x' being the second child's.
+
+* f(a, b) = sign(a) sign(b) min(abs(a), abs(b)), with the sign of 0 taken
+  as +.
+* g(a, b, u) = sat127(b + (1 - 2u) a), saturated to -127 to 127.
+* The hard decision of a leaf LLR l is bit 0 when l >= 0 and bit 1 when
+  l < 0.
+
+Path metric. Each path has an unsigned 12-bit metric that saturates at 4095.
+At a leaf with LLR l and bit u the metric grows by abs(l) when u differs from
+the hard decision of l, and by 0 otherwise. Decoding starts with one active path
+in slot 0 with metric 0.
+
+Parity-check register. Each path has 5 bits y0 to y4, zero at the start. At
+every index i from 0 to N - 1, frozen ones included, the register first
+rotates, (y0, y1, y2, y3, y4) becoming (y1, y2, y3, y4, y0). A parity-check
+index then takes u_i = y0. An information index sets y0 to y0 XOR u_i once
+u_i is decided. A frozen index takes u_i = 0 and changes nothing else.
+
+Leaves.
+
+* Frozen and parity-check leaves take their value (0, or the path's own y0)
+  on every path, and the metric grows when that value disagrees with the
+  leaf LLR. There is no selection at these leaves.
+* At an information leaf, CRC bits included, every active path p proposes
+  candidate 2p with bit 0 and candidate 2p + 1 with bit 1, each with metric
+  PM_p plus its penalty, saturated at 4095. The candidates are ranked by
+  metric, ties going to the smaller candidate index. The first min(8,
+  candidates) survive and take path slots 0, 1, 2 and on in rank order, slot s
+  becoming a copy of its candidate's parent path with the new bit.
+* After the selection the metric of the rank-0 survivor, m0, is subtracted
+  from every survivor (normalization), and the block's metric offset OFS,
+  a 12-bit register that starts at 0, becomes min(OFS + m0, 4095).
+
+CRC per path. The K information-index bits of a path, in index order and
+without the parity-check bits, are its c_0 to c_(K-1): the segment's payload
+(filler first in segment 0) and then its CRC. They enter the path's CRC
+register in that order.
+
+Choice of the output path. At the end the active paths are ranked by final
+metric, ties going to the smaller slot.
+
+* CRC11: the output is the first path in rank order whose CRC remainder is
+  zero. If none has one, the output is the rank-0 path and the segment
+  reports a CRC failure.
+* CRC6: only the rank-0 path's CRC is checked. The output is the rank-0 path,
+  with a CRC failure when its remainder is nonzero.
+
+The segment reports as its metric min(OFS + PM_0, 4095), PM_0 being the final
+metric of the rank-0 path. This is the rank-0 path's metric without
+normalization, saturated, so a large value marks a noisy or absent
+transmission whatever the CRC says.
+
+UCI payload
+~~~~~~~~~~~
+
+The payload bits a_0 to a_(A-1) are segment 0's c bits after its filler bit
+and before its CRC, followed by segment 1's c bits before its CRC. Segment 0
+gives floor(A / 2) bits and segment 1 ceil(A / 2) bits when C = 2, and
+segment 0 gives all A bits when C = 1.
+
+Bit *t* is written to byte PAYLOAD_ADDR + floor(t / 8), bit 7 - (t mod 8), so
+the first bit is the MSB of the first byte (the uplink hard-bit order).
+ceil(A / 8) bytes are written, in INCR bursts of 16-byte beats that never
+cross a 4 KB boundary. Write strobes are all ones except on the last beat,
+where only the bytes up to PAYLOAD_ADDR + ceil(A / 8) - 1 are enabled. The
+unused low bits of the last byte are zero.
+
+A DTX segment contributes zeros. A job that ends early (LLR read error or
+abort) writes only the segments before the end. Its completion reports the
+number of payload bits written, W, which is 0, floor(A / 2) (C = 2 only)
+or A. Then
+ceil(W / 8) bytes are written with the strobe rule above applied to W, and
+bytes past them are not written. A job with W = 0 writes no payload.
+
+UCI completion
+~~~~~~~~~~~~~~
+
+A UCI job's completion is written after every payload write response of the
+job. Completion record, 32 bytes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Content
+   * - 0
+     - [15:0]
+     - TAG (0 for DESC_ERR)
+   * -
+     - [23:16]
+     - Status
+   * -
+     - [31:24]
+     - C (0 for DESC_ERR, UCI_SMALL_A and UCI_BAD_A, otherwise 1 or 2)
+   * - 1
+     - [0]
+     - DTX_0, segment 0 was DTX
+   * -
+     - [1]
+     - DTX_1, segment 1 was DTX
+   * -
+     - [2]
+     - CRC_FAIL_0, segment 0 was decoded and failed its CRC
+   * -
+     - [3]
+     - CRC_FAIL_1, segment 1 was decoded and failed its CRC
+   * -
+     - [4]
+     - LLR_ERR, an LLR read of the job returned SLVERR or DECERR
+   * -
+     - [5]
+     - OUT_ERR, a payload write of the job returned an error response
+   * -
+     - [6]
+     - ABORT_SEEN, an abort request found the job
+   * - 2
+     - [15:0]
+     - Payload bits written, W
+   * -
+     - [31:16]
+     - Ring index
+   * - 3
+     - [11:0]
+     - METRIC_0, reported metric of segment 0
+   * -
+     - [27:16]
+     - METRIC_1, reported metric of segment 1
+   * - 4
+     - [23:0]
+     - MAG_SUM_0 of segment 0
+   * - 5
+     - [23:0]
+     - MAG_SUM_1 of segment 1
+   * - 6, 7
+     - [63:0]
+     - COOKIE (0 for DESC_ERR)
+
+Other bits are 0. Fields of a segment that the job does not have (C = 1) or
+did not reach are 0. METRIC is 0 for a segment that was not decoded. MAG_SUM
+is given for every segment whose LLRs were all read with OKAY (decoded or
+DTX), and is 0 otherwise. A rejected job has every field of words 1 to 5
+zero except ABORT_SEEN, which may be set.
+
+UCI status, highest precedence first:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Code
+     - Meaning
+   * - DESC_ERR
+     - 0x01
+     - The descriptor read returned an error response
+   * - validation codes
+     - 0x30 to 0x33, 0x1E
+     - See UCI validation
+   * - ABORTED
+     - 0x20
+     - An abort request found the job
+   * - UCI_LLR_ERR
+     - 0x34
+     - An LLR read returned an error response
+   * - OUTPUT_ERR
+     - 0x21
+     - A payload write returned an error response
+   * - UCI_DTX
+     - 0x35
+     - At least one segment was DTX
+   * - UCI_CRC_FAIL
+     - 0x36
+     - At least one decoded segment failed its CRC
+   * - OK
+     - 0x00
+     - Every segment was decoded and passed its CRC
+
+UCI errors
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Descriptor read error
+     - No LLR read. Completion with DESC_ERR, UCI_IRQ_STATUS.DESC_ERR set.
+   * - Validation failure
+     - No LLR read, nothing decoded or written. Completion with the rule's
+       code, UCI_IRQ_STATUS.REJECT set.
+   * - SLVERR or DECERR on an LLR beat
+     - A segment is decoded only if every beat that carries its LLRs returned
+       OKAY. The job ends before the first segment with a failed beat (a beat
+       can carry the end of segment 0 and the start of segment 1, and then
+       both segments count it). Outstanding LLR beats are drained and no
+       further LLR read of the job is issued. The segments before it are
+       decoded and written. Completion with UCI_LLR_ERR, LLR_ERR set, W as
+       written, UCI_IRQ_STATUS.LLR_ERR set.
+   * - MAG_SUM below UCI_DTX_THRESH E_r, or every LLR of a segment zero
+     - The segment is not decoded and its payload bits are written as zeros.
+       Completion with UCI_DTX (unless a higher status applies), DTX_r set.
+   * - No path passes the CRC (CRC11), or the rank-0 path fails it (CRC6)
+     - The rank-0 path's payload is written. Completion with UCI_CRC_FAIL
+       (unless a higher status applies), CRC_FAIL_r set.
+   * - Write error on the payload
+     - The remaining payload writes of the job are still issued. Completion
+       after the last response, with OUTPUT_ERR, OUT_ERR set and W counting
+       every bit written. UCI_IRQ_STATUS.OUT_ERR set.
+   * - Completion write error
+     - The UCI rings halt (see UCI rings), and the same completion is written
+       again after UCI_RESTART.
+   * - UCI_ABORT naming a job in the table whose completion has not started
+     - The job ends at the next segment boundary. The abort is taken when the
+       LLR reader starts a segment. Segments whose reads had started are
+       recovered, decoded and written in full, and a segment in decode always
+       finishes. A job aborted before its first segment starts reads nothing
+       and writes W = 0. One aborted while segment 0 is read or decoded
+       writes segment 0 only. One aborted after segment 1 has started writes
+       both. With n segments started when UCI_ABORT is written, n or n + 1
+       segments (at most C) are written. The completion carries ABORTED
+       (unless DESC_ERR or a validation code takes precedence) with
+       ABORT_SEEN set and W as written.
+   * - UCI_ABORT naming a tag not in the UCI table, or only jobs whose
+       completion is being written
+     - Ignored. UCI_ABORT_STATUS bit 1 set, bit 0 cleared.
+
+UCI system port
+~~~~~~~~~~~~~~~
+
+The UCI path adds three requesters to ``m_axi_sys``, each with its own AXI ID
+after the five of the uplink and downlink:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Requester
+     - Transfers
+   * - 5
+     - UCI job queue (SYS_ID_UCQ)
+     - Descriptor reads and completion writes
+   * - 6
+     - UCI LLR reader (SYS_ID_POL_SRC)
+     - LLR reads
+   * - 7
+     - UCI payload writer (SYS_ID_POL_OUT)
+     - Payload writes
+
+The rules of the Downlink system port hold for all eight requesters. AR and
+AW are granted by round robin per burst, W beats follow AW order, and a
+requester presents AW only when it can supply every W beat of that burst
+without waiting.
+
+LLR reads. Each segment's LLRs are read as the 16-byte beats that hold bytes
+LLR_ADDR + r E_r to LLR_ADDR + (r + 1) E_r - 1, in address order, in INCR
+bursts that never cross a 4 KB boundary. A beat shared by the two segments is
+read once for each. Bytes of a beat outside the segment are ignored.
+
+Every reader of ``m_axi_sys`` (uplink and downlink descriptor fetches, the
+downlink payload reader, the UCI descriptor fetch and the LLR reader) issues
+an AR only for beats it has room to take, so it never holds RREADY low on the
+shared R channel and one reader never blocks another's read data.
+
+UCI throughput
+~~~~~~~~~~~~~~
+
+Rate recovery takes at least one LLR per cycle, with no lost cycle at a
+column turn or a skipped position of the triangle. Two channel buffers
+alternate, so the recovery of segment r + 1 (of the same job or the next)
+overlaps the decoding of segment r.
+
+The targets below assume memory that returns read data and write responses
+after 100 cycles, and are measured from the job's first descriptor read to
+its completion's write response. They have not been measured yet.
+
+* HARQ-ACK, A = 20 and E_UCI = 1,024 (K = 31, N = 256), path idle: within
+  4,000 cycles.
+* Largest job, A = 1,706 and E_UCI = 16,384 (two segments, E_r = 8,192,
+  N = 1,024), path idle: within 24,000 cycles.
+* UCI slot: eight UEs, each with HARQ-ACK (A = 20, E_UCI = 1,024), CSI part 1
+  (A = 64, E_UCI = 2,048) and CSI part 2 (A = 400, E_UCI = 4,096, two
+  segments), 24 jobs. Each UE's CSI part 2 descriptor is submitted 500 cycles
+  after its CSI part 1 completion is written. Every completion is written
+  within 172,800 cycles of the first UCI descriptor read, with the uplink RV2
+  slot and the downlink slot running beside it, and those two still finish
+  within 172,800 cycles.
+
+UCI requests that meet
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - UCI_DESC_TAIL written in the cycle the fetch logic compares it
+     - The fetch sees the old value and the new descriptors are fetched in
+       later cycles. No descriptor is lost or fetched twice.
+   * - UCI_ABORT written in the cycle the LLR reader starts a segment of the
+       job
+     - Either outcome of the UCI errors table is allowed, so that segment is
+       written in full or not at all.
+   * - Two UCI_ABORT writes for one job
+     - The second has the same effect as the first.
+   * - UCI_CMPL_TAIL written in the cycle a completion advances
+       UCI_CMPL_HEAD
+     - Both take effect. UCI_IRQ_STATUS.CMPL follows the new values in the
+       next cycle.
+   * - UCI_IRQ_STATUS write-one-to-clear in the cycle the same cause is set
+       again
+     - The cause stays set.
+   * - A UCI job fetched while an uplink or downlink job is in progress
+     - The UCI job waits for neither. The three rings keep their own order,
+       and none of them orders the others.
+   * - UCI, uplink and downlink transfers on ``m_axi_sys`` in the same cycle
+     - Each channel grants one burst per requester in round robin, so a UCI
+       burst waits at most one burst of each other requester that presents
+       one. Read data and write responses return by ID, every reader has room
+       for the beats it requested, and W follows AW order, so no requester
+       stalls another's responses.
+   * - A UCI payload write and an uplink hard-bit write to overlapping
+       addresses
+     - A software error. The order of the two writes is undefined.
+   * - UCI completion ring halted by a completion write error
+     - Only the UCI rings halt. The uplink and downlink rings continue, and
+       accepted UCI jobs keep reading, decoding and writing payloads.
+
 
 Requests that meet
 ------------------

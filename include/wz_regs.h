@@ -350,4 +350,120 @@
 #define WZ_DL_CMPL_INDEX_SHIFT       16u
 #define WZ_DL_CMPL_INDEX_MASK        0xFFFF0000u
 
+/* UCI PAGE, PADDR[11:10] equal to 3 */
+#define WZ_UCI_ID              0xC00u
+#define WZ_UCI_CTRL            0xC04u
+#define WZ_UCI_STATUS          0xC08u
+#define WZ_UCI_RESTART         0xC0Cu
+#define WZ_UCI_DESC_BASE_LO    0xC10u
+#define WZ_UCI_DESC_BASE_HI    0xC14u
+#define WZ_UCI_RING_LOG2       0xC18u
+#define WZ_UCI_DESC_TAIL       0xC1Cu
+#define WZ_UCI_DESC_HEAD       0xC20u
+#define WZ_UCI_CMPL_BASE_LO    0xC24u
+#define WZ_UCI_CMPL_BASE_HI    0xC28u
+#define WZ_UCI_CMPL_HEAD       0xC2Cu
+#define WZ_UCI_CMPL_TAIL       0xC30u
+#define WZ_UCI_IRQ_STATUS      0xC40u
+#define WZ_UCI_IRQ_ENABLE      0xC44u
+#define WZ_UCI_FATAL_INDEX     0xC48u
+#define WZ_UCI_ABORT           0xC50u
+#define WZ_UCI_ABORT_STATUS    0xC54u
+#define WZ_UCI_DTX_THRESH      0xC60u
+#define WZ_UCI_CNT_DONE        0xC70u
+#define WZ_UCI_CNT_REJECTED    0xC74u
+#define WZ_UCI_CNT_BLOCKS      0xC78u
+#define WZ_UCI_CNT_CRC_FAIL    0xC7Cu
+#define WZ_UCI_CNT_DTX         0xC80u
+
+/* UCI_ID */
+#define WZ_UCI_ID_RESET  0x575AC100u
+
+/* UCI_CTRL, UCI_RESTART, ring bases and indices use the uplink field macros. */
+#define WZ_UCI_STATUS_RUNNING_SHIFT  0u
+#define WZ_UCI_STATUS_RUNNING_MASK   0x00000001u
+#define WZ_UCI_STATUS_HALTED_SHIFT   1u
+#define WZ_UCI_STATUS_HALTED_MASK    0x00000002u
+#define WZ_UCI_STATUS_IDLE_SHIFT     2u
+#define WZ_UCI_STATUS_IDLE_MASK      0x00000004u
+#define WZ_UCI_STATUS_BUSY_SHIFT     4u
+#define WZ_UCI_STATUS_BUSY_MASK      0x00000070u
+#define WZ_UCI_SLOTS                 4u
+
+/* UCI_IRQ_STATUS and UCI_IRQ_ENABLE, CMPL is a read-only level */
+#define WZ_UCI_IRQ_CMPL      0x00000001u
+#define WZ_UCI_IRQ_DESC_ERR  0x00000002u
+#define WZ_UCI_IRQ_FATAL     0x00000004u
+#define WZ_UCI_IRQ_LLR_ERR   0x00000008u
+#define WZ_UCI_IRQ_OUT_ERR   0x00000010u
+#define WZ_UCI_IRQ_REJECT    0x00000020u
+#define WZ_UCI_IRQ_ERRORS    0x0000003Eu
+
+/* UCI_ABORT and UCI_ABORT_STATUS use the uplink ABORT field macros, and
+   UCI_DTX_THRESH the uplink DTX_THRESH ones. */
+
+/* UCI DESCRIPTOR, 64 bytes */
+#define WZ_UCI_DESC_W0            0x00u
+#define WZ_UCI_DESC_A             0x04u
+#define WZ_UCI_DESC_E_UCI         0x08u
+#define WZ_UCI_DESC_LLR_ADDR      0x10u
+#define WZ_UCI_DESC_PAYLOAD_ADDR  0x18u
+#define WZ_UCI_DESC_COOKIE        0x38u
+
+#define WZ_UCI_DESC_TAG_SHIFT  0u
+#define WZ_UCI_DESC_TAG_MASK   0x0000FFFFu
+#define WZ_UCI_DESC_A_SHIFT    0u
+#define WZ_UCI_DESC_A_MASK     0x000007FFu
+#define WZ_UCI_BUF_ALIGN       16u
+
+/* UCI code limits */
+#define WZ_UCI_A_MIN        12u
+#define WZ_UCI_A_MAX        1706u
+#define WZ_UCI_E_R_MAX      8192u
+#define WZ_UCI_CRC11_A_MIN  20u
+
+/* UCI status, in addition to the uplink codes */
+#define WZ_ST_UCI_SMALL_A   0x30u
+#define WZ_ST_UCI_BAD_A     0x31u
+#define WZ_ST_UCI_BAD_E     0x32u
+#define WZ_ST_UCI_K_GT_E    0x33u
+#define WZ_ST_UCI_LLR_ERR   0x34u
+#define WZ_ST_UCI_DTX       0x35u
+#define WZ_ST_UCI_CRC_FAIL  0x36u
+
+/* UCI COMPLETION RECORD, 32 bytes at UCI_CMPL_BASE + 32 * (index mod size) */
+#define WZ_UCI_CMPL_W0      0x00u
+#define WZ_UCI_CMPL_FLAGS   0x04u
+#define WZ_UCI_CMPL_W2      0x08u
+#define WZ_UCI_CMPL_METRIC  0x0Cu
+#define WZ_UCI_CMPL_MAG0    0x10u
+#define WZ_UCI_CMPL_MAG1    0x14u
+#define WZ_UCI_CMPL_COOKIE  0x18u
+
+#define WZ_UCI_CMPL_TAG_SHIFT      0u
+#define WZ_UCI_CMPL_TAG_MASK       0x0000FFFFu
+#define WZ_UCI_CMPL_STATUS_SHIFT   16u
+#define WZ_UCI_CMPL_STATUS_MASK    0x00FF0000u
+#define WZ_UCI_CMPL_C_SHIFT        24u
+#define WZ_UCI_CMPL_C_MASK         0xFF000000u
+#define WZ_UCI_CMPL_BITS_SHIFT     0u
+#define WZ_UCI_CMPL_BITS_MASK      0x0000FFFFu
+#define WZ_UCI_CMPL_INDEX_SHIFT    16u
+#define WZ_UCI_CMPL_INDEX_MASK     0xFFFF0000u
+#define WZ_UCI_CMPL_METRIC0_SHIFT  0u
+#define WZ_UCI_CMPL_METRIC0_MASK   0x00000FFFu
+#define WZ_UCI_CMPL_METRIC1_SHIFT  16u
+#define WZ_UCI_CMPL_METRIC1_MASK   0x0FFF0000u
+#define WZ_UCI_CMPL_MAG_SHIFT      0u
+#define WZ_UCI_CMPL_MAG_MASK       0x00FFFFFFu
+
+/* UCI completion flags, word 1 */
+#define WZ_UCI_CF_DTX0        0x0001u
+#define WZ_UCI_CF_DTX1        0x0002u
+#define WZ_UCI_CF_CRC_FAIL0   0x0004u
+#define WZ_UCI_CF_CRC_FAIL1   0x0008u
+#define WZ_UCI_CF_LLR_ERR     0x0010u
+#define WZ_UCI_CF_OUT_ERR     0x0020u
+#define WZ_UCI_CF_ABORT_SEEN  0x0040u
+
 #endif
