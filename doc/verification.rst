@@ -729,8 +729,8 @@ Unit benches
 
 ``make test-unit`` runs ``scripts/run_units.sh``, which runs the bench of each
 unit in turn and sums their ``N passed, N failed`` lines. The benches are seg,
-jobq, crc, ingress, rr, harq, engine and out on the uplink, and dlq, enc, rm
-and sys_arb on the downlink. The sys_arb bench also runs the wz_seg_arb bench
+jobq, crc, ingress, rr, harq, engine and out on the uplink, dlq, enc, rm and
+sys_arb on the downlink, and pol_out on the UCI path. The sys_arb bench also runs the wz_seg_arb bench
 and the sys_arb formal harness in simulation. Each unit note describes its
 own bench. The last entry, dl_bfm, tests no RTL. It is the self-test of the
 downlink testbench parts described under Downlink reset and loopback.
@@ -905,8 +905,8 @@ and ``BUILD_DIR`` moves a unit bench out of its usual folder. Without the
 variable the scripts behave as before.
 
 ``make coverage`` runs ``dv/cov/run.sh``, which runs the top suite and then
-twelve unit benches side by side (seg, jobq, crc, ingress, rr, harq, engine,
-out, dlq, enc, rm and sys_arb). It merges the data with ``verilator_coverage``
+thirteen unit benches side by side (seg, jobq, crc, ingress, rr, harq, engine,
+out, dlq, enc, rm, sys_arb and pol_out). It merges the data with ``verilator_coverage``
 and writes ``build/cov/summary.txt`` (per-file table, cover point counts,
 exclusions), ``build/cov/uncovered.txt`` and an annotated source tree in
 ``build/cov/annotated``.
@@ -916,7 +916,7 @@ exclusions), ``build/cov/uncovered.txt`` and an annotated source tree in
 ``scripts/run_units.sh`` (into ``build/cov/<unit>``) and the top suite (into
 ``build/cov/top``) run on instrumented builds, and their pass and fail
 results are the test results of the run. After the formal proofs,
-``dv/cov/run.sh --reuse`` checks that each suite run and each of the twelve
+``dv/cov/run.sh --reuse`` checks that each suite run and each of the thirteen
 units wrote coverage data and merges every ``.dat`` file under
 ``build/cov``. It fails when ``build/cov`` does not exist. Because it merges
 whatever data it finds, ``build/cov`` must be cleared before an instrumented

@@ -8,7 +8,7 @@ cd "$root"
 out=build/cov
 reuse=0
 [[ "${1:-}" == --reuse ]] && reuse=1
-units=(seg jobq crc ingress rr harq engine out dlq enc rm sys_arb)
+units=(seg jobq crc ingress rr harq engine out dlq enc rm sys_arb pol_out)
 passed=0
 failed=0
 

@@ -1,1 +1,5 @@
 rtl/uci/wz_uci_pkg.sv
+rtl/uci/wz_pol_out_pkg.sv
+rtl/uci/wz_pol_out_pack.sv
+rtl/uci/wz_pol_out_wr.sv
+rtl/uci/wz_pol_out.sv
