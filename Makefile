@@ -17,6 +17,7 @@ all: lint elab test
 lint:
 	verilator --lint-only -Wall --timing -f $(FILELIST) --top-module $(TOP) lint/waivers.vlt
 	slang -f $(FILELIST) --top $(TOP) -Werror
+	$(PYTHON) dv/cov/exclusions.py
 
 # ELABORATION CHECK
 elab:

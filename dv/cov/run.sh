@@ -98,7 +98,7 @@ verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat
   > "$out/annotate.log" 2>&1
 tally $? "verilator_coverage annotate"
 
-python3 dv/cov/summary.py --exclusions dv/cov/exclusions.txt --summary "$out/summary.txt" \
+python3 dv/cov/summary.py --covers dv/cov/wz_cov_top.sv --summary "$out/summary.txt" \
   --uncovered "$out/uncovered.txt" "$out/merged.dat" > "$out/report.log" 2>&1
 status=$?
 grep -v '^RESULT' "$out/report.log"

@@ -3,7 +3,8 @@
 import argparse
 import collections
 import re
-import sys
+
+import exclusions
 
 RTL_PREFIX = "rtl/"
 
@@ -18,21 +19,10 @@ def parse_ranges(text):
     return lines
 
 
-def read_exclusions(path):
-    exclusions = collections.defaultdict(list)
-    pattern = re.compile(r"^(\S+)\s+(\d+)(?:-(\d+))?\s+(\S.*)$")
+def plan_covers(path):
+    """Names of the cover points of the test plan, in file order."""
     with open(path) as handle:
-        for number, raw in enumerate(handle, 1):
-            line = raw.strip()
-            if not line or line.startswith("#"):
-                continue
-            match = pattern.match(line)
-            if not match:
-                sys.exit(f"{path}:{number}: expected FILE FIRST[-LAST] REASON")
-            first = int(match.group(2))
-            last = int(match.group(3) or first)
-            exclusions[match.group(1)].append((first, last))
-    return exclusions
+        return re.findall(r"`WZ_COVER\((\w+),", handle.read())
 
 
 def read_points(paths):
@@ -58,51 +48,49 @@ def read_points(paths):
     return points, spans
 
 
-def excluded(exclusions, file, line):
-    return any(first <= line <= last for first, last in exclusions.get(file, ()))
-
-
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--covers", required=True, help="SystemVerilog file of the plan's cover points")
     parser.add_argument("--summary", required=True)
     parser.add_argument("--uncovered", required=True)
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("data", nargs="+")
     args = parser.parse_args()
 
-    exclusions = read_exclusions(args.exclusions)
+    regions, exclusion_errors = exclusions.scan()
+    plan = plan_covers(args.covers)
     points, spans = read_points(args.data)
 
+    # EXCLUDED LINES
+    # Lines strictly between a coverage_off and its coverage_on.
+    excluded = collections.defaultdict(set)
+    for region in regions:
+        excluded[region.file].update(range(region.off + 1, region.on))
+
     # LINES AND BRANCHES PER FILE
+    # A point on an excluded line comes from a build older than the comments
+    # or from a comment that Verilator ignored, so it fails the check.
     line_hits = collections.defaultdict(dict)
     branches = collections.defaultdict(dict)
     covers = {}
+    leaked = []
     for ident, count in points.items():
         file, line, _, page, kind = ident
         if page == "v_user" and file.startswith("dv/cov/"):
             covers[kind] = covers.get(kind, 0) + count
         if not file.startswith(RTL_PREFIX):
             continue
+        covered_lines = parse_ranges(spans[ident]) | {line}
+        if covered_lines & excluded[file]:
+            leaked.append(f"{file}:{line} {page} {kind} ({count} hits)")
+            continue
         if page == "v_line":
             for covered_line in parse_ranges(spans[ident]):
-                if not excluded(exclusions, file, covered_line):
-                    hits = line_hits[file]
-                    hits[covered_line] = hits.get(covered_line, 0) + count
+                hits = line_hits[file]
+                hits[covered_line] = hits.get(covered_line, 0) + count
         # Case arms are recorded as line points, if/else and ?: as branch points.
         if page == "v_branch" or (page == "v_line" and kind == "case"):
-            if not excluded(exclusions, file, line):
-                branches[file][ident] = count
-
-    # Exclusions that match no point are stale and must be removed.
-    stale = []
-    for file, ranges in exclusions.items():
-        for first, last in ranges:
-            if not any(
-                ident[0] == file and any(first <= l <= last for l in parse_ranges(spans[ident]))
-                for ident in points
-            ):
-                stale.append(f"{file} {first}-{last}")
+            branches[file][ident] = count
 
     # TABLE
     rows = []
@@ -139,26 +127,26 @@ def main():
     line_pct = percent(lh, lt)
     branch_pct = percent(bh, bt)
     out.append(f"{'total':40} {lh:>6}/{lt:<7} {line_pct:6.1f} {bh:>6}/{bt:<7} {branch_pct:6.1f}")
-    out.append("")
-    out.append(f"cover points hit: {sum(1 for c in covers.values() if c)} of {len(covers)}")
-    for name in sorted(covers):
-        out.append(f"  {name:36} {covers[name]}")
-    # The first line of every range is shown, so a range left behind by an edit stands out.
-    out.append("")
-    out.append("exclusions:")
-    for file, ranges in sorted(exclusions.items()):
-        try:
-            source = open(file).read().split("\n")
-        except OSError:
-            source = []
-        for first, last in ranges:
-            if last > len(source):
-                stale.append(f"{file} {first}-{last} (past the end of the file)")
-            text = source[first - 1].strip() if first <= len(source) else ""
-            out.append(f"  {file} {first}-{last}: {text}")
 
-    for entry in stale:
-        out.append(f"stale exclusion: {entry}")
+    # COVER POINTS
+    missed_covers = [name for name in plan if not covers.get(name)]
+    unplanned = sorted(set(covers) - set(plan))
+    out.append("")
+    out.append(f"cover points hit: {len(plan) - len(missed_covers)} of {len(plan)}")
+    for name in plan:
+        out.append(f"  {name:36} {covers.get(name, 'no data')}")
+    for name in unplanned:
+        out.append(f"  {name:36} {covers[name]} (not in {args.covers})")
+
+    # EXCLUSIONS
+    out.append("")
+    out.append(f"exclusions ({len(regions)}, lines between coverage_off and coverage_on):")
+    out += exclusions.table(regions)
+
+    problems = [f"exclusion error: {error}" for error in exclusion_errors]
+    problems += [f"point inside an exclusion: {entry}" for entry in leaked]
+    problems += [f"cover point not hit: {name}" for name in missed_covers]
+    out += [""] + problems if problems else []
 
     with open(args.summary, "w") as handle:
         handle.write("\n".join(out) + "\n")
@@ -166,11 +154,19 @@ def main():
         handle.write("\n".join(uncovered) + "\n")
 
     print(f"line coverage {line_pct:.1f}% ({lh}/{lt}), branch coverage {branch_pct:.1f}% ({bh}/{bt})")
-    print(f"cover points hit: {sum(1 for c in covers.values() if c)} of {len(covers)}")
-    for entry in stale:
-        print(f"stale exclusion: {entry}")
-    failed = (line_pct < args.min) + (branch_pct < args.min) + (1 if stale else 0)
-    print(f"RESULT {3 - failed} {failed}")
+    print(f"cover points hit: {len(plan) - len(missed_covers)} of {len(plan)}")
+    print(f"exclusions: {len(regions)}")
+    for entry in problems:
+        print(entry)
+    checks = [
+        line_pct >= args.min,
+        branch_pct >= args.min,
+        not exclusion_errors,
+        not leaked,
+        bool(plan) and not missed_covers,
+    ]
+    failed = checks.count(False)
+    print(f"RESULT {len(checks) - failed} {failed}")
 
 
 if __name__ == "__main__":

@@ -31,6 +31,8 @@ module wz_crc
   localparam rem_t [NUM_POLY-1:0] POLY = '{24'h00_1021, 24'h80_0063, 24'h86_4CFB};
   localparam int unsigned POLY_DEG[NUM_POLY] = '{24, 24, 16};
 
+  // verilator coverage_off
+  // Coverage: constant functions that build the CRC matrices at elaboration
   function automatic rem_t mul_x(rem_t value, rem_t poly, int unsigned degree);
     rem_t result;
     logic carry;
@@ -88,6 +90,7 @@ module wz_crc
     end
     return columns;
   endfunction
+  // verilator coverage_on
 
   localparam data_column_t DATA_COLUMNS[NUM_POLY] = '{
       data_columns(data_matrix(POLY[0], POLY_DEG[0])),

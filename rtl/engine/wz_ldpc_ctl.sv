@@ -875,7 +875,10 @@ module wz_ldpc_ctl
           end
         end
 
+        // verilator coverage_off
+        // Coverage: default arm of a case over every state, unreachable from reset
         default: state_q <= ST_IDLE;
+        // verilator coverage_on
       endcase
 
       // A start can be taken in the cycle the final readout releases a block.

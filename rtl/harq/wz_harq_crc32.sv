@@ -13,6 +13,8 @@ module wz_harq_crc32 #(
   typedef logic [31:0][DATA_W-1:0] data_masks_t;
   typedef logic [31:0][31:0] state_masks_t;
 
+  // verilator coverage_off
+  // Coverage: constant functions that build the CRC-32 masks at elaboration
   function automatic logic [31:0] shift(logic [31:0] value);
     return (value >> 1) ^ (value[0] ? POLY : 32'h0);
   endfunction
@@ -47,6 +49,7 @@ module wz_harq_crc32 #(
     end
     return masks;
   endfunction
+  // verilator coverage_on
 
   localparam data_masks_t DATA_MASKS = data_masks();
   localparam state_masks_t STATE_MASKS = state_masks();

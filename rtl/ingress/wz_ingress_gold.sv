@@ -20,6 +20,8 @@ module wz_ingress_gold
   typedef seq_t [SEQ_W-1:0] matrix_t;
 
   // A window holds x(m) to x(m + 30) with x(m) in bit 0.
+  // verilator coverage_off
+  // Coverage: constant functions that build the Gold start matrix at elaboration
   function automatic seq_t x1_advance(seq_t window, int unsigned steps);
     seq_t result;
     result = window;
@@ -46,6 +48,7 @@ module wz_ingress_gold
     end
     return columns;
   endfunction
+  // verilator coverage_on
 
   localparam seq_t X1_START = x1_advance(seq_t'(1), NC);
   localparam matrix_t X2_START = x2_start_matrix();

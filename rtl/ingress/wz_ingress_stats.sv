@@ -199,6 +199,8 @@ module wz_ingress_stats
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  // verilator coverage_off
+  // Coverage: block length tracking that only feeds the assertions below
   logic [E_W-1:0] blk_llrs_q;
   logic [E_W-1:0] blk_llrs;
 
@@ -211,6 +213,7 @@ module wz_ingress_stats
       blk_llrs_q <= blk_llrs;
     end
   end
+  // verilator coverage_on
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       beat_valid_i && beat_i.last && !beat_i.info.flags[BF_ABORTED] |-> blk_llrs == beat_i.info.e)

@@ -311,7 +311,10 @@ module wz_out
             walk_q <= WALK_IDLE;
           end
         end
+        // verilator coverage_off
+        // Coverage: default arm of a case over every state, unreachable from reset
         default: walk_q <= WALK_IDLE;
+        // verilator coverage_on
       endcase
     end
   end

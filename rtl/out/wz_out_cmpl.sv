@@ -235,7 +235,10 @@ module wz_out_cmpl
         CMPL_RESP: if (cmpl_resp) cmpl_q <= resp_err_i ? CMPL_HALTED : CMPL_WAIT;
         CMPL_HALTED: if (!regs_i.rings_running) cmpl_q <= CMPL_RESUME;
         CMPL_RESUME: if (regs_i.rings_running) cmpl_q <= CMPL_ISSUE;
+        // verilator coverage_off
+        // Coverage: default arm of a case over every state, unreachable from reset
         default: cmpl_q <= CMPL_WAIT;
+        // verilator coverage_on
       endcase
     end
   end

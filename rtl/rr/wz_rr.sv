@@ -64,6 +64,8 @@ module wz_rr
   } state_e;
 
   // Row index of a stream position, for the small sums seen here (below 24).
+  // verilator coverage_off
+  // Coverage: every arm ends in return, which Verilator 5.052 never counts as hit
   function automatic logic [ROW_IDX_W-1:0] row_wrap(input logic [4:0] value,
                                                     input logic [QM_W-1:0] qm);
     unique case (qm)
@@ -79,6 +81,7 @@ module wz_rr
       default: return '0;
     endcase
   endfunction
+  // verilator coverage_on
 
   // BLOCK CONTROL
   state_e state_q;
@@ -591,6 +594,8 @@ module wz_rr
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  // verilator coverage_off
+  // Coverage: first-beat tracking that only feeds the assertions below
   logic first_expected_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -602,6 +607,7 @@ module wz_rr
       first_expected_q <= 1'b0;
     end
   end
+  // verilator coverage_on
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) port_fire |-> state_q == StStream && !skid_valid_q)
   else $error("wz_rr: beat taken at the port outside its block");
