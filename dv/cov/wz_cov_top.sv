@@ -33,7 +33,27 @@ module wz_cov_top
     input logic ev_stray,
     input status_e cmpl_status,  // status of the completion at the head
     input logic [ROB_ENTRIES-1:0] rob_allocated,
-    input wz_blk_tag_t [ROB_ENTRIES-1:0] rob_tags
+    input wz_blk_tag_t [ROB_ENTRIES-1:0] rob_tags,
+    input wz_dl_slot_state_t dl_slots,
+    input logic dl_cmpl_start,  // downlink completion record taken
+    input logic dl_cmpl_accepted,
+    input logic [QM_W-1:0] dl_cmpl_qm,
+    input logic dl_cmpl_bg2,
+    input logic [1:0] dl_cmpl_rv,
+    input logic dl_cmpl_lbrm,
+    input logic [1:0] dl_cmpl_crc_type,
+    input wz_seg_rsp_t dl_cmpl_seg,
+    input logic dl_cmpl_abort,
+    input dl_end_e dl_cmpl_cause,
+    input logic [CB_W-1:0] dl_cmpl_blocks,
+    input logic dl_halted,
+    input logic dl_word_fire,  // payload word formed in wz_enc_src
+    input logic [6:0] dl_word,  // word of the block being formed
+    input logic [6:0] dl_words,  // message words per block
+    input logic [CB_W-1:0] dl_block,
+    input logic [CB_W-1:0] dl_last_block,
+    input logic [3:0] dl_word_shift,  // byte offset of the words within the beats
+    input logic dl_word_high_err  // the later of the word's two beats failed
 );
 
   // JOB AT COMPLETION
@@ -166,6 +186,44 @@ module wz_cov_top
   `WZ_COVER(cover_ring_halted, $fell(regs.rings_running))
   `WZ_COVER(cover_irq, $rose(irq_o))
 
+  // DOWNLINK EVENTS
+  logic dl_accepted;
+  logic dl_beat_shared;
+  logic ul_beat;
+  logic dl_in_flight;
+
+  assign dl_accepted = dl_cmpl_start && dl_cmpl_accepted;
+  assign dl_beat_shared = dl_word_fire && dl_word == dl_words - 1'b1 && dl_block != dl_last_block &&
+      dl_word_shift != '0;
+  assign ul_beat = s_llr_req_i.tvalid && s_llr_rsp_o.tready;
+  assign dl_in_flight = |(dl_slots.busy & dl_slots.accepted & ~dl_slots.closing);
+
+  // DOWNLINK MODULATION, CODE AND RATE MATCHING
+  `WZ_COVER(cover_dl_qm_1, dl_accepted && dl_cmpl_qm == 1)
+  `WZ_COVER(cover_dl_qm_2, dl_accepted && dl_cmpl_qm == 2)
+  `WZ_COVER(cover_dl_qm_4, dl_accepted && dl_cmpl_qm == 4)
+  `WZ_COVER(cover_dl_qm_6, dl_accepted && dl_cmpl_qm == 6)
+  `WZ_COVER(cover_dl_qm_8, dl_accepted && dl_cmpl_qm == 8)
+  `WZ_COVER(cover_dl_bg1, dl_accepted && !dl_cmpl_bg2)
+  `WZ_COVER(cover_dl_bg2, dl_accepted && dl_cmpl_bg2)
+  `WZ_COVER(cover_dl_rv_0, dl_accepted && dl_cmpl_rv == 0)
+  `WZ_COVER(cover_dl_rv_1, dl_accepted && dl_cmpl_rv == 1)
+  `WZ_COVER(cover_dl_rv_2, dl_accepted && dl_cmpl_rv == 2)
+  `WZ_COVER(cover_dl_rv_3, dl_accepted && dl_cmpl_rv == 3)
+  `WZ_COVER(cover_dl_lbrm, dl_accepted && dl_cmpl_lbrm && dl_cmpl_seg.ncb < dl_cmpl_seg.n)
+  `WZ_COVER(cover_dl_repetition, dl_accepted && dl_cmpl_seg.e1 > E_W'(dl_cmpl_seg.ncb))
+  `WZ_COVER(cover_dl_crc16_single,
+            dl_accepted && dl_cmpl_seg.c == 1 && dl_cmpl_crc_type == CRC_TYPE_16)
+  `WZ_COVER(cover_dl_zc_2, dl_accepted && dl_cmpl_seg.zc == 2)
+
+  // DOWNLINK ERRORS, ABORTS AND TRAFFIC
+  // A block's last word takes its high beat from the beat that the next block starts in.
+  `WZ_COVER(cover_dl_payload_err_straddle, dl_beat_shared && dl_word_high_err)
+  `WZ_COVER(cover_dl_abort_mid_job,
+            dl_accepted && dl_cmpl_abort && dl_cmpl_cause == DL_END_ABORT && dl_cmpl_blocks != 0)
+  `WZ_COVER(cover_dl_ring_halted, $rose(dl_halted))
+  `WZ_COVER(cover_dl_beside_ul, ul_beat && dl_in_flight)
+
   `undef WZ_COVER
 
 endmodule
@@ -174,8 +232,27 @@ bind wz_top wz_cov_top #(
     .ENGINES(CFG.engines)
 ) u_cov_top (
     .*,
-    .job_table    (u_jobq.table_q),
-    .cmpl_status  (u_out.u_cmpl.status),
+    .job_table(u_jobq.table_q),
+    .cmpl_status(u_out.u_cmpl.status),
     .rob_allocated(u_out.u_rob.allocated_q),
-    .rob_tags     (u_out.u_rob.tag_q)
+    .rob_tags(u_out.u_rob.tag_q),
+    .dl_cmpl_start(u_dlq.cmpl_start),
+    .dl_cmpl_accepted(u_dlq.table_q[u_dlq.cmpl_slot].accepted),
+    .dl_cmpl_qm(u_dlq.table_q[u_dlq.cmpl_slot].desc.qm),
+    .dl_cmpl_bg2(u_dlq.table_q[u_dlq.cmpl_slot].desc.bg2),
+    .dl_cmpl_rv(u_dlq.table_q[u_dlq.cmpl_slot].desc.rv),
+    .dl_cmpl_lbrm(u_dlq.table_q[u_dlq.cmpl_slot].desc.lbrm),
+    .dl_cmpl_crc_type(u_dlq.table_q[u_dlq.cmpl_slot].desc.crc_type_raw),
+    .dl_cmpl_seg(u_dlq.table_q[u_dlq.cmpl_slot].seg),
+    .dl_cmpl_abort(u_dlq.table_q[u_dlq.cmpl_slot].abort_req),
+    .dl_cmpl_cause(u_dlq.table_q[u_dlq.cmpl_slot].cause),
+    .dl_cmpl_blocks(u_dlq.table_q[u_dlq.cmpl_slot].blocks),
+    .dl_halted(u_dlq.halted),
+    .dl_word_fire(u_enc_src.word_fire),
+    .dl_word(u_enc_src.word_q),
+    .dl_words(u_enc_src.words_q),
+    .dl_block(u_enc_src.blk_q),
+    .dl_last_block(u_enc_src.last_blk_q),
+    .dl_word_shift(u_enc_src.word_shift),
+    .dl_word_high_err(u_enc_src.hi_beat.err)
 );
