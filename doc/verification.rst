@@ -930,34 +930,82 @@ blocks). Branches are the if/else and ``?:`` points and the case arms.
 Continuous assignments carry no point in Verilator.
 
 The run fails when lines or branches are below 90 %, when a run wrote no
-coverage data (build failure, crash, timeout or an assertion stop), or when an
-exclusion matches no point. A test that completes with a mismatch is listed
-as a note and is left to ``make test``.
+coverage data (build failure, crash, timeout or an assertion stop), when a
+cover point of the plan is not hit, when an exclusion is malformed, or when
+the merged data hold a point inside an exclusion (see Exclusions). A test
+that completes with a mismatch is listed as a note and is left to
+``make test``.
 
 Exclusions
 ~~~~~~~~~~
 
-``dv/cov/exclusions.txt`` holds one exclusion per line as file, line or line
-range, and reason. Lines and branch points inside the range are removed from
-both counts. The summary prints the first source line of every range, so a
-range that moved with an RTL edit is easy to spot. The current entries fall
-in four groups:
+An exclusion sits in the RTL around the code it removes, as a pair of
+Verilator comments, with its reason on the line directly below
+``coverage_off``:
 
-- constant functions that build CRC and Gold sequence tables while the design
-  is elaborated (``wz_crc``, ``wz_harq_crc32``, ``wz_ingress_gold``)
+.. code-block:: systemverilog
+
+   // verilator coverage_off
+   // Coverage: default arm of a case over every state, unreachable from reset
+   default: state_q <= ST_IDLE;
+   // verilator coverage_on
+
+Both directives stand alone on their lines in exactly this spelling, and the
+reason is the rest of the ``// Coverage:`` line. Verilator creates no line or
+branch point for the code between the two comments, so an excluded point is
+missing from every ``coverage.dat`` and from the merged data. It counts
+neither as hit nor as missed, and the exclusion moves with its code when the
+file is edited.
+
+``python3 dv/cov/exclusions.py`` reads the comments of every file under
+``rtl/`` and prints one row per exclusion with its file, the lines of its two
+comments, its reason and its first line of code. ``dv/cov/summary.py`` writes
+the same table into ``build/cov/summary.txt``. Both report an error for:
+
+- a ``coverage_off`` without a ``// Coverage:`` line with a reason directly
+  below it
+- a ``coverage_off`` with no ``coverage_on`` after it in the same file, a
+  second ``coverage_off`` before its ``coverage_on``, or a ``coverage_on``
+  without a ``coverage_off``
+- a coverage directive in any other form (``/* verilator coverage_off */``,
+  ``coverage_block_off``, text after the directive)
+- an exclusion that holds no code
+- a ``coverage_off`` in a Verilator configuration file (``*.vlt``), which
+  would exclude lines from outside the RTL
+
+``make lint`` runs the scan and fails on an error, and so does the coverage
+check. The coverage check also fails when a point of the merged data lies on
+a line between a ``coverage_off`` and its ``coverage_on``. That happens when
+data from a build older than the comments is merged, or when Verilator did
+not honour a comment.
+
+We checked Verilator 5.052 on a small module built with
+``--coverage-line --coverage-user``. With the comments, a constant function,
+an if/else in a function, a case default arm and an ``always_ff`` block under
+``ifndef SYNTHESIS`` left no point in ``coverage.dat`` and none in the file
+written by ``verilator_coverage --write``. An if statement excluded from the
+middle of a block left the block's point in place with a line span that skips
+the excluded lines. Without the comments the same code had line, branch and
+case points. The same module showed that an arm in a function that ends in
+``return`` always counts 0 although it runs, for the line points of an
+if/else-if chain and for the branch points of an if/else alike, while the
+same arms ending in an assignment are counted.
+
+The exclusions fall in four groups:
+
+- constant functions that build CRC and Gold sequence tables while the
+  design is elaborated (``wz_crc``, ``wz_harq_crc32``, ``wz_ingress_gold``)
 - functions whose arms end in ``return`` (``clamp_lanes`` in ``wz_ldpc_dp``,
-  ``row_wrap`` in ``wz_rr``). Verilator 5.052 never counts such an arm, which
-  a small function of the same shape confirms.
+  ``row_wrap`` in ``wz_rr``)
 - default arms of case statements that list every state of their enum
+  (``wz_ldpc_ctl``, ``wz_out``, ``wz_out_cmpl``)
 - tracking logic under ``ifndef SYNTHESIS`` that only feeds assertions
+  (``wz_ingress_stats``, ``wz_rr``)
 
-A range that matches no point is reported as stale and fails the run, but a
-range that an edit moved onto other code is not caught by the script. Seven
-ranges had moved that way (in ``wz_crc``, ``wz_ldpc_dp``, ``wz_rr`` twice,
-``wz_ldpc_ctl``, ``wz_out`` and ``wz_out_cmpl``, three of them already before
-the context ports) and excluded other code until they were set back on the
-lines they name, so the printed first lines must be read after every RTL
-edit.
+They replace a list of line ranges, seven of which had moved onto other code
+after RTL edits. Each of the ten ranges was compared with its file before it
+was turned into a pair of comments, and each still covered the code its reason
+named.
 
 Cover points
 ~~~~~~~~~~~~
@@ -965,8 +1013,10 @@ Cover points
 ``dv/cov/wz_cov_top.sv`` is bound into ``wz_top`` in the coverage build only.
 Its ``cover property`` statements watch the ports and a few internal
 handshakes. Job properties are sampled when the completion of an accepted job
-starts, and the status when any completion starts. A point is hit when its
-count in the merged data is above zero.
+starts, and the status when any completion starts. On the downlink the job
+properties are read from the downlink job table when its completion record is
+taken. A point is hit when its count in the merged data is above zero, and
+every point named in the file must be hit.
 
 .. list-table::
    :header-rows: 1
@@ -995,6 +1045,24 @@ count in the merged data is above zero.
    * - Engines and queues
      - A start on engine 0 and on engine 1, both engines busy, every reorder
        entry allocated, every job slot busy, ring halted, interrupt raised
+   * - Downlink jobs
+     - Every QM (1, 2, 4, 6, 8), BG1, BG2, every RV, limited-buffer rate
+       matching with Ncb below N, repetition (E above Ncb), C = 1 with CRC16,
+       Zc 2
+   * - Downlink errors and traffic
+     - A payload error on a beat that holds the end of one block and the
+       start of the next, an abort that stops a job after at least one block
+       and before its last, the downlink ring halted by a completion write
+       error, an uplink beat taken while an accepted downlink job is open
+
+The shared beat is taken from ``wz_enc_src``. The point is hit when the last
+word of a block that is not the job's last takes its upper bits from a second
+beat (a nonzero byte offset of the word grid) and that beat returned an
+error. Such a beat also carries the first bits of the next block. The abort point takes the completion
+of an accepted job whose former stopped on the abort (cause ABORT) with
+BLOCKS_WRITTEN above 0. The abort then landed while the job's payload was
+being read, the case of the n to n + 1 window of Downlink aborts, and the job
+neither ended before its first block nor ran past its last.
 
 The block never holds off R or B itself (BREADY and HARQ RREADY stay high, and
 the job queue asserts system RREADY whenever read data can arrive), so those
@@ -1007,7 +1075,10 @@ The figures below come from ``dv/cov/run.sh --reuse`` in ``make ci``, over
 the 99 top suite runs and the twelve units. It gave
 ``116 passed, 0 failed`` on the data of the ``.ci/run`` test run of commit 2b79b25, merged again after the exclusions were moved to the lines they name (commit 9394388). Totals over ``rtl/`` are
 99.1 % (2,403 of 2,425) of line points and
-97.6 % (1,784 of 1,827) of branch points.
+97.6 % (1,784 of 1,827) of branch points. That run used the former list of
+line ranges and had no downlink cover points. The whole suite has not been run
+instrumented since the exclusions became comments in the RTL, so no full
+figure exists for the current tree.
 
 .. list-table::
    :header-rows: 1
@@ -1058,8 +1129,23 @@ reach ``cover_harq_wr_err``, ``combine_dtx`` reaches
 ``cover_harq_combine_dtx``, and ``rob_full`` holds every reorder entry
 allocated (``cover_rob_full``). The one-engine runs record no points for the
 second engine, so ``cover_engine_1`` and ``cover_engines_together`` come from
-the default build. Every cover point watches the uplink path. The downlink
-units are measured by their line and branch points only.
+the default build.
+
+The downlink points were checked on a partial instrumented run: the 18
+downlink runs of ``top_suite.txt``, ``smoke``, ``qm_layers_rv``,
+``multi_block``, ``back_to_back`` and ``reject`` at seed 1, and the crc, rr,
+ingress and out benches, on the coverage build with two compile jobs. Every
+run passed. ``dv/cov/run.sh --reuse`` on that data hit all 19 downlink points,
+reported the ten exclusions without an error and found no point inside one. It
+failed as expected on the eight units without data and on the 19 uplink
+points that only the tests left out reach. Lines stood at 97.6 % (2,359 of
+2,417) and branches at 94.4 % (1,725 of 1,827) on that data, which is not a
+measure of the suite. The sources of the downlink points are ``dl_basic``
+(every QM, both graphs, every RV, limited-buffer rate matching),
+``dl_repeat`` (repetition), ``dl_crc16`` (C = 1 with CRC16), ``dl_zc2``
+(Zc 2), ``dl_payload_straddle`` (the shared beat), ``dl_abort`` (both aborted
+jobs stop after n + 1 blocks), ``dl_cmpl_err`` (ring halted) and ``dl_mixed``,
+``dl_reset`` and ``dl_loopback`` (uplink beside downlink).
 
 ``build/cov/uncovered.txt`` lists the points left open. In the downlink units
 they are mostly default arms of case statements that list every state or Qm

@@ -114,7 +114,8 @@ and targets are the requirements' figures. Commits after 2b79b25 change
 documents, the coverage exclusions and, in 1c720f6, the grouping of the job
 queue's validation flags and slot-state vectors without a change of logic,
 checked by lint, the job queue bench, four top-level tests and its six
-mutant rows.
+mutant rows. The coverage exclusions are now comments in nine RTL files,
+which change no logic, and the coverage build has 19 downlink cover points.
 
 | Result | Target | Measured | Command |
 |---|---|---|---|
@@ -127,7 +128,7 @@ mutant rows.
 | Top-level suite (uplink and downlink, random initial state, back-pressure, errors, resets, aborts, one-engine build) | all pass | 99 of 99 runs pass (18 downlink, 4 on the one-engine build) | `make test-top` |
 | Unit testbenches (13 benches) | all pass | all pass (seg 400, jobq 840, crc 603, ingress 21, rr 615, harq 26, engine 112, out 35, dlq 10,702, enc 111, rm 74, sys_arb 11, dl_bfm 24 checks), one listed HARQ rate case | `make test-unit` |
 | Reference model and its py3gpp cross-checks, uplink and downlink | all pass | 54 of 54 | `make test-model` |
-| Line and branch coverage of `rtl/` (Verilator coverage points) | 90 % | 99.1 % of line points (2,403 of 2,425), 97.6 % of branch points (1,784 of 1,827), 70 of 70 cover points, on the data of the `.ci/run` test run with the exclusions of commit 9394388 | `make ci` (coverage on the data of its test run) |
+| Line and branch coverage of `rtl/` (Verilator coverage points) | 90 % | 99.1 % of line points (2,403 of 2,425), 97.6 % of branch points (1,784 of 1,827), 70 of 70 cover points, on the data of the `.ci/run` test run with the line-range exclusions of commit 9394388. Not measured over the whole suite since the exclusions became coverage comments in the RTL and the 19 downlink cover points were added (89 points in all). A partial instrumented run (the 18 downlink runs, five uplink tests at seed 1, four unit benches) hits all 19 downlink points, applies all ten exclusions and finds no point inside one | `make ci` (coverage on the data of its test run); the partial run with `dv/cov/run.sh --reuse` |
 | Formal proofs (FIFO, bit packer, divider, buffer ownership, same-base mask, system port arbiter) | all proved | 7 proofs hold (6 unbounded; buffer ownership with two engines bounded at depth 20, unbounded with one engine), and the harnesses pass 3 random simulations | `make formal` |
 | Mutants (40 rows, deliberate test bugs) | 30 faults, each survivor killed by a new test or proved equivalent, at most two waived | 37 killed, 2 waived (M20 unreachable for accepted jobs, M31 argued equivalent), 1 proved equivalent by SymbiYosys (M42) | `make mutants` |
 | Decoder cycles per iteration, BG1 Zc 384, RV2 (28 active rows) and all columns | | 259 and 377, the same with CRC early termination | `dv/unit/engine/run.sh measure` |
@@ -285,5 +286,14 @@ reason.
   descriptor-error jobs (the latter with an unchecked HARQ base), which only
   adds wait time; the model's policing window (current job plus eight) does
   not allow for rejected jobs that have already left the table.
-- No cover point of the top-level coverage watches the downlink path; its
-  coverage comes from the line and branch points of the unit and top tests.
+- The coverage figures predate the coverage comments and the downlink cover
+  points. The check was run only on a partial instrumented run (the 18
+  downlink runs, `smoke`, `qm_layers_rv`, `multi_block`, `back_to_back` and
+  `reject` at seed 1, and the crc, rr, ingress and out benches), where it
+  fails as it should on the eight benches without data and on the 19 uplink
+  cover points that only the omitted tests reach. The 90 % line and branch
+  figure and the 89 cover points need the whole instrumented suite
+  (`make ci` or `make coverage`), which has not been run on this tree.
+- The arms of `row_of` and `elem_of` in `wz_rm` end in `return`, which
+  Verilator 5.052 never counts as hit, so they stay open in the coverage
+  report although they run. They carry no exclusion.
