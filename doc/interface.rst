@@ -345,6 +345,11 @@ Descriptor
      - [30:28]
      - LAYERS
      - 1 to 4
+   * -
+     - [31]
+     - DESCR_OFF
+     - 0 descramble in the block, 1 the LLRs arrive descrambled (see
+       Descrambling and LLR conditioning)
    * - 0x04
      - [8:0]
      - ZC
@@ -646,6 +651,15 @@ TS 38.211 clause 5.2.1 starts from C_INIT (x1 initialised to 1, x2 to C_INIT,
 Nc = 1600) and n counts the job's LLRs from 0. LLR n is negated when c(n) is 1.
 Zero-filled LLRs are 0 and are not descrambled. The stream positions run
 across all layers in stream order.
+
+These steps apply when DESCR_OFF is 0, the setting for a PUSCH that carries
+no UCI. When UCI is multiplexed on the PUSCH (TS 38.212 clause 6.2.7),
+scrambling runs over the multiplexed codeword, so the data LLRs that reach the
+stream no longer sit at contiguous positions of c(n). The demultiplexer
+upstream then descrambles the whole codeword before it removes the UCI LLRs,
+and the descriptor sets DESCR_OFF to 1. The LLRs of such a job pass unchanged
+apart from the clamp of -128 to -127, and C_INIT is not used. Both values of
+DESCR_OFF are valid.
 
 Block r takes the next E_r LLRs of the job. For each block the block counts the
 LLRs with magnitude 127 after the clamp (SAT_CNT) and sums the magnitudes

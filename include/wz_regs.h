@@ -135,6 +135,8 @@
 #define WZ_DESC_QM_MASK         0x0F000000u
 #define WZ_DESC_LAYERS_SHIFT    28u
 #define WZ_DESC_LAYERS_MASK     0x70000000u
+#define WZ_DESC_DESCR_OFF_SHIFT 31u
+#define WZ_DESC_DESCR_OFF_MASK  0x80000000u
 
 #define WZ_DESC_ZC_SHIFT        0u
 #define WZ_DESC_ZC_MASK         0x000001FFu

@@ -322,6 +322,7 @@ package wz_pkg;
     logic [1:0]         rv;
     logic [QM_W-1:0]    qm;
     logic [LAYERS_W-1:0] layers;
+    logic               descr_off;  // LLRs arrive descrambled
     logic [ZC_W-1:0]    zc;
     logic [ITER_W-1:0]  max_iter;
     logic [1:0]         et_mode_raw;
@@ -462,6 +463,7 @@ package wz_pkg;
     logic [RING_IDX_W-1:0] idx;
     logic [G_W-1:0]        g;
     logic [30:0]           c_init;
+    logic                  descr_off;
     logic [CB_W+2-1:0]     c;
     logic [CB_W-1:0]       n_e0;
     logic [E_W-1:0]        e0;

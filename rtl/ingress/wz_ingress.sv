@@ -114,14 +114,15 @@ module wz_ingress
 
   // CURRENT JOB FIELDS
   // The context port answers one cycle after the slot is driven. The slot
-  // is seq_q, which holds still from JOB_IDLE into JOB_LOAD, so G and c_init
-  // are valid when the job is loaded.
+  // is seq_q, which holds still from JOB_IDLE into JOB_LOAD, so G, c_init
+  // and the descrambling flag are valid when the job is loaded.
   logic [SLOT_W-1:0] cur_slot;
   logic              cur_present;
   logic              cur_accepted;
   tag_t              cur_tag;
   logic [   G_W-1:0] cur_g;
   logic [      30:0] cur_c_init;
+  logic              cur_descr_off;
   logic              cur_takes_beats;
   logic              cur_abort;
 
@@ -132,6 +133,7 @@ module wz_ingress
   assign cur_tag         = tags_i[cur_slot];
   assign cur_g           = ctx_i.g;
   assign cur_c_init      = ctx_i.c_init;
+  assign cur_descr_off   = ctx_i.descr_off;
   assign cur_takes_beats = slots_i.takes_beats[cur_slot];
   assign cur_abort       = slots_i.abort[cur_slot] && !slots_i.closing[cur_slot];
 
@@ -141,6 +143,7 @@ module wz_ingress
   tag_t                     cur_tag_q;
   logic     [      G_W-1:0] rem_q;  // LLRs the job still expects
   logic                     rem_short_q;  // rem_q <= 16
+  logic                     descr_off_q;  // LLRs arrive descrambled
   logic                     abort_q;
   logic                     overrun_seen_q;
   logic     [TIMEOUT_W-1:0] idle_cnt_q;
@@ -384,6 +387,7 @@ module wz_ingress
       cur_tag_q      <= '0;
       rem_q          <= '0;
       rem_short_q    <= 1'b0;
+      descr_off_q    <= 1'b0;
       abort_q        <= 1'b0;
       overrun_seen_q <= 1'b0;
       idle_cnt_q     <= '0;
@@ -418,6 +422,7 @@ module wz_ingress
         cur_tag_q      <= cur_tag;
         rem_q          <= cur_g;
         rem_short_q    <= cur_g <= G_W'(BEAT_LLRS);
+        descr_off_q    <= cur_descr_off;
         overrun_seen_q <= 1'b0;
       end else if (rem_step) begin
         rem_q       <= rem_q - G_W'(BEAT_LLRS);
@@ -488,7 +493,7 @@ module wz_ingress
   always_ff @(posedge clk_i) begin
     if (issue) begin
       issue_data_q <= lanes_t'((issue_kind == CHUNK_DATA) ? stream.tdata : '0);
-      issue_bits_q <= gold_bits;
+      issue_bits_q <= descr_off_q ? '0 : gold_bits;
     end
   end
 

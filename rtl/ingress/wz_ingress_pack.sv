@@ -10,7 +10,7 @@ module wz_ingress_pack
     // verilator lint_on SYNCASYNCNET
     output logic        [SLOT_W-1:0] ctx_slot_o,
     // verilator lint_off UNUSEDSIGNAL
-    // G and c_init belong to the policing side.
+    // G, c_init and the descrambling flag belong to the policing side.
     input  wz_ing_ctx_t              ctx_i,
     // verilator lint_on UNUSEDSIGNAL
     input  wz_chunk_t                chunk_i,

@@ -478,6 +478,7 @@ module wz_jobq
         beat_desc.rv = data[22:21];
         beat_desc.qm = data[27:24];
         beat_desc.layers = data[30:28];
+        beat_desc.descr_off = data[31];
         beat_desc.zc = data[32+:ZC_W];
         beat_desc.max_iter = data[48+:ITER_W];
         beat_desc.et_mode_raw = data[55:54];
@@ -572,13 +573,14 @@ module wz_jobq
   // Each consumer gets only its own fields of the table entry.
   function automatic wz_ing_ctx_t ing_fields(wz_job_t job);
     wz_ing_ctx_t ctx;
-    ctx.idx    = job.idx;
-    ctx.g      = job.desc.g_raw[G_W-1:0];
-    ctx.c_init = job.desc.c_init;
-    ctx.c      = job.seg.c;
-    ctx.n_e0   = job.seg.n_e0;
-    ctx.e0     = job.seg.e0;
-    ctx.e1     = job.seg.e1;
+    ctx.idx       = job.idx;
+    ctx.g         = job.desc.g_raw[G_W-1:0];
+    ctx.c_init    = job.desc.c_init;
+    ctx.descr_off = job.desc.descr_off;
+    ctx.c         = job.seg.c;
+    ctx.n_e0      = job.seg.n_e0;
+    ctx.e0        = job.seg.e0;
+    ctx.e1        = job.seg.e1;
     return ctx;
   endfunction
 
