@@ -104,6 +104,10 @@ module wz_cov_top
   `WZ_COVER(cover_lbrm, cmpl_accepted && cmpl_job.desc.lbrm && cmpl_job.seg.ncb < cmpl_job.seg.n)
   `WZ_COVER(cover_e_split, cmpl_accepted && cmpl_job.seg.e0 != cmpl_job.seg.e1)
 
+  // DESCRAMBLING
+  `WZ_COVER(cover_descr_in_block, cmpl_accepted && !cmpl_job.desc.descr_off)
+  `WZ_COVER(cover_descr_off, cmpl_accepted && cmpl_job.desc.descr_off)
+
   // EARLY TERMINATION
   `WZ_COVER(cover_et_off, cmpl_accepted && cmpl_job.et_mode == ET_OFF)
   `WZ_COVER(cover_et_syndrome, cmpl_accepted && cmpl_job.et_mode == ET_SYNDROME)

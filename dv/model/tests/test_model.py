@@ -7,7 +7,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.abspath(os.path.join(os.path.dirname(__file__), "..")))
 
-from wz_model import gen_engine, gen_rr, gen_top, harq, ldpc, rm, seg, top  # noqa: E402
+from wz_model import gen_engine, gen_rr, gen_top, harq, ldpc, rm, scramble, seg, top, uci_mux  # noqa: E402
 
 
 def _good(**changes):
@@ -75,6 +75,61 @@ def test_descriptor_layout():
     assert words[0] == 0xBEEF | 1 << 16 | 1 << 18 | 1 << 19 | 1 << 20 | 3 << 21 | 8 << 24 | 4 << 28
     assert words[1] == 384 | 32 << 16 | 2 << 22 | 15 << 24
     assert words[2:7] == (1, 2, 3, 4, 5) and words[8] == 0x1000 and words[14] == 0x99
+    raw = seg.Descriptor(tag=0x12, qm=2, layers=1, descr_off=1).pack()
+    assert struct.unpack("<I", raw[:4])[0] == 0x12 | 2 << 24 | 1 << 28 | 1 << 31
+    assert seg.validate(_good(descr_off=1))[0] == seg.ST_OK
+
+
+def test_conditioning_with_and_without_descrambling():
+    raw = np.array([-128, -127, -1, 0, 1, 127, -128, 50])
+    received = np.array([1, 1, 1, 1, 1, 1, 0, 1], dtype=bool)
+    clamped = [-127, -127, -1, 0, 1, 127, 0, 50]
+    assert scramble.condition(raw, 0x5A5A5, received, False).tolist() == clamped
+    seq = scramble.gold(0x5A5A5, len(raw))
+    signs = np.where(seq == 1, -1, 1)
+    assert scramble.condition(raw, 0x5A5A5, received).tolist() == (signs * clamped).tolist()
+
+
+def test_harq_ack_placement():
+    # 17 REs: all 12 of symbol 3, then 5 of symbol 4 at the step floor(12 / 5) = 2
+    layout = uci_mux.Layout(subcarriers=12, qm=2, layers=1)
+    grid = uci_mux.re_map(layout, 34)
+    assert np.flatnonzero(grid[3] == uci_mux.RE_ACK).tolist() == list(range(12))
+    assert np.flatnonzero(grid[4] == uci_mux.RE_ACK).tolist() == [0, 2, 4, 6, 8]
+    assert (grid == uci_mux.RE_ACK).sum() == 17 and (grid[[2, 11]] == uci_mux.RE_NONE).all()
+    data_pos, ack_pos = uci_mux.positions(layout, 34)
+    assert ack_pos.tolist() == list(range(48, 72)) + [72, 73, 76, 77, 80, 81, 84, 85, 88, 89]
+    assert sorted(data_pos.tolist() + ack_pos.tolist()) == list(range(layout.capacity))
+
+    # a DMRS symbol inside the HARQ-ACK symbols is skipped
+    grid = uci_mux.re_map(uci_mux.Layout(dmrs=(2, 4), subcarriers=12), 30)
+    assert (grid[4] == uci_mux.RE_NONE).all()
+    assert np.flatnonzero(grid[5] == uci_mux.RE_ACK).tolist() == [0, 4, 8]
+
+
+def test_demultiplexer_descrambles_whole_codeword():
+    rng = np.random.default_rng(7)
+    layout = uci_mux.Layout(subcarriers=24, qm=4, layers=2)
+    c_init = 0x2345_6789
+    ack = rng.integers(0, 2, 30 * layout.bits_per_re).astype(np.uint8)
+    data = rng.integers(0, 2, layout.capacity - len(ack)).astype(np.uint8)
+    codeword = uci_mux.multiplex(data, ack, layout)
+    sent = codeword ^ scramble.gold(c_init, len(codeword))
+    llrs = np.where(sent == 1, -128, 100)
+
+    data_llrs, ack_llrs = uci_mux.demultiplex(llrs, layout, len(ack), c_init)
+    assert np.array_equal(data_llrs < 0, data == 1) and np.array_equal(ack_llrs < 0, ack == 1)
+    assert np.abs(data_llrs).max() == 127 and np.abs(ack_llrs).max() == 127
+
+    # Split without descrambling and descrambled from c_init contiguously, as the
+    # block does with DESCR_OFF 0: right up to the first HARQ-ACK RE, then about
+    # half the signs are wrong.
+    raw, _ = uci_mux.split(llrs, layout, len(ack))
+    block = scramble.condition(raw, c_init, np.ones(len(raw), dtype=bool))
+    first = uci_mux.positions(layout, len(ack))[1][0]
+    wrong = (block < 0) != (data == 1)
+    assert not wrong[:first].any()
+    assert 0.35 < wrong[first:].mean() < 0.65
 
 
 def test_rate_recovery_adds_in_stream_order():

@@ -6,7 +6,7 @@ import sys
 
 import numpy as np
 
-from . import harq, seg, top, tx
+from . import harq, seg, top, tx, uci_mux
 
 OUT_BASE = 0x2000_0000
 OUT_STRIDE = 0x4_0000
@@ -114,10 +114,12 @@ class TopRun:
         self.streams.append(self.beats(desc.tag, llrs))
         return desc, tb_bits, llrs
 
-    def transmit(self, desc, sg, tb_bits, amplitude, ebn0):
+    def coded_bits(self, desc, sg, tb_bits):
         blocks = tx.code_blocks(tb_bits, desc.crc_type, sg)
-        bits = np.concatenate([tx.transmit_block(b, desc.bg2, sg, e, desc.qm) for b, e in zip(blocks, sg.e)])
-        bits = tx.scramble_bits(bits, desc.c_init)
+        return np.concatenate([tx.transmit_block(b, desc.bg2, sg, e, desc.qm) for b, e in zip(blocks, sg.e)])
+
+    def transmit(self, desc, sg, tb_bits, amplitude, ebn0):
+        bits = tx.scramble_bits(self.coded_bits(desc, sg, tb_bits), desc.c_init)
         sigma = tx.sigma_for(amplitude, sg.b / desc.g, ebn0)
         return tx.noisy_llrs(bits, amplitude, sigma, self.rng)
 
@@ -798,6 +800,43 @@ def t_dr15_flush_abort_behind_combine(run):
     )
 
 
+def t_dr19_uci_demux(run):
+    layout = uci_mux.Layout(subcarriers=48, qm=4, layers=2)
+    ack = run.rng.integers(0, 2, 70 * layout.bits_per_re).astype(np.uint8)
+    g = layout.capacity - len(ack)
+    tb_bits = run.rng.integers(0, 2, 1600).astype(np.uint8)
+    shape = dict(bg2=1, qm=layout.qm, layers=layout.layers, g=g, tb_bits=tb_bits)
+    desc, _, _ = run.add_job(1600, override={"descr_off": 1}, **shape)
+    _, sg, _ = seg.validate(desc)
+
+    # transmitter, scrambling over the multiplexed codeword
+    codeword = uci_mux.multiplex(run.coded_bits(desc, sg, tb_bits), ack, layout)
+    sigma = tx.sigma_for(10.0, sg.b / g, 4.0)
+    llrs = tx.noisy_llrs(tx.scramble_bits(codeword, desc.c_init), 10.0, sigma, run.rng)
+
+    # demultiplexer that descrambles the whole codeword
+    data, ack_llrs = uci_mux.demultiplex(llrs, layout, len(ack), desc.c_init)
+    run.streams[-1] = run.beats(desc.tag, data)
+    same, _, _ = run.add_job(1600, override={"c_init": desc.c_init}, **shape)
+    run.streams[-1] = run.beats(same.tag, data)
+
+    # demultiplexer before the flag, leaving the descrambling to the block
+    legacy, _, _ = run.add_job(1600, override={"c_init": desc.c_init}, **shape)
+    run.streams[-1] = run.beats(legacy.tag, uci_mux.split(llrs, layout, len(ack))[0])
+
+    results = run.evaluate()[1]
+    assert results[0].status == seg.ST_OK
+    assert results[0].hard_bytes[: len(tb_bits) // 8] == np.packbits(tb_bits).tobytes()
+    assert [res.status for res in results[1:]] == [seg.ST_DECODE_FAIL] * 2
+    per_symbol = (uci_mux.re_map(layout, len(ack)) == uci_mux.RE_ACK).sum(axis=1)
+    placed = ", ".join(f"{count} on symbol {symbol}" for symbol, count in enumerate(per_symbol) if count)
+    run.notes.append(
+        f"job 0 takes the data LLRs of a PUSCH whose {len(ack_llrs)} HARQ-ACK LLRs sit on REs ({placed}), "
+        "descrambled whole upstream (DESCR_OFF 1). Job 1 takes the same LLRs with DESCR_OFF 0 and job 2 "
+        "the data LLRs left scrambled with DESCR_OFF 0, and both fail"
+    )
+
+
 def t_vanished_eighth(run):
     run.cfg.ring_log2 = 5
     run.add_job(4000, rate=0.6)
@@ -861,6 +900,7 @@ TESTS = {
     "vanished_eighth": t_vanished_eighth,
     "dr14_retx_same_cycle": t_dr14_retx_same_cycle,
     "dr15_flush_abort_behind_combine": t_dr15_flush_abort_behind_combine,
+    "dr19_uci_demux": t_dr19_uci_demux,
 }
 
 

@@ -27,12 +27,15 @@ def gold(c_init, length):
     return x1[NC:] ^ x2[NC:]
 
 
-def condition(raw_llrs, c_init, received):
+def condition(raw_llrs, c_init, received, descramble=True):
     """Clamp and descramble a job's LLRs.
 
-    received marks LLRs taken from the stream, the rest are zero fill.
+    received marks LLRs taken from the stream, the rest are zero fill. With
+    descramble False (DESCR_OFF set) the LLRs are only clamped.
     """
     llrs = np.maximum(np.asarray(raw_llrs, dtype=np.int32), -127)
     llrs = np.where(received, llrs, 0)
+    if not descramble:
+        return llrs
     seq = gold(c_init, len(llrs))
     return np.where(seq == 1, -llrs, llrs)

@@ -57,6 +57,7 @@ class Descriptor:
     rv: int = 0
     qm: int = 2
     layers: int = 1
+    descr_off: int = 0
     zc: int = 384
     max_iter: int = 8
     et_mode: int = ET_OFF
@@ -81,6 +82,7 @@ class Descriptor:
             | (self.rv & 3) << 21
             | (self.qm & 0xF) << 24
             | (self.layers & 7) << 28
+            | (self.descr_off & 1) << 31
         )
         word1 = (
             (self.zc & 0x1FF)

@@ -239,7 +239,7 @@ def police(jobs, beats, timeout, cuts=None):
 
 
 def decode_job(desc, sg, stream, cfg, mem, faults, result, aborted=False):
-    llrs = scramble.condition(stream.llrs, desc.c_init, stream.received)
+    llrs = scramble.condition(stream.llrs, desc.c_init, stream.received, not desc.descr_off)
     fs, fe = sg.filler_range()
     blocks_hard = []
     start = 0

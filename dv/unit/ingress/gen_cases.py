@@ -2,7 +2,8 @@
 """Stimulus and expected beats for the wz_ingress testbench.
 
 The expected values follow the Stream and Descrambling sections of the
-interface specification, with the scrambling sequence taken from py3gpp.
+interface specification, with the scrambling sequence taken from py3gpp. A job
+with DESCR_OFF set has its LLRs clamped and not descrambled.
 """
 
 import argparse
@@ -33,7 +34,7 @@ class ScenarioError(Exception):
 
 
 class Job:
-    def __init__(self, idx, tag, e0, e1, n_e0, c, status=ST_OK, c_init=None, ready=True):
+    def __init__(self, idx, tag, e0, e1, n_e0, c, status=ST_OK, c_init=None, ready=True, descr_off=False):
         self.idx = idx
         self.slot = idx % NUM_SLOTS
         self.tag = tag
@@ -45,6 +46,7 @@ class Job:
         self.accepted = status == ST_OK
         self.c_init = c_init if c_init is not None else (idx * 7919 + 12345) & 0x7FFFFFFF
         self.ready = ready
+        self.descr_off = descr_off
         self.installed = False
         self.validated = False
         self.aborted = False
@@ -66,7 +68,8 @@ class Job:
 
     def line(self):
         return (f"J {self.slot} {self.idx} {self.tag} {int(self.accepted)} {self.status} "
-                f"{self.c} {self.e0} {self.e1} {self.n_e0} {self.g} {self.c_init} {int(self.ready)}")
+                f"{self.c} {self.e0} {self.e1} {self.n_e0} {self.g} {self.c_init} {int(self.ready)} "
+                f"{int(self.descr_off)}")
 
 
 class Scenario:
@@ -81,12 +84,13 @@ class Scenario:
         self.cmds = []
 
     # STIMULUS HELPERS
-    def job(self, e0, e1=None, n_e0=None, c=1, tag=None, status=ST_OK, ready=True, install=True):
+    def job(self, e0, e1=None, n_e0=None, c=1, tag=None, status=ST_OK, ready=True, install=True,
+            descr_off=False):
         idx = len(self.jobs)
         e1 = e0 if e1 is None else e1
         n_e0 = c if n_e0 is None else n_e0
         tag = 0x100 + 3 * idx if tag is None else tag
-        job = Job(idx, tag, e0, e1, n_e0, c, status=status, ready=ready)
+        job = Job(idx, tag, e0, e1, n_e0, c, status=status, ready=ready, descr_off=descr_off)
         self.jobs.append(job)
         if install:
             self.cmds.append(("J", job))
@@ -243,7 +247,7 @@ class Model:
         seq = job.prbs
         for i in range(count):
             value = max(lanes[i], -127)
-            job.received.append(-value if seq[start + i] else value)
+            job.received.append(-value if seq[start + i] and not job.descr_off else value)
         if len(job.received) == job.g:
             self.emit(job, "full")
             if tlast:
@@ -390,6 +394,25 @@ def case_saturation(seed):
     sc = Scenario("saturation", seed)
     job = sc.job(e0=70, e1=71, n_e0=1, c=3)
     sc.stream(job, lanes=lambda n: [sc.rng.choice([-128, -127, 127, 1, -1, 0]) for _ in range(BEAT_LLRS)])
+    return sc
+
+
+def case_descr_off(seed):
+    sc = Scenario("descr_off", seed, max_gap=0, stall_pct=20)
+
+    def extremes(_):
+        return [sc.rng.choice([-128, -127, -1, 0, 1, 126, 127]) for _ in range(BEAT_LLRS)]
+
+    a = sc.job(e0=70, e1=71, n_e0=1, c=3, descr_off=True)
+    b = sc.job(e0=45, c=2)
+    c = sc.job(e0=60, c=2, descr_off=True)
+    d = sc.job(e0=33, e1=34, n_e0=1, c=2, descr_off=True)
+    e = sc.job(e0=40, c=1)
+    sc.stream(a, lanes=extremes)
+    sc.stream(b, lanes=extremes)
+    sc.stream(c, beats=5)
+    sc.stream(d, lanes=extremes)
+    sc.stream(e)
     return sc
 
 
@@ -606,12 +629,13 @@ def case_random(seed):
         c = sc.rng.randint(1, 6)
         e0 = sc.rng.randint(1, 300)
         e1 = e0 + sc.rng.randint(0, 1)
-        job = sc.job(e0=e0, e1=e1, n_e0=sc.rng.randint(0, c), c=c)
+        job = sc.job(e0=e0, e1=e1, n_e0=sc.rng.randint(0, c), c=c, descr_off=sc.rng.random() < 0.3)
         sc.stream(job)
     return sc
 
 
-CASES = [case_back_to_back, case_g_not_multiple, case_saturation, case_early_tlast, case_overrun,
+CASES = [case_back_to_back, case_g_not_multiple, case_saturation, case_descr_off, case_early_tlast,
+         case_overrun,
          case_foreign_tag, case_late_beats, case_lost_streams, case_timeout, case_rejected_silent,
          case_rejected_then_silent,
          case_backpressure, case_abort, case_dtx, case_rejected, case_wait_validation, case_recycle,

@@ -53,13 +53,14 @@ module tb_ingress;
   // read is answered from a register one cycle after its slot.
   function automatic wz_ing_ctx_t context_of(wz_job_t job);
     wz_ing_ctx_t entry;
-    entry.idx    = job.idx;
-    entry.g      = job.desc.g_raw[G_W-1:0];
-    entry.c_init = job.desc.c_init;
-    entry.c      = job.seg.c;
-    entry.n_e0   = job.seg.n_e0;
-    entry.e0     = job.seg.e0;
-    entry.e1     = job.seg.e1;
+    entry.idx       = job.idx;
+    entry.g         = job.desc.g_raw[G_W-1:0];
+    entry.c_init    = job.desc.c_init;
+    entry.descr_off = job.desc.descr_off;
+    entry.c         = job.seg.c;
+    entry.n_e0      = job.seg.n_e0;
+    entry.e0        = job.seg.e0;
+    entry.e1        = job.seg.e1;
     return entry;
   endfunction
 
@@ -276,24 +277,25 @@ module tb_ingress;
   end
 
   // SOURCE
-  function automatic wz_job_t make_job(int unsigned idx, int unsigned tag, int unsigned accepted,
-                                       int unsigned status, int unsigned c, int unsigned e0,
-                                       int unsigned e1, int unsigned n_e0, int unsigned g,
-                                       int unsigned c_init, int unsigned ready);
+  function automatic wz_job_t make_job(
+      int unsigned idx, int unsigned tag, int unsigned accepted, int unsigned status,
+      int unsigned c, int unsigned e0, int unsigned e1, int unsigned n_e0, int unsigned g,
+      int unsigned c_init, int unsigned ready, int unsigned descr_off);
     wz_job_t job;
-    job             = '0;
-    job.busy        = 1'b1;
-    job.ready       = ready[0];
-    job.accepted    = ready[0] && accepted[0];
-    job.idx         = RING_IDX_W'(idx);
-    job.status      = status_e'(status);
-    job.desc.tag    = TAG_W'(tag);
-    job.desc.g_raw  = g;
-    job.desc.c_init = 31'(c_init);
-    job.seg.c       = (CB_W + 2)'(c);
-    job.seg.e0      = E_W'(e0);
-    job.seg.e1      = E_W'(e1);
-    job.seg.n_e0    = CB_W'(n_e0);
+    job                = '0;
+    job.busy           = 1'b1;
+    job.ready          = ready[0];
+    job.accepted       = ready[0] && accepted[0];
+    job.idx            = RING_IDX_W'(idx);
+    job.status         = status_e'(status);
+    job.desc.tag       = TAG_W'(tag);
+    job.desc.g_raw     = g;
+    job.desc.c_init    = 31'(c_init);
+    job.desc.descr_off = descr_off[0];
+    job.seg.c          = (CB_W + 2)'(c);
+    job.seg.e0         = E_W'(e0);
+    job.seg.e1         = E_W'(e1);
+    job.seg.n_e0       = CB_W'(n_e0);
     return job;
   endfunction
 
@@ -355,7 +357,7 @@ module tb_ingress;
   task automatic run_stimulus(string path);
     int fd;
     string kind;
-    int unsigned a, b, c, d, e, f, g, h, i, j, k, l;
+    int unsigned a, b, c, d, e, f, g, h, i, j, k, l, m;
     logic [BEAT_W-1:0] data;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
@@ -373,10 +375,10 @@ module tb_ingress;
         end
         "J": begin
           void'($fscanf(
-              fd, "%d %d %d %d %d %d %d %d %d %d %d %d", a, b, c, d, e, f, g, h, i, j, k, l
+              fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d", a, b, c, d, e, f, g, h, i, j, k, l, m
           ));
           @(negedge clk);
-          job_table[a] = make_job(b, c, d, e, f, g, h, i, j, k, l);
+          job_table[a] = make_job(b, c, d, e, f, g, h, i, j, k, l, m);
           // Jobs are placed in ring order, so the fetch index follows the newest one.
           if (16'(b + 1 - fetch_head) != 0 && 16'(b + 1 - fetch_head) < 16'h8000) begin
             fetch_head = 16'(b + 1);

@@ -60,6 +60,7 @@ module tb_wz_jobq;
     logic [1:0]  rv;
     logic [3:0]  qm;
     logic [2:0]  layers;
+    logic        descr_off;
     logic [8:0]  zc;
     logic [5:0]  max_iter;
     logic [1:0]  et;
@@ -224,6 +225,7 @@ module tb_wz_jobq;
         idx: job.idx,
         g: job.desc.g_raw[G_W-1:0],
         c_init: job.desc.c_init,
+        descr_off: job.desc.descr_off,
         c: job.seg.c,
         n_e0: job.seg.n_e0,
         e0: job.seg.e0,
@@ -638,6 +640,7 @@ module tb_wz_jobq;
     image[22:21] = d.rv;
     image[27:24] = d.qm;
     image[30:28] = d.layers;
+    image[31] = d.descr_off;
     image[32+:9] = d.zc;
     image[32+16+:6] = d.max_iter;
     image[32+22+:2] = d.et;
@@ -771,6 +774,7 @@ module tb_wz_jobq;
     d.rv = 2'd0;
     d.qm = 4'd2;
     d.layers = 3'd1;
+    d.descr_off = 1'b0;
     d.zc = 9'd192;
     d.max_iter = 6'd8;
     d.et = 2'd1;
@@ -998,6 +1002,7 @@ module tb_wz_jobq;
     check("ingress ctx idx", 64'(ing_ctx.idx), 0);
     check("ingress ctx g", 64'(ing_ctx.g), 2000);
     check("ingress ctx c_init", 64'(ing_ctx.c_init), 64'h1234);
+    check("ingress ctx descr_off", 64'(ing_ctx.descr_off), 0);
     check("ingress ctx c", 64'(ing_ctx.c), 1);
     check("ingress ctx n_e0", 64'(ing_ctx.n_e0), 1);
     check("ingress ctx e0", 64'(ing_ctx.e0), 2000);
@@ -1099,6 +1104,7 @@ module tb_wz_jobq;
     for (int unsigned i = 0; i < 5; i++) begin
       d = good(16'h0200 + 16'(i));
       d.rv = 2'(i);
+      d.descr_off = i[0];
       list.push_back(d);
       want.push_back(ST_OK);
     end
@@ -1127,6 +1133,8 @@ module tb_wz_jobq;
       check($sformatf("read address %0d", i), 64'(ar_seen[1+i]),
             64'(DESC_BASE) + 64 * ((base_index + i) % 8));
       expect_job(base_index + i, want[i], list[i].tag);
+      check($sformatf("descr_off %0d", i), 64'(job_table[(base_index+i)%8].desc.descr_off),
+            64'(list[i].descr_off));
     end
     check("BG2 block CRC", 64'(job_table[(base_index+5)%8].cb_crc_sel), 64'(CRC_SEL_16));
     expect_reg(R_STATUS, {24'd0, 4'd6, 4'b0001});
