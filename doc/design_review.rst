@@ -9,8 +9,9 @@ from its unit notes, which added R3-1 to R3-7. Rows S-1 to S-5 are faults
 that synthesis and layout found later, and C-1 to C-3 come from a reading of
 the engine, HARQ and CRC code after those changes and from the fault
 campaign. Rows DR-14 to DR-18 come from the review of the per-unit job
-context ports and the downlink encode path, and R4-1 and R4-2 from a reading
-of the context port RTL. Each row gives the failing case, its severity, the
+context ports and the downlink encode path, R4-1 and R4-2 from a reading
+of the context port RTL, and DR-19 from the review of the polar UCI decode
+plan. Each row gives the failing case, its severity, the
 fix now in the design, and the test or run that covers it. "Not yet written"
 means the covering test does not exist yet.
 
@@ -176,6 +177,25 @@ means the covering test does not exist yet.
        test``, and the encoder reads the decoder's generated table package
        through its own instance.
      - The downlink tests above, ``sys_arb`` proof
+   * - DR-19
+     - A PUSCH carries HARQ-ACK with its data. Scrambling runs over the
+       multiplexed codeword, the demultiplexer upstream removes the UCI LLRs,
+       and wz_ingress descrambles the data LLRs with the sequence counted
+       contiguously from C_INIT. From the first UCI resource element on,
+       about half the data LLRs get the wrong sign, and every block fails on
+       a clean channel.
+     - critical
+     - The descriptor has a DESCR_OFF bit (word 0x00 bit 31, 0 by default,
+       both values valid). With it set, wz_ingress passes the LLRs unchanged
+       apart from the clamp of -128 to -127, and the demultiplexer
+       descrambles the whole codeword before it splits it. A PUSCH without
+       UCI is descrambled in the block as before.
+     - Top test ``dr19_uci_demux`` (data decoded with DESCR_OFF 1, the same
+       LLRs and the scrambled ones with DESCR_OFF 0 as the model predicts),
+       ingress unit case ``descr_off``, the job queue bench (field decode,
+       default 0, no rejection), model test of the demultiplexer. The
+       HARQ-ACK output of the demultiplexer is checked in that model test
+       only, because the block has no UCI decoder yet.
    * - R2-1
      - RV2 combine with every prior absent. Systematic columns stay at zero,
        the all-zero hard bits pass CRC24B and CRC24A, and software gets a false

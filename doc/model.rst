@@ -13,8 +13,8 @@ What the model covers
 * Stream policing rules 1 to 4, early TLAST, overrun and zero fill. The
   inactivity timeout is modelled only where the outcome cannot depend on cycle
   timing (a stream that has ended for good).
-* Clamping and descrambling with the TS 38.211 Gold sequence, SAT_CNT,
-  MAG_SUM and DTX.
+* Clamping and descrambling with the TS 38.211 Gold sequence (clamping only
+  when DESCR_OFF is set), SAT_CNT, MAG_SUM and DTX.
 * Rate recovery in stream order with saturation after every addition,
   including repetition, filler and limited-buffer rate matching.
 * The fixed-point layered offset min-sum decoder with active rows, convergence,
@@ -26,6 +26,9 @@ What the model covers
   status and flags.
 * Job aborts at a stream position or after a number of the job's HARQ
   bursts, with the iteration count of a block stopped in an engine left open.
+* HARQ-ACK multiplexed on a PUSCH as TS 38.212 clause 6.2.7 places it, and
+  the demultiplexer upstream of the block that descrambles the whole
+  codeword and removes the HARQ-ACK LLRs (``uci_mux``), for stimulus only.
 * The downlink encoder (``dl``): payload bits, TB and code-block CRCs,
   segmentation and filler, LDPC encoding, bit selection with repetition and
   limited-buffer rate matching, bit interleaving, the packed coded bits of a

@@ -478,6 +478,19 @@ test whose name starts with ``dl_`` from ``python3 -m wz_model.gen_dl``.
        Odd seeds hold the stream at the flush job's first beat, even seeds at
        the combine job's fourth beat, so that the abort comes about 100
        cycles after the flush job's fetch.
+   * - ``dr19_uci_demux``
+     - A 1,600-bit BG2 transport block at Qm 4 on two layers shares a PUSCH
+       (14 symbols, DMRS on symbols 2 and 11, 48 subcarriers) with 560 random
+       HARQ-ACK bits. The generator places them as TS 38.212 clause 6.2.7
+       does (all of symbol 3, then 22 REs of symbol 4 at a step of 2),
+       scrambles the whole multiplexed codeword with C_INIT and adds noise.
+       Its demultiplexer model (``wz_model.uci_mux``) descrambles the whole
+       codeword, removes the HARQ-ACK LLRs and streams the data LLRs as job
+       0 with DESCR_OFF 1, which must decode to the transmitted bits. Job 1
+       takes the same LLRs with DESCR_OFF 0, and job 2 the data LLRs left
+       scrambled with DESCR_OFF 0 (the case of design review row DR-19).
+       Both fail the CRC, and their status, reports and hard bits are
+       checked against the model like any other job.
    * - ``overrun_slot_reuse``
      - Job 0 gets its G LLRs without TLAST, and its extra beat with TLAST is
        held until job 9 is fetched. Job 1 is rejected without beats, and jobs 2
@@ -704,9 +717,13 @@ Status
 ------
 
 ``dv/tb/run_suite.sh`` runs every generator test at seed 1 plus the runs of
-``dv/tests/cases/top_suite.txt``. That makes 99 runs, four of them on the
-one-engine build and 18 of them downlink runs. The last run gave
-``99 passed, 0 failed`` (the instrumented run of ``.ci/run`` on a clean clone of commit 2b79b25).
+``dv/tests/cases/top_suite.txt``. That makes 101 runs, four of them on the
+one-engine build and 18 of them downlink runs. The last run of the whole
+suite gave ``99 passed, 0 failed`` (the instrumented run of ``.ci/run`` on a clean clone of commit 2b79b25),
+before ``dr19_uci_demux`` and its two runs were added. With the descrambling
+flag in the design, ``dr19_uci_demux`` at seeds 1 and 2 and ``smoke``,
+``random``, ``qm_layers_rv`` and ``dl_loopback`` at seed 1 pass, and the whole
+suite has not been run again.
 Runs that are expected to fail are listed in
 ``dv/tests/cases/known_failures.txt``, which is empty.
 
@@ -978,6 +995,8 @@ count in the merged data is above zero.
    * - Code
      - BG1, BG2, CRC none, CRC16, CRC24A, several code blocks, filler,
        limited-buffer rate matching with Ncb below N, two E values in one job
+   * - Descrambling
+     - DESCR_OFF 0 and DESCR_OFF 1 on an accepted job
    * - Early termination
      - Each ET mode, a block that stops before its iteration limit
    * - Job status
@@ -1060,6 +1079,11 @@ allocated (``cover_rob_full``). The one-engine runs record no points for the
 second engine, so ``cover_engine_1`` and ``cover_engines_together`` come from
 the default build. Every cover point watches the uplink path. The downlink
 units are measured by their line and branch points only.
+
+The two descrambling points came after that run and are not in its 70. One
+instrumented run of ``dr19_uci_demux`` at seed 1 hits both (DESCR_OFF 0 on
+two jobs, DESCR_OFF 1 on one). The line and branch figures above do not
+include the flag's logic.
 
 ``build/cov/uncovered.txt`` lists the points left open. In the downlink units
 they are mostly default arms of case statements that list every state or Qm

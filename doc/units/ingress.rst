@@ -42,7 +42,7 @@ Ports
      - The eight job tags, same cycle as the table
    * - ``ctx_slot_o`` / ``ctx_i``
      - out / in
-     - Context of the current job (G, C_INIT), one cycle after the slot
+     - Context of the current job (G, C_INIT, DESCR_OFF), one cycle after the slot
    * - ``pack_ctx_slot_o`` / ``pack_ctx_i``
      - out / in
      - Context of the packer's job (ring index, C, E0, E1, N_E0), one cycle after the slot
@@ -90,13 +90,16 @@ overrun discard, for one).
 After the counter moves we wait one cycle for a fresh snapshot, and a job
 then spends one cycle in ``JOB_LOAD``. The context port is driven with the
 slot of *seq* at all times, and since *seq* holds still from ``JOB_IDLE``
-into ``JOB_LOAD``, G and C_INIT have arrived when the job loads. Between the last beat of one job
+into ``JOB_LOAD``, G, C_INIT and DESCR_OFF have arrived when the job loads. Between the last beat of one job
 and the first beat of the next, the policing takes no beat for three cycles,
 and the slice absorbs two of them before TREADY falls.
 
 The issue register holds the raw beat and its 16 sequence bits. The next
 stage clamps -128 to -127, negates the lanes whose bit is 1 and writes the
-chunk FIFO. Fill chunks carry zeros and bypass the descrambler.
+chunk FIFO. Fill chunks carry zeros and bypass the descrambler. DESCR_OFF is
+latched at job load. For a job with DESCR_OFF set the sequence bits enter the
+issue register as zeros, so its lanes are only clamped. The gate is one AND in
+front of that register, and the generator keeps stepping as usual.
 
 The stages after the pack register never stall. The output FIFO gives credit
 for everything in flight, and the packer emits only while
@@ -261,6 +264,9 @@ builds into ``build/ingress`` and runs every case.
      - G mod 16 nonzero, no gaps and no back-pressure
    * - saturation
      - -128, -127 and 127 inputs, SAT_CNT
+   * - descr_off
+     - Jobs with DESCR_OFF 1 and 0 back to back, extreme values passed through
+       with the clamp only, a truncated DESCR_OFF job with zero fill
    * - early_tlast
      - TLAST before G, zero fill, later beats of the job dropped silently
    * - overrun
@@ -288,7 +294,7 @@ builds into ``build/ingress`` and runs every case.
    * - throughput
      - No gaps, one beat per cycle plus at most one cycle per block
    * - random_*
-     - Three random job sets
+     - Three random job sets, about one job in three with DESCR_OFF
 
 The seed is set with ``SEED``. The bench stops with a failure after 200,000
 cycles.

@@ -43,8 +43,10 @@ APB4 registers.
 - Both base graphs, every lifting size up to 384, Qm 1 to 8, 1 to 4 layers,
   RV0 to RV3, limited-buffer rate matching, CRC24A, CRC16 or no CRC.
 - Gold-sequence descrambling at 16 LLRs per cycle behind a registered
-  TREADY, stream policing (early TLAST, overrun, foreign tags, lost streams,
-  inactivity timeout), saturation counts and a DTX metric per code block.
+  TREADY, switched off per job by a descriptor flag when UCI shares the PUSCH
+  and the demultiplexer upstream has descrambled the whole codeword, stream
+  policing (early TLAST, overrun, foreign tags, lost streams, inactivity
+  timeout), saturation counts and a DTX metric per code block.
 - Rate recovery at 16 LLRs per cycle in stream order with saturating
   accumulation, repetition included, so every Qm gives the reference model's
   result bit for bit.
@@ -226,6 +228,14 @@ reason.
 - `make ci` should take about 30 minutes on eight cores. The one timed run
   took about 45 minutes while layouts and a synthesis shared the machine, and
   it has not been timed on an idle one.
+- The per-job descrambling flag (DESCR_OFF, descriptor word 0 bit 31) came
+  after the measured commit, and the table above does not cover it. It was
+  checked by `make lint`, the ingress and job queue benches,
+  `make test-model` and six top-level runs (`dr19_uci_demux` at seeds 1 and
+  2, `smoke`, `random`, `qm_layers_rv` and `dl_loopback`), all passing. The
+  whole top suite, `make ci`, coverage, mutants, synthesis and layout were
+  not run with it. The HARQ-ACK output of the demultiplexer model is checked
+  in the model tests only, because the block has no UCI decoder.
 - `make gl` (gate-level reset from X and the top-level test on the netlist)
   was not rerun after the context ports and the downlink path, so it has not
   been run on this tree.
