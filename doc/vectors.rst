@@ -246,3 +246,86 @@ loopback beats against the model's uplink stream.
      - Reset during coded-bit writes, DL_ID read in the first cycle after it
    * - ``dl_loopback``
      - The coded bits of two downlink jobs decoded on the uplink
+
+UCI unit vectors
+----------------
+
+Written by ``python3 -m wz_model.uci_vectors --out DIR --seed S [--cases N]
+[--units params,cons,src,dec]``. Every unit gets the directed cases below and
+N random ones (20 by default), and each unit draws from its own stream, so a
+subset of units gives the same files. Code fields follow ``wz_pol_code_t``:
+``rm`` is 0 repetition, 1 puncturing, 2 shortening, and bit kinds are 0 frozen,
+1 information, 2 parity check (``pol_bit_e``).
+
+The directed codes are A = 12 to 1706 at every rate-matching mode with N from
+32 to 1,024, puncturing on both sides of E_r = 3N/4, K + n_PC = E_r, both
+values of n_PC^wm, one and two segments on both sides of E_UCI = 1,088, the
+filler bit, and E_r = 8,192 with 32 repetitions.
+
+``DIR/params.txt``, one line per descriptor (decimal unless noted):
+
+``case a e_uci llr_addr payload_addr status c a_prime filler k l n_pc n_pc_wm e_r log_n rm t``
+
+with the addresses and the status in hex. The list ends with descriptors at
+and past each validation rule (A below 12 and above 1706, E_UCI zero, E_r of
+8,192 and 8,193, K + n_PC equal to and above E_r, unaligned addresses and
+rules that meet in one descriptor). ``c`` follows the segmentation rule for
+every line. The fields after it are given for accepted descriptors only and
+are 0 otherwise.
+
+``DIR/cons_cases.txt``, one line per accepted code:
+
+``case a e_uci c a_prime filler k l n_pc n_pc_wm e_r log_n rm t``
+
+``DIR/cons_kinds.txt``, for each case N/32 lines of 16 hex digits, the
+``wz_pol_mask_word_t`` of mask word w: the kind of u_(32w+j) in bits
+[2j+1:2j].
+
+``DIR/src_cases.txt``, one line per block, preceded by a comment naming the
+code and the stimulus:
+
+``case log_n k crc11 pc pc_wm rm e t dtx_thresh mag_sum dtx``
+
+``DIR/src_llr.txt``, for each case E_r lines of two hex digits, the memory
+bytes of the block in memory order (0x80 appears and must be clamped).
+
+``DIR/src_exp.txt``, for each case N lines ``acc written llr`` for positions
+d_0 to d_(N-1): the full-width sum as 4 hex digits (16-bit two's complement),
+the written bit, and the decoder input as 2 hex digits (saturated to
+[-127, +127], 0 or +127 when unwritten). ``mag_sum`` and ``dtx`` in the case
+line hold for the case's ``dtx_thresh``.
+
+The rate-recovery stimulus uses values of 90 to 128 in magnitude with both
+signs for repetition codes, so that sums pass 127 and their order matters if
+saturated early, uniform bytes for the other modes, the review's sequence-order
+example (y_38 of A = 20, E_UCI = 1,024 gets -100, +100, +100, 0 in sequence
+order), all-zero blocks, and one block with the threshold just below and just
+above its mean magnitude. Cases follow each other with different N, so a bench
+that runs them through one buffer also checks the written bits are cleared.
+
+``DIR/dec_cases.txt``, one line per block, preceded by a comment naming the
+code, the segment and the stimulus:
+
+``case log_n k crc11 pc pc_wm rm e t crc_ok metric path boundary_ties``
+
+``crc_ok`` and ``metric`` are the block's result. ``path`` (the slot of the
+chosen path) and ``boundary_ties`` (information bits at which the eighth and
+ninth candidates had equal metrics) are for debugging and are not outputs.
+
+``DIR/dec_llr.txt``, for each case N/16 lines of 32 hex digits, the decoder
+input as ``wz_pol_chword_t`` words, natural position d_(16w+j) in byte j (byte 0
+at the right-hand end).
+
+``DIR/dec_kinds.txt``, the bit kinds of each case in the ``cons_kinds.txt``
+format.
+
+``DIR/dec_exp.txt``, for each case ceil(K/32) lines of 8 hex digits, the output
+words of the chosen path: c_(32w+j) in bit j, bits at or above K zero.
+
+The decoder cases are, per directed code, a clean block and noisy blocks at
+Eb/N0 of -1, 1 and 3 dB (over the segment's K bits, BPSK, 8 LSBs per unit of
+LLR). Five codes add two blocks at -3 dB, an all-zero block and noise-only
+blocks of standard deviation 20 and 3 LSBs. Repetition codes with saturating
+values, and tie cases, whose input has magnitude 1 and a sixth of the signs
+wrong, complete the list. The generator prints how many blocks had a tie at
+the survivor boundary.

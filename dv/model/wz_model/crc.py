@@ -7,6 +7,8 @@ POLYS = {
     "24A": (24, 0x864CFB),
     "24B": (24, 0x800063),
     "16": (16, 0x1021),
+    "11": (11, 0x621),
+    "6": (6, 0x21),
 }
 
 # crc_sel_e encoding
@@ -34,8 +36,8 @@ def remainder(bits, name):
     mask = (1 << width) - 1
     top = 1 << (width - 1)
     bits = np.asarray(bits, dtype=np.uint8)
-    whole = len(bits) // 8 * 8
-    table = _byte_table(name)
+    whole = len(bits) // 8 * 8 if width >= 8 else 0
+    table = _byte_table(name) if whole else None
     reg = 0
     for byte in np.packbits(bits[:whole]).tolist():
         reg = ((reg << 8) & mask) ^ table[(reg >> (width - 8)) ^ byte]
