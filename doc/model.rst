@@ -142,6 +142,186 @@ A block's payload bits are the TBS bits of the payload followed by the TB CRC,
 split into blocks of K' - L_CB bits. The TB CRC is not read from memory, so a
 block only touches the beats that hold its payload bits.
 
+UCI model
+---------
+
+The polar UCI path is modelled in ``uci`` (code parameters, validation,
+segmentation, the job encoder, stimulus, job decoding and payload packing),
+``polar`` (construction, encoder, rate matching and rate recovery) and ``scl``
+(the list decoders). The reliability sequence of TS 38.212 table 5.3.1.2-1 is
+read at run time from the installed py3gpp package, and the sub-block
+interleaver pattern is typed in.
+
+``uci.validate`` gives the status of a descriptor in the contract's order and,
+for an accepted one, the code (C, A', the filler bit, K, the CRC, n_PC,
+n_PC^wm, E_r, N, the rate-matching mode and T). ``polar.construct`` gives the
+kind of every index u_0 to u_(N-1). ``uci.encode_job`` produces the
+rate-matched bits of a whole job, segment 1 directly after segment 0.
+
+On the receive side ``polar.Recovery`` takes the E_r memory bytes of one block
+and returns, per natural position, the full-width sum, the written bit and the
+decoder input (saturated once, 0 or +127 when unwritten), with the magnitude
+sum and the DTX decision for a threshold. ``scl.decode`` is the bit-exact
+CA-SCL decoder with list 8. It returns the K bits of the chosen path, its CRC
+result, the rank-0 final metric, and for debugging the chosen slot, the number
+of information bits at which the eighth and ninth candidates tied, and the
+number of leaves at which a metric saturated. ``uci.decode_job`` runs a job's
+blocks through recovery and decoding and forms the payload bits, the packed
+bytes, the payload bits written and the status. An early end is given as the
+first segment that is not decoded and its reason (LLR read error or abort).
+
+The decoder keeps one LLR array per stage and path and copies the arrays of
+every stage at each selection, which is slow but leaves no room for a stale
+path pointer. A block of N = 1,024 takes about 0.1 to 0.25 s.
+
+``scl.decode_float`` is the floating-point reference with the same tree, the
+same candidate ranking, survivor placement and CRC rule, but the exact box-plus
+f and the exact path metric ln(1 + exp(-(1 - 2u) L)). With the ``MinSum``
+arithmetic and list 1 it is a min-sum SC decoder, which is how its tree is
+compared with py3gpp.
+
+Readings
+~~~~~~~~
+
+These points are not settled by the contract and are modelled as follows:
+
+* With C = 2 and an odd E_UCI, the last LLR of the job is not read
+  (2 E_r = E_UCI - 1).
+* An abort or LLR read error that falls after the last segment changes
+  nothing. A job that ends early writes ceil(bits/8) bytes, and the bits of
+  the last byte past the written segments are zero.
+* DTX segments count as written payload bits.
+* The rank-0 final metric grows only after the last information bit, because
+  every selection subtracts the best survivor's metric. Outside shortening
+  u_(N-1) is an information bit, so the reported metric of a decoded block is 0.
+
+Cross-checks
+~~~~~~~~~~~~
+
+py3gpp 0.6.0 has polar functions for the PBCH and PDCCH cases only:
+``nrPolarEncode`` and ``generate_5g_ranking`` know neither parity-check bits
+nor the indices frozen by puncturing or shortening, ``nrRateMatchPolar`` and
+``nrRateRecoverPolar`` implement repetition without the triangular
+interleaver, and ``nrPolarDecode`` is a min-sum SC decoder for N = 512 and
+1,024. The rest is checked against a transcription of TS 38.212 sections
+5.2.1, 5.3.1, 5.3.1.2, 5.4.1.1 to 5.4.1.3 and 6.3.2.2 to 6.3.2.4 in
+``dv/model/tests/test_uci_transcription.py``, written with plain lists and
+loops and sharing no code with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Checked against
+     - Cases
+   * - CRC6, CRC11
+     - ``nrCRCEncode``, and long division in the unit tests
+     - Lengths 1 to 853
+   * - Reliability sequence
+     - Its restriction to N = 32 typed from table 5.3.1.2-1
+     - N = 32 only. Longer restrictions rest on py3gpp's table
+   * - Construction
+     - ``generate_5g_ranking``
+     - Repetition codes with A of 20 or more, N = 32 to 1,024
+   * - Construction
+     - Transcription
+     - Every mode, parity-check bits with and without n_PC^wm (both sides of
+       E_r - K + 3 = 192), 24 directed and 150 random codes
+   * - Polar transform
+     - ``nrPolarEncode`` with K = N
+     - Random u for N = 32 to 1,024
+   * - Encoder
+     - ``nrPolarEncode``
+     - Repetition codes with A of 20 or more
+   * - Job encoder
+     - Transcription
+     - Segmentation with filler, CRC, parity-check bits, encoding, the three
+       bit selections and the triangular interleaver, 24 directed and 40
+       random codes
+   * - Sub-block interleaver, repetition
+     - ``nrRateMatchPolar``
+     - Every N with E = N, and repetition codes
+   * - Rate recovery sums
+     - ``nrRateRecoverPolar`` with repetitions kept
+     - Repetition codes, values from sequence order mapped to memory order
+       by the model's triangle
+   * - Rate recovery
+     - Transcription
+     - Every mode: sums, written bits, saturation, defaults and the -128
+       clamp, 54 codes
+   * - SC tree
+     - ``nrPolarDecode``, bit for bit
+     - ``MinSum`` with list 1 at Eb/N0 of -2 to 1 dB, N = 512 and 1,024
+   * - Floating-point CA-SCL
+     - ``nrPolarDecode``
+     - Clean blocks decode to the sent bits in both, and every noisy block
+       (Eb/N0 1.5 and 2.5 dB) that SC decodes gets the same bits from the list
+       decoder
+   * - Bit-exact CA-SCL
+     - A plain list decoder in the transcription file that recomputes each
+       leaf from the channel for every path
+     - N = 32 to 256, parity-check bits with n_PC^wm, CRC6 and CRC11, noisy,
+       low-SNR, tie, noise-only and saturating inputs, every bit, the CRC
+       result and the metric
+
+What is not cross-checked:
+
+* The bit-exact decoder is compared with the plain decoder only up to N = 256,
+  because the plain decoder's cost grows with N squared. N = 512 and 1,024
+  rest on the shared tree code, which the SC comparison with py3gpp covers in
+  floating point.
+* The plain decoder and the model were written from the same contract, so a
+  misreading of the contract would be shared. The unit tests check the tie
+  rule, the CRC6 rule and the metric saturation directly.
+* Validation, payload packing, DTX and the early end have no counterpart in
+  py3gpp and are checked by the model's own directed tests.
+* py3gpp's reliability table is the source of both the model and the
+  transcription.
+
+Figures
+~~~~~~~
+
+``python3 -m wz_model.uci_fxp --out DIR`` measures the fixed-point loss and
+the DTX false-success rate. It is not yet wired to a make target.
+
+* Loss: AWGN with BPSK, the job's payload encoded by the model, bytes of
+  ``--scale`` LSBs per unit of LLR (8 by default, as the uplink's
+  measurement). The bit-exact path decodes the bytes through rate recovery,
+  the floating-point decoder the unquantized LLRs summed per position. A job
+  is in error when any segment's bits differ or its CRC fails. The cases are
+  A = 12 with E_UCI = 256, A = 64 with 2,048 and A = 400 with 4,096, each on a
+  grid of six Eb/N0 points (``--blocks`` per point, 2,000 by default). The
+  report gives the Eb/N0 at BLER 0.1 of both decoders and the loss against
+  0.3 dB.
+* DTX: noise-only bytes with a standard deviation of 8 LSBs through rate
+  recovery and the bit-exact decoder with the magnitude test off, for two
+  CRC6 cases (A = 12, E_UCI = 256 with n_PC^wm and A = 16, E_UCI = 100) and
+  two CRC11 cases (A = 20, E_UCI = 1,024 and A = 400, E_UCI = 4,096), 2,000
+  blocks each by default. The report gives the false-pass rate beside
+  2^-6 for CRC6 and 1 - (1 - 2^-11)^8 for CRC11.
+
+So far it has only been run with small counts to check that it works, one
+process, seed 11:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - Loss, 40 blocks per point, 8 LSBs per unit
+     - Loss 0.17 dB (A = 12), 0.06 dB (A = 64), 0.60 dB (A = 400)
+   * - Loss, A = 400, 40 blocks per point, 4 LSBs per unit
+     - 0.00 dB
+   * - DTX, 300 blocks per case
+     - CRC6 7 and 7 false passes, CRC11 3 and 1
+
+Forty blocks per point leave an uncertainty of several tenths of a dB, so
+these are not the target figures. The A = 400 case does point at the scale,
+though. On the same blocks at Eb/N0 = 1 dB the bit-exact decoder failed 10 of
+40 at 8 LSBs per unit and 2 of 40 at 4, as did the floating-point one. At
+N = 1,024 the 8-bit LLRs of the upper stages saturate, and g of two saturated
+values loses their difference.
+
 Stimulus
 --------
 

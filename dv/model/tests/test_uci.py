@@ -212,3 +212,21 @@ def test_vector_writer_runs():
         kinds = [line for line in open(os.path.join(out, "cons_kinds.txt"))]
         expected = sum(_code(a, e).n // 32 for a, e in uci_vectors.CODES)
         assert len(kinds) >= expected + 2
+
+
+def test_figure_functions():
+    from wz_model import uci_fxp
+
+    assert uci_fxp.loss_blocks("a12_e256", 8.0, 3, 1) == {"fixed": 0, "float": 0}
+    passed, decoded = uci_fxp.dtx_blocks("crc6_a16_e100", 20, 1)
+    assert decoded == 20 and 0 <= passed <= decoded
+    totals = {
+        ("a12_e256", 0.0): {"fixed": (5, 10), "float": (4, 10)},
+        ("a12_e256", 1.0): {"fixed": (0, 10), "float": (0, 10)},
+    }
+    verdicts, _ = uci_fxp.loss_report(totals)
+    assert abs(verdicts["a12_e256"] - 0.05) < 1e-9
+    verdicts, _ = uci_fxp.loss_report({("a12_e256", 0.0): {"fixed": (0, 10), "float": (0, 10)}})
+    assert verdicts["a12_e256"] is None
+    assert uci_fxp.expected_false_rate(_code(12, 256)) == 1 / 64
+    assert abs(uci_fxp.expected_false_rate(_code(20, 1024)) - 8 / 2048) < 1e-4

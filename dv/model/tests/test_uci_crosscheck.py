@@ -16,7 +16,7 @@ from wz_model import crc, polar, scl, uci  # noqa: E402
 # Codes that py3gpp covers: no parity-check bits (A >= 20), repetition (E_r >= N,
 # so no index is frozen by rate matching), every N from 32 to 1024
 REPEAT_CODES = ((20, 32), (20, 70), (20, 140), (20, 1024), (64, 2048), (360, 1088), (400, 4096), (1013, 2200),
-                (1706, 16384), (359, 1087))  # fmt: skip
+                (1706, 16384), (359, 1087))
 
 # Repetition codes with N of 512 or 1024, the only lengths nrPolarDecode takes
 DECODER_CODES = ((360, 1088), (64, 2048), (400, 4096), (1013, 2200))

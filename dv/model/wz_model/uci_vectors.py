@@ -317,7 +317,10 @@ def main():
             print(f"src: {write_src(args.out, unit_rng, args.cases)} cases")
         else:
             count, ties, saturated = write_dec(args.out, unit_rng, args.cases)
-            print(f"dec: {count} cases, {ties} with a tie at the survivor boundary, {saturated} with a saturated metric")
+            print(
+                f"dec: {count} cases, {ties} with a tie at the survivor boundary, "
+                f"{saturated} with a saturated metric"
+            )
 
 
 if __name__ == "__main__":
