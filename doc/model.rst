@@ -33,6 +33,9 @@ What the model covers
 * Every outcome of the downlink error table: descriptor read error, each
   validation code, an error on a given payload beat, a coded-bit write error,
   a completion write error with its restart, and an abort before block n.
+* The polar UCI path from validation to the payload bytes, with the bit-exact
+  list decoder (UCI model below). The UCI rings and completion records are
+  not modelled yet.
 
 Descriptor read errors other than through the fault file, the register block
 and all timing are outside the model.
