@@ -1,3 +1,9 @@
 rtl/uci/wz_uci_pkg.sv
 rtl/uci/wz_pol_seq_pkg.sv
 rtl/uci/wz_pol_cons.sv
+rtl/uci/wz_pol_chbuf_bank.sv
+rtl/uci/wz_pol_chbuf.sv
+rtl/uci/wz_pol_src_pkg.sv
+rtl/uci/wz_pol_src_rd.sv
+rtl/uci/wz_pol_src_walk.sv
+rtl/uci/wz_pol_src.sv
