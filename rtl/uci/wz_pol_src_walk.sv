@@ -303,6 +303,10 @@ module wz_pol_src_walk
   // ASSERTIONS
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !active_q || done_o)
   else $error("wz_pol_src_walk: block started before the last one ended");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i && !drain_i |->
+                   32'(code_i.t) * (32'(code_i.t) + 1) >= 2 * 32'(code_i.e) &&
+                   32'(code_i.t) * (32'(code_i.t) - 1) < 2 * 32'(code_i.e))
+  else $error("wz_pol_src_walk: T is not the smallest triangle for E_r");
   assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> k_q < STEP_W'(e_q))
   else $error("wz_pol_src_walk: triangle entry beyond E_r");
   assert property (@(posedge clk_i) disable iff (!rst_ni) take && take_two |-> step1.k < STEP_W'(e_q))
