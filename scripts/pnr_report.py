@@ -104,17 +104,95 @@ def last_stage(work, unit):
         buffers = data.get(f"{prefix}__design__instance__count__hold_buffer")
         held = "" if buffers is None else f", {buffers} hold buffers"
         return f"last stage {stage}, {cells} cells{held}, WC setup {setup:.1f} hold {hold:.1f}"
+    try:
+        cells, pins = synth_size(work, unit)
+        return f"synthesized only, {cells} cells, {pins} port bits"
+    except ReportError:
+        pass
     return "no stage with timing"
+
+
+SPLIT_TABLE = Path(__file__).resolve().parent.parent / "syn" / "pnr_split.txt"
+
+
+def read_split(path):
+    """Layouts of the units laid out by sub-unit, by unit, in table order."""
+    split = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        fields = line.split()
+        if len(fields) != 6 or not fields[3].isdigit():
+            raise ReportError(f"unparsed line {number} in {path}")
+        unit, layout, top, count, params, cut = fields
+        split.setdefault(unit, []).append({
+            "layout": layout,
+            "top": top,
+            "count": int(count),
+            "params": "" if params == "-" else params.replace(",", " "),
+            "cut": "" if cut == "-" else cut.replace(",", " "),
+        })
+    return split
+
+
+def synth_size(work, layout):
+    path = work / "reports" / "asap7" / layout / "base" / "synth_stat.txt"
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    text = path.read_text()
+    cells = re.search(r"^\s*(\d+)\s+\S+\s+cells$", text, re.M)
+    pins = re.search(r"^\s*(\d+)\s+-?\s*port bits$", text, re.M)
+    if not cells or not pins:
+        raise ReportError(f"no cell or port count in {path}")
+    return int(cells.group(1)), int(pins.group(1))
+
+
+def plan(build, split, max_cells):
+    """Synthesized size of each sub-unit against the layout budget."""
+    print(" | ".join(["unit", "sub-unit", "top", "parameters", "instances", "children cut out", "cells", "port bits", "budget"]))
+    failed = 0
+    for unit, rows in split.items():
+        for row in rows:
+            try:
+                cells, pins = synth_size(build / row["layout"], row["layout"])
+                fits = "fits" if cells <= max_cells else f"over {max_cells}"
+                failed += cells > max_cells
+            except ReportError as error:
+                cells, pins, fits = "", "", f"FAIL: {error}"
+                failed += 1
+            print(" | ".join(str(v) for v in [unit, row["layout"], row["top"], row["params"] or "-", row["count"],
+                                              row["cut"] or "-", cells, pins, fits]))
+    return 1 if failed else 0
+
+
+def groups(names, split):
+    """Whole units alone, and the layouts of a split unit under that unit."""
+    owner = {row["layout"]: unit for unit, rows in split.items() for row in rows}
+    order = []
+    for name in names:
+        unit = name if name in split else owner.get(name, name)
+        if unit not in order:
+            order.append(unit)
+    return order
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("units", nargs="*", help="units to report, every unit under --build by default")
+    parser.add_argument("units", nargs="*", help="units or sub-units to report, every layout under --build by default")
     parser.add_argument("--build", default="build/pnr")
     parser.add_argument("--corners", default="WC BC")
+    parser.add_argument("--plan", action="store_true", help="synthesized size of each sub-unit against the budget")
+    parser.add_argument("--max-cells", type=int, default=40000)
     args = parser.parse_args()
     build = Path(args.build)
     corners = args.corners.split()
+    try:
+        split = read_split(SPLIT_TABLE)
+    except ReportError as error:
+        print(f"FAIL: {error}")
+        return 1
+    if args.plan:
+        return plan(build, split, args.max_cells)
     units = args.units
     if not units and build.is_dir():
         units = sorted(p.name for p in build.iterdir() if p.is_dir())
@@ -126,19 +204,33 @@ def main():
     heads = ["unit", "commit", "cells", "macros", "area um2", *slack_heads, "DRC", "unrouted", "wire um", "hold buffers", "minutes"]
     print(" | ".join(heads))
     failed = 0
-    for unit in units:
+
+    def report(name, label):
         try:
-            row = unit_row(build / unit, unit, corners)
+            row = unit_row(build / name, name, corners)
         except (ReportError, ValueError, json.JSONDecodeError) as error:
-            print(f"{unit} | FAIL: {error} ({last_stage(build / unit, unit)})")
-            failed += 1
-            continue
+            print(f"{label} | FAIL: {error} ({last_stage(build / name, name)})")
+            return 1
         slacks = [f"{row['slack'][c][i]:.1f}" for c in corners for i in (0, 1)]
-        print(" | ".join(str(v) for v in [unit, row["commit"], row["cells"], row["macros"], f"{row['area']:.1f}",
+        print(" | ".join(str(v) for v in [label, row["commit"], row["cells"], row["macros"], f"{row['area']:.1f}",
                                           *slacks, row["drc"], row["unrouted"], row["wire"],
                                           row["hold buffers"], row["minutes"]]))
-        if row["drc"] != 0 or row["unrouted"] != 0 or min(min(s) for s in row["slack"].values()) < 0:
-            failed += 1
+        bad = row["drc"] != 0 or row["unrouted"] != 0 or min(min(s) for s in row["slack"].values()) < 0
+        return 1 if bad else 0
+
+    # A split unit is laid out only when every one of its sub-units is.
+    for unit in groups(units, split):
+        if unit not in split:
+            failed += report(unit, unit)
+            continue
+        print(f"{unit} | by sub-unit")
+        for row in split[unit]:
+            layout = row["layout"]
+            top = row["top"] if row["top"] != layout else ""
+            count = f"x{row['count']}" if row["count"] > 1 else ""
+            notes = [note for note in (top, row["params"], count) if note]
+            label = f"  {layout}" + (f" ({', '.join(notes)})" if notes else "")
+            failed += report(layout, label)
     return 1 if failed else 0
 
 

@@ -4,11 +4,37 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 units=(${PNR_UNITS:-wz_crc wz_ingress wz_out wz_dispatch wz_engine wz_rr wz_harq wz_seg wz_jobq wz_dlq wz_enc_src wz_enc wz_rm wz_sys_arb})
 cores=${NUM_CORES:-4}
-# Detailed routing takes about 350 MB per thousand placed cells, and
-# placement adds a quarter to a half to the synthesized count, so a 24 GB
-# machine routes units up to about 45,000 synthesized cells.
-max_cells=${PNR_MAX_CELLS:-45000}
+# Detailed routing takes about 180 MB per thousand placed cells, and
+# placement adds a quarter to a half to the synthesized count, so 40,000
+# synthesized cells route in about 11 GB, beside other work on a 24 GB machine.
+max_cells=${PNR_MAX_CELLS:-40000}
 max_utilization=${PNR_MAX_UTILIZATION:-40}
+# PNR_SYNTH_ONLY=1 stops each layout after synthesis and the size check.
+synth_only=${PNR_SYNTH_ONLY:-0}
+
+# SUB-UNIT TABLE
+# A unit named in syn/pnr_split.txt is laid out as the sub-units listed there,
+# from the unit's file list, each on its own top with its own parameters.
+declare -A layout_unit layout_top layout_params layout_cut
+declare -A split_layouts
+while read -r unit layout top count params cut; do
+  [[ -z $unit || $unit == \#* ]] && continue
+  [[ -n $cut && $count =~ ^[1-9][0-9]*$ ]] || { echo "bad row for $layout in syn/pnr_split.txt" >&2; exit 1; }
+  layout_unit[$layout]=$unit
+  layout_top[$layout]=$top
+  [[ $params == - ]] && params=
+  [[ $cut == - ]] && cut=
+  layout_params[$layout]=${params//,/ }
+  layout_cut[$layout]=${cut//,/ }
+  split_layouts[$unit]+=" $layout"
+done < "$root/syn/pnr_split.txt"
+
+layouts=()
+for name in "${units[@]}"; do
+  for layout in ${split_layouts[$name]:-$name}; do
+    [[ " ${layouts[*]} " == *" $layout "* ]] || layouts+=("$layout")
+  done
+done
 
 # FILE LISTS
 unit_files() {
@@ -47,29 +73,51 @@ PY
 # The engine's base-graph tables are constant arrays that Yosys reads as
 # read-only memories of up to 73,728 bits. They become logic, so the flow's
 # memory size check is raised for the engine and the encoder, which read the
-# same tables; their RAMs are macros.
+# same tables; their RAMs are macros. The rate matcher's write beat FIFO
+# (32 beats of 144 bits) is in flops, just past the check, which is raised to
+# its size.
 unit_args() {
   case "$1" in
     wz_engine | wz_enc) echo "SYNTH_MEMORY_MAX_BITS=131072" ;;
+    wz_rm) echo "SYNTH_MEMORY_MAX_BITS=4608" ;;
   esac
 }
 
+# A sub-unit's parameters go to the flow as top parameters. The remaining top
+# of a unit has its listed children cut out by syn/cut_children.tcl, which
+# turns each of their instances into ports of the top in the flow's
+# canonicalize step, so the layout holds only the remaining logic and the
+# children's ports take the same port delays. SYNTH_BLACKBOXES would not do,
+# because the slang frontend refuses a black box with a type parameter
+# (wz_jobq_regs, wz_out_wr, wz_rm_wr).
+layout_args() {
+  local layout=$1 params=${layout_params[$1]:-} cut=${layout_cut[$1]:-}
+  [[ -n $params ]] && echo "VERILOG_TOP_PARAMS=${params//=/ }"
+  [[ -n $cut ]] && printf '%s\n' "WZ_CUT_MODULES=$cut" "SYNTH_CANONICALIZE_TCL=$root/syn/cut_children.tcl"
+  return 0
+}
+
 run_flow() {
+  local args=()
+  mapfile -t args < <(unit_args "$unit"; layout_args "$layout")
   (cd "$work" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
-    DESIGN_NAME="$top" DESIGN_NICKNAME="$unit" VERILOG_FILES="$files" WORK_HOME="$work" \
-    WZ_ROOT="$root" NUM_CORES="$cores" $(unit_args "$unit") "$@" ${PNR_FLOW_ARGS:-} >> "$work/flow.log" 2>&1)
+    DESIGN_NAME="$top" DESIGN_NICKNAME="$layout" VERILOG_FILES="$files" WORK_HOME="$work" \
+    WZ_ROOT="$root" NUM_CORES="$cores" "${args[@]}" "$@" ${PNR_FLOW_ARGS:-} >> "$work/flow.log" 2>&1)
 }
 
 status=0
-for unit in "${units[@]}"; do
-  work="$root/build/pnr/$unit"
+for layout in "${layouts[@]}"; do
+  unit=${layout_unit[$layout]:-$layout}
+  work="$root/build/pnr/$layout"
   rm -rf "$work"
   mkdir -p "$work"
   files=$(unit_files "$unit")
-  top=$unit
-  if [[ -f "$root/syn/${unit}_pnr_top.sv" ]]; then
-    files="$files $root/syn/${unit}_pnr_top.sv"
-    top=${unit}_pnr_top
+  top=${layout_top[$layout]:-$layout}
+  if [[ $top == "$layout" && -f "$root/syn/${layout}_pnr_top.sv" ]]; then
+    top=${layout}_pnr_top
+  fi
+  if [[ $top == *_pnr_top ]]; then
+    files="$files $root/syn/$top.sv"
   fi
   git -C "$root" rev-parse --short HEAD > "$work/commit.txt"
   git -C "$root" status --porcelain -- rtl syn >> "$work/commit.txt"
@@ -77,15 +125,25 @@ for unit in "${units[@]}"; do
 
   # SYNTHESIS AND SIZE CHECK
   if ! run_flow synth; then
-    echo "$unit: synthesis failed, see $work/flow.log"
+    echo "$layout: synthesis failed, see $work/flow.log"
     status=1
     continue
   fi
-  stat="$work/reports/asap7/$unit/base/synth_stat.txt"
-  cells=$(awk '/ cells$/ {print $1; exit}' "$stat")
-  if (( cells > max_cells )); then
-    echo "$unit: $cells cells exceed the layout budget of $max_cells, not placed"
+  stat="$work/reports/asap7/$layout/base/synth_stat.txt"
+  cells=$(awk '/ cells$/ {print $1; exit}' "$stat" 2> /dev/null || true)
+  port_bits=$(awk '/ port bits$/ {print $1; exit}' "$stat" 2> /dev/null || true)
+  if [[ -z $cells || -z $port_bits ]]; then
+    echo "$layout: no cell or port count in $stat"
     status=1
+    continue
+  fi
+  if (( cells > max_cells )); then
+    echo "$layout: $cells cells, $port_bits port bits, over the layout budget of $max_cells, not placed"
+    status=1
+    continue
+  fi
+  if (( synth_only )); then
+    echo "$layout: $cells cells, $port_bits port bits, synthesized only"
     continue
   fi
   utilization=$(core_utilization "$stat")
@@ -95,9 +153,9 @@ for unit in "${units[@]}"; do
   if run_flow CORE_UTILIZATION="$utilization" finish &&
     run_flow CORE_UTILIZATION="$utilization" run RUN_SCRIPT="$root/syn/corner_slack.tcl" \
       CORNER_SLACK_FILE="$work/corner_slack.txt"; then
-    echo "$unit: flow finished at $utilization % utilization"
+    echo "$layout: flow finished at $utilization % utilization"
   else
-    echo "$unit: flow failed, see $work/flow.log"
+    echo "$layout: flow failed, see $work/flow.log"
     status=1
   fi
   echo "$(($(date +%s) - start))" > "$work/runtime_s.txt"

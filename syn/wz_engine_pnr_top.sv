@@ -1,4 +1,4 @@
-// Reduced-lane engine placed on its own by the layout flow.
+// Reduced-lane engine, the remaining top of its layout by sub-unit.
 module wz_engine_pnr_top
   import wz_pkg::*;
 #(
