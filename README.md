@@ -135,7 +135,7 @@ mutant rows.
 | Downlink rate matching, merge rate while a job runs | 16 coded bits per cycle at Zc 16 and above | 15.96 at Zc 384 Qm 8 (10 blocks), 15.09 to 15.61 at Zc 16, 7.72 at Zc 8 | `dv/unit/rm/run.sh` |
 | HARQ prefill, R channel busy from the first header to the last line, 100-cycle latency | 90 % | 98.0 % at Zc 384, 90.8 % at Zc 64 (66-column priors), 87.3 % at Zc 64 with 24-column priors | `dv/unit/harq/run.sh` |
 | Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | all 14 units meet on commit 53defc2, worst +528.1 ps (`wz_top`), no input-to-output path at `wz_top` or `wz_engine`; per unit below | `make synth` |
-| Layout per unit, ASAP7, 2,604 ps, slow and fast corners | every unit routed, no DRC, no negative slack | `wz_crc`, `wz_seg` and `wz_sys_arb` routed with no DRC and positive slack at both corners; `wz_jobq` and `wz_enc_src` passed global routing and were killed in detailed routing for memory, `wz_dlq` still routing; the other units not laid out on this RTL (below) | `make pnr` |
+| Layout per unit, ASAP7, 2,604 ps, slow and fast corners | every unit routed, no DRC, no negative slack | `wz_crc`, `wz_seg` and `wz_sys_arb` routed with no DRC and positive slack at both corners; `wz_jobq` and `wz_enc_src` passed global routing and were killed in detailed routing for memory, `wz_dlq` still routing; the other units not laid out on this RTL; `wz_engine`, `wz_rr`, `wz_harq`, `wz_rm`, `wz_jobq` and `wz_out` split into sub-units and synthesized only, three sub-units past the 40,000-cell budget (below) | `make pnr` |
 | Gate-level checks | reset from X and one top-level test | not rerun on this tree; the last run was on the decoder before the context ports and the downlink | `make gl` |
 
 `.ci/run` on a clean clone of commit 2b79b25 reached the end of the coverage step in 30 minutes on eight cores, and `make mutants` then took 15 minutes with six jobs, both while layouts and a synthesis ran on the same machine, so about 45 minutes in all. It was not timed on an idle machine.
@@ -188,6 +188,72 @@ row.
 | `wz_dlq` | full | 82c719b | detailed route, first pass, still running | 36,939 | +366.7 / +19.4 ps after global route | | | 645 |
 | `wz_enc_src` | full | d3aad6b | global route; detailed route killed for memory at 11.0 GB after an hour, with violations left | 39,457 | +511.3 / +20.9 ps after global route | | | 5 after global route |
 
+Detailed routing takes about 180 MB per thousand placed cells (`wz_jobq` held
+14.7 GB with 79,327 cells a fifth of the way through its first pass), and
+placement adds a quarter to a half to the synthesized count. `syn/run_pnr.sh`
+therefore places no layout of more than 40,000 synthesized cells, which routes
+in about 11 GB and leaves room for other work on the 24 GB machine. At full
+size `wz_engine`, `wz_dispatch`, `wz_rr`, `wz_jobq`, `wz_rm`, `wz_out` and
+`wz_harq` are past that budget (synthesis table above). `wz_dispatch` is laid
+out whole at 32 lanes (24,298 cells in the flow's synthesis), because at full
+size its control alone, without the soft buffers, has 107,961 cells. The other
+six are laid out by sub-unit, `wz_out` too, which has 42,177 cells at 32 lanes.
+
+The sub-units are listed in `syn/pnr_split.txt`. Each is laid out from its
+unit's file list with the same `syn/config.mk` and `syn/constraints.sdc`. A
+child module is laid out as its own top with the parameters it has in the unit.
+The decoder datapath runs at 32 lanes, the smallest lane count of the engine,
+as does the engine's remaining top (`syn/wz_engine_pnr_top.sv`), and the
+others run at full size. The remaining top of a unit is the unit with the
+listed children cut out. `syn/cut_children.tcl` runs in the flow's
+canonicalize step and turns each instance of those children into ports of the
+top, so the children's ports take the same port delays as the unit's own
+(maximum 30 % of the period, against the virtual clock that carries the
+insertion delay). `PNR_UNITS` takes a unit, which runs all of its sub-units,
+or single sub-units. `scripts/pnr_report.py` prints the rows of the sub-units
+under their unit, which counts as laid out only when every sub-unit is.
+`PNR_SYNTH_ONLY=1` stops each layout after synthesis and the size check, and
+`scripts/pnr_report.py --plan` lists the synthesized size of every sub-unit
+against the budget.
+
+The sub-units below have been synthesized for layout with the flow's synthesis
+step only (`PNR_SYNTH_ONLY=1`, one or two at a time, on the RTL of commit
+57c8c2c).
+None has been placed or routed yet. Cells and port bits are those of the
+flow's synthesis report. The instances of a sub-unit in its unit share one
+layout.
+
+| Unit | Sub-unit | Size | Instances | Cells | Port bits | Budget |
+|---|---|---|---|---|---|---|
+| `wz_engine` | `wz_ldpc_ctl` | full | 1 | 36,612 | 772 | fits |
+| | `wz_ldpc_dp` | 32 lanes | 1 | 47,226 | 520 | over |
+| | `wz_crc` | full | 1 | 2,252 | 159 | fits |
+| | remaining top (`wz_engine_rest`) | 32 lanes | 1 | 10,882 | 2,675 | fits |
+| `wz_rr` | `wz_rr_row` | full | 8 | 4,479 | 784 | fits |
+| | `wz_rr_rmw` | full | 1 | 7,092 | 839 | fits |
+| | remaining top (`wz_rr_rest`) | full | 1 | 51,528 | 8,531 | over |
+| `wz_harq` | `wz_harq_pf` | full | 1 | 17,723 | 943 | fits |
+| | `wz_harq_wb` | full | 1 | 33,925 | 1,127 | fits |
+| | remaining top (`wz_harq_rest`) | full | 1 | 8,629 | 3,842 | fits |
+| `wz_rm` | `wz_rm_row` | full | 8 | 3,714 | 304 | fits |
+| | `wz_rm_wr` | full | 1 | 28,481 | 552 | fits |
+| | remaining top (`wz_rm_rest`) | full | 1 | 14,604 | 4,288 | fits |
+| `wz_jobq` | `wz_jobq_regs` | full | 1 | 2,282 | 347 | fits |
+| | `wz_jobq_hmask` | full | 1 | 440 | 118 | fits |
+| | remaining top (`wz_jobq_rest`) | full | 1 | 60,485 | 3,123 | over |
+| `wz_out` | `wz_out_rob` | full | 1 | 10,812 | 1,652 | fits |
+| | `wz_out_wr` | full | 1 | 25,932 | 1,166 | fits |
+| | `wz_out_cmpl` | full | 1 | 2,592 | 667 | fits |
+| | remaining top (`wz_out_rest`) | full | 1 | 28,738 | 5,495 | fits |
+
+The engine's `wz_crc` is the same layout as the unit `wz_crc` in the table
+before. Three sub-units stay past the budget, and no size that the interface
+specification allows reduces them, since only the lane count and the engine
+count may differ from the defaults. `wz_ldpc_dp` is already at the smallest
+lane count, and the remaining tops of `wz_rr` and `wz_jobq` depend on neither.
+Each is logic of a single module with no child left to cut out, so fitting it
+needs a further split of the RTL (known issues).
+
 ## Known issues
 
 Each line is a missed target, a check not run or a weakness found, with its
@@ -210,12 +276,22 @@ reason.
   earlier RTL, ended in global routing with congestion (`wz_harq`, `wz_out`
   at 32 lanes), in clock-tree hold repair (`wz_dispatch` at 32 lanes) and
   after placement (`wz_rr` at -4.2 ps, a path now fixed in the RTL with
-  +715.8 ps before placement, and the engine at 32 lanes). `wz_rr` (87,046
-  cells) and `wz_harq` (59,082) have no size that `wz_cfg_t` reduces, and the
-  engine at 32 lanes placed 102,217 cells, so all three stay above the 40,000
-  cells past which a unit is placed at a reduced size. Routing them one at a
-  time on an otherwise idle machine, or a machine with more memory, is the
-  next step.
+  +715.8 ps before placement, and the engine at 32 lanes).
+- `wz_engine`, `wz_rr`, `wz_harq`, `wz_rm`, `wz_jobq` and `wz_out` are set up
+  for layout by sub-unit and their sub-units have been synthesized only, not
+  placed or routed. Three sub-units stay past the 40,000-cell budget with no
+  size left to reduce: `wz_ldpc_dp` at 32 lanes (47,226 cells), the remaining
+  top of `wz_rr` (51,528) and the remaining top of `wz_jobq` (60,485, the job
+  table, validation and the context ports). At 180 MB per thousand placed cells
+  they would need about 11 to 13 GB, 12 to 14 GB and 14 to 16 GB, which only an
+  otherwise idle machine has. Each needs a split of its RTL to fit. For
+  `wz_rr`, a synthesis of a scratch copy with the word selection from the row
+  queues tied off left 37,493 cells, so moving that selection into its own
+  module would be enough. `wz_ldpc_dp` and `wz_jobq` have not been tried.
+- The rate matcher's write beat FIFO (32 beats of 144 bits, 4,608 bits) is in
+  flops, past the 4,096 bits that the layout flow accepts for one array, so
+  `syn/run_pnr.sh` raises the flow's check to 4,608 bits for `wz_rm`. Without
+  that, the flow's synthesis of `wz_rm_wr` stopped at the check.
 - The runs of `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_enc_src` and `wz_jobq`
   used the first form of the port latency, an ideal latency that the flow
   drops when it propagates the clock, so `wz_jobq` still inserted 8,599 hold
