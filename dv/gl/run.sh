@@ -3,7 +3,9 @@
 set -u
 cd "$(dirname "$0")/../.."
 build=${GL_BUILD:-build/gl}
-test=${GL_TEST:-small_zc}
+# small_zc is an uplink test and dl_zc2 a downlink one, both at lifting sizes
+# that the 32-lane netlist accepts.
+tests=${GL_TESTS:-small_zc dl_zc2}
 seed=${SEED:-1}
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 nldm=$FLOW_HOME/platforms/asap7/lib/NLDM
@@ -87,42 +89,51 @@ else
   fail "reset check build, see $build/reset/build.log"
 fi
 
-# TOP-LEVEL TEST
+# TOP-LEVEL TESTS
 # The testbench and its models are the RTL run's, with the netlist behind a
-# stand-in wz_top, so the test compares against the same model vectors. The
+# stand-in wz_top, so each test compares against the same model vectors. The
 # C++ is compiled without optimization, which takes a few minutes for the
-# 200 MB that Verilator writes for the netlist, and the short test does not
-# need the speed.
+# 200 MB that Verilator writes for the netlist, and the short tests do not
+# need the speed. One build serves every test.
 top=$build/top
-out=$PWD/$top/${test}_$seed
-rm -rf "$out"
-mkdir -p "$out"
-if [[ $test == engine_balance ]]; then
-  fail "engine_balance reads engine nets that the netlist does not keep"
-elif [[ ! -s $functional ]]; then
+built=0
+if [[ ! -s $functional ]]; then
   fail "netlist expansion, see $models/expand.log"
-elif ! (cd dv/model && python3 -m wz_model.gen_top --test "$test" --seed "$seed" --out "$out") >"$out/gen.log" 2>&1; then
-  fail "vector generation for $test, see $out/gen.log"
-elif ! rm -rf "$top/obj" || ! /usr/bin/time -v verilator --binary --timing --assert \
+elif ! rm -rf "$top/obj" || ! mkdir -p "$top" || ! /usr/bin/time -v verilator --binary --timing --assert \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Wno-SYMRSVDWORD \
   -j "${GL_JOBS:-2}" -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0" \
-  -Mdir "$top/obj" -o Vwz_tb --top-module wz_tb -I"$build" \
+  -Mdir "$top/obj" -o Vwz_tb --top-module wz_tb -I"$build" -Idv/tb \
   dv/macros/fake*.sv "$functional" rtl/common/wz_pkg.sv dv/gl/wz_top.sv dv/tb/wz_tb_pkg.sv \
   dv/bfm/wz_apb_master.sv dv/bfm/wz_llr_source.sv dv/bfm/wz_axi_mem.sv dv/bfm/wz_cmpl_checker.sv \
-  dv/tb/wz_sva_top.sv dv/tb/wz_tb.sv >"$top/build.log" 2>&1; then
+  dv/bfm/wz_dl_checker.sv dv/tb/wz_sva_top.sv dv/tb/wz_tb.sv >"$top/build.log" 2>&1; then
   fail "top-level build, see $top/build.log"
 else
-  timeout "${GL_TIMEOUT:-7200}" "$top/obj/Vwz_tb" +dir="$out" +test="gl_${test}_$seed" \
-    +verilator+seed+"$seed" +verilator+rand+reset+2 >"$out/run.log" 2>&1
-  status=$?
-  if [[ $status -eq 0 ]] && grep -q '^PASS ' "$out/run.log"; then
-    echo "top-level $test seed $seed on the netlist: PASS"
-    passed=$((passed + 1))
-  else
-    grep -E '^(ERROR|MISMATCH|%Error)' "$out/run.log" | head -12
-    fail "top-level $test seed $seed on the netlist (exit $status, log $out/run.log)"
-  fi
+  built=1
 fi
+
+for test in $tests; do
+  out=$PWD/$top/${test}_$seed
+  rm -rf "$out"
+  mkdir -p "$out"
+  if [[ $test == engine_balance ]]; then
+    fail "engine_balance reads engine nets that the netlist does not keep"
+  elif [[ $built -ne 1 ]]; then
+    fail "top-level $test seed $seed not run, the netlist testbench did not build"
+  elif ! (cd dv/model && python3 -m wz_model.gen_top --test "$test" --seed "$seed" --out "$out") >"$out/gen.log" 2>&1; then
+    fail "vector generation for $test, see $out/gen.log"
+  else
+    timeout "${GL_TIMEOUT:-7200}" "$top/obj/Vwz_tb" +dir="$out" +test="gl_${test}_$seed" \
+      +verilator+seed+"$seed" +verilator+rand+reset+2 >"$out/run.log" 2>&1
+    status=$?
+    if [[ $status -eq 0 ]] && grep -q '^PASS ' "$out/run.log"; then
+      echo "top-level $test seed $seed on the netlist: PASS"
+      passed=$((passed + 1))
+    else
+      grep -E '^(ERROR|MISMATCH|%Error)' "$out/run.log" | head -12
+      fail "top-level $test seed $seed on the netlist (exit $status, log $out/run.log)"
+    fi
+  fi
+done
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
