@@ -113,13 +113,15 @@ fi
 
 for test in $tests; do
   out=$PWD/$top/${test}_$seed
+  generator=gen_top
+  [[ $test == dl_* ]] && generator=gen_dl
   rm -rf "$out"
   mkdir -p "$out"
   if [[ $test == engine_balance ]]; then
     fail "engine_balance reads engine nets that the netlist does not keep"
   elif [[ $built -ne 1 ]]; then
     fail "top-level $test seed $seed not run, the netlist testbench did not build"
-  elif ! (cd dv/model && python3 -m wz_model.gen_top --test "$test" --seed "$seed" --out "$out") >"$out/gen.log" 2>&1; then
+  elif ! (cd dv/model && python3 -m "wz_model.$generator" --test "$test" --seed "$seed" --out "$out") >"$out/gen.log" 2>&1; then
     fail "vector generation for $test, see $out/gen.log"
   else
     timeout "${GL_TIMEOUT:-7200}" "$top/obj/Vwz_tb" +dir="$out" +test="gl_${test}_$seed" \
