@@ -12,7 +12,11 @@ What the model covers
 * Descriptor decoding, segmentation and every validation status in order.
 * Stream policing rules 1 to 4, early TLAST, overrun and zero fill. The
   inactivity timeout is modelled only where the outcome cannot depend on cycle
-  timing (a stream that has ended for good).
+  timing (a stream that has ended for good). Rule 2 looks at every later job
+  up to seven past the first accepted job at or after the current one. That
+  job cannot leave the table before its stream closes, while a rejected job
+  can, so a run of rejected jobs lets the table reach further than seven
+  jobs past the current one.
 * Clamping and descrambling with the TS 38.211 Gold sequence, SAT_CNT,
   MAG_SUM and DTX.
 * Rate recovery in stream order with saturation after every addition,

@@ -161,6 +161,18 @@ def test_policing_lost_streams_and_timeout():
     assert states[1].timed_out and states[2].timed_out and not states[0].timed_out
 
 
+def test_policing_window_past_rejected_jobs():
+    run = gen_top.TopRun(1)
+    jobs = [(1, "accepted", 32)] + [(2 + n, "rejected", 0) for n in range(8)]
+    jobs += [(10 + n, "accepted", 32) for n in range(9)]
+    # Rejected jobs 1 to 8 may have left the table, so job 9 is within reach of job 1's beats.
+    states, dropped = top.police(jobs, _beats(run, 1, 2) + _beats(run, 10, 2), timeout=100)
+    assert states[9].count == 32 and dropped == {"recent": 0, "stray": 0}
+    # Accepted job 9 cannot leave before its stream closes, so job 17, eight past it, is not.
+    states, dropped = top.police(jobs, _beats(run, 1, 2) + _beats(run, 18, 1), timeout=100)
+    assert states[17].count == 0 and dropped == {"recent": 0, "stray": 1}
+
+
 def test_top_flush_then_combine():
     run = gen_top.build("combine", 3)
     mem, results, _, _ = run.evaluate()

@@ -161,6 +161,14 @@ def police(jobs, beats, timeout, cuts=None):
             st.truncated = True
         recent.append(jobs[index][0])
 
+    # Rule 2 looks at every later job in the job table. The oldest job that cannot yet have
+    # left the table is the first accepted job at or after the current one, since a rejected
+    # job completes without waiting for its stream, so the table can reach seven jobs past it.
+    def table_end(index):
+        while index < len(jobs) and jobs[index][1] != "accepted":
+            index += 1
+        return min(index + JOB_SLOTS, len(jobs))
+
     def advance():
         nonlocal current
         while current < len(jobs):
@@ -209,7 +217,7 @@ def police(jobs, beats, timeout, cuts=None):
             consume(current, beat)
             advance()
             continue
-        later = [j for j in range(current + 1, min(current + JOB_SLOTS, len(jobs))) if jobs[j][0] == beat.tuser]
+        later = [j for j in range(current + 1, table_end(current)) if jobs[j][0] == beat.tuser]
         if later:
             for j in range(current, later[0]):
                 close(j, True)
