@@ -112,6 +112,7 @@ module wz_formal_tb;
   // SAME-PAGE MASK STIMULUS
   logic                 hmask_fetch;
   logic                 hmask_validate;
+  logic                 hmask_accept;
   logic                 hmask_done;
   logic [   SLOT_W-1:0] hmask_done_slot;
   logic [NUM_SLOTS-1:0] hmask_same_page;
@@ -121,6 +122,7 @@ module wz_formal_tb;
       .rst_ni     (rst_n),
       .fetch_i    (hmask_fetch),
       .validate_i (hmask_validate),
+      .accept_i   (hmask_accept),
       .done_i     (hmask_done),
       .done_slot_i(hmask_done_slot),
       .same_page_i(hmask_same_page)
@@ -134,6 +136,7 @@ module wz_formal_tb;
   task automatic drive_hmask();
     hmask_fetch     = chance(40);
     hmask_validate  = chance(40);
+    hmask_accept    = chance(70);
     hmask_done      = chance(30);
     hmask_done_slot = SLOT_W'($urandom);
     hmask_same_page = NUM_SLOTS'($urandom) | NUM_SLOTS'($urandom);

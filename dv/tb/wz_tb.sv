@@ -82,6 +82,19 @@ module wz_tb #(
   } meet_t;
   typedef meet_t meet_list_t[$];
 
+  typedef struct {
+    int unsigned job;     // overrun job whose write responses are held
+    int unsigned beat;    // stream position of its held extra beat
+    int          offset;  // cycles from the beat's release to the responses' release
+  } flag_meet_t;
+  typedef flag_meet_t flag_list_t[$];
+
+  typedef struct {
+    int unsigned job;    // job whose first HARQ read is timed
+    int unsigned other;  // job whose completion address must come later
+  } harq_order_t;
+  typedef harq_order_t order_list_t[$];
+
   // RUN SETTINGS
   string         test_name = "top";
   string         vector_dir;
@@ -105,6 +118,8 @@ module wz_tb #(
   int unsigned   sys_write_hold;  // config key, cycles
   bit            ready_pct_given;  // +axi_ready_pct overrides the config key
   meet_list_t    meets;  // config key meet, in ring order
+  flag_list_t    flag_meets;  // config key flag_meet
+  order_list_t   harq_orders;  // config key harq_before_cmpl
 
   // TESTBENCH STATE
   logic          clk = 1'b0;
@@ -432,6 +447,18 @@ module wz_tb #(
             meets.push_back(meet);
           else fail($sformatf("malformed config line '%s'", line));
         end
+        "flag_meet": begin
+          flag_meet_t meet;
+          if ($sscanf(line, "flag_meet %d %d %d", meet.job, meet.beat, meet.offset) == 3)
+            flag_meets.push_back(meet);
+          else fail($sformatf("malformed config line '%s'", line));
+        end
+        "harq_before_cmpl": begin
+          harq_order_t order;
+          if ($sscanf(line, "harq_before_cmpl %d %d", order.job, order.other) == 2)
+            harq_orders.push_back(order);
+          else fail($sformatf("malformed config line '%s'", line));
+        end
         default: ;
       endcase
       read_dl_config(key, value, line);
@@ -695,15 +722,19 @@ module wz_tb #(
 
   localparam int unsigned NO_HOLD = 32'hFFFF_FFFF;
 
-  abort_request_t abort_requests[$];
+  abort_request_t abort_requests                                                [$];
   int unsigned    stream_hold = NO_HOLD;
+  int             release_job = -1;  // the hold also waits for this job's fetch
+  int unsigned    release_delay = 0;  // and then this many cycles
 
   task automatic read_aborts(string path);
     int fd;
     string line;
     abort_request_t request;
     abort_requests.delete();
-    stream_hold = NO_HOLD;
+    stream_hold   = NO_HOLD;
+    release_job   = -1;
+    release_delay = 0;
     if (!file_exists(path)) return;
     fd = $fopen(path, "r");
     while ($fgets(
@@ -711,6 +742,8 @@ module wz_tb #(
     ) != 0) begin
       if (skip_line(line)) continue;
       if ($sscanf(line, "hold %d", stream_hold) == 1) continue;
+      if ($sscanf(line, "fetched %d", release_job) == 1) continue;
+      if ($sscanf(line, "delay %d", release_delay) == 1) continue;
       if ($sscanf(
               line, "abort %h %s %d %h", request.tag, request.trigger, request.count, request.status
           ) == 4 && (request.trigger == "beats" || request.trigger == "harq_reads" ||
@@ -754,10 +787,12 @@ module wz_tb #(
   endtask
 
   // Each request waits for a held stream to reach its hold position and for its trigger,
-  // then ABORT is written and ABORT_STATUS read back. The stream is released after the last.
+  // then ABORT is written and ABORT_STATUS read back. The stream is released after the last,
+  // once the release job has been fetched and the release delay has passed.
   task automatic run_aborts();
-    if (abort_requests.size() == 0) return;
-    reg_expect(REG_ABORT_STATUS, 32'h3, 32'h0, "ABORT_STATUS before the first abort");
+    if (abort_requests.size() == 0 && stream_hold == NO_HOLD) return;
+    if (abort_requests.size() > 0)
+      reg_expect(REG_ABORT_STATUS, 32'h3, 32'h0, "ABORT_STATUS before the first abort");
     foreach (abort_requests[i]) begin
       abort_request_t request = abort_requests[i];
       int index = job_of_tag(request.tag);
@@ -776,6 +811,11 @@ module wz_tb #(
       reg_expect(REG_ABORT_STATUS, 32'h3, 32'(request.status), $sformatf(
                  "ABORT_STATUS after the abort of tag 0x%04h", request.tag));
     end
+    while (stream_hold != NO_HOLD && u_stream.accepted < stream_hold && !aborting) @(posedge clk);
+    if (release_job >= 0) wait_fetched(release_job);
+    wait_cycles(release_delay);
+    if (aborting) return;
+    $display("stream released at cycle %0d after %0d beats", cycle, u_stream.accepted);
     u_stream.hold_at = NO_HOLD;
   endtask
 
@@ -935,6 +975,148 @@ module wz_tb #(
     end
   endtask
 
+  // STREAM FLAG AND RECORD MEETING
+  // Holds the stream at the extra beat of an overrun job and the write responses of that job
+  // from its first one, lets all of its writes fall due, then releases the beat and the
+  // responses offset cycles apart. The record is formed a fixed few cycles after the last
+  // response, so the sweep brings the OVERRUN flag into the job queue in each cycle just
+  // before it. The model expects the flag, which the interface specification promises for a
+  // beat taken before the job's last write response, and the run fails if the beat was not.
+  localparam int unsigned FLAG_SETTLE_CYCLES = 100;
+
+  typedef addr_t addr_queue_t[$];
+
+  bit          flag_watch = 0;
+  int unsigned flag_job;
+  int unsigned flag_beat;
+  longint      beats_taken = 0;  // stream handshakes since reset
+  longint      flag_beat_cycle = -1;
+  longint      flag_last_b_cycle = -1;  // last write response of the job's hard bits and reports
+  longint      flag_cmpl_cycle = -1;  // the job's completion address handshake
+  addr_queue_t sys_aw_queue;  // addresses of the system writes awaiting their response
+
+  function automatic bit job_output(int unsigned index, addr_t addr);
+    return (addr >= u_checker.jobs[index].out_addr && addr < u_checker.jobs[index].out_limit) ||
+        (addr >= u_checker.jobs[index].rpt_addr && addr < u_checker.jobs[index].rpt_limit);
+  endfunction
+
+  function automatic addr_t completion_addr(int unsigned index);
+    int unsigned offset = CMPL_BYTES * (index % (1 << ring_log2));
+    return cmpl_base + addr_t'(offset);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beats_taken <= 0;
+      sys_aw_queue.delete();
+    end else begin
+      if (llr_req.tvalid && llr_rsp.tready) begin
+        if (flag_watch && beats_taken == longint'(flag_beat)) flag_beat_cycle <= cycle;
+        beats_taken <= beats_taken + 1;
+      end
+      if (sys_req.aw_valid && sys_rsp.aw_ready) begin
+        sys_aw_queue.push_back(sys_req.aw.addr);
+        if (flag_watch && sys_req.aw.addr == completion_addr(flag_job)) flag_cmpl_cycle <= cycle;
+        if (flag_watch && !u_sys_mem.write_gate_armed && flag_last_b_cycle < 0 && job_output(
+                flag_job, sys_req.aw.addr
+            )) begin
+          u_sys_mem.write_gate_addr  = sys_req.aw.addr;
+          u_sys_mem.write_gate_open  = 0;
+          u_sys_mem.write_gate_cycle = -1;
+          u_sys_mem.write_gate_armed = 1;
+        end
+      end
+      if (sys_rsp.b_valid && sys_req.b_ready && sys_aw_queue.size() > 0) begin
+        if (flag_watch && job_output(flag_job, sys_aw_queue[0])) flag_last_b_cycle <= cycle;
+        void'(sys_aw_queue.pop_front());
+      end
+    end
+  end
+
+  task automatic steer_flag_meets();
+    foreach (flag_meets[i]) begin
+      flag_meet_t meet = flag_meets[i];
+      longint waited = 0;
+      flag_job = meet.job;
+      flag_beat = meet.beat;
+      flag_beat_cycle = -1;
+      flag_last_b_cycle = -1;
+      flag_cmpl_cycle = -1;
+      u_stream.hold_at = meet.beat;
+      flag_watch = 1;
+      while (!(u_stream.accepted >= meet.beat && u_sys_mem.write_gate_waiting) &&
+             waited < MEET_WAIT_CYCLES && !aborting) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (aborting) return;
+      if (waited >= MEET_WAIT_CYCLES) begin
+        fail($sformatf("flag meet of job %0d never had its beat and its response due", meet.job));
+        u_sys_mem.write_gate_open = 1;
+        u_stream.hold_at = NO_HOLD;
+        continue;
+      end
+      wait_cycles(FLAG_SETTLE_CYCLES);
+      if (meet.offset >= 0) begin
+        u_stream.hold_at = NO_HOLD;
+        wait_cycles(meet.offset);
+        u_sys_mem.write_gate_open = 1;
+      end else begin
+        u_sys_mem.write_gate_open = 1;
+        wait_cycles(-meet.offset);
+        u_stream.hold_at = NO_HOLD;
+      end
+      while ((flag_beat_cycle < 0 || flag_cmpl_cycle < 0) && !aborting) @(posedge clk);
+      if (aborting) return;
+      flag_watch = 0;
+      u_sys_mem.write_gate_armed = 0;
+      $display("cover: flag meet of job %0d, extra beat at %0d, last write response %0d later, %s",
+               meet.job, flag_beat_cycle, flag_last_b_cycle - flag_beat_cycle,
+               $sformatf("completion address %0d later", flag_cmpl_cycle - flag_beat_cycle));
+      if (flag_last_b_cycle <= flag_beat_cycle)
+        fail($sformatf(
+             "flag meet of job %0d: beat at %0d, last write response at %0d",
+             meet.job,
+             flag_beat_cycle,
+             flag_last_b_cycle
+             ));
+    end
+  endtask
+
+  // HARQ READ ORDER
+  // The first HARQ read of a job must be issued before the completion address of another.
+  task automatic check_harq_orders();
+    foreach (harq_orders[i]) begin
+      harq_order_t order = harq_orders[i];
+      longint first_read = -1;
+      longint completion = -1;
+      addr_t base = u_checker.jobs[order.job].harq_base;
+      addr_t limit = u_checker.jobs[order.job].harq_limit;
+      foreach (u_harq_mem.read_log[r]) begin
+        if (u_harq_mem.read_log[r].addr >= base && u_harq_mem.read_log[r].addr < limit) begin
+          first_read = u_harq_mem.read_log[r].aw_cycle;
+          break;
+        end
+      end
+      foreach (u_sys_mem.write_log[w]) begin
+        if (u_sys_mem.write_log[w].addr == completion_addr(order.other)) begin
+          completion = u_sys_mem.write_log[w].aw_cycle;
+          break;
+        end
+      end
+      $display("cover: first HARQ read of job %0d at %0d, completion address of job %0d at %0d",
+               order.job, first_read, order.other, completion);
+      if (first_read < 0 || completion < 0 || first_read >= completion)
+        fail($sformatf(
+             "job %0d read its HARQ prior at %0d, job %0d completed at %0d",
+             order.job,
+             first_read,
+             order.other,
+             completion
+             ));
+    end
+  endtask
+
   // MAIN SEQUENCE
   initial begin
     string expect_path;
@@ -1005,11 +1187,13 @@ module wz_tb #(
       run_aborts();
       hold_system_writes();
       steer_meets();
+      steer_flag_meets();
       run_dl_job_set();
       run_dl_aborts();
       run_dl_loopback();
     join
     if (check_balance) check_engine_balance();
+    check_harq_orders();
     errors += u_checker.check_completions(u_sys_mem.write_log, job_count);
     check_downlink();
     begin

@@ -215,7 +215,11 @@ module wz_ingress
 
     case (state_q)
       JOB_IDLE: begin
-        if (tvalid && match_hist && !match_later && !match_next) begin
+        // Rule 3 waits for a fresh snapshot of a job seq that is in the table or not yet
+        // fetched. Seen from a departed job seq, the table reaches past the seven later jobs
+        // compared, and a beat of the last one that reuses a recent tag would be dropped.
+        if (tvalid && match_hist && !match_later && !match_next && !snap_stale_q &&
+            (present_q || !vanished_q)) begin
           tready = 1'b1;
           drop   = 1'b1;
         end
@@ -318,9 +322,10 @@ module wz_ingress
       end
 
       JOB_DISCARD: begin
-        if (abort_q) begin
-          close = 1'b1;
-        end else if (!tvalid) begin
+        // No abort ends the discard, since the job has closed at the stream. Once it has
+        // completed, the slot's abort bit may be that of the job that refilled it, and a later
+        // job reusing its tag would take the rest of its beats.
+        if (!tvalid) begin
           tready = 1'b1;
         end else if (match_cur) begin
           tready = 1'b1;

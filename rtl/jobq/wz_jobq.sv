@@ -384,6 +384,17 @@ module wz_jobq
 
   assign abort_found = |abort_match;
 
+  // STREAM FLAGS
+  // A flag names its job by ring index, so a late one of a job that has left its slot is dropped.
+  logic [NUM_SLOTS-1:0] flag_hit;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      flag_hit[s] = ing_flags_valid_i && ing_flags_i.slot == SLOT_W'(s) && table_q[s].busy &&
+          table_q[s].idx == ing_flags_i.idx;
+    end
+  end
+
   // JOB TABLE
   wz_desc_t beat_desc;
 
@@ -438,8 +449,7 @@ module wz_jobq
         end
 
         // stream flags
-        if (ing_flags_valid_i && ing_flags_i.slot == SLOT_W'(s) && table_q[s].busy &&
-            table_q[s].idx == ing_flags_i.idx) begin
+        if (flag_hit[s]) begin
           table_q[s].ing_truncated <= table_q[s].ing_truncated || ing_flags_i.truncated;
           table_q[s].ing_overrun   <= table_q[s].ing_overrun || ing_flags_i.overrun;
           table_q[s].ing_timeout   <= table_q[s].ing_timeout || ing_flags_i.timeout;
@@ -508,6 +518,7 @@ module wz_jobq
   logic [NUM_SLOTS-1:0] same_page_q;
   logic [NUM_SLOTS-1:0] busy;
   logic [NUM_SLOTS-1:0] ready;
+  logic [NUM_SLOTS-1:0] accepted;
   logic [NUM_SLOTS-1:0] lap;
   logic [NUM_SLOTS-1:0] harq_wait;
   // verilator lint_off UNUSEDSIGNAL
@@ -527,19 +538,23 @@ module wz_jobq
 
   always_comb begin
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      busy[s]  = table_q[s].busy;
-      ready[s] = table_q[s].ready;
-      lap[s]   = table_q[s].idx[SLOT_W];
+      busy[s]     = table_q[s].busy;
+      ready[s]    = table_q[s].ready;
+      accepted[s] = table_q[s].accepted;
+      lap[s]      = table_q[s].idx[SLOT_W];
     end
   end
 
+  // Only an accepted job takes a mask, and only accepted jobs are named in one, because a
+  // rejected or descriptor-error job makes no HARQ access and its HARQ base may be garbage.
   wz_jobq_hmask u_hmask (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .busy_i       (busy),
       .ready_i      (ready),
+      .accepted_i   (accepted),
       .lap_i        (lap),
-      .set_valid_i  (val_state_q == V_WRITE),
+      .set_valid_i  (val_state_q == V_WRITE && status_q == ST_OK),
       .set_slot_i   (val_slot),
       .same_page_i  (same_page_q),
       .fetch_valid_i(fetch),
@@ -653,6 +668,19 @@ module wz_jobq
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // The completion read also takes a stream flag written in the same cycle, so a record
+  // formed in the next cycle holds a flag that arrived one cycle before it.
+  wz_cmpl_ctx_t cmpl_ctx;
+
+  always_comb begin
+    cmpl_ctx = cmpl_fields(table_q[cmpl_ctx_slot_i]);
+    if (flag_hit[cmpl_ctx_slot_i]) begin
+      cmpl_ctx.ing_truncated = cmpl_ctx.ing_truncated || ing_flags_i.truncated;
+      cmpl_ctx.ing_overrun   = cmpl_ctx.ing_overrun || ing_flags_i.overrun;
+      cmpl_ctx.ing_timeout   = cmpl_ctx.ing_timeout || ing_flags_i.timeout;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ing_ctx_o  <= '0;
@@ -669,7 +697,7 @@ module wz_jobq
       disp_ctx_o <= '{c: table_q[disp_ctx_slot_i].seg.c};
       harq_ctx_o <= harq_fields(table_q[harq_ctx_slot_i]);
       out_ctx_o  <= out_fields(table_q[out_ctx_slot_i]);
-      cmpl_ctx_o <= cmpl_fields(table_q[cmpl_ctx_slot_i]);
+      cmpl_ctx_o <= cmpl_ctx;
     end
   end
 

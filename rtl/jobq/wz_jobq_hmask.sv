@@ -9,8 +9,9 @@ module wz_jobq_hmask
     // verilator lint_on SYNCASYNCNET
     input  logic [NUM_SLOTS-1:0]                busy_i,
     input  logic [NUM_SLOTS-1:0]                ready_i,
+    input  logic [NUM_SLOTS-1:0]                accepted_i,
     input  logic [NUM_SLOTS-1:0]                lap_i,
-    input  logic                                set_valid_i,    // validation writes set_slot_i
+    input  logic                                set_valid_i,    // validation accepts set_slot_i
     input  logic [   SLOT_W-1:0]                set_slot_i,
     input  logic [NUM_SLOTS-1:0]                same_page_i,
     input  logic                                fetch_valid_i,
@@ -38,7 +39,7 @@ module wz_jobq_hmask
   // A job completing in the validation cycle is left out, because its column
   // clear in the same cycle would not see the new bit.
   always_comb begin
-    set_row = busy_i & ready_i & same_page_i & ~done_col;
+    set_row = busy_i & accepted_i & same_page_i & ~done_col;
     set_row[set_slot_i] = 1'b0;
   end
 
@@ -80,11 +81,14 @@ module wz_jobq_hmask
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_check
     for (genvar j = 0; j < NUM_SLOTS; j++) begin : g_bit
-      assert property (@(posedge clk_i) disable iff (!rst_ni) mask_q[s][j] |-> busy_i[j] && older(
+      assert property (@(posedge clk_i) disable iff (!rst_ni) mask_q[s][j] |-> busy_i[j] &&
+                       accepted_i[j] && older(
           SLOT_W'(j), SLOT_W'(s)
       ))
-      else $error("wz_jobq_hmask: slot %0d waits on slot %0d, which is free or not older", s, j);
+      else $error("wz_jobq_hmask: slot %0d waits on slot %0d, not a busy older accepted job", s, j);
     end
+    assert property (@(posedge clk_i) disable iff (!rst_ni) mask_q[s] != '0 |-> accepted_i[s])
+    else $error("wz_jobq_hmask: slot %0d has a wait mask without being accepted", s);
     assert property (@(posedge clk_i) disable iff (!rst_ni) !mask_q[s][s])
     else $error("wz_jobq_hmask: slot %0d waits on itself", s);
     assert property (@(posedge clk_i) disable iff (!rst_ni) !busy_i[s] |-> mask_q[s] == '0)

@@ -9,6 +9,7 @@ module wz_formal_hmask
     // verilator lint_on SYNCASYNCNET
     input logic                 fetch_i,
     input logic                 validate_i,
+    input logic                 accept_i,     // the validated job is accepted
     input logic                 done_i,
     input logic [   SLOT_W-1:0] done_slot_i,
     input logic [NUM_SLOTS-1:0] same_page_i
@@ -30,11 +31,13 @@ module wz_formal_hmask
 `endif
 
   // JOB RING
-  // Fetch and validation run in ring order, completions come in any order.
+  // Fetch and validation run in ring order, completions come in any order. A job is
+  // accepted or rejected at validation.
   seq_t                 head_q;  // next job to fetch
   seq_t                 val_q;  // next job to validate
   logic [NUM_SLOTS-1:0] busy_q;
   logic [NUM_SLOTS-1:0] ready_q;
+  logic [NUM_SLOTS-1:0] accepted_q;
   logic [NUM_SLOTS-1:0] lap_q;
   logic [   SLOT_W-1:0] head_slot;
   logic [   SLOT_W-1:0] val_slot;
@@ -50,25 +53,29 @@ module wz_formal_hmask
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      head_q  <= '0;
-      val_q   <= '0;
-      busy_q  <= '0;
-      ready_q <= '0;
-      lap_q   <= '0;
+      head_q     <= '0;
+      val_q      <= '0;
+      busy_q     <= '0;
+      ready_q    <= '0;
+      accepted_q <= '0;
+      lap_q      <= '0;
     end else begin
       if (fetch) begin
         head_q <= head_q + 1'b1;
         busy_q[head_slot] <= 1'b1;
         ready_q[head_slot] <= 1'b0;
+        accepted_q[head_slot] <= 1'b0;
         lap_q[head_slot] <= head_q[SLOT_W];
       end
       if (validate) begin
         val_q <= val_q + 1'b1;
         ready_q[val_slot] <= 1'b1;
+        accepted_q[val_slot] <= accept_i;
       end
       if (done) begin
-        busy_q[done_slot_i]  <= 1'b0;
-        ready_q[done_slot_i] <= 1'b0;
+        busy_q[done_slot_i]     <= 1'b0;
+        ready_q[done_slot_i]    <= 1'b0;
+        accepted_q[done_slot_i] <= 1'b0;
       end
     end
   end
@@ -82,8 +89,9 @@ module wz_formal_hmask
       .rst_ni       (rst_n),
       .busy_i       (busy_q),
       .ready_i      (ready_q),
+      .accepted_i   (accepted_q),
       .lap_i        (lap_q),
-      .set_valid_i  (validate),
+      .set_valid_i  (validate && accept_i),
       .set_slot_i   (val_slot),
       .same_page_i  (same_page_i),
       .fetch_valid_i(fetch),
@@ -110,8 +118,9 @@ module wz_formal_hmask
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
     for (genvar j = 0; j < NUM_SLOTS; j++) begin : g_bit
       assert property (@(posedge clk_i) disable iff (!rst_n)
-                       !mask[s][j] || (busy_q[j] && older[s][j]));
+                       !mask[s][j] || (busy_q[j] && accepted_q[j] && older[s][j]));
     end
+    assert property (@(posedge clk_i) disable iff (!rst_n) accepted_q[s] || (mask[s] == '0));
     assert property (@(posedge clk_i) disable iff (!rst_n) !mask[s][s]);
     assert property (@(posedge clk_i) disable iff (!rst_n) busy_q[s] || (mask[s] == '0));
     assert property (@(posedge clk_i) disable iff (!rst_n) wait_vec[s] == |mask[s]);

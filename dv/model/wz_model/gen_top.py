@@ -20,6 +20,11 @@ HARQ_PROCESS_STRIDE = 0x60_0000
 # take every offset once.
 MEET_FIRST = 358
 MEET_SPAN = 18
+# overrun_at_record releases the write responses of its overrun job FLAG_FIRST to
+# FLAG_FIRST + FLAG_SPAN - 1 cycles after it releases the held extra beat, one offset per
+# seed. The last response then follows the beat by 1 to 6 cycles.
+FLAG_FIRST = 0
+FLAG_SPAN = 6
 
 
 class TopRun:
@@ -35,11 +40,15 @@ class TopRun:
         self.gap_pct = 10
         self.notes = []
         self.aborts = []  # (tag, when, arg)
-        self.hold = None  # stream position held until every abort is written
+        self.hold = None  # stream position held until every abort is written and the release below
+        self.release_job = None  # the hold also lasts until this job has been fetched
+        self.release_delay = 0  # cycles the hold lasts beyond that
         self.engine_balance = False
         self.sys_write_hold = 0  # cycles the system write channel is held from its first address
         self.labels = None  # (kind, variant) per job in jobs.txt
         self.meets = []  # (first, second, offset): completion response of first against descriptor of second
+        self.flag_meets = []  # (job, beat, offset): write responses of job against its held extra beat
+        self.harq_orders = []  # (job, other): first HARQ read of job before the completion of other
 
     # JOBS
 
@@ -225,7 +234,7 @@ class TopRun:
     def bound_applies(self):
         """The run keeps to the conditions of the completion-time bound."""
         slowest = max(self.latency["sys"][1], self.latency["harq"][1])
-        held = self.aborts or self.sys_write_hold or self.meets
+        held = self.aborts or self.sys_write_hold or self.meets or self.flag_meets or self.hold is not None
         # The bound is for uplink jobs; a downlink-only run has none to check.
         return slowest <= top.BOUND_LATENCY and not held and bool(self.descriptors)
 
@@ -275,6 +284,10 @@ class TopRun:
             emit("config.txt", f"sys_write_hold {self.sys_write_hold}")
         for first, second, offset in self.meets:
             emit("config.txt", f"meet {first} {second} {offset}")
+        for job, beat, offset in self.flag_meets:
+            emit("config.txt", f"flag_meet {job} {beat} {offset}")
+        for job, other in self.harq_orders:
+            emit("config.txt", f"harq_before_cmpl {job} {other}")
 
         files["mem_init.txt"] = []
         for index, desc in enumerate(self.descriptors):
@@ -314,10 +327,14 @@ class TopRun:
             files["jobs.txt"] = self.bound_lines(results)
         if mem.masks:
             files["expect_mask.txt"] = [f"{addr:x} {mask:02x}" for addr, mask in sorted(mem.masks.items())]
-        if self.aborts:
+        if self.aborts or self.hold is not None:
             known = {desc.tag for desc in self.descriptors}
             if self.hold is not None:
                 emit("aborts.txt", f"hold {self.hold}")
+            if self.release_job is not None:
+                emit("aborts.txt", f"fetched {self.release_job}")
+            if self.release_delay:
+                emit("aborts.txt", f"delay {self.release_delay}")
             for tag, when, arg in self.aborts:
                 emit("aborts.txt", f"abort {tag:04x} {when} {arg} {1 if tag in known else 2}")
 
@@ -817,6 +834,89 @@ def t_vanished_eighth(run):
     )
 
 
+def t_overrun_at_record(run):
+    run.latency = {"sys": (20, 20), "harq": (20, 60)}
+    run.gap_pct = 0
+    desc, _, _ = run.add_job(1000, bg2=1, rate=0.5)
+    stream = run.streams[-1]
+    stream[-1].tlast = 0
+    beat = len(stream)
+    stream.extend(run.beats(desc.tag, run.rng.integers(-128, 128, 16)))
+    run.add_job(2000, bg2=1, rate=0.5)
+    offset = FLAG_FIRST + (run.seed - 1) % FLAG_SPAN
+    run.flag_meets.append((0, beat, offset))
+    run.notes.append(
+        f"the extra beat of job 0 is held until its writes are due, and their responses follow it by "
+        f"{offset} cycles, so OVERRUN reaches the job queue just before the record is formed"
+    )
+
+
+def t_overrun_refill_abort(run):
+    desc, _, _ = run.add_job(4000, rate=0.6)
+    stream = run.streams[-1]
+    stream[-1].tlast = 0
+    extra = run.beats(desc.tag, run.rng.integers(-128, 128, 48))
+    stream.append(extra[0])
+    run.hold = len(stream)
+    stream.extend(extra[1:])
+    for index in range(1, 8):
+        run.add_job(1000, bg2=1, rate=0.5)
+        run.streams[-1] = []
+        run.faults.append(("slverr_sys", run.cfg.desc_base + 64 * index + 16))
+    refill, _, _ = run.add_job(2000, bg2=1, rate=0.5)
+    run.streams[-1] = []
+    run.abort(refill.tag, "beats", run.hold)
+    run.add_job(3000, bg2=1, rate=0.5, tag=desc.tag)
+    run.add_job(1000, bg2=1, rate=0.5)
+    run.release_job = 9
+    run.release_delay = 1500
+    run.notes.append(
+        "job 0 overruns and completes in its discard, job 8 refills its slot and is aborted without a "
+        "stream, and the rest of job 0's beats arrive once job 9, which reuses job 0's tag, has been "
+        "validated, with job 9's stream right behind them"
+    )
+
+
+def t_same_base_rejected(run):
+    run.latency = {"sys": (10, 40), "harq": (20, 60)}
+    run.add_job(8192, rate=0.8, max_iter=32, et=seg.ET_OFF, process=0)
+    run.add_job(1000, override={"qm": 3}, expect_ok=False, process=1)
+    run.add_job(1000, bg2=1, rate=0.5, process=1)
+    run.streams[-1] = []
+    run.faults.append(("slverr_sys", run.cfg.desc_base + 64 * 2 + 16))
+    bits = run.rng.integers(0, 2, 2000).astype(np.uint8)
+    later, _, _ = run.add_job(2000, bg2=1, rate=0.5, rv=2, combine=1, tb_bits=bits, process=1)
+    run.preload_prior(later, bits)
+    run.add_job(1000, bg2=1, rate=0.5, process=2)
+    run.harq_orders.append((3, 0))
+    run.notes.append(
+        "job 1 (rejected) and job 2 (descriptor error, HARQ base read intact) share the HARQ base of "
+        "combine job 3, which must read its prior before job 0 completes"
+    )
+
+
+def t_rejected_run_late_beats(run):
+    run.cfg.timeout = 20000
+    run.add_job(2000, bg2=1, rate=0.5)
+    for _ in range(8):
+        run.add_job(1000, override={"qm": 3}, expect_ok=False)
+        run.streams[-1] = []
+    run.hold = run.stream_offset(9)
+    run.release_job = 9
+    desc, _, _ = run.add_job(2000, bg2=1, rate=0.3)
+    stream = run.streams[-1]
+    del stream[len(stream) * 8 // 10 :]
+    stream[-1].tlast = 1
+    run.add_job(2000, bg2=1, rate=0.5)
+    late = run.beats(desc.tag, run.rng.integers(-128, 128, 64))
+    run.streams[-1][4:4] = late[:2]
+    run.streams[-1][0:0] = late[2:]
+    run.notes.append(
+        "rejected jobs 1 to 8 send no beats and leave the table, job 9 is nine jobs past job 1 when its "
+        "stream arrives, and late beats of job 9 fall inside job 10's stream"
+    )
+
+
 TESTS = {
     "smoke": t_smoke,
     "qm_layers_rv": t_qm_layers_rv,
@@ -859,6 +959,10 @@ TESTS = {
     "readout_overlap": t_readout_overlap,
     "overrun_slot_reuse": t_overrun_slot_reuse,
     "vanished_eighth": t_vanished_eighth,
+    "overrun_at_record": t_overrun_at_record,
+    "overrun_refill_abort": t_overrun_refill_abort,
+    "same_base_rejected": t_same_base_rejected,
+    "rejected_run_late_beats": t_rejected_run_late_beats,
     "dr14_retx_same_cycle": t_dr14_retx_same_cycle,
     "dr15_flush_abort_behind_combine": t_dr15_flush_abort_behind_combine,
 }

@@ -189,8 +189,10 @@ class Model:
 
     # EVENTS
     def install(self, job):
+        # A slot is refilled only after its job has completed, which a rejected job can do
+        # before its stream closes and an accepted one once it has all its LLRs.
         old = self.slot_job.get(job.slot)
-        if old is not None and old.state != "closed":
+        if old is not None and old.state not in ("closed", "discard") and old.accepted:
             raise ScenarioError(f"slot {job.slot} still holds job {old.idx}")
         self.slot_job[job.slot] = job
         self.by_idx[job.idx] = job
@@ -265,7 +267,7 @@ class Model:
         self.close(job)
 
     def abort(self, job):
-        if job.state == "closed":
+        if job.state in ("closed", "discard"):
             return
         if self.current() is not job:
             job.aborted = True
@@ -536,6 +538,39 @@ def case_abort(seed):
     return sc
 
 
+def overrun_abort(name, seed, own):
+    """Job 0 overruns and waits in its discard while its slot is refilled by job 8, which is
+    aborted, and job 9 takes job 0's tag. With own set, job 0 itself is aborted first."""
+    sc = Scenario(name, seed)
+    a = sc.job(e0=40, c=2)
+    silent = [sc.job(e0=20, c=1, tag=0, status=ST_DESC_ERR) for _ in range(7)]
+    refill = sc.job(e0=30, c=1, install=False)
+    reuse = sc.job(e0=26, c=2, tag=a.tag, install=False)
+    sc.stream(a, tlast=False)
+    sc.beat(a.tag)
+    if own:
+        sc.abort(a)
+    sc.wait_done(a)
+    sc.free(a)
+    sc.install(refill)
+    sc.abort(refill)
+    sc.free(silent[0])
+    sc.install(reuse)
+    sc.pause(40)
+    sc.beat(a.tag)
+    sc.beat(a.tag, tlast=True)
+    sc.stream(reuse)
+    return sc
+
+
+def case_overrun_abort_refill(seed):
+    return overrun_abort("overrun_abort_refill", seed, own=False)
+
+
+def case_overrun_abort_own(seed):
+    return overrun_abort("overrun_abort_own", seed, own=True)
+
+
 def case_dtx(seed):
     sc = Scenario("dtx", seed, dtx=20)
     a = sc.job(e0=40, c=4)
@@ -614,8 +649,8 @@ def case_random(seed):
 CASES = [case_back_to_back, case_g_not_multiple, case_saturation, case_early_tlast, case_overrun,
          case_foreign_tag, case_late_beats, case_lost_streams, case_timeout, case_rejected_silent,
          case_rejected_then_silent,
-         case_backpressure, case_abort, case_dtx, case_rejected, case_wait_validation, case_recycle,
-         case_throughput]
+         case_backpressure, case_abort, case_overrun_abort_refill, case_overrun_abort_own, case_dtx,
+         case_rejected, case_wait_validation, case_recycle, case_throughput]
 
 
 def main():

@@ -332,16 +332,21 @@ module tb_wz_jobq;
   logic [NUM_SLOTS-1:0] model_mask[NUM_SLOTS];
   logic [NUM_SLOTS-1:0] busy_seen;
   logic [NUM_SLOTS-1:0] ready_seen;
+  logic [NUM_SLOTS-1:0] accepted_seen;
   int unsigned slot_job[NUM_SLOTS];
   int unsigned fetch_count;
   int unsigned wait_cycles;
   int unsigned mask_errors;
   logic edge_done;
   logic [SLOT_W-1:0] edge_done_slot;
+  wz_ing_flags_t edge_flags;
+  logic edge_flags_valid;
 
   always @(posedge clk) begin
     edge_done = cmpl_done_valid && cmpl_done.ok;
     edge_done_slot = cmpl_done.slot;
+    edge_flags = ing_flags;
+    edge_flags_valid = ing_flags_valid;
   end
 
   function automatic logic [35:0] job_page(int unsigned index);
@@ -350,13 +355,13 @@ module tb_wz_jobq;
 
   task automatic step_mask_model();
     logic [NUM_SLOTS-1:0] cleared;
-    logic [NUM_SLOTS-1:0] accepted_now;
+    logic [NUM_SLOTS-1:0] validated_now;
     logic [NUM_SLOTS-1:0] row;
     logic want_wait;
 
     cleared = slots.busy & ~busy_seen;
     if (edge_done) cleared[edge_done_slot] = 1'b1;
-    accepted_now = slots.ready & ~ready_seen;
+    validated_now = slots.ready & ~ready_seen;
 
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
       if (slots.busy[s] && !busy_seen[s]) begin
@@ -370,10 +375,10 @@ module tb_wz_jobq;
     end
 
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      if (accepted_now[s]) begin
+      if (validated_now[s] && slots.accepted[s]) begin
         row = '0;
         for (int unsigned j = 0; j < NUM_SLOTS; j++) begin
-          row[j] = (j != s) && busy_seen[j] && ready_seen[j] &&
+          row[j] = (j != s) && busy_seen[j] && accepted_seen[j] &&
               !(edge_done && edge_done_slot == SLOT_W'(j)) &&
               job_page(slot_job[j]) == job_page(slot_job[s]);
         end
@@ -399,8 +404,9 @@ module tb_wz_jobq;
       end
     end
 
-    busy_seen  = slots.busy;
-    ready_seen = slots.ready;
+    busy_seen     = slots.busy;
+    ready_seen    = slots.ready;
+    accepted_seen = slots.accepted;
   endtask
 
   // The checks run at the falling edge, where the table and the ports are stable.
@@ -413,6 +419,7 @@ module tb_wz_jobq;
     wz_eng_ctx_t want_eng_ctx[CFG.engines];
     wz_out_ctx_t want_out_ctx;
     wz_cmpl_ctx_t want_cmpl_ctx;
+    wz_job_t cmpl_read_job;
     logic armed;
 
     armed = 1'b0;
@@ -426,7 +433,9 @@ module tb_wz_jobq;
     fetch_count = 0;
     busy_seen = '0;
     ready_seen = '0;
+    accepted_seen = '0;
     edge_done = 1'b0;
+    edge_flags_valid = 1'b0;
     for (int unsigned s = 0; s < NUM_SLOTS; s++) model_mask[s] = '0;
     forever begin
       @(negedge clk);
@@ -444,6 +453,13 @@ module tb_wz_jobq;
             ctx_mismatch($sformatf("engine %0d", e), eng_ctx_slot[e]);
         end
         if (out_ctx !== want_out_ctx) ctx_mismatch("output", out_ctx_slot);
+        // The completion read also carries a stream flag written at the edge of the read.
+        if (edge_flags_valid && edge_flags.slot == cmpl_ctx_slot && cmpl_read_job.busy &&
+            cmpl_read_job.idx == edge_flags.idx) begin
+          want_cmpl_ctx.ing_truncated |= edge_flags.truncated;
+          want_cmpl_ctx.ing_overrun |= edge_flags.overrun;
+          want_cmpl_ctx.ing_timeout |= edge_flags.timeout;
+        end
         if (cmpl_ctx !== want_cmpl_ctx) ctx_mismatch("completion", cmpl_ctx_slot);
       end
 
@@ -465,9 +481,10 @@ module tb_wz_jobq;
 
       // same-page mask
       if (!rst_n) begin
-        fetch_count = 0;
-        busy_seen   = '0;
-        ready_seen  = '0;
+        fetch_count   = 0;
+        busy_seen     = '0;
+        ready_seen    = '0;
+        accepted_seen = '0;
         for (int unsigned s = 0; s < NUM_SLOTS; s++) model_mask[s] = '0;
       end else begin
         step_mask_model();
@@ -494,7 +511,8 @@ module tb_wz_jobq;
         want_eng_ctx[e] = want_eng(job_table[eng_ctx_slot[e]]);
       end
       want_out_ctx = want_out(job_table[out_ctx_slot]);
-      want_cmpl_ctx = want_cmpl(job_table[cmpl_ctx_slot]);
+      cmpl_read_job = job_table[cmpl_ctx_slot];
+      want_cmpl_ctx = want_cmpl(cmpl_read_job);
       armed = rst_n;
     end
   end
@@ -504,6 +522,7 @@ module tb_wz_jobq;
   // job queue, so the column clear on fetch is driven here on its own.
   logic [NUM_SLOTS-1:0] alone_busy;
   logic [NUM_SLOTS-1:0] alone_ready;
+  logic [NUM_SLOTS-1:0] alone_accepted;
   logic alone_set;
   logic [SLOT_W-1:0] alone_set_slot;
   logic [NUM_SLOTS-1:0] alone_same_page;
@@ -519,6 +538,7 @@ module tb_wz_jobq;
       .rst_ni       (rst_n),
       .busy_i       (alone_busy),
       .ready_i      (alone_ready),
+      .accepted_i   (alone_accepted),
       .lap_i        ('0),
       .set_valid_i  (alone_set),
       .set_slot_i   (alone_set_slot),
@@ -534,6 +554,7 @@ module tb_wz_jobq;
   initial begin
     alone_busy = '0;
     alone_ready = '0;
+    alone_accepted = '0;
     alone_set = 1'b0;
     alone_set_slot = '0;
     alone_same_page = '0;
@@ -543,18 +564,20 @@ module tb_wz_jobq;
     alone_done_slot = '0;
   end
 
-  // Slots 1 and 2 are validated on the page of slot 4, slot 3 is not. Slot 4 is
+  // Slots 1 to 3 are validated on the page of slot 4, slot 3 rejected. Slot 4 is
   // accepted, then slot 1 is fetched while its bit is still set.
   task automatic standalone_mask_checks();
     @(negedge clk);
     alone_busy = 8'b0001_1110;
     alone_ready = 8'b0000_1110;
-    alone_same_page = 8'b0001_0110;
+    alone_accepted = 8'b0000_0110;
+    alone_same_page = 8'b0001_1110;
     alone_set = 1'b1;
     alone_set_slot = 3'd4;
     @(negedge clk);
     alone_set = 1'b0;
     alone_ready[4] = 1'b1;
+    alone_accepted[4] = 1'b1;
     check("standalone mask after acceptance", 64'(alone_mask[4]), 64'h06);
     check("standalone wait after acceptance", 64'(alone_wait), 64'h10);
     alone_fetch = 1'b1;
@@ -571,8 +594,9 @@ module tb_wz_jobq;
     alone_ready[2] = 1'b0;
     check("standalone column clear on completion", 64'(alone_mask[4]), 64'h00);
     check("standalone wait after completion", 64'(alone_wait), 64'h00);
-    alone_busy  = '0;
-    alone_ready = '0;
+    alone_busy     = '0;
+    alone_ready    = '0;
+    alone_accepted = '0;
   endtask
 
   // APB MASTER
@@ -1065,11 +1089,15 @@ module tb_wz_jobq;
     expect_reg(R_DESC_HEAD, 1);
     expect_reg(R_STATUS, {24'd0, 4'd1, 4'b0001});
 
-    // stream flags are ORed into the entry
+    // stream flags are ORed into the entry, and a completion read at the edge of the write
+    // already carries them
+    ctx_hold = 1'b1;
     @(negedge clk);
     ing_flags = '{slot: 3'd0, idx: 16'd0, truncated: 1'b1, overrun: 1'b0, timeout: 1'b0};
     ing_flags_valid = 1'b1;
     @(negedge clk);
+    check("completion read at the edge of a flag write", 64'(cmpl_ctx.ing_truncated), 1);
+    ctx_hold  = 1'b0;
     ing_flags = '{slot: 3'd0, idx: 16'd0, truncated: 1'b0, overrun: 1'b0, timeout: 1'b1};
     @(negedge clk);
     // a late flag of the job eight before, which has left the slot, is dropped
@@ -1469,6 +1497,26 @@ module tb_wz_jobq;
     check("no wait for a job completing at validation", 64'(slots.harq_wait[(base_index+4)%8]), 0);
     done_count++;
     apb_write(R_CMPL_TAIL, done_count);
+    complete_all_until(next_index);
+
+    // A rejected job and a descriptor-error job on the page of a later job take no mask and
+    // are not waited on.
+    base_index = next_index;
+    d = good(16'h0910);
+    d.qm = 4'd3;
+    post(d);
+    post(good(16'h0911));
+    error_beat[((longint'(DESC_BASE)+64*((base_index+1)%8))>>4)+2] = 1'b1;
+    post(good(16'h0912));
+    ring_doorbell();
+    expect_job(base_index, ST_BAD_QM, 16'h0910);
+    expect_job(base_index + 1, ST_DESC_ERR, 16'h0000);
+    expect_job(base_index + 2, ST_OK, 16'h0912);
+    check("no mask for a rejected job", 64'(dut.u_hmask.mask_q[base_index%8]), 0);
+    check("no mask for a descriptor-error job", 64'(dut.u_hmask.mask_q[(base_index+1)%8]), 0);
+    check("no bit for rejected jobs on the page", 64'(dut.u_hmask.mask_q[(base_index+2)%8]), 0);
+    check("no wait behind rejected jobs", 64'(slots.harq_wait[(base_index+2)%8]), 0);
+    rejected += 2;
     complete_all_until(next_index);
 
     standalone_mask_checks();
