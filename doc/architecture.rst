@@ -51,12 +51,12 @@ last), its reorder entry, its soft buffer and the per-block state that ingress
 measured (``wz_blk_info_t``).
 
 The same-base wait is kept in wz_jobq as one mask per slot of the older jobs
-in flight on the same 4 KB HARQ page. A mask is set when its job is validated,
-only from slots that are busy, validated and not completing in that cycle.
+in flight on the same 4 KB HARQ page. A mask is set when its job is accepted,
+only from slots that are busy, accepted and not completing in that cycle.
 Column j of every mask is cleared when slot j completes and when it is
-fetched again, so a bit always names a live, older job. The wait of slot s is
-its mask ANDed with busy, reduced by OR, and wz_harq samples it live before
-every HARQ read and write of a block.
+fetched again, so a bit always names a live, older, accepted job. The wait of
+slot s is its mask ANDed with busy, reduced by OR, and wz_harq samples it live
+before every HARQ read and write of a block.
 
 The downlink encode path follows the same scheme with its own job table of
 four slots in wz_dlq and its own context ports. Its jobs pass through

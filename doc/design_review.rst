@@ -9,8 +9,8 @@ from its unit notes, which added R3-1 to R3-7. Rows S-1 to S-5 are faults
 that synthesis and layout found later, and C-1 to C-3 come from a reading of
 the engine, HARQ and CRC code after those changes and from the fault
 campaign. Rows DR-14 to DR-18 come from the review of the per-unit job
-context ports and the downlink encode path, and R4-1 and R4-2 from a reading
-of the context port RTL. Each row gives the failing case, its severity, the
+context ports and the downlink encode path, and R4-1 to R4-6 from a reading
+of the context port RTL and the model's policing. Each row gives the failing case, its severity, the
 fix now in the design, and the test or run that covers it. "Not yet written"
 means the covering test does not exist yet.
 
@@ -357,3 +357,66 @@ means the covering test does not exist yet.
        once it has been fetched and its slot no longer holds it, with the
        full 16-bit index compared.
      - Top test ``vanished_eighth``
+   * - R4-3
+     - Job 0 gets its G LLRs without TLAST, and its extra beat is taken one
+       cycle before the last write response of its hard bits and reports.
+       The OVERRUN flag is written into the entry in the cycle before the
+       record is formed, but the completion port read the entry a cycle
+       earlier, so the record has no OVERRUN (``overrun_at_record`` seed 1,
+       job flags 0x100 where the model has 0x102). TRUNCATED and TIMEOUT are
+       raised before the job's last block leaves ingress, so only OVERRUN
+       can arrive this late.
+     - major
+     - The completion read also takes a stream flag written in the cycle of
+       the read. The interface specification now states the rule at the
+       ports: a beat taken before the job's last hard-bit or report write
+       response is flagged, one taken after the completion's write address
+       changes no record.
+     - Top test ``overrun_at_record``, seeds 1 to 6 (last write response 1
+       to 6 cycles after the beat). Job queue unit check of a completion read
+       at the edge of a flag write
+   * - R4-4
+     - Job 0 overruns and completes while its discard waits for more beats.
+       Jobs 1 to 7 are descriptor errors, job 8 refills slot 0 and is aborted,
+       and job 9 reuses job 0's tag. The abort bit of slot 0 ended job 0's
+       discard, so job 0's last beats went to job 9, which completed as
+       DECODE_FAIL with TRUNCATED and wrong hard bits. An abort of job 0
+       itself during its discard did the same. With the discard fixed, the
+       ingress case found a second path: while the skip walked over the
+       departed jobs, a beat of job 9 matched job 0's tag in the history and
+       was dropped, because from a departed job *seq* the seven later jobs
+       compared stop one short of the table.
+     - critical
+     - No abort ends an overrun discard. ``JOB_IDLE`` drops a beat by rule 3
+       only with a fresh snapshot and job *seq* in the table or not yet
+       fetched.
+     - Top test ``overrun_refill_abort``, ingress unit cases
+       ``overrun_abort_refill`` and ``overrun_abort_own``
+   * - R4-5
+     - A rejected job and a descriptor-error job on the HARQ base of a later
+       combine job, behind a job decoding 32 iterations on another base. The
+       combine job's mask held both, so its prior read waited until they
+       completed behind the long job (cycle 6,202, after that job's completion
+       address at 6,125). The descriptor-error job's HARQ base may not even
+       have been read. The wait was harmless to data and could not hang,
+       because the waited-on jobs complete in ring order behind older jobs,
+       none of which waits on the combine job, but it cost a decode time.
+     - minor
+     - A mask row is set only when validation accepts the job, and only from
+       accepted slots. The mask assertions and the ``hmask`` proof now state
+       that a set bit names a busy, older, accepted job.
+     - Top test ``same_base_rejected`` (first HARQ read now at cycle 1,202,
+       before the long job's completion address at 6,141), job queue unit
+       case, ``hmask`` proof
+   * - R4-6
+     - Job 0 is clean, jobs 1 to 8 are rejected without streams, and job 9's
+       stream arrives after jobs 1 to 8 have completed and left the table.
+       The model kept job 1 current and looked only at jobs 2 to 8 for rule
+       2, so it counted all 592 beats of jobs 9 and 10 as stray and expected
+       both to time out with TRUNCATED, TIMEOUT and NO_DATA, while the block
+       rightly gave them their beats.
+     - major
+     - The model's rule 2 looks at every later job up to seven past the first
+       accepted job at or after the current one, which cannot have left the
+       table. The model's vectors of every other top test are unchanged.
+     - Top test ``rejected_run_late_beats``

@@ -607,8 +607,11 @@ Within the current accepted job:
 * G LLRs received and no TLAST: the job is complete for decoding. Later beats
   with its tag are discarded until one with TLAST, and the job is flagged
   OVERRUN. A beat with another tag ends the discard and is judged by the rules
-  above. The flag reaches the completion record only if the extra beat is
-  taken before the record is formed. A later one changes no job's record.
+  above, and no abort ends it. The flag reaches the completion record when the
+  first extra beat is taken before the last write response of the job's hard
+  bits and reports. One taken after the write address of the job's completion
+  record changes no job's record, and one taken in between may or may not
+  reach it.
 * The inactivity timeout: while the current job (accepted or rejected) still
   expects beats and TIMEOUT is nonzero, a counter advances in every cycle in
   which the current job consumes no beat although the block could take one

@@ -85,6 +85,17 @@ directory holds one test run of one or more jobs.
        the last read beat of job SECOND's descriptor are held until both are
        due, then the response is given OFFSET cycles after that beat. A pair
        that is never due together fails the run.
+   * - ``flag_meet``
+     - Optional, ``flag_meet JOB BEAT OFFSET`` (signed OFFSET). The stream
+       stops before beat BEAT, an extra beat of the overrun job JOB, and the
+       write responses of JOB's hard bits and reports are held from its first
+       one. Once both are due and 100 more cycles have passed, the beat is
+       released and the responses OFFSET cycles later. The run fails unless
+       the beat was taken before JOB's last write response.
+   * - ``harq_before_cmpl``
+     - Optional, ``harq_before_cmpl JOB OTHER``. The first HARQ read inside
+       JOB's images must be issued before the write address of OTHER's
+       completion record.
 
 ``DIR/mem_init.txt``, lines ``addr bytes``: the memory model is preloaded with
 ``bytes`` (hex, first byte leftmost) starting at ``addr``. Descriptors and HARQ
@@ -111,7 +122,7 @@ of a block that an abort stopped in an engine, because the number of
 iterations it completed depends on timing.
 
 ``DIR/aborts.txt`` (optional) holds ABORT register writes, one per line, issued
-in file order while the job set runs:
+in file order while the job set runs, and the stream hold they work with:
 
 .. list-table::
    :header-rows: 1
@@ -121,6 +132,10 @@ in file order while the job set runs:
    * - ``hold N``
      - The stream source stops before beat N (0-based, over the whole of
        ``stream.txt``) and resumes after the last abort has been written
+   * - ``fetched J``
+     - The hold also lasts until job J has been fetched
+   * - ``delay N``
+     - The hold lasts N cycles beyond that
    * - ``abort TAG beats N STATUS``
      - Written once N beats have been taken and, when TAG belongs to a job of
        the run, that job's descriptor has been fetched

@@ -114,8 +114,8 @@ Memory is a sparse byte array. Every burst is recorded with its address, beat
 and byte counts, response and the cycles of its address handshake and, for
 writes, of its response.
 
-The system memory has four further controls, which the downlink tests and
-``dr14_retx_same_cycle`` use:
+The system memory has four further controls, which the downlink tests,
+``dr14_retx_same_cycle`` and ``overrun_at_record`` use:
 
 - An ID map gives the expected read and write ID of every address range. The
   downlink rings, each job's payload and each job's coded-bit buffer are
@@ -128,7 +128,9 @@ The system memory has four further controls, which the downlink tests and
 - A pair of gates holds the read beat at one address and the write response of
   the burst that holds another address. The ``meet`` steering of the
   testbench opens them in a chosen order (see Tests). An opened read gate
-  presents its beat at once, without the random ready draw.
+  presents its beat at once, without the random ready draw. The
+  ``flag_meet`` steering arms the write gate at the first hard-bit or report
+  write of a job, so that all of the job's write responses queue behind it.
 
 Checks
 ------
@@ -491,6 +493,35 @@ test whose name starts with ``dl_`` from ``python3 -m wz_model.gen_dl``.
        every slot. Ingress must skip the departed jobs and take job 9's beats,
        which close job 0 (design review row R4-2). Job 16 is aborted once
        fetched, which releases the stream.
+   * - ``overrun_at_record``
+     - One small BG2 job gets its G LLRs without TLAST, and its extra beat
+       with TLAST is held. Its write responses are held from the first one
+       (config ``flag_meet``) until all are due, then the beat is released and
+       the responses 0 to 5 cycles later, one offset per seed, so seeds 1 to 6
+       take the last response 1 to 6 cycles after the beat. The record is
+       formed two cycles after that response, so the OVERRUN flag reaches the
+       job queue in each of the cycles before it. The model expects OVERRUN
+       (design review row R4-3).
+   * - ``overrun_refill_abort``
+     - Job 0 takes its G LLRs and one extra beat, and the rest of its beats
+       are held. Jobs 1 to 7 fail their descriptor reads, job 8 refills slot
+       0 without a stream and is aborted once fetched, and job 9 reuses job
+       0's tag. The stream is released 1,500 cycles after job 9's fetch, so
+       job 0's last beats arrive with job 9 validated and job 9's stream right
+       behind them. Job 0's late beats must be discarded and jobs 8 to 10
+       must equal the model (design review row R4-4).
+   * - ``same_base_rejected``
+     - A 32-iteration job on one HARQ base, then a rejected job and a
+       descriptor-error job (HARQ base beat read intact) on the base of a
+       later combine job. The combine job's first HARQ read must come before
+       the first job's completion address (config ``harq_before_cmpl``),
+       which it did not while its mask held the two (design review row R4-5).
+   * - ``rejected_run_late_beats``
+     - A clean job, then eight rejected jobs without streams, which complete
+       and leave the table. The stream is held until job 9 is fetched, nine
+       jobs past the first rejected one. Job 9 is cut at 80 % by TLAST and its
+       late beats fall inside job 10's stream. TIMEOUT is 20,000 (design
+       review row R4-6).
    * - ``engine_balance``
      - Two-block job split over both engines, completion time bound
    * - ``harq_wr_err_line``, ``harq_wr_err_header``
@@ -610,6 +641,12 @@ meant for.
      - Completion response and next stream beat of the later job, in cycles
        from its last descriptor beat, against the offset asked for
        (``dr14_retx_same_cycle``)
+   * - flag meet
+     - Cycle of the held extra beat, and the job's last write response and
+       completion address in cycles after it (``overrun_at_record``)
+   * - first HARQ read
+     - Cycle of a job's first HARQ read and of the other job's completion
+       address (``same_base_rejected``)
    * - downlink job stopped
      - Blocks and coded bits written by an aborted downlink job
 
@@ -704,9 +741,13 @@ Status
 ------
 
 ``dv/tb/run_suite.sh`` runs every generator test at seed 1 plus the runs of
-``dv/tests/cases/top_suite.txt``. That makes 99 runs, four of them on the
-one-engine build and 18 of them downlink runs. The last run gave
-``99 passed, 0 failed`` (the instrumented run of ``.ci/run`` on a clean clone of commit 2b79b25).
+``dv/tests/cases/top_suite.txt``. That makes 108 runs, four of them on the
+one-engine build and 18 of them downlink runs. The last full run gave
+``99 passed, 0 failed`` (the instrumented run of ``.ci/run`` on a clean clone
+of commit 2b79b25), before ``overrun_at_record``, ``overrun_refill_abort``,
+``same_base_rejected`` and ``rejected_run_late_beats`` were added. Those four,
+``overrun_at_record`` at seeds 2 to 6 and 26 runs of the tests nearest their
+change have passed since, but the whole suite has not been run again.
 Runs that are expected to fail are listed in
 ``dv/tests/cases/known_failures.txt``, which is empty.
 

@@ -166,7 +166,8 @@ Policing state machine
      - Beats
    * - ``JOB_IDLE``
      - None current, or the snapshot is stale
-     - Beats of history tags are dropped, others wait
+     - Beats of history tags are dropped once the snapshot is fresh and job
+       *seq* has not left the table, others wait
    * - ``JOB_LOAD``
      - Job *seq* becomes current, sequence and counters load
      - Wait
@@ -190,6 +191,14 @@ DUP_TAG and DESC_ERR jobs close in ``JOB_LOAD`` without taking a beat. Every
 job that closes pushes its tag into the 8-entry history, these two included,
 because they also close at the stream. A job skipped because it has left the
 table has no known tag and is not pushed.
+
+While job *seq* has left the table the later jobs compared stop one short of
+the table, whose oldest job may be *seq* + 1, so a beat of job *seq* + 8
+matches no later job. ``JOB_IDLE`` therefore drops nothing by rule 3 until
+the skip has reached a job in the table or one not yet fetched, and not in
+the stale cycle after a step either. Otherwise such a beat that reuses the tag
+of a recently closed job (legal once that job has left the table) would be
+lost.
 
 A beat that matches a later job while the current job still expects LLRs
 takes TREADY low for that cycle and closes the current job (truncated and
@@ -224,7 +233,10 @@ follows, and the testbench model follows the same choices.
   even when no zero fill was needed. The zero-filled block in progress gets
   BF_TRUNCATED, not BF_ABORTED.
 * An abort that arrives after the job closed at the stream (including during
-  its zero fill) changes nothing at the stream.
+  its zero fill and its overrun discard) changes nothing at the stream. In
+  ``JOB_DISCARD`` the abort bit of the slot may belong to the job that
+  refilled it once the discarding job has completed, and ending the discard
+  there would hand the rest of its beats to a later job with its tag.
 * Rule-3 drops are not signalled. ``wz_events_t`` has one stream event, which
   is used for STRAY, so CNT_DROPPED sees only rule-4 drops.
 * A job in ``JOB_REJECT`` whose slot no longer holds it is closed, and in
@@ -277,6 +289,12 @@ builds into ``build/ingress`` and runs every case.
      - TIMEOUT 8 with the sink held for 300 cycles, no timeout
    * - abort
      - Abort mid-block, at a block boundary, before the job is current, of a rejected job
+   * - overrun_abort_refill
+     - Job 0 overruns and completes in its discard, job 8 refills its slot and
+       is aborted, job 9 takes job 0's tag, then job 0's last beats and job
+       9's stream
+   * - overrun_abort_own
+     - The same with job 0 itself aborted in its discard
    * - dtx
      - MAG_SUM exactly at and one below DTX_THRESH times E_r
    * - rejected

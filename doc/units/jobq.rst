@@ -140,7 +140,7 @@ the table, so a consumer sees ``ready`` and ``harq_wait`` of a slot together.
    * - ``takes_beats``
      - The job is validated and its status is neither DESC_ERR nor DUP_TAG
    * - ``harq_wait``
-     - An older job on the same HARQ page is still in flight
+     - An older accepted job on the same HARQ page is still in flight
    * - ``head``
      - Not per slot: the ring index of the next fetch (DESC_HEAD), so every
        job before it has been fetched
@@ -196,6 +196,12 @@ copied from the entry without further logic, except ``crc_en`` and
 ``crc_none`` (CRC type is not none, or is none) and the HARQ ``page``, which is
 bits 47 to 12 of the HARQ base.
 
+The completion port is the one exception to "as the table stood in cycle t".
+It also carries a stream flag that arrives in cycle t for the job it reads,
+which the entry only holds from cycle t+1. wz_out forms the record from this
+read at the earliest two cycles after the job's last write response, so an
+OVERRUN flag from a beat taken before that response reaches the record.
+
 Same-page wait
 --------------
 
@@ -204,10 +210,12 @@ the newer one waits until the older one has completed. wz_jobq_hmask keeps one
 8-bit mask per slot, and ``harq_wait[s]`` is the OR of mask row s ANDed with
 ``busy``.
 
-* Row s is written when validation writes job s, whatever its status. Bit j is
-  set when slot j is busy, validated, on the same page, and not completing
-  with OKAY in that cycle. Validation is in ring order, so these are exactly
-  the older jobs.
+* Row s is written when validation accepts job s. Bit j is set when slot j is
+  busy, accepted, on the same page, and not completing with OKAY in that
+  cycle. Validation is in ring order, so these are exactly the older accepted
+  jobs. A rejected or descriptor-error job makes no HARQ access, so it neither
+  waits nor is waited on, and the HARQ base of a descriptor-error job may not
+  have been read at all.
 * Column j is cleared in every row when slot j completes with OKAY and when
   slot j is fetched again. Row j is cleared at the same time.
 
@@ -301,27 +309,33 @@ from the specification. It covers:
 * abort found, repeated, not found and ignored while closing,
 * counters, causes, set over clear and ``irq_o`` for CMPL and enabled causes,
 * every context port against the fields of job 0 (BG1, TBS 4000, Zc 192),
+* stream flags ORed into the entry, a late flag of a departed job dropped, and
+  a completion read at the edge of a flag write that already carries it,
 * ``takes_beats`` low for DUP_TAG and DESC_ERR jobs,
 * the same-page wait of three jobs on one page and one on the next, its
-  release on completion, and a job validated in the cycle that the older job
-  on its page completes.
+  release on completion, a job validated in the cycle that the older job
+  on its page completes, and a rejected and a descriptor-error job on the
+  page of a later job, which take no mask and are not waited on.
 
 Three checks run in every cycle. Every context port reads a random slot and is
-compared one cycle later with the entry as it stood in the cycle of the read.
+compared one cycle later with the entry as it stood in the cycle of the read,
+the completion port with the stream flag of that cycle added.
 The slot vectors and tags are compared with the entries. A model of the mask
 rules, fed with the slot vectors, the completion input and the pages of the
 placed descriptors, gives the expected masks and ``harq_wait``. A second,
 standalone wz_jobq_hmask is driven directly to check the column clear on
-fetch, which the queue itself cannot reach.
+fetch, which the queue itself cannot reach, beside a rejected slot on the
+page.
 
 With 256 lanes the jobs that need Zc 384 must fail BAD_ZC instead.
 
 The proof ``dv/formal/hmask`` places wz_jobq_hmask in an abstract ring with
 in-order fetch and validation and completions in any order. It proves with
-PDR, unbounded, that every set bit names a busy, older job, that no slot waits
-on itself, that a free slot has an empty mask and that ``wait_o`` is the OR of
-the row. The same harness runs in the random simulation of
-``dv/formal/run.sh``.
+PDR, unbounded, that every set bit names a busy, older, accepted job, that only
+an accepted job has a mask, that no slot waits on itself, that a free slot has
+an empty mask and that ``wait_o`` is the OR of the row. Each validation in the
+harness accepts or rejects its job freely. The same harness runs in the random
+simulation of ``dv/formal/run.sh``.
 
 .. list-table::
    :header-rows: 1
@@ -329,8 +343,8 @@ the row. The same harness runs in the random simulation of
    * - Run
      - Result
    * - ``dv/unit/jobq/run.sh``, 384 lanes
-     - 420 passed, 0 failed
+     - 437 passed, 0 failed
    * - ``dv/unit/jobq/run.sh``, 256 lanes
-     - 420 passed, 0 failed
+     - 437 passed, 0 failed
    * - ``dv/formal/hmask``, abc pdr
      - PASS, unbounded

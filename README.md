@@ -114,7 +114,13 @@ and targets are the requirements' figures. Commits after 2b79b25 change
 documents, the coverage exclusions and, in 1c720f6, the grouping of the job
 queue's validation flags and slot-state vectors without a change of logic,
 checked by lint, the job queue bench, four top-level tests and its six
-mutant rows.
+mutant rows. The commits after that, for design review rows R4-3 to R4-6,
+change `wz_jobq`, `wz_jobq_hmask` and `wz_ingress`, the model's policing and
+the testbench, and add four top-level tests. They were checked by lint, the
+job queue and ingress benches, the model tests, the same-base mask proof, the
+mutant rows of the two units and 35 top-level runs (the new tests, with
+`overrun_at_record` at six seeds, and the tests nearest the change), not by
+the whole suite, which now holds 108 runs.
 
 | Result | Target | Measured | Command |
 |---|---|---|---|
@@ -277,13 +283,17 @@ reason.
   its completion start, combinationally from inputs, which gives each a
   port-to-port path in its own layout, timed against both port budgets
   (`make synth` leaves +556.4 ps on the one of `wz_dispatch`).
-- Weaknesses found by reading the context port RTL, without a failing case at
-  the ports: the completion record takes the stream flags from a context read
-  one cycle old, so a flag set in the cycle before the record is formed is
-  lost; an ABORT of the job that refilled a slot ends the overrun discard of
-  the departed job early; the same-base mask also holds older rejected and
-  descriptor-error jobs (the latter with an unchecked HARQ base), which only
-  adds wait time; the model's policing window (current job plus eight) does
-  not allow for rejected jobs that have already left the table.
+- While a job is in its overrun discard (G LLRs taken without TLAST), the
+  next job is not yet current at the stream, so its abort and its inactivity
+  timeout act only once another beat arrives. A stream that stops for good
+  after such a job leaves the later jobs without a completion, where the
+  model closes them. No test drives a stream that stops there.
+- A rejected job that completes and leaves the table before the stream
+  reaches it is skipped without entering the history of policing rule 3, so
+  a late beat of it is counted as stray (CNT_DROPPED, STRAY) where the model
+  drops it silently, and an older tag stays in the history longer than in the
+  model. The model's DUP_TAG check likewise counts the seven jobs before a
+  job as in the table even when rejected ones among them have left. No test
+  drives either case.
 - No cover point of the top-level coverage watches the downlink path; its
   coverage comes from the line and branch points of the unit and top tests.
