@@ -169,7 +169,8 @@ and returns, per natural position, the full-width sum, the written bit and the
 decoder input (saturated once, 0 or +127 when unwritten), with the magnitude
 sum and the DTX decision for a threshold. ``scl.decode`` is the bit-exact
 CA-SCL decoder with list 8. It returns the K bits of the chosen path, its CRC
-result, the rank-0 final metric, and for debugging the chosen slot, the number
+result, the reported metric (the offset OFS plus the rank-0 final metric,
+saturated at 4095), and for debugging the chosen slot, the number
 of information bits at which the eighth and ninth candidates tied, and the
 number of leaves at which a metric saturated. ``uci.decode_job`` runs a job's
 blocks through recovery and decoding and forms the payload bits, the packed
@@ -197,9 +198,6 @@ These points are not settled by the contract and are modelled as follows:
   nothing. A job that ends early writes ceil(bits/8) bytes, and the bits of
   the last byte past the written segments are zero.
 * DTX segments count as written payload bits.
-* The rank-0 final metric grows only after the last information bit, because
-  every selection subtracts the best survivor's metric. Outside shortening
-  u_(N-1) is an information bit, so the reported metric of a decoded block is 0.
 
 Cross-checks
 ~~~~~~~~~~~~
@@ -267,13 +265,16 @@ loops and sharing no code with the model.
      - A plain list decoder in the transcription file that recomputes each
        leaf from the channel for every path
      - N = 32 to 256, parity-check bits with n_PC^wm, CRC6 and CRC11, noisy,
-       low-SNR, tie, noise-only and saturating inputs, every bit, the CRC
-       result and the metric
+       low-SNR, tie, noise-only and saturating inputs, and one N = 512 block of
+       full-scale random signs. Every bit, the CRC result and the reported
+       metric, which must also equal the rank-0 path's penalties summed
+       without normalization and saturated once at 4095
 
 What is not cross-checked:
 
-* The bit-exact decoder is compared with the plain decoder only up to N = 256,
-  because the plain decoder's cost grows with N squared. N = 512 and 1,024
+* The bit-exact decoder is compared with the plain decoder only up to N = 256
+  and on one N = 512 block, because the plain decoder's cost grows with N
+  squared. N = 512 and 1,024
   rest on the shared tree code, which the SC comparison with py3gpp covers in
   floating point.
 * The plain decoder and the model were written from the same contract, so a

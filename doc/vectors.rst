@@ -308,9 +308,13 @@ code, the segment and the stimulus:
 
 ``case log_n k crc11 pc pc_wm rm e t crc_ok metric path boundary_ties``
 
-``crc_ok`` and ``metric`` are the block's result. ``path`` (the slot of the
-chosen path) and ``boundary_ties`` (information bits at which the eighth and
-ninth candidates had equal metrics) are for debugging and are not outputs.
+``crc_ok`` and ``metric`` are the block's result. ``metric`` is the reported
+metric min(OFS + PM_0, 4095), the completion's METRIC field, where OFS sums
+the rank-0 survivor metrics subtracted at the selections (saturated at 4095)
+and PM_0 is the rank-0 path's final metric. It is 0 on clean blocks, and
+reaches 4095 on the uniform block and on noise-only blocks at N = 1,024. ``path`` (the slot of the chosen path) and
+``boundary_ties`` (information bits at which the eighth and ninth candidates
+had equal metrics) are for debugging and are not outputs.
 
 ``DIR/dec_llr.txt``, for each case N/16 lines of 32 hex digits, the decoder
 input as ``wz_pol_chword_t`` words, natural position d_(16w+j) in byte j (byte 0

@@ -178,6 +178,7 @@ def test_decoder_metric_saturates():
     result = scl.decode(recovery.llr, polar.construct(c), c.crc_name)
     assert result.saturated_leaves > 0
     assert result.metrics.max() <= scl.PM_MAX
+    assert result.offset == scl.PM_MAX and result.metric == scl.PM_MAX
 
 
 def test_decoder_tie_order_matters():

@@ -232,6 +232,7 @@ def t_leaf_llr(y, u):
 
 def t_scl(llr, kinds, crc_length):
     paths = [dict(u=[], pm=0, reg=[0, 0, 0, 0, 0], c=[])]
+    offset = 0
     for i, kind in enumerate(kinds):
         for path in paths:
             path["reg"] = path["reg"][1:] + path["reg"][:1]
@@ -261,6 +262,7 @@ def t_scl(llr, kinds, crc_length):
         best = survivors[0]["pm"]
         for path in survivors:
             path["pm"] -= best
+        offset = min(offset + best, 4095)
         paths = survivors
     order = sorted(range(len(paths)), key=lambda s: (paths[s]["pm"], s))
     # a segment passes when the CRC of its payload equals its CRC bits
@@ -269,7 +271,18 @@ def t_scl(llr, kinds, crc_length):
         chosen = passing[0] if passing else order[0]
     else:
         chosen = order[0]
-    return paths[chosen]["c"], chosen in passing, paths[order[0]]["pm"]
+    best = paths[order[0]]
+    return paths[chosen]["c"], chosen in passing, min(offset + best["pm"], 4095), best["u"]
+
+
+def t_path_metric(llr, u):
+    """Penalties of one path summed without normalization or saturation."""
+    total = 0
+    for i in range(len(u)):
+        leaf = t_leaf_llr(llr, u[:i])
+        if u[i] != (1 if leaf < 0 else 0):
+            total += abs(leaf)
+    return total
 
 
 # TESTS
@@ -334,14 +347,16 @@ def test_rate_recovery_matches_transcription():
 
 def test_bit_exact_decoder_matches_plain_scl():
     """The model's stage-array decoder against the plain list decoder above
-    on short codes: noisy, low-SNR, tie, noise-only and saturating inputs."""
+    on short codes: noisy, low-SNR, tie, noise-only and saturating inputs,
+    and one N = 512 block of full-scale random signs whose metric saturates."""
     rng = np.random.default_rng(43)
-    cases = [(12, 21), (12, 34), (16, 40), (17, 215), (12, 256), (20, 31), (20, 80), (20, 100), (30, 70), (19, 120)]
-    compared = ties = 0
-    for a, e_uci in cases:
+    short = [(12, 21), (12, 34), (16, 40), (17, 215), (12, 256), (20, 31), (20, 80), (20, 100), (30, 70), (19, 120)]
+    cases = [(a, e_uci, ("noisy", "low", "tie", "noise", "strong")) for a, e_uci in short] + [(40, 600, ("flat",))]
+    compared = ties = nonzero = saturated = 0
+    for a, e_uci, stimuli in cases:
         c = uci.validate(a, e_uci)[1]
         kinds = polar.construct(c)
-        for kind in ("noisy", "low", "tie", "noise", "strong"):
+        for kind in stimuli:
             payload = rng.integers(0, 2, a).astype(np.uint8)
             coded = uci.encode_job(payload, c)[: c.e_r]
             if kind == "noise":
@@ -351,13 +366,21 @@ def test_bit_exact_decoder_matches_plain_scl():
             elif kind == "strong":
                 # large values with a quarter of the signs wrong, so that g saturates
                 memory = np.where(coded ^ (rng.random(c.e_r) < 0.25), -1, 1) * rng.integers(60, 129, c.e_r)
+            elif kind == "flat":
+                memory = rng.choice([-127, 127], c.e_r)
             else:
                 ebn0 = 2.0 if kind == "noisy" else -2.0
                 memory, _ = uci.channel_bytes(coded, ebn0 + 10 * np.log10(c.k / c.e_r), rng)
             llr = polar.Recovery(memory & 0xFF, c).llr
-            bits, crc_ok, metric = t_scl(llr.tolist(), kinds.tolist(), c.l)
+            bits, crc_ok, metric, best_u = t_scl(llr.tolist(), kinds.tolist(), c.l)
             ours = scl.decode(llr, kinds, c.crc_name)
             assert ours.bits.tolist() == bits and ours.crc_ok == crc_ok and ours.metric == metric, (a, e_uci, kind)
+
+            # OFS + PM_0 is the rank-0 path's own metric, saturated once
+            assert metric == min(t_path_metric(llr.tolist(), best_u), 4095), (a, e_uci, kind)
             compared += 1
             ties += ours.boundary_ties > 0
-    assert compared == 5 * len(cases) and ties >= len(cases)
+            nonzero += 0 < metric < 4095
+            saturated += metric == 4095
+    assert compared == 5 * len(short) + 1 and ties >= len(short)
+    assert nonzero >= 2 * len(short) and saturated >= 1, (nonzero, saturated)

@@ -80,9 +80,10 @@ class MinSum(FloatingPoint):
 class Result:
     bits: np.ndarray  # c_0 .. c_(K-1) of the chosen path
     crc_ok: bool
-    metric: object  # rank-0 final metric
+    metric: object  # reported metric, min(OFS + PM_0, 4095)
     path: int  # slot of the chosen path
-    metrics: np.ndarray  # final metric per slot
+    metrics: np.ndarray  # final metric per slot, normalized
+    offset: object  # OFS, the sum of the subtracted rank-0 metrics
     remainders: list  # CRC remainder per slot
     boundary_ties: int  # information bits where the last survivor ties the first loser
     saturated_leaves: int  # leaves at which some path's metric saturated
@@ -104,6 +105,7 @@ class _Decoder:
         self.left = [None] * (self.log_n + 1)
         self.beta = [None] * (self.log_n + 1)
         self.metric = np.zeros(1, dtype=arithmetic.dtype)
+        self.offset = arithmetic.dtype(0)
         self.register = np.zeros((1, 5), dtype=np.uint8)
         self.bits = np.zeros((1, self.k), dtype=np.uint8)
         self.decided = 0
@@ -122,9 +124,10 @@ class _Decoder:
         return Result(
             bits=self.bits[chosen].copy(),
             crc_ok=remainders[chosen] == 0,
-            metric=self.metric[rank[0]].item(),
+            metric=self.ops.grow(self.offset, self.metric[rank[0]]).item(),
             path=chosen,
             metrics=self.metric.copy(),
+            offset=self.offset.item(),
             remainders=remainders,
             boundary_ties=self.boundary_ties,
             saturated_leaves=self.saturated_leaves,
@@ -200,6 +203,7 @@ class _Decoder:
         self.decided += 1
         metric = candidates[survivors]
         self.metric = metric - metric[0]
+        self.offset = self.ops.grow(self.offset, metric[0])
         return u
 
 
