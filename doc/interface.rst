@@ -1577,8 +1577,8 @@ uplink's offset within the page and two more counters.
      - UCI_DTX_THRESH
      - RW
      - 0
-     - [6:0] mean LLR magnitude below which a segment is DTX, 0 leaves only
-       the all-zero rule
+     - [6:0] mean LLR magnitude in input LSBs (4 per LLR unit) below which
+       a segment is DTX, 0 leaves only the all-zero rule
    * - 0xC70
      - UCI_CNT_DONE
      - RO
@@ -1805,10 +1805,14 @@ is on (I_BIL = 1).
 Rate recovery
 ~~~~~~~~~~~~~
 
-LLRs in memory. Each LLR is one signed byte, positive meaning bit 0. A value
-of -128 is taken as -127. The byte at LLR_ADDR + r E_r + k is f_k of segment
-r, for k from 0 to E_r - 1, where f is the output of the coded-bit interleaver
-of TS 38.212 section 5.4.1.3. Segment 1's LLRs follow segment 0's with no gap.
+LLRs in memory. Each LLR is one signed byte, positive meaning bit 0, at 4 LSBs
+per natural LLR unit (the demapper's scaling, upstream of the block). The
+scale leaves headroom for the g sums of the upper stages, which at N = 1,024
+saturate the decoder's 8 bits and lose decoding gain at twice that scale. A
+value of -128 is taken as -127. The byte at LLR_ADDR + r E_r + k is f_k of
+segment r, for k from 0 to E_r - 1, where f is the output of the coded-bit
+interleaver of TS 38.212 section 5.4.1.3. Segment 1's LLRs follow segment 0's
+with no gap.
 
 Triangle. The interleaver writes e_0 to e_(E_r-1) row by row into a triangle
 of T rows, row i holding T - i entries, and reads it column by column from row

@@ -163,6 +163,9 @@ for an accepted one, the code (C, A', the filler bit, K, the CRC, n_PC,
 n_PC^wm, E_r, N, the rate-matching mode and T). ``polar.construct`` gives the
 kind of every index u_0 to u_(N-1). ``uci.encode_job`` produces the
 rate-matched bits of a whole job, segment 1 directly after segment 0.
+``uci.channel_bytes`` turns coded bits into memory bytes over BPSK and AWGN at
+``uci.LLR_SCALE`` = 4 LSBs per natural LLR unit, the input scale of the
+interface specification, and the vectors and the figures use that scale.
 
 On the receive side ``polar.Recovery`` takes the E_r memory bytes of one block
 and returns, per natural position, the full-width sum, the written bit and the
@@ -292,42 +295,30 @@ Figures
 the DTX false-success rate. It is not yet wired to a make target.
 
 * Loss: AWGN with BPSK, the job's payload encoded by the model, bytes of
-  ``--scale`` LSBs per unit of LLR (8 by default, as the uplink's
-  measurement). The bit-exact path decodes the bytes through rate recovery,
-  the floating-point decoder the unquantized LLRs summed per position. A job
-  is in error when any segment's bits differ or its CRC fails. The cases are
-  A = 12 with E_UCI = 256, A = 64 with 2,048 and A = 400 with 4,096, each on a
-  grid of six Eb/N0 points (``--blocks`` per point, 2,000 by default). The
-  report gives the Eb/N0 at BLER 0.1 of both decoders and the loss against
-  0.3 dB.
-* DTX: noise-only bytes with a standard deviation of 8 LSBs through rate
-  recovery and the bit-exact decoder with the magnitude test off, for two
+  ``--scale`` LSBs per unit of LLR (4 by default, the input scale). The
+  bit-exact path decodes the bytes through rate recovery, the floating-point
+  decoder the unquantized LLRs summed per position. A job is in error when
+  any segment's bits differ or its CRC fails. The cases are A = 12 with
+  E_UCI = 256, A = 64 with 2,048 and A = 400 with 4,096, each on a grid of six
+  Eb/N0 points (``--blocks`` per point, 2,000 by default). The report gives
+  the Eb/N0 at BLER 0.1 of both decoders and the loss against 0.3 dB.
+* DTX: noise-only bytes with a standard deviation of one LLR unit (4 LSBs at
+  the input scale, about the spread of received LLRs near BLER 0.1) through
+  rate recovery and the bit-exact decoder with the magnitude test off, for two
   CRC6 cases (A = 12, E_UCI = 256 with n_PC^wm and A = 16, E_UCI = 100) and
   two CRC11 cases (A = 20, E_UCI = 1,024 and A = 400, E_UCI = 4,096), 2,000
   blocks each by default. The report gives the false-pass rate beside
   2^-6 for CRC6 and 1 - (1 - 2^-11)^8 for CRC11.
 
-So far it has only been run with small counts to check that it works, one
-process, seed 11:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Result
-   * - Loss, 40 blocks per point, 8 LSBs per unit
-     - Loss 0.17 dB (A = 12), 0.06 dB (A = 64), 0.60 dB (A = 400)
-   * - Loss, A = 400, 40 blocks per point, 4 LSBs per unit
-     - 0.00 dB
-   * - DTX, 300 blocks per case
-     - CRC6 7 and 7 false passes, CRC11 3 and 1
-
+The input scale was chosen from a small run, one process, seed 11, with 40
+blocks per point. At 8 LSBs per unit the loss was 0.17 dB (A = 12), 0.06 dB
+(A = 64) and 0.60 dB (A = 400), and at 4 LSBs per unit the A = 400 loss was
+0.00 dB. On the same 40 A = 400 jobs at Eb/N0 = 1 dB the bit-exact decoder
+failed 10 at 8 LSBs per unit and 2 at 4, and the floating-point decoder 2. At
+N = 1,024 the 8-bit LLRs of the upper stages saturate
+at the finer scale, and g of two saturated values loses their difference.
 Forty blocks per point leave an uncertainty of several tenths of a dB, so
-these are not the target figures. The A = 400 case does point at the scale,
-though. On the same blocks at Eb/N0 = 1 dB the bit-exact decoder failed 10 of
-40 at 8 LSBs per unit and 2 of 40 at 4, as did the floating-point one. At
-N = 1,024 the 8-bit LLRs of the upper stages saturate, and g of two saturated
-values loses their difference.
+these are not the target figures.
 
 Stimulus
 --------

@@ -327,8 +327,8 @@ format.
 words of the chosen path: c_(32w+j) in bit j, bits at or above K zero.
 
 The decoder cases are, per directed code, a clean block and noisy blocks at
-Eb/N0 of -1, 1 and 3 dB (over the segment's K bits, BPSK, 8 LSBs per unit of
-LLR). Five codes add two blocks at -3 dB, an all-zero block and noise-only
+Eb/N0 of -1, 1 and 3 dB (over the segment's K bits, BPSK, 4 LSBs per unit of
+LLR, the input scale). Five codes add two blocks at -3 dB, an all-zero block and noise-only
 blocks of standard deviation 20 and 3 LSBs. Repetition codes with saturating
 values, and tie cases, whose input has magnitude 1 and a sixth of the signs
 wrong, complete the list. The generator prints how many blocks had a tie at

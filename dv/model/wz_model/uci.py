@@ -32,8 +32,8 @@ LOG_N_MAX = 10
 ALIGN = 16
 DTX_THRESHOLD_MAX = 127
 
-# Channel scale of the stimulus, int8 LSBs per unit of LLR
-LLR_SCALE = 8
+# Input scale of the LLR bytes, LSBs per natural LLR unit
+LLR_SCALE = 4
 
 
 @dataclasses.dataclass(frozen=True)

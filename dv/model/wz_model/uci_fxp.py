@@ -26,7 +26,7 @@ DTX_CONFIGS = {
 }
 MAX_LOSS_DB = 0.3
 SWEEP_POINTS = 6
-NOISE_SIGMA = 8.0  # LSBs, the spread of received LLRs near BLER 0.1 at 8 LSBs per unit
+NOISE_SIGMA = 1.0  # LLR units, the spread of received LLRs near BLER 0.1
 MAX_JOBS = 4
 KNOWN_LLR = 1000.0  # floating-point input of a shortened position
 
@@ -72,12 +72,13 @@ def loss_blocks(name, ebn0_db, blocks, seed, scale=uci.LLR_SCALE):
     return errors
 
 
-def dtx_blocks(name, blocks, seed, sigma=NOISE_SIGMA):
+def dtx_blocks(name, blocks, seed, scale=uci.LLR_SCALE):
     """Noise-only blocks through rate recovery and the bit-exact decoder with
     the magnitude test off (threshold 0). Returns the blocks reported as CRC
     passes and the blocks decoded."""
     code = _code(*DTX_CONFIGS[name])
     kinds = polar.construct(code)
+    sigma = NOISE_SIGMA * scale
     rng = _rng(seed, name, sigma)
     passed = decoded = 0
     for _ in range(blocks):
@@ -100,8 +101,8 @@ def _loss_task(task):
 
 
 def _dtx_task(task):
-    name, seed, count = task
-    return name, count, dtx_blocks(name, count, seed)
+    name, seed, count, scale = task
+    return name, count, dtx_blocks(name, count, seed, scale)
 
 
 def _map(function, tasks, jobs):
@@ -156,8 +157,10 @@ def loss_report(totals):
     return verdicts, lines
 
 
-def dtx_sweep(names, blocks, seed, jobs=1, chunk=250):
-    tasks = [(name, seed + first, min(chunk, blocks - first)) for name in names for first in range(0, blocks, chunk)]
+def dtx_sweep(names, blocks, seed, jobs=1, chunk=250, scale=uci.LLR_SCALE):
+    tasks = [
+        (name, seed + first, min(chunk, blocks - first), scale) for name in names for first in range(0, blocks, chunk)
+    ]
     totals = {}
     for name, count, (passed, decoded) in _map(_dtx_task, tasks, jobs):
         old = totals.get(name, (0, 0, 0))
@@ -199,7 +202,7 @@ def main():
     dtx_names = [name for name in args.dtx_configs.split(",") if name]
     lines = [
         f"loss: {args.blocks} blocks per point, {args.scale:g} LSBs per unit of LLR; "
-        f"DTX: {args.dtx_blocks} noise-only blocks per case, standard deviation {NOISE_SIGMA:g} LSBs"
+        f"DTX: {args.dtx_blocks} noise-only blocks per case, standard deviation {NOISE_SIGMA * args.scale:g} LSBs"
     ]
     failed = False
     if loss_names and args.blocks:
@@ -208,7 +211,7 @@ def main():
         lines += text
         failed |= any(v is None or v > MAX_LOSS_DB for v in verdicts.values())
     if dtx_names and args.dtx_blocks:
-        lines += dtx_report(dtx_sweep(dtx_names, args.dtx_blocks, args.seed, args.jobs))
+        lines += dtx_report(dtx_sweep(dtx_names, args.dtx_blocks, args.seed, args.jobs, scale=args.scale))
     lines.append(f"wall time {time.time() - started:.0f} s on {args.jobs} processes")
     with open(os.path.join(args.out, "uci_result.txt"), "w", encoding="ascii") as handle:
         handle.write("\n".join(lines) + "\n")
