@@ -4,12 +4,13 @@ SHELL       := /bin/bash
 BUILD       ?= build
 SEED        ?= 1
 JOBS        ?= $(shell nproc)
+FXP_UCI_JOBS ?= 4
 FILELIST    := rtl/wz.f
 TOP         := wz_top
 PYTHON      ?= python3
 export PYTHONDONTWRITEBYTECODE := 1
 
-.PHONY: ci all lint elab test test-unit test-model test-top slot fxp faults mutants formal coverage synth pnr pnr-report gl clean
+.PHONY: ci all lint elab test test-unit test-model test-top slot fxp fxp-uci faults mutants formal coverage synth pnr pnr-report gl clean
 
 all: lint elab test
 
@@ -43,9 +44,13 @@ slot:
 faults:
 	dv/tb/run_faults.sh
 
-# One BLAS thread per worker, because the script runs its own four processes
+# One BLAS thread per worker, because the scripts run their own processes
 fxp:
 	cd dv/model && OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1 $(PYTHON) -m wz_model.fxp --out $(abspath $(BUILD))/fxp
+	$(MAKE) fxp-uci
+
+fxp-uci:
+	cd dv/model && OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1 $(PYTHON) -m wz_model.uci_fxp --out $(abspath $(BUILD))/fxp --jobs $(FXP_UCI_JOBS)
 
 formal:
 	dv/formal/run.sh

@@ -219,15 +219,80 @@ def test_figure_functions():
     from wz_model import uci_fxp
 
     assert uci_fxp.loss_blocks("a12_e256", 8.0, 3, 1) == {"fixed": 0, "float": 0}
+    assert uci_fxp.loss_blocks("a12_e256", -4.0, 3, 1, decoders=("float",)) == {"float": 3}
     passed, decoded = uci_fxp.dtx_blocks("crc6_a16_e100", 20, 1)
     assert decoded == 20 and 0 <= passed <= decoded
-    totals = {
-        ("a12_e256", 0.0): {"fixed": (5, 10), "float": (4, 10)},
-        ("a12_e256", 1.0): {"fixed": (0, 10), "float": (0, 10)},
-    }
-    verdicts, _ = uci_fxp.loss_report(totals)
-    assert abs(verdicts["a12_e256"] - 0.05) < 1e-9
-    verdicts, _ = uci_fxp.loss_report({("a12_e256", 0.0): {"fixed": (0, 10), "float": (0, 10)}})
-    assert verdicts["a12_e256"] is None
     assert uci_fxp.expected_false_rate(_code(12, 256)) == 1 / 64
     assert abs(uci_fxp.expected_false_rate(_code(20, 1024)) - 8 / 2048) < 1e-4
+
+
+def test_figure_verdicts():
+    """Every figure that cannot be computed is a failure, never a pass."""
+    from wz_model import uci_fxp
+
+    names = ["a12_e256"]
+    totals = {
+        ("a12_e256", 0.0, "fixed"): (5, 10),
+        ("a12_e256", 0.0, "float"): (4, 10),
+        ("a12_e256", 1.0, "fixed"): (0, 10),
+        ("a12_e256", 1.0, "float"): (0, 10),
+    }
+    verdicts, _ = uci_fxp.loss_report(totals, names, 10)
+    assert abs(verdicts["a12_e256"] - 0.05) < 1e-9
+    verdicts, _ = uci_fxp.loss_report(totals, names, 20)
+    assert verdicts["a12_e256"] is None
+    verdicts, _ = uci_fxp.loss_report({key: (0, 10) for key in totals}, names, 10)
+    assert verdicts["a12_e256"] is None
+    verdicts, _ = uci_fxp.loss_report({}, names, 10)
+    assert verdicts["a12_e256"] is None
+
+    pilot = {
+        ("a12_e256", 0.5, "fixed"): (50, 100),
+        ("a12_e256", 1.0, "fixed"): (5, 100),
+        ("a12_e256", 0.5, "float"): (40, 100),
+        ("a12_e256", 1.0, "float"): (0, 100),
+    }
+    points, missing = uci_fxp.sweep_points(pilot)
+    assert not missing
+    assert points == {("a12_e256", 0.8): {"fixed", "float"}, ("a12_e256", 1.0): {"fixed", "float"}}
+    del pilot[("a12_e256", 1.0, "float")]
+    assert uci_fxp.sweep_points(pilot)[1] == ["a12_e256 float"]
+
+    code = _code(12, 256)
+    low, high = uci_fxp.dtx_band(code, 2000)
+    assert low < 2000 / 64 < high
+    dtx_names = ["crc6_a12_e256"]
+    cases = {
+        (low, 2000): True,
+        (high, 2000): True,
+        (high + 1, 2000): False,
+        (max(low - 1, 0), 2000): low == 0,
+        (31, 1999): None,
+    }
+    for (passed, decoded), expected in cases.items():
+        verdicts, _ = uci_fxp.dtx_report({"crc6_a12_e256": (passed, decoded, 2000)}, dtx_names)
+        assert verdicts["crc6_a12_e256"] is expected, (passed, decoded)
+    assert uci_fxp.dtx_report({}, dtx_names)[0]["crc6_a12_e256"] is None
+
+
+def test_figure_chunks_resume():
+    from wz_model import uci_fxp
+
+    with tempfile.TemporaryDirectory() as out:
+        log = os.path.join(out, "uci_chunks.txt")
+        first = uci_fxp.Runner(1, uci.LLR_SCALE, log)
+        totals = uci_fxp.dtx_sweep(first, ["crc6_a16_e100"], 30, 5, chunk=10)
+        assert totals["crc6_a16_e100"][1:] == (30, 30) and first.reused == 0
+        again = uci_fxp.Runner(1, uci.LLR_SCALE, log, resume=True)
+        assert uci_fxp.dtx_sweep(again, ["crc6_a16_e100"], 30, 5, chunk=10) == totals and again.reused == 3
+        other = uci_fxp.Runner(1, 8, log, resume=True)
+        uci_fxp.dtx_sweep(other, ["crc6_a16_e100"], 10, 5, chunk=10)
+        assert other.reused == 0
+        with open(log, "a", encoding="ascii") as handle:
+            handle.write("dtx crc6_a16_e100 0.000 5\n")
+        try:
+            uci_fxp.Runner(1, uci.LLR_SCALE, log, resume=True)
+        except ValueError:
+            pass
+        else:
+            raise AssertionError("an unparsed chunk line was accepted")
