@@ -37,8 +37,9 @@ What the model covers
   validation code, an error on a given payload beat, a coded-bit write error,
   a completion write error with its restart, and an abort before block n.
 * The polar UCI path from validation to the payload bytes, with the bit-exact
-  list decoder (UCI model below). The UCI rings and completion records are
-  not modelled yet.
+  list decoder, and a UCI job's completion record, payload bytes and
+  interrupt causes for every row of the UCI error table (UCI model below).
+  The UCI registers and ring pointers are not modelled.
 
 Descriptor read errors other than through the fault file, the register block
 and all timing are outside the model.
@@ -190,6 +191,61 @@ f and the exact path metric ln(1 + exp(-(1 - 2u) L)). With the ``MinSum``
 arithmetic and list 1 it is a min-sum SC decoder, which is how its tree is
 compared with py3gpp.
 
+UCI jobs
+~~~~~~~~
+
+``uci_job.run_job`` takes a UCI descriptor (``UciDescriptor``, or its 64 bytes
+read with the ignored bits masked), the LLR bytes from LLR_ADDR on, the value
+of UCI_DTX_THRESH and the events of the job (``UciEvents``). It returns the
+32-byte completion record, the payload bits written (a_0 to a_(W-1)) and the
+ceil(W/8) payload bytes, the UCI_IRQ_STATUS causes the job sets, its
+increments of the rejection, block, CRC-failure and DTX counters, and the
+number of LLR beats read (a shared beat once per segment). ``uci_job.run``
+gives each job of a ring its ring index. There is no DUP_TAG rule, so the jobs
+are independent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Status
+     - W
+   * - ``desc_err``
+     - DESC_ERR, TAG, C and COOKIE 0
+     - 0
+   * - Failed validation
+     - The rule's code, C 0 for UCI_SMALL_A and UCI_BAD_A
+     - 0
+   * - ``llr_error_beats`` (beat indices from LLR_ADDR)
+     - UCI_LLR_ERR with LLR_ERR
+     - Bits of the segments before the first segment that has a failed beat
+   * - UCI_DTX_THRESH, or an all-zero segment
+     - UCI_DTX with DTX_r
+     - A, the DTX segment's bits as zeros
+   * - A decoded segment that fails its CRC
+     - UCI_CRC_FAIL with CRC_FAIL_r
+     - A, the rank-0 path's bits
+   * - ``out_error_beats`` (beat indices from PAYLOAD_ADDR) inside the written
+       bytes
+     - OUTPUT_ERR with OUT_ERR
+     - Unchanged
+   * - ``abort_before`` n
+     - ABORTED with ABORT_SEEN
+     - Bits of the segments before n, or A when n is C or more
+   * - ``cmpl_write_error``
+     - Unchanged, the record is written again after UCI_RESTART
+     - Unchanged
+
+Flags combine and the status follows the specification's precedence, so an
+abort after a failed LLR beat reports ABORTED with LLR_ERR and ABORT_SEEN. An
+abort before the segment with the failed beat ends the job first, and that
+beat is never read. A rejected job with ``abort_before`` set reports
+ABORT_SEEN, which the specification allows but does not require, so a test
+that cannot place the abort before the completion starts must mask that bit.
+After a failed LLR beat the number of beats read is an upper bound, because
+the reads of the failed segment that were issued before the error response
+depend on timing.
+
 Readings
 ~~~~~~~~
 
@@ -283,8 +339,11 @@ What is not cross-checked:
 * The plain decoder and the model were written from the same contract, so a
   misreading of the contract would be shared. The unit tests check the tie
   rule, the CRC6 rule and the metric saturation directly.
-* Validation, payload packing, DTX and the early end have no counterpart in
-  py3gpp and are checked by the model's own directed tests.
+* Validation, payload packing, DTX, the early end and the completion record
+  have no counterpart in py3gpp and are checked by the model's own directed
+  tests. ``test_uci_job.py`` reads every record back at the bit positions of
+  the specification's table and works out the expected fields from the code
+  parameters, one test per row of the UCI error table.
 * py3gpp's reliability table is the source of both the model and the
   transcription.
 
