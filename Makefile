@@ -5,6 +5,7 @@ BUILD       ?= build
 SEED        ?= 1
 JOBS        ?= $(shell nproc)
 FXP_UCI_JOBS ?= 4
+FXP_UCI_FLAGS ?=
 FILELIST    := rtl/wz.f
 TOP         := wz_top
 PYTHON      ?= python3
@@ -50,7 +51,7 @@ fxp:
 	$(MAKE) fxp-uci
 
 fxp-uci:
-	cd dv/model && OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1 $(PYTHON) -m wz_model.uci_fxp --out $(abspath $(BUILD))/fxp --jobs $(FXP_UCI_JOBS)
+	cd dv/model && OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1 $(PYTHON) -m wz_model.uci_fxp --out $(abspath $(BUILD))/fxp --jobs $(FXP_UCI_JOBS) $(FXP_UCI_FLAGS)
 
 formal:
 	dv/formal/run.sh

@@ -350,34 +350,89 @@ What is not cross-checked:
 Figures
 ~~~~~~~
 
-``python3 -m wz_model.uci_fxp --out DIR`` measures the fixed-point loss and
-the DTX false-success rate. It is not yet wired to a make target.
+``make fxp-uci``, which ``make fxp`` runs after the LDPC figures, measures the
+UCI fixed-point loss and the DTX false-success rate with
+``python3 -m wz_model.uci_fxp`` on ``FXP_UCI_JOBS`` processes (4 by default).
+It exits nonzero when a figure misses its target or cannot be computed.
 
 * Loss: AWGN with BPSK, the job's payload encoded by the model, bytes of
   ``--scale`` LSBs per unit of LLR (4 by default, the input scale). The
   bit-exact path decodes the bytes through rate recovery, the floating-point
   decoder the unquantized LLRs summed per position. A job is in error when
   any segment's bits differ or its CRC fails. The cases are A = 12 with
-  E_UCI = 256, A = 64 with 2,048 and A = 400 with 4,096, each on a grid of six
-  Eb/N0 points (``--blocks`` per point, 2,000 by default). The report gives
-  the Eb/N0 at BLER 0.1 of both decoders and the loss against 0.3 dB.
+  E_UCI = 256, A = 64 with 2,048 and A = 400 with 4,096, with Eb/N0 taken
+  over the A payload bits.
+* A pilot of 200 blocks per point at six points 0.5 dB apart (from 0.5 dB for
+  A = 12 and -0.5 dB for the others) estimates where each decoder crosses
+  10 % BLER. The sweep then takes the two points of a 0.2 dB grid around each
+  estimate at ``--blocks`` per point (2,000 by default), and adds a point
+  beyond the edge of a curve that misses 10 %, up to three times. The crossing
+  is interpolated as for the LDPC figures, from the sweep points only. A case
+  fails when the loss is above 0.3 dB, when a sweep point is short of its
+  blocks, or when a curve does not bracket 10 %.
 * DTX: noise-only bytes with a standard deviation of one LLR unit (4 LSBs at
   the input scale, about the spread of received LLRs near BLER 0.1) through
   rate recovery and the bit-exact decoder with the magnitude test off, for two
   CRC6 cases (A = 12, E_UCI = 256 with n_PC^wm and A = 16, E_UCI = 100) and
   two CRC11 cases (A = 20, E_UCI = 1,024 and A = 400, E_UCI = 4,096), 2,000
-  blocks each by default. The report gives the false-pass rate beside
-  2^-6 for CRC6 and 1 - (1 - 2^-11)^8 for CRC11.
+  blocks each. A case passes when at least 2,000 blocks were decoded and the
+  number of false passes lies in the central band of a binomial count at the
+  CRC's rate, 0.15 % in each tail (about three standard deviations). The rate
+  is 2^-6 for CRC6 and 1 - (1 - 2^-11)^8 for CRC11. A count above the band
+  passes noise too often, and one below it points at a CRC check that rejects
+  too much.
 
-The input scale was chosen from a small run, one process, seed 11, with 40
-blocks per point. At 8 LSBs per unit the loss was 0.17 dB (A = 12), 0.06 dB
-(A = 64) and 0.60 dB (A = 400), and at 4 LSBs per unit the A = 400 loss was
-0.00 dB. On the same 40 A = 400 jobs at Eb/N0 = 1 dB the bit-exact decoder
-failed 10 at 8 LSBs per unit and 2 at 4, and the floating-point decoder 2. At
-N = 1,024 the 8-bit LLRs of the upper stages saturate
-at the finer scale, and g of two saturated values loses their difference.
-Forty blocks per point leave an uncertainty of several tenths of a dB, so
-these are not the target figures.
+Every finished chunk of blocks is appended to ``build/fxp/uci_chunks.txt``
+with its scale. ``FXP_UCI_FLAGS=--resume`` keeps the chunks already there, so
+a run that was cut short continues where it stopped. The report is written to
+``build/fxp/uci_result.txt``.
+
+Results
+~~~~~~~
+
+The figures below were taken on commit 9cfe328 with the ``FXP_UCI_FLAGS``
+variable of the next commit, on two processes at ``nice -n 10`` while a
+layout, a synthesis and unit builds shared the eight cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - DTX false passes, 2,000 noise-only blocks per case
+     - Near the CRC's rate, within the band
+     - CRC6: 35 (A = 12) and 37 (A = 16), band 16 to 49, rate 0.0175 and
+       0.0185 against 0.0156. CRC11: 8 (A = 20) and 12 (A = 400), band 1 to
+       17, rate 0.0040 and 0.0060 against 0.0039. All pass, 441 s.
+   * - Loss at 10 % BLER, pilot only (200 blocks per point, 0.5 dB apart)
+     - At most 0.3 dB, over 2,000 blocks per point
+     - Not measured at full size. The pilot crossings give -0.02 dB
+       (A = 12, 2.14 against 2.15 dB), 0.17 dB (A = 64, 0.76 against
+       0.58 dB) and 0.07 dB (A = 400, 0.64 against 0.58 dB), which are
+       estimates and not the target figures.
+
+The DTX row is ``nice -n 10 make fxp-uci FXP_UCI_JOBS=2
+FXP_UCI_FLAGS="--configs= --resume"``. The pilot came from ``nice -n 10 make
+fxp-uci FXP_UCI_JOBS=2``, stopped once its 18 points were done after 20
+minutes, because the whole run was then estimated above 90 minutes. At the
+load of the DTX run one sweep point of 2,000 blocks took about 2.5 minutes
+for A = 12, 8 minutes for A = 64 and 15 minutes for A = 400 with both
+decoders on two processes (from 50-block chunks timed at 7, 23 and 45 s).
+From the pilot the sweep needs the equivalent of two points with both
+decoders per case, about 50 minutes at that load, up to 25 minutes more if a
+curve needs a point beyond its edge. The pilot itself ran about a third
+slower than these chunk times predict, so a busier machine stretches the
+sweep to well over an hour. ``nice -n 10 make fxp-uci FXP_UCI_JOBS=2
+FXP_UCI_FLAGS=--resume`` runs the sweep from the kept pilot and DTX chunks.
+
+The input scale was chosen from an earlier small run, one process, seed 11,
+with 40 blocks per point. At 8 LSBs per unit the loss was 0.17 dB (A = 12),
+0.06 dB (A = 64) and 0.60 dB (A = 400), and at 4 LSBs per unit the A = 400
+loss was 0.00 dB. On the same 40 A = 400 jobs at Eb/N0 = 1 dB the bit-exact
+decoder failed 10 at 8 LSBs per unit and 2 at 4, and the floating-point
+decoder 2. At N = 1,024 the 8-bit LLRs of the upper stages saturate at the
+finer scale, and g of two saturated values loses their difference.
 
 Stimulus
 --------

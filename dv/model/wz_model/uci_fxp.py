@@ -393,11 +393,13 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     started = time.time()
     runner = Runner(args.jobs, args.scale, os.path.join(args.out, "uci_chunks.txt"), args.resume)
-    lines = [
-        f"loss: {args.blocks} blocks per sweep point, pilot {args.pilot_blocks}, {args.scale:g} LSBs per unit "
-        f"of LLR; DTX: {args.dtx_blocks} noise-only blocks per case, standard deviation "
-        f"{NOISE_SIGMA * args.scale:g} LSBs; seed {args.seed}"
-    ]
+    lines = [f"{args.scale:g} LSBs per unit of LLR, seed {args.seed}"]
+    if loss_names:
+        lines.append(f"loss: {args.blocks} blocks per sweep point, pilot {args.pilot_blocks} blocks per point")
+    if dtx_names:
+        lines.append(
+            f"DTX: {args.dtx_blocks} noise-only blocks per case, standard deviation {NOISE_SIGMA * args.scale:g} LSBs"
+        )
     failed = False
     if loss_names:
         totals, missing = loss_sweep(runner, loss_names, args.blocks, args.seed, args.pilot_blocks)

@@ -127,6 +127,8 @@ which change no logic, and the coverage build has 19 downlink cover points.
 | Downlink slot beside the uplink RV2 slot, each measured as above | both within 172,800 cycles | uplink 155,350, downlink 79,883, same run | `make slot` |
 | Fault handling, 2,000 jobs with one injected fault each | 99 % with the model's status within the specified completion bound | on commit 53defc2, whose RTL, testbench and model equal 2b79b25: 1,999 of 2,000 (99.95 %), no neighbour difference; the miss is listed below | `make faults` |
 | Fixed-point loss at 10 % BLER against the best py3gpp decoder option (normalized min-sum) | at most 0.3 dB worse | 0.08 dB (BG1 rate 1/3), 0.02 dB (BG2 rate 1/5), 0.08 dB (RV0 plus RV2), 2,000 blocks per point, not rerun on this tree, whose decoder model files are unchanged since that run | `make fxp` |
+| UCI fixed-point loss at 10 % BLER against the model's floating-point CA-SCL, list 8 (A = 12 with E = 256, A = 64 with 2,048, A = 400 with 4,096), input at 4 LSBs per LLR unit | at most 0.3 dB | not measured at 2,000 blocks per point (see known issues); the 200-block pilot estimates -0.02, 0.17 and 0.07 dB, on commit 9cfe328 | `make fxp-uci` |
+| UCI DTX false successes on noise-only blocks, 2,000 per case, magnitude test off | near the CRC's rate (1 in 64 for CRC6, about 1 in 256 for CRC11 over eight paths) | CRC6 35 and 37 of 2,000 (A = 12, 16), CRC11 8 and 12 of 2,000 (A = 20, 400), each inside the binomial band at the CRC's rate, on commit 9cfe328 | `make fxp-uci FXP_UCI_FLAGS="--configs= --resume"` |
 | Top-level suite (uplink and downlink, random initial state, back-pressure, errors, resets, aborts, one-engine build) | all pass | 99 of 99 runs pass (18 downlink, 4 on the one-engine build) | `make test-top` |
 | Unit testbenches (13 benches) | all pass | all pass (seg 400, jobq 840, crc 603, ingress 21, rr 615, harq 26, engine 112, out 35, dlq 10,702, enc 111, rm 74, sys_arb 11, dl_bfm 24 checks), one listed HARQ rate case | `make test-unit` |
 | Reference model and its py3gpp cross-checks, uplink and downlink | all pass | 54 of 54 | `make test-model` |
@@ -237,6 +239,12 @@ reason.
   whole top suite, `make ci`, coverage, mutants, synthesis and layout were
   not run with it. The HARQ-ACK output of the demultiplexer model is checked
   in the model tests only, because the block has no UCI decoder.
+- The UCI fixed-point loss has not been measured at 2,000 blocks per point.
+  `make fxp-uci` was stopped after its pilot (18 points of 200 blocks, 20
+  minutes on two processes beside a layout), because the sweep was estimated
+  at 50 to 75 minutes more on the shared machine. The script logs every
+  finished chunk, and `make fxp-uci FXP_UCI_FLAGS=--resume` continues a run
+  from the chunks in its build folder.
 - `make gl` (gate-level reset from X and the top-level test on the netlist)
   was not rerun after the context ports and the downlink path, so it has not
   been run on this tree.
