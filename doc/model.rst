@@ -41,8 +41,9 @@ What the model covers
   validation code, an error on a given payload beat, a coded-bit write error,
   a completion write error with its restart, and an abort before block n.
 * The polar UCI path from validation to the payload bytes, with the bit-exact
-  list decoder (UCI model below). The UCI rings and completion records are
-  not modelled yet.
+  list decoder, and a UCI job's completion record, payload bytes and
+  interrupt causes for every row of the UCI error table (UCI model below).
+  The UCI registers and ring pointers are not modelled.
 
 Descriptor read errors other than through the fault file, the register block
 and all timing are outside the model.
@@ -167,13 +168,17 @@ for an accepted one, the code (C, A', the filler bit, K, the CRC, n_PC,
 n_PC^wm, E_r, N, the rate-matching mode and T). ``polar.construct`` gives the
 kind of every index u_0 to u_(N-1). ``uci.encode_job`` produces the
 rate-matched bits of a whole job, segment 1 directly after segment 0.
+``uci.channel_bytes`` turns coded bits into memory bytes over BPSK and AWGN at
+``uci.LLR_SCALE`` = 4 LSBs per natural LLR unit, the input scale of the
+interface specification, and the vectors and the figures use that scale.
 
 On the receive side ``polar.Recovery`` takes the E_r memory bytes of one block
 and returns, per natural position, the full-width sum, the written bit and the
 decoder input (saturated once, 0 or +127 when unwritten), with the magnitude
 sum and the DTX decision for a threshold. ``scl.decode`` is the bit-exact
 CA-SCL decoder with list 8. It returns the K bits of the chosen path, its CRC
-result, the rank-0 final metric, and for debugging the chosen slot, the number
+result, the reported metric (the offset OFS plus the rank-0 final metric,
+saturated at 4095), and for debugging the chosen slot, the number
 of information bits at which the eighth and ninth candidates tied, and the
 number of leaves at which a metric saturated. ``uci.decode_job`` runs a job's
 blocks through recovery and decoding and forms the payload bits, the packed
@@ -190,6 +195,61 @@ f and the exact path metric ln(1 + exp(-(1 - 2u) L)). With the ``MinSum``
 arithmetic and list 1 it is a min-sum SC decoder, which is how its tree is
 compared with py3gpp.
 
+UCI jobs
+~~~~~~~~
+
+``uci_job.run_job`` takes a UCI descriptor (``UciDescriptor``, or its 64 bytes
+read with the ignored bits masked), the LLR bytes from LLR_ADDR on, the value
+of UCI_DTX_THRESH and the events of the job (``UciEvents``). It returns the
+32-byte completion record, the payload bits written (a_0 to a_(W-1)) and the
+ceil(W/8) payload bytes, the UCI_IRQ_STATUS causes the job sets, its
+increments of the rejection, block, CRC-failure and DTX counters, and the
+number of LLR beats read (a shared beat once per segment). ``uci_job.run``
+gives each job of a ring its ring index. There is no DUP_TAG rule, so the jobs
+are independent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Status
+     - W
+   * - ``desc_err``
+     - DESC_ERR, TAG, C and COOKIE 0
+     - 0
+   * - Failed validation
+     - The rule's code, C 0 for UCI_SMALL_A and UCI_BAD_A
+     - 0
+   * - ``llr_error_beats`` (beat indices from LLR_ADDR)
+     - UCI_LLR_ERR with LLR_ERR
+     - Bits of the segments before the first segment that has a failed beat
+   * - UCI_DTX_THRESH, or an all-zero segment
+     - UCI_DTX with DTX_r
+     - A, the DTX segment's bits as zeros
+   * - A decoded segment that fails its CRC
+     - UCI_CRC_FAIL with CRC_FAIL_r
+     - A, the rank-0 path's bits
+   * - ``out_error_beats`` (beat indices from PAYLOAD_ADDR) inside the written
+       bytes
+     - OUTPUT_ERR with OUT_ERR
+     - Unchanged
+   * - ``abort_before`` n
+     - ABORTED with ABORT_SEEN
+     - Bits of the segments before n, or A when n is C or more
+   * - ``cmpl_write_error``
+     - Unchanged, the record is written again after UCI_RESTART
+     - Unchanged
+
+Flags combine and the status follows the specification's precedence, so an
+abort after a failed LLR beat reports ABORTED with LLR_ERR and ABORT_SEEN. An
+abort before the segment with the failed beat ends the job first, and that
+beat is never read. A rejected job with ``abort_before`` set reports
+ABORT_SEEN, which the specification allows but does not require, so a test
+that cannot place the abort before the completion starts must mask that bit.
+After a failed LLR beat the number of beats read is an upper bound, because
+the reads of the failed segment that were issued before the error response
+depend on timing.
+
 Readings
 ~~~~~~~~
 
@@ -201,9 +261,6 @@ These points are not settled by the contract and are modelled as follows:
   nothing. A job that ends early writes ceil(bits/8) bytes, and the bits of
   the last byte past the written segments are zero.
 * DTX segments count as written payload bits.
-* The rank-0 final metric grows only after the last information bit, because
-  every selection subtracts the best survivor's metric. Outside shortening
-  u_(N-1) is an information bit, so the reported metric of a decoded block is 0.
 
 Cross-checks
 ~~~~~~~~~~~~
@@ -271,66 +328,115 @@ loops and sharing no code with the model.
      - A plain list decoder in the transcription file that recomputes each
        leaf from the channel for every path
      - N = 32 to 256, parity-check bits with n_PC^wm, CRC6 and CRC11, noisy,
-       low-SNR, tie, noise-only and saturating inputs, every bit, the CRC
-       result and the metric
+       low-SNR, tie, noise-only and saturating inputs, and one N = 512 block of
+       full-scale random signs. Every bit, the CRC result and the reported
+       metric, which must also equal the rank-0 path's penalties summed
+       without normalization and saturated once at 4095
 
 What is not cross-checked:
 
-* The bit-exact decoder is compared with the plain decoder only up to N = 256,
-  because the plain decoder's cost grows with N squared. N = 512 and 1,024
+* The bit-exact decoder is compared with the plain decoder only up to N = 256
+  and on one N = 512 block, because the plain decoder's cost grows with N
+  squared. N = 512 and 1,024
   rest on the shared tree code, which the SC comparison with py3gpp covers in
   floating point.
 * The plain decoder and the model were written from the same contract, so a
   misreading of the contract would be shared. The unit tests check the tie
   rule, the CRC6 rule and the metric saturation directly.
-* Validation, payload packing, DTX and the early end have no counterpart in
-  py3gpp and are checked by the model's own directed tests.
+* Validation, payload packing, DTX, the early end and the completion record
+  have no counterpart in py3gpp and are checked by the model's own directed
+  tests. ``test_uci_job.py`` reads every record back at the bit positions of
+  the specification's table and works out the expected fields from the code
+  parameters, one test per row of the UCI error table.
 * py3gpp's reliability table is the source of both the model and the
   transcription.
 
 Figures
 ~~~~~~~
 
-``python3 -m wz_model.uci_fxp --out DIR`` measures the fixed-point loss and
-the DTX false-success rate. It is not yet wired to a make target.
+``make fxp-uci``, which ``make fxp`` runs after the LDPC figures, measures the
+UCI fixed-point loss and the DTX false-success rate with
+``python3 -m wz_model.uci_fxp`` on ``FXP_UCI_JOBS`` processes (4 by default).
+It exits nonzero when a figure misses its target or cannot be computed.
 
 * Loss: AWGN with BPSK, the job's payload encoded by the model, bytes of
-  ``--scale`` LSBs per unit of LLR (8 by default, as the uplink's
-  measurement). The bit-exact path decodes the bytes through rate recovery,
-  the floating-point decoder the unquantized LLRs summed per position. A job
-  is in error when any segment's bits differ or its CRC fails. The cases are
-  A = 12 with E_UCI = 256, A = 64 with 2,048 and A = 400 with 4,096, each on a
-  grid of six Eb/N0 points (``--blocks`` per point, 2,000 by default). The
-  report gives the Eb/N0 at BLER 0.1 of both decoders and the loss against
-  0.3 dB.
-* DTX: noise-only bytes with a standard deviation of 8 LSBs through rate
-  recovery and the bit-exact decoder with the magnitude test off, for two
+  ``--scale`` LSBs per unit of LLR (4 by default, the input scale). The
+  bit-exact path decodes the bytes through rate recovery, the floating-point
+  decoder the unquantized LLRs summed per position. A job is in error when
+  any segment's bits differ or its CRC fails. The cases are A = 12 with
+  E_UCI = 256, A = 64 with 2,048 and A = 400 with 4,096, with Eb/N0 taken
+  over the A payload bits.
+* A pilot of 200 blocks per point at six points 0.5 dB apart (from 0.5 dB for
+  A = 12 and -0.5 dB for the others) estimates where each decoder crosses
+  10 % BLER. The sweep then takes the two points of a 0.2 dB grid around each
+  estimate at ``--blocks`` per point (2,000 by default), and adds a point
+  beyond the edge of a curve that misses 10 %, up to three times. The crossing
+  is interpolated as for the LDPC figures, from the sweep points only. A case
+  fails when the loss is above 0.3 dB, when a sweep point is short of its
+  blocks, or when a curve does not bracket 10 %.
+* DTX: noise-only bytes with a standard deviation of one LLR unit (4 LSBs at
+  the input scale, about the spread of received LLRs near BLER 0.1) through
+  rate recovery and the bit-exact decoder with the magnitude test off, for two
   CRC6 cases (A = 12, E_UCI = 256 with n_PC^wm and A = 16, E_UCI = 100) and
   two CRC11 cases (A = 20, E_UCI = 1,024 and A = 400, E_UCI = 4,096), 2,000
-  blocks each by default. The report gives the false-pass rate beside
-  2^-6 for CRC6 and 1 - (1 - 2^-11)^8 for CRC11.
+  blocks each. A case passes when at least 2,000 blocks were decoded and the
+  number of false passes lies in the central band of a binomial count at the
+  CRC's rate, 0.15 % in each tail (about three standard deviations). The rate
+  is 2^-6 for CRC6 and 1 - (1 - 2^-11)^8 for CRC11. A count above the band
+  passes noise too often, and one below it points at a CRC check that rejects
+  too much.
 
-So far it has only been run with small counts to check that it works, one
-process, seed 11:
+Every finished chunk of blocks is appended to ``build/fxp/uci_chunks.txt``
+with its scale. ``FXP_UCI_FLAGS=--resume`` keeps the chunks already there, so
+a run that was cut short continues where it stopped. The report is written to
+``build/fxp/uci_result.txt``.
+
+Results
+~~~~~~~
+
+The figures below were taken on commit 9cfe328 with the ``FXP_UCI_FLAGS``
+variable of the next commit, on two processes at ``nice -n 10`` while a
+layout, a synthesis and unit builds shared the eight cores.
 
 .. list-table::
    :header-rows: 1
 
-   * - Run
-     - Result
-   * - Loss, 40 blocks per point, 8 LSBs per unit
-     - Loss 0.17 dB (A = 12), 0.06 dB (A = 64), 0.60 dB (A = 400)
-   * - Loss, A = 400, 40 blocks per point, 4 LSBs per unit
-     - 0.00 dB
-   * - DTX, 300 blocks per case
-     - CRC6 7 and 7 false passes, CRC11 3 and 1
+   * - Figure
+     - Target
+     - Measured
+   * - DTX false passes, 2,000 noise-only blocks per case
+     - Near the CRC's rate, within the band
+     - CRC6: 35 (A = 12) and 37 (A = 16), band 16 to 49, rate 0.0175 and
+       0.0185 against 0.0156. CRC11: 8 (A = 20) and 12 (A = 400), band 1 to
+       17, rate 0.0040 and 0.0060 against 0.0039. All pass, 441 s.
+   * - Loss at 10 % BLER, pilot only (200 blocks per point, 0.5 dB apart)
+     - At most 0.3 dB, over 2,000 blocks per point
+     - Not measured at full size. The pilot crossings give -0.02 dB
+       (A = 12, 2.14 against 2.15 dB), 0.17 dB (A = 64, 0.76 against
+       0.58 dB) and 0.07 dB (A = 400, 0.64 against 0.58 dB), which are
+       estimates and not the target figures.
 
-Forty blocks per point leave an uncertainty of several tenths of a dB, so
-these are not the target figures. The A = 400 case does point at the scale,
-though. On the same blocks at Eb/N0 = 1 dB the bit-exact decoder failed 10 of
-40 at 8 LSBs per unit and 2 of 40 at 4, as did the floating-point one. At
-N = 1,024 the 8-bit LLRs of the upper stages saturate, and g of two saturated
-values loses their difference.
+The DTX row is ``nice -n 10 make fxp-uci FXP_UCI_JOBS=2
+FXP_UCI_FLAGS="--configs= --resume"``. The pilot came from ``nice -n 10 make
+fxp-uci FXP_UCI_JOBS=2``, stopped once its 18 points were done after 20
+minutes, because the whole run was then estimated above 90 minutes. At the
+load of the DTX run one sweep point of 2,000 blocks took about 2.5 minutes
+for A = 12, 8 minutes for A = 64 and 15 minutes for A = 400 with both
+decoders on two processes (from 50-block chunks timed at 7, 23 and 45 s).
+From the pilot the sweep needs the equivalent of two points with both
+decoders per case, about 50 minutes at that load, up to 25 minutes more if a
+curve needs a point beyond its edge. The pilot itself ran about a third
+slower than these chunk times predict, so a busier machine stretches the
+sweep to well over an hour. ``nice -n 10 make fxp-uci FXP_UCI_JOBS=2
+FXP_UCI_FLAGS=--resume`` runs the sweep from the kept pilot and DTX chunks.
+
+The input scale was chosen from an earlier small run, one process, seed 11,
+with 40 blocks per point. At 8 LSBs per unit the loss was 0.17 dB (A = 12),
+0.06 dB (A = 64) and 0.60 dB (A = 400), and at 4 LSBs per unit the A = 400
+loss was 0.00 dB. On the same 40 A = 400 jobs at Eb/N0 = 1 dB the bit-exact
+decoder failed 10 at 8 LSBs per unit and 2 at 4, and the floating-point
+decoder 2. At N = 1,024 the 8-bit LLRs of the upper stages saturate at the
+finer scale, and g of two saturated values loses their difference.
 
 Stimulus
 --------

@@ -323,9 +323,13 @@ code, the segment and the stimulus:
 
 ``case log_n k crc11 pc pc_wm rm e t crc_ok metric path boundary_ties``
 
-``crc_ok`` and ``metric`` are the block's result. ``path`` (the slot of the
-chosen path) and ``boundary_ties`` (information bits at which the eighth and
-ninth candidates had equal metrics) are for debugging and are not outputs.
+``crc_ok`` and ``metric`` are the block's result. ``metric`` is the reported
+metric min(OFS + PM_0, 4095), the completion's METRIC field, where OFS sums
+the rank-0 survivor metrics subtracted at the selections (saturated at 4095)
+and PM_0 is the rank-0 path's final metric. It is 0 on clean blocks, and
+reaches 4095 on the uniform block and on noise-only blocks at N = 1,024. ``path`` (the slot of the chosen path) and
+``boundary_ties`` (information bits at which the eighth and ninth candidates
+had equal metrics) are for debugging and are not outputs.
 
 ``DIR/dec_llr.txt``, for each case N/16 lines of 32 hex digits, the decoder
 input as ``wz_pol_chword_t`` words, natural position d_(16w+j) in byte j (byte 0
@@ -338,8 +342,8 @@ format.
 words of the chosen path: c_(32w+j) in bit j, bits at or above K zero.
 
 The decoder cases are, per directed code, a clean block and noisy blocks at
-Eb/N0 of -1, 1 and 3 dB (over the segment's K bits, BPSK, 8 LSBs per unit of
-LLR). Five codes add two blocks at -3 dB, an all-zero block and noise-only
+Eb/N0 of -1, 1 and 3 dB (over the segment's K bits, BPSK, 4 LSBs per unit of
+LLR, the input scale). Five codes add two blocks at -3 dB, an all-zero block and noise-only
 blocks of standard deviation 20 and 3 LSBs. Repetition codes with saturating
 values, and tie cases, whose input has magnitude 1 and a sixth of the signs
 wrong, complete the list. The generator prints how many blocks had a tie at
