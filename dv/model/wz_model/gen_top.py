@@ -25,6 +25,9 @@ MEET_SPAN = 18
 # seed. The last response then follows the beat by 1 to 6 cycles.
 FLAG_FIRST = 0
 FLAG_SPAN = 6
+# A job validated after an earlier one has left the table gets its last descriptor beat this
+# many cycles after the completion response of the earlier job.
+DEPART_GAP = 20
 
 
 class TopRun:
@@ -49,6 +52,8 @@ class TopRun:
         self.meets = []  # (first, second, offset): completion response of first against descriptor of second
         self.flag_meets = []  # (job, beat, offset): write responses of job against its held extra beat
         self.harq_orders = []  # (job, other): first HARQ read of job before the completion of other
+        self.open_at_abort = set()  # jobs without beats whose abort lands before they close at the stream
+        self.departed = {}  # job -> jobs before it that have left the table when it is validated
 
     # JOBS
 
@@ -195,6 +200,11 @@ class TopRun:
         self.hold = self.stream_offset(job) + beats
         self.abort(self.descriptors[job].tag, "beats", self.hold)
 
+    def validate_after(self, first, second):
+        """Validate job second only after job first, and every job before it, has left the table."""
+        self.meets.append((first, second, -DEPART_GAP))
+        self.departed[second] = first + 1
+
     def job_aborts(self):
         """The aborts that find their job, as the model sees them."""
         tags = {desc.tag: index for index, desc in enumerate(self.descriptors)}
@@ -207,7 +217,7 @@ class TopRun:
             cut = None
             if self.hold is not None:
                 taken = sum(1 for beat in beats[: self.hold] if beat.tuser == tag)
-                if taken < len(self.streams[index]):
+                if taken < len(self.streams[index]) or index in self.open_at_abort:
                     cut = taken
             found[index] = top.JobAbort(cut_beats=cut)
         return found
@@ -956,6 +966,68 @@ def t_rejected_run_late_beats(run):
     )
 
 
+def t_overrun_stream_stop(run):
+    run.cfg.timeout = 3000
+    desc, _, _ = run.add_job(4000, rate=0.6)
+    stream = run.streams[-1]
+    stream[-1].tlast = 0
+    stream.extend(run.beats(desc.tag, run.rng.integers(-128, 128, 16), tlast=False))
+    run.add_job(2000, bg2=1, rate=0.5)
+    run.streams[-1] = []
+    aborted, _, _ = run.add_job(1000, bg2=1, rate=0.5)
+    run.streams[-1] = []
+    run.add_job(3000, bg2=1, rate=0.5)
+    run.streams[-1] = []
+    run.hold = run.stream_offset(4)
+    run.abort(aborted.tag, "beats", run.hold)
+    run.open_at_abort.add(2)
+    run.notes.append(
+        "job 0 takes its G LLRs and one extra beat without TLAST and the stream stops for good, so job 1 "
+        "and job 3 close by the timeout and job 2, aborted while job 1 waits, by its abort"
+    )
+
+
+def t_rejected_departed_late(run):
+    desc, _, _ = run.add_job(4000, rate=0.6)
+    stream = run.streams[-1]
+    stream[-1].tlast = 0
+    stream.extend(run.beats(desc.tag, run.rng.integers(-128, 128, 16), tlast=False))
+    run.hold = len(stream)
+    rejected = []
+    for _ in range(8):
+        job, _, _ = run.add_job(1000, override={"qm": 3}, expect_ok=False)
+        run.streams[-1] = []
+        rejected.append(job)
+    run.release_job = 9
+    run.release_delay = 1500
+    run.add_job(2000, bg2=1, rate=0.5)
+    run.streams[-1][3:3] = run.beats(rejected[5].tag, run.rng.integers(-128, 128, 16))
+    run.add_job(1000, bg2=1, rate=0.5)
+    run.notes.append(
+        "job 0 overruns and its stream waits after one extra beat until rejected jobs 1 to 8 have "
+        "left the table, then a beat of job 6 falls inside job 9's stream and must be dropped silently"
+    )
+
+
+def t_dup_tag_departed(run):
+    run.add_job(2000, bg2=1, rate=0.5)
+    first, _, _ = run.add_job(1000, override={"qm": 3}, expect_ok=False)
+    run.streams[-1] = run.beats(first.tag, run.rng.integers(-128, 128, 32))
+    for _ in range(6):
+        run.add_job(1000, override={"qm": 3}, expect_ok=False)
+        run.streams[-1] = []
+    run.hold = run.stream_offset(8)
+    run.release_job = 8
+    run.release_delay = 1500
+    run.add_job(3000, bg2=1, rate=0.5, tag=first.tag)
+    run.add_job(1000, bg2=1, rate=0.5)
+    run.validate_after(1, 8)
+    run.notes.append(
+        "job 8 reuses the tag of rejected job 1 and is validated after job 1 has left the table, "
+        "so its tag is unique in the table and it is accepted"
+    )
+
+
 TESTS = {
     "smoke": t_smoke,
     "qm_layers_rv": t_qm_layers_rv,
@@ -1002,6 +1074,9 @@ TESTS = {
     "overrun_refill_abort": t_overrun_refill_abort,
     "same_base_rejected": t_same_base_rejected,
     "rejected_run_late_beats": t_rejected_run_late_beats,
+    "overrun_stream_stop": t_overrun_stream_stop,
+    "rejected_departed_late": t_rejected_departed_late,
+    "dup_tag_departed": t_dup_tag_departed,
     "dr14_retx_same_cycle": t_dr14_retx_same_cycle,
     "dr15_flush_abort_behind_combine": t_dr15_flush_abort_behind_combine,
     "dr19_uci_demux": t_dr19_uci_demux,
