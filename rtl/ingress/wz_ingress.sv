@@ -56,7 +56,6 @@ module wz_ingress
     JOB_LOAD,
     JOB_STREAM,
     JOB_REJECT,
-    JOB_DISCARD,
     JOB_FILL,
     JOB_ABORT
   } state_e;
@@ -145,12 +144,20 @@ module wz_ingress
   logic                     rem_short_q;  // rem_q <= 16
   logic                     descr_off_q;  // LLRs arrive descrambled
   logic                     abort_q;
-  logic                     overrun_seen_q;
   logic     [TIMEOUT_W-1:0] idle_cnt_q;
   logic     [TIMEOUT_W-1:0] idle_limit_q;
   logic                     idle_en_q;
   tag_t     [  HISTORY-1:0] hist_tag_q;
   logic     [  HISTORY-1:0] hist_valid_q;
+
+  // OVERRUN DISCARD
+  // A job that has taken its G LLRs without TLAST closes at once, and its later beats are
+  // discarded here while the next job is current.
+  logic                     disc_q;
+  tag_t                     disc_tag_q;
+  logic     [   SLOT_W-1:0] disc_slot_q;
+  seq_t                     disc_idx_q;
+  logic                     disc_flagged_q;  // OVERRUN sent for the discarding job
 
   // STREAM SIDE
   llr_req_t                 stream;  // head of the input slice
@@ -162,6 +169,7 @@ module wz_ingress
   logic                     match_later;
   logic                     match_next;
   logic                     match_hist;
+  logic                     disc_hit;  // head beat carries the discarding job's tag
   logic                     tready;
   assign tvalid = stream.tvalid;
   assign tlast  = stream.tlast;
@@ -183,6 +191,7 @@ module wz_ingress
   end
 
   assign match_cur  = tuser == cur_tag_q;
+  assign disc_hit   = disc_q && tvalid && (tuser == disc_tag_q);
   assign match_next = ready_q && (tuser == tag_q[0]);
 
   // POLICING
@@ -192,6 +201,9 @@ module wz_ingress
   logic          close;
   logic          skip;  // job left the table before it closed here
   logic          idle_count;
+  logic          disc_wait;  // head beat left to the discard, counted as dropped
+  logic          disc_open;
+  logic          disc_take;
   logic          idle_fire;
   logic          issue;
   chunk_kind_e   issue_kind;
@@ -209,6 +221,9 @@ module wz_ingress
     close      = 1'b0;
     skip       = 1'b0;
     idle_count = 1'b0;
+    disc_wait  = 1'b0;
+    disc_open  = 1'b0;
+    disc_take  = 1'b0;
     issue      = 1'b0;
     issue_kind = CHUNK_DATA;
     flag_valid = 1'b0;
@@ -221,7 +236,7 @@ module wz_ingress
         // Rule 3 waits for a fresh snapshot of a job seq that is in the table or not yet
         // fetched. Seen from a departed job seq, the table reaches past the seven later jobs
         // compared, and a beat of the last one that reuses a recent tag would be dropped.
-        if (tvalid && match_hist && !match_later && !match_next && !snap_stale_q &&
+        if (tvalid && !disc_hit && match_hist && !match_later && !match_next && !snap_stale_q &&
             (present_q || !vanished_q)) begin
           tready = 1'b1;
           drop   = 1'b1;
@@ -259,6 +274,8 @@ module wz_ingress
           state_d        = JOB_ABORT;
         end else if (!tvalid) begin
           tready = issue_ok;
+        end else if (disc_hit) begin
+          disc_wait = 1'b1;
         end else if (match_cur) begin
           if (issue_ok) begin
             tready     = 1'b1;
@@ -267,11 +284,8 @@ module wz_ingress
             issue_kind = CHUNK_DATA;
             rem_step   = 1'b1;
             if (rem_short_q) begin
-              if (tlast) begin
-                close = 1'b1;
-              end else begin
-                state_d = JOB_DISCARD;
-              end
+              close     = 1'b1;
+              disc_open = !tlast;
             end else if (tlast) begin
               flag_valid     = 1'b1;
               flag.truncated = 1'b1;
@@ -290,7 +304,7 @@ module wz_ingress
           drop   = 1'b1;
           stray  = 1'b1;
         end
-        idle_count = tready && !consume;
+        idle_count = (tready && !consume) || disc_wait;
         if (idle_count && idle_fire && state_d == JOB_STREAM) begin
           flag_valid     = 1'b1;
           flag.truncated = 1'b1;
@@ -304,6 +318,8 @@ module wz_ingress
           close = 1'b1;
         end else if (!tvalid) begin
           tready = 1'b1;
+        end else if (disc_hit) begin
+          disc_wait = 1'b1;
         end else if (match_cur) begin
           tready  = 1'b1;
           consume = 1'b1;
@@ -318,32 +334,14 @@ module wz_ingress
           drop   = 1'b1;
           stray  = 1'b1;
         end
-        idle_count = tready && !consume;
+        idle_count = (tready && !consume) || disc_wait;
         if (idle_count && idle_fire) begin
           close = 1'b1;
         end
       end
 
-      JOB_DISCARD: begin
-        // No abort ends the discard, since the job has closed at the stream. Once it has
-        // completed, the slot's abort bit may be that of the job that refilled it, and a later
-        // job reusing its tag would take the rest of its beats.
-        if (!tvalid) begin
-          tready = 1'b1;
-        end else if (match_cur) begin
-          tready = 1'b1;
-          close  = tlast;
-          if (!overrun_seen_q) begin
-            flag_valid   = 1'b1;
-            flag.overrun = 1'b1;
-          end
-        end else begin
-          close = 1'b1;
-        end
-      end
-
       JOB_FILL: begin
-        if (tvalid && match_hist && !match_later && !match_next) begin
+        if (tvalid && !disc_hit && match_hist && !match_later && !match_next) begin
           tready = 1'b1;
           drop   = 1'b1;
         end
@@ -357,7 +355,7 @@ module wz_ingress
       end
 
       JOB_ABORT: begin
-        if (tvalid && match_hist && !match_later && !match_next) begin
+        if (tvalid && !disc_hit && match_hist && !match_later && !match_next) begin
           tready = 1'b1;
           drop   = 1'b1;
         end
@@ -373,6 +371,18 @@ module wz_ingress
 
     if (close || skip) begin
       state_d = JOB_IDLE;
+    end
+
+    // The discard takes its beat in any state. A flag of the current job in the same cycle goes
+    // first and the beat waits a cycle, so that the first one still carries OVERRUN. No abort
+    // ends the discard: the slot's abort bit may already be that of the job that refilled it.
+    if (disc_hit && !(flag_valid && !disc_flagged_q)) begin
+      disc_take = 1'b1;
+      tready    = 1'b1;
+      if (!disc_flagged_q) begin
+        flag_valid = 1'b1;
+        flag       = '{slot: disc_slot_q, idx: disc_idx_q, overrun: 1'b1, default: 1'b0};
+      end
     end
   end
 
@@ -394,12 +404,16 @@ module wz_ingress
       rem_short_q    <= 1'b0;
       descr_off_q    <= 1'b0;
       abort_q        <= 1'b0;
-      overrun_seen_q <= 1'b0;
       idle_cnt_q     <= '0;
       idle_limit_q   <= '0;
       idle_en_q      <= 1'b0;
       hist_tag_q     <= '0;
       hist_valid_q   <= '0;
+      disc_q         <= 1'b0;
+      disc_tag_q     <= '0;
+      disc_slot_q    <= '0;
+      disc_idx_q     <= '0;
+      disc_flagged_q <= 1'b0;
     end else begin
       state_q       <= state_d;
       snap_stale_q  <= close || skip;
@@ -424,17 +438,28 @@ module wz_ingress
 
       // POSITION IN THE JOB
       if (load) begin
-        cur_tag_q      <= cur_tag;
-        rem_q          <= cur_g;
-        rem_short_q    <= cur_g <= G_W'(BEAT_LLRS);
-        descr_off_q    <= cur_descr_off;
-        overrun_seen_q <= 1'b0;
+        cur_tag_q   <= cur_tag;
+        rem_q       <= cur_g;
+        rem_short_q <= cur_g <= G_W'(BEAT_LLRS);
+        descr_off_q <= cur_descr_off;
       end else if (rem_step) begin
         rem_q       <= rem_q - G_W'(BEAT_LLRS);
         rem_short_q <= rem_q <= G_W'(2 * BEAT_LLRS);
       end
-      if (flag_valid && flag.overrun) begin
-        overrun_seen_q <= 1'b1;
+
+      // OVERRUN DISCARD
+      // A head beat with another tag ends the discard and is judged as usual.
+      if (disc_open) begin
+        disc_q         <= 1'b1;
+        disc_tag_q     <= cur_tag_q;
+        disc_slot_q    <= cur_slot;
+        disc_idx_q     <= seq_q;
+        disc_flagged_q <= 1'b0;
+      end else if (tvalid && (!disc_hit || (disc_take && tlast))) begin
+        disc_q <= 1'b0;
+      end
+      if (disc_take) begin
+        disc_flagged_q <= 1'b1;
       end
 
       // INACTIVITY TIMEOUT
@@ -603,7 +628,7 @@ module wz_ingress
   else $error("wz_ingress: beat consumed while TREADY low");
   assert property (@(posedge clk_i) disable iff (!rst_ni) drop |-> handshake)
   else $error("wz_ingress: beat dropped while TREADY low");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) handshake |-> consume || drop || (state_q == JOB_DISCARD))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) handshake |-> consume || drop || disc_take)
   else $error("wz_ingress: beat accepted without a decision");
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_q |-> chunk_in_ready)
   else $error("wz_ingress: chunk queue overflow");

@@ -151,6 +151,7 @@ class Model:
         self.beats = []
         self.flags = []
         self.stray = 0
+        self.discard = None  # closed job that took its G LLRs without TLAST
 
     # JOB ORDER
     def current(self):
@@ -196,7 +197,7 @@ class Model:
         # A slot is refilled only after its job has completed, which a rejected job can do
         # before its stream closes and an accepted one once it has all its LLRs.
         old = self.slot_job.get(job.slot)
-        if old is not None and old.state not in ("closed", "discard") and old.accepted:
+        if old is not None and old.state != "closed" and old.accepted:
             raise ScenarioError(f"slot {job.slot} still holds job {old.idx}")
         self.slot_job[job.slot] = job
         self.by_idx[job.idx] = job
@@ -207,22 +208,22 @@ class Model:
         job.validated = True
 
     def beat(self, tag, tlast, lanes):
+        if self.discard is not None:
+            job = self.discard
+            if tag == job.tag:
+                if not job.overrun:
+                    self.flags.append((job.slot, 0, 1, 0))
+                    job.overrun = True
+                if tlast:
+                    self.discard = None
+                return
+            self.discard = None
         while True:
             job = self.current()
             if job is None:
                 if tag in self.hist and not self.later_match(tag):
                     return
                 raise ScenarioError("beat waits with no job to take it")
-            if job.state == "discard":
-                if tag == job.tag:
-                    if not job.overrun:
-                        self.flags.append((job.slot, 0, 1, 0))
-                        job.overrun = True
-                    if tlast:
-                        self.close(job)
-                    return
-                self.close(job)
-                continue
             if tag == job.tag:
                 if job.state == "reject":
                     if tlast:
@@ -252,10 +253,9 @@ class Model:
             job.received.append(-value if seq[start + i] and not job.descr_off else value)
         if len(job.received) == job.g:
             self.emit(job, "full")
-            if tlast:
-                self.close(job)
-            else:
-                job.state = "discard"
+            self.close(job)
+            if not tlast:
+                self.discard = job
         elif tlast:
             self.flags.append((job.slot, 1, 0, 0))
             self.emit(job, "fill")
@@ -271,7 +271,7 @@ class Model:
         self.close(job)
 
     def abort(self, job):
-        if job.state in ("closed", "discard"):
+        if job.state == "closed":
             return
         if self.current() is not job:
             job.aborted = True
@@ -326,7 +326,7 @@ class Model:
             elif kind == "T":
                 self.time_out()
         for job in self.sc.jobs:
-            if job.installed and job.accepted and job.state not in ("closed", "discard") \
+            if job.installed and job.accepted and job.state != "closed" \
                     and not (job.state == "wait" and not job.validated):
                 raise ScenarioError(f"job {job.idx} never finishes")
 
@@ -594,6 +594,21 @@ def case_overrun_abort_own(seed):
     return overrun_abort("overrun_abort_own", seed, own=True)
 
 
+def case_overrun_stop(seed):
+    sc = Scenario("overrun_stop", seed, timeout=60, max_gap=0, stall_pct=0)
+    a = sc.job(e0=40, c=2)
+    sc.job(e0=30, c=1)
+    sc.job(e0=30, c=1, status=ST_BAD_TBS)
+    aborted = sc.job(e0=26, c=2)
+    sc.job(e0=20, c=1)
+    sc.stream(a, tlast=False)
+    sc.beat(a.tag)
+    sc.abort(aborted)
+    for _ in range(3):
+        sc.time_out()
+    return sc
+
+
 def case_dtx(seed):
     sc = Scenario("dtx", seed, dtx=20)
     a = sc.job(e0=40, c=4)
@@ -673,7 +688,8 @@ CASES = [case_back_to_back, case_g_not_multiple, case_saturation, case_descr_off
          case_overrun,
          case_foreign_tag, case_late_beats, case_lost_streams, case_timeout, case_rejected_silent,
          case_rejected_then_silent,
-         case_backpressure, case_abort, case_overrun_abort_refill, case_overrun_abort_own, case_dtx,
+         case_backpressure, case_abort, case_overrun_abort_refill, case_overrun_abort_own,
+         case_overrun_stop, case_dtx,
          case_rejected, case_wait_validation, case_recycle, case_throughput]
 
 
