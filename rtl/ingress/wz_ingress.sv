@@ -72,12 +72,14 @@ module wz_ingress
   logic                 unvalidated_q;
   logic                 vanished_q;  // job seq was fetched
   logic                 present_q;  // the slot of seq holds job seq
+  tag_t [NUM_SLOTS-1:0] held_tag_q;  // per slot, last tag seen while it held job seq + k
 
   logic [NUM_SLOTS-1:0] ready_d;  // job seq + k is in the table and validated
   logic [NUM_SLOTS-1:0] later_d;
   tag_t [NUM_SLOTS-1:0] tag_d;
   logic                 unvalidated_d;
   logic                 vanished_d;
+  logic [NUM_SLOTS-1:0] held_d;  // slot holds job seq + k
 
   always_comb begin
     logic [SLOT_W-1:0] slot;
@@ -87,11 +89,14 @@ module wz_ingress
     chain         = 1'b1;
     unvalidated_d = 1'b0;
     vanished_d    = 1'b0;
+    ahead         = slots_i.head - seq_q;
     for (int unsigned k = 0; k < NUM_SLOTS; k++) begin
       target = seq_q + seq_t'(k);
       slot = target[SLOT_W-1:0];
       ready_d[k] = slots_i.busy[slot] && slots_i.ready[slot] &&
           (slots_i.lap[slot] == target[SLOT_W]);
+      // The slot's newest job is seq + k while the fetch index lies past it by at most eight.
+      held_d[slot] = slots_i.busy[slot] && (ahead > seq_t'(k)) && (ahead <= seq_t'(k + NUM_SLOTS));
       tag_d[k] = tags_i[slot];
       if (k != 0) begin
         chain = chain && ready_d[k];
@@ -107,7 +112,6 @@ module wz_ingress
         unvalidated_d = 1'b1;
       end
     end
-    ahead = slots_i.head - seq_q;
     vanished_d = (ahead != '0) && !ahead[RING_IDX_W-1];
   end
 
@@ -399,6 +403,7 @@ module wz_ingress
       unvalidated_q  <= 1'b0;
       vanished_q     <= 1'b0;
       present_q      <= 1'b0;
+      held_tag_q     <= '0;
       cur_tag_q      <= '0;
       rem_q          <= '0;
       rem_short_q    <= 1'b0;
@@ -423,16 +428,23 @@ module wz_ingress
       unvalidated_q <= unvalidated_d;
       vanished_q    <= vanished_d;
       present_q     <= cur_present;
-      abort_q       <= cur_abort && !load;
-      idle_limit_q  <= regs_i.timeout - 1'b1;
-      idle_en_q     <= regs_i.timeout != '0;
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        if (held_d[s]) begin
+          held_tag_q[s] <= tags_i[s];
+        end
+      end
+      abort_q      <= cur_abort && !load;
+      idle_limit_q <= regs_i.timeout - 1'b1;
+      idle_en_q    <= regs_i.timeout != '0;
 
       // JOB SEQUENCE AND HISTORY
+      // A skipped job closes here too. Its slot may already hold the job eight later, so its
+      // tag comes from the copy taken while the slot held it.
       if (close || skip) begin
         seq_q <= seq_q + 1'b1;
-      end
-      if (close) begin
-        hist_tag_q   <= history_t'({hist_tag_q[HISTORY-2:0], load ? cur_tag : cur_tag_q});
+        hist_tag_q <= history_t'({
+          hist_tag_q[HISTORY-2:0], skip ? held_tag_q[cur_slot] : (load ? cur_tag : cur_tag_q)
+        });
         hist_valid_q <= {hist_valid_q[HISTORY-2:0], 1'b1};
       end
 

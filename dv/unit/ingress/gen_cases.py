@@ -609,6 +609,23 @@ def case_overrun_stop(seed):
     return sc
 
 
+def case_rejected_departed(seed):
+    sc = Scenario("rejected_departed", seed)
+    a = sc.job(e0=40, c=2)
+    first = sc.job(e0=30, c=1, status=ST_BAD_TBS)
+    second = sc.job(e0=30, c=1, status=ST_BAD_TBS)
+    b = sc.job(e0=36, c=2)
+    sc.stream(a, beats=2, tlast=False)
+    sc.free(first)
+    sc.free(second)
+    sc.stream(a, start=2)
+    sc.stream(b, beats=1, tlast=False)
+    sc.beat(second.tag)
+    sc.beat(first.tag)
+    sc.stream(b, start=1)
+    return sc
+
+
 def case_dtx(seed):
     sc = Scenario("dtx", seed, dtx=20)
     a = sc.job(e0=40, c=4)
@@ -689,7 +706,7 @@ CASES = [case_back_to_back, case_g_not_multiple, case_saturation, case_descr_off
          case_foreign_tag, case_late_beats, case_lost_streams, case_timeout, case_rejected_silent,
          case_rejected_then_silent,
          case_backpressure, case_abort, case_overrun_abort_refill, case_overrun_abort_own,
-         case_overrun_stop, case_dtx,
+         case_overrun_stop, case_rejected_departed, case_dtx,
          case_rejected, case_wait_validation, case_recycle, case_throughput]
 
 
