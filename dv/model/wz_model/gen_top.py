@@ -229,7 +229,7 @@ class TopRun:
         mem.data.update(self.preload.data)
         faults = [("sys" if kind == "slverr_sys" else "harq", addr) for kind, addr in self.faults]
         beats = [beat for stream in self.streams for beat in stream]
-        results, dropped = top.run(self.cfg, self.descriptors, beats, mem, faults, self.job_aborts())
+        results, dropped = top.run(self.cfg, self.descriptors, beats, mem, faults, self.job_aborts(), self.departed)
         return mem, results, dropped, beats
 
     def max_cycles(self):
@@ -359,22 +359,9 @@ class TopRun:
 
 def closing_beats(run):
     """Index of the beat that closes each job at the stream, or None for the timeout."""
-    jobs = []
-    checked = []
     faults = top.FaultSet([("sys" if k == "slverr_sys" else "harq", a) for k, a in run.faults])
-    for index, desc in enumerate(run.descriptors):
-        if faults.hit("sys", run.cfg.desc_base + 64 * index, 64):
-            checked.append(seg.ST_DESC_ERR)
-        else:
-            in_table = [run.descriptors[j].tag for j in range(max(0, index - top.JOB_SLOTS + 1), index)]
-            checked.append(seg.validate(desc, run.cfg.lanes, in_table)[0])
-    for desc, status in zip(run.descriptors, checked):
-        if status == seg.ST_OK:
-            jobs.append((desc.tag, "accepted", desc.g))
-        elif status in (seg.ST_DESC_ERR, seg.ST_DUP_TAG):
-            jobs.append((desc.tag, "silent", 0))
-        else:
-            jobs.append((desc.tag, "rejected", 0))
+    checked = top.validate_all(run.cfg, run.descriptors, faults, run.departed)
+    jobs = top.stream_jobs(run.descriptors, checked)
     beats = [beat for stream in run.streams for beat in stream]
 
     # A prefix of the stream closes every job before the one the model reports

@@ -480,15 +480,14 @@ def completion(desc_tag, res, ring_index, cookie):
     return struct.pack("<4IQ2I", word0, word1, word2, 0, cookie & ((1 << 64) - 1), 0, 0)
 
 
-def run(cfg, descriptors, beats, mem, faults=(), aborts=None):
-    """Model a whole run. Returns the per-job results and the policing counts.
+def validate_all(cfg, descriptors, faults, departed=None):
+    """Validation results in ring order, (status, Segmentation or None, C) per job.
 
-    descriptors is the list of Descriptor objects in ring order, mem holds the
-    preloaded memory and receives every write of the block. aborts maps a job
-    index to the JobAbort that found it.
+    A job is fetched once the job eight before it has left the table, so at most the seven
+    jobs before it share the table. departed maps a job to the number of leading jobs known
+    to have left the table when it is validated. A descriptor error has no tag to compare.
     """
-    aborts = aborts or {}
-    faults = FaultSet(faults)
+    departed = departed or {}
     size = 1 << cfg.ring_log2
     checked = []
     for index, desc in enumerate(descriptors):
@@ -496,17 +495,37 @@ def run(cfg, descriptors, beats, mem, faults=(), aborts=None):
         if faults.hit("sys", addr, 64):
             checked.append((seg.ST_DESC_ERR, None, 0))
             continue
-        in_table = [descriptors[j].tag for j in range(max(0, index - JOB_SLOTS + 1), index)]
+        first = max(0, index - JOB_SLOTS + 1, departed.get(index, 0))
+        in_table = [descriptors[j].tag for j in range(first, index) if checked[j][0] != seg.ST_DESC_ERR]
         checked.append(seg.validate(desc, cfg.lanes, in_table))
+    return checked
 
+
+def stream_jobs(descriptors, checked):
+    """(tag, kind, G) per job for the stream policing."""
     jobs = []
-    for desc, (status, sg, _) in zip(descriptors, checked):
+    for desc, (status, _, _) in zip(descriptors, checked):
         if status == seg.ST_OK:
             jobs.append((desc.tag, "accepted", desc.g))
         elif status in (seg.ST_DESC_ERR, seg.ST_DUP_TAG):
             jobs.append((desc.tag, "silent", 0))
         else:
             jobs.append((desc.tag, "rejected", 0))
+    return jobs
+
+
+def run(cfg, descriptors, beats, mem, faults=(), aborts=None, departed=None):
+    """Model a whole run. Returns the per-job results and the policing counts.
+
+    descriptors is the list of Descriptor objects in ring order, mem holds the
+    preloaded memory and receives every write of the block. aborts maps a job
+    index to the JobAbort that found it, and departed is passed to validate_all.
+    """
+    aborts = aborts or {}
+    faults = FaultSet(faults)
+    size = 1 << cfg.ring_log2
+    checked = validate_all(cfg, descriptors, faults, departed)
+    jobs = stream_jobs(descriptors, checked)
     cuts = {index: a.cut_beats for index, a in aborts.items() if a.cut_beats is not None}
     streams, dropped = police(jobs, beats, cfg.timeout, cuts)
 
