@@ -10,7 +10,8 @@ that synthesis and layout found later, and C-1 to C-3 come from a reading of
 the engine, HARQ and CRC code after those changes and from the fault
 campaign. Rows DR-14 to DR-18 come from the review of the per-unit job
 context ports and the downlink encode path, and R4-1 to R4-6 from a reading
-of the context port RTL and the model's policing. Rows DR-19 to DR-22 come
+of the context port RTL and the model's policing. R4-7 to R4-9 are the
+weaknesses found while those were fixed. Rows DR-19 to DR-22 come
 from the review of the polar UCI decode plan, whose units are not yet in
 wz_top. Each row gives the failing case, its severity, the
 fix now in the design, and the test or run that covers it. "Not yet written"
@@ -485,3 +486,56 @@ means the covering test does not exist yet.
        accepted job at or after the current one, which cannot have left the
        table. The model's vectors of every other top test are unchanged.
      - Top test ``rejected_run_late_beats``
+   * - R4-7
+     - Job 0 takes its G LLRs and one extra beat without TLAST, and the
+       stream stops for good. Jobs 1 to 3 have no beats, TIMEOUT is 3,000 and
+       job 2 is aborted while job 1 waits. Ingress stayed in job 0's overrun
+       discard, so job 1 never became current, and neither its timeout nor
+       job 2's abort acted. Jobs 1 to 3 never completed, where the model
+       closes jobs 1 and 3 by the timeout and job 2 by its abort
+       (``overrun_stream_stop`` seed 1, abort written at cycle 1,053, cycle
+       watchdog at 127,950 cycles).
+     - critical
+     - A job that takes its G LLRs without TLAST closes at the stream at
+       once, and the next job is current. The discard keeps the departed
+       job's tag, slot and ring index and takes its later beats in every
+       state, ahead of the current job, and the first sends OVERRUN for the
+       departed job. A discarded beat advances the next job's timeout as a
+       rule-3 drop does. The interface specification now states both. The
+       discard state is gone, and with it mutant M31.
+     - Top test ``overrun_stream_stop``, ingress unit case ``overrun_stop``
+   * - R4-8
+     - Job 0 overruns, and its stream waits after one extra beat until
+       rejected jobs 1 to 8 have left the table. Job 9's first beat ended the
+       discard, and ingress skipped jobs 1 to 8 without entering their tags
+       in the late-beat history, so a beat of job 6 inside job 9's stream
+       counted as stray where the model drops it silently
+       (``rejected_departed_late`` seed 1, CNT_DROPPED 1 and IRQ_STATUS 0x48
+       against 0 and 0x40).
+     - minor
+     - With R4-7 no state holds the stream at a job that has left, and the
+       top test passes on that fix alone. The skip stays as a guard and now
+       enters the job's tag in the history. Each slot keeps a copy of its tag,
+       written while it holds job *seq* + k, because the slot may hold the job
+       eight later by the time of the skip. The ingress case, which frees two
+       rejected jobs while an earlier job streams, counted two stray beats on
+       the R4-7 RTL. The interface specification now says that a job that
+       left the table closes at the stream when the stream passes it.
+     - Top test ``rejected_departed_late``, ingress unit case
+       ``rejected_departed``
+   * - R4-9
+     - Job 0 is clean, jobs 1 to 7 are rejected, and job 8 reuses job 1's
+       tag. Job 8's last descriptor beat is held until 20 cycles after job 1's
+       completion response (config ``meet``), so job 1 has left the table
+       when job 8 is validated. The block accepted job 8, but the model
+       counted the seven jobs before it as in the table and expected DUP_TAG,
+       so job 8's first HARQ write (0x43000000) fell outside every allowed
+       range (``dup_tag_departed`` seed 1).
+     - minor
+     - The model's validation leaves out the jobs that the test has made
+       leave the table first (``validate_after`` in the generator sets both
+       the meet and the model's count) and descriptor-error jobs, which have
+       no tag, as the job queue does. The interface specification now says
+       when a job leaves the table. The model's vectors of every other
+       generator test are unchanged at seed 1.
+     - Top test ``dup_tag_departed``

@@ -603,17 +603,20 @@ Policing rules, applied per beat in this order:
 #. A beat whose TUSER equals the tag of one of the last 8 jobs closed at the
    stream (the jobs whose stream ended most recently, including by this rule)
    is dropped silently. It is neither counted nor sets STRAY, because late
-   beats of a truncated job are expected.
+   beats of a truncated job are expected. A job that left the job table
+   before the stream reached it closes at the stream when the stream passes
+   it.
 #. Any other beat is dropped, counted in CNT_DROPPED and sets IRQ_STATUS.STRAY.
 
 Within the current accepted job:
 
 * TLAST before G LLRs (early TLAST): the remaining LLRs are zero, the job is
   flagged TRUNCATED and closed.
-* G LLRs received and no TLAST: the job is complete for decoding. Later beats
-  with its tag are discarded until one with TLAST, and the job is flagged
-  OVERRUN. A beat with another tag ends the discard and is judged by the rules
-  above, and no abort ends it. The flag reaches the completion record when the
+* G LLRs received and no TLAST: the job is complete for decoding and closes
+  at the stream, so the next job is current at once. Later beats with its tag
+  are discarded until one with TLAST, ahead of the rules above, and the job is
+  flagged OVERRUN. A beat with another tag ends the discard and is judged by
+  the rules above, and no abort ends it. The flag reaches the completion record when the
   first extra beat is taken before the last write response of the job's hard
   bits and reports. One taken after the write address of the job's completion
   record changes no job's record, and one taken in between may or may not
@@ -622,7 +625,7 @@ Within the current accepted job:
   expects beats and TIMEOUT is nonzero, a counter advances in every cycle in
   which the current job consumes no beat although the block could take one
   (the input buffer is empty and the block's own output has room, or the head
-  beat is dropped by rule 3 or 4). It restarts when the current job consumes a
+  beat is dropped by rule 3 or 4 or discarded after an earlier job's G LLRs). It restarts when the current job consumes a
   beat and when a job becomes current. When it reaches TIMEOUT the job is
   zero-filled, flagged TIMEOUT and TRUNCATED, and closed. Cycles in which the
   block holds a beat back never advance it, so the block's own back-pressure
@@ -644,8 +647,10 @@ When no job is current (the job table holds no job that has not closed at the
 stream), a beat waits with TREADY low, except that rule 3 drops beats of
 recently closed jobs at once.
 
-Tags must be unique among the jobs in the job table (DUP_TAG). Software should
-use a running sequence number.
+Tags must be unique among the jobs in the job table (DUP_TAG). A job leaves
+the table when its completion record is written, rejected jobs included, and
+a job with DESC_ERR has no tag to compare. Software should use a running
+sequence number.
 
 Descrambling and LLR conditioning
 ---------------------------------

@@ -16,7 +16,8 @@ What the model covers
   up to seven past the first accepted job at or after the current one. That
   job cannot leave the table before its stream closes, while a rejected job
   can, so a run of rejected jobs lets the table reach further than seven
-  jobs past the current one.
+  jobs past the current one. A job that takes G LLRs without TLAST closes
+  at once, and the next job is current while its later beats are discarded.
 * Clamping and descrambling with the TS 38.211 Gold sequence (clamping only
   when DESCR_OFF is set), SAT_CNT, MAG_SUM and DTX.
 * Rate recovery in stream order with saturation after every addition,

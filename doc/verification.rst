@@ -535,6 +535,22 @@ test whose name starts with ``dl_`` from ``python3 -m wz_model.gen_dl``.
        jobs past the first rejected one. Job 9 is cut at 80 % by TLAST and its
        late beats fall inside job 10's stream. TIMEOUT is 20,000 (design
        review row R4-6).
+   * - ``overrun_stream_stop``
+     - TIMEOUT 3,000. Job 0 takes its G LLRs and one extra beat without
+       TLAST, and the stream stops for good. Jobs 1 to 3 have no beats, and
+       job 2 is aborted once fetched, while job 1 waits. Jobs 1 and 3 must
+       complete by the timeout with zero fill and job 2 by its abort, and job
+       0 must report OVERRUN (design review row R4-7).
+   * - ``rejected_departed_late``
+     - Job 0 overruns, and its stream is held after one extra beat until
+       rejected jobs 1 to 8 have left the table (1,500 cycles after job 9's
+       fetch). A beat of job 6 inside job 9's stream must be dropped
+       silently, with no STRAY and no CNT_DROPPED (design review row R4-8).
+   * - ``dup_tag_departed``
+     - Jobs 1 to 7 are rejected and job 8 reuses job 1's tag. Job 8's last
+       descriptor beat is held until 20 cycles after job 1's completion
+       response (config ``meet``, negative offset), so job 1 has left the
+       table and job 8 must be accepted (design review row R4-9).
    * - ``engine_balance``
      - Two-block job split over both engines, completion time bound
    * - ``harq_wr_err_line``, ``harq_wr_err_header``
@@ -1446,7 +1462,8 @@ Mutants
 applies each row of ``dv/mutants/mutants.tsv`` (one-line RTL faults) to a copy
 of the tree and runs the test named in the row, and the table, its columns and
 the drawing rules are described in the *Mutants* note. The
-table holds 40 rows. M35 to M44 were drawn with seed 59 from the downlink
+table holds 39 rows, since M31 left it with the ingress discard state whose
+line it changed. M35 to M44 were drawn with seed 59 from the downlink
 units only, five from control lines and five from the rest, and each runs
 against the bench of its own unit (``unit:rm``, ``unit:enc`` or
 ``unit:dlq``).
@@ -1467,9 +1484,10 @@ stops the runner.
   proves with ``abc pdr`` on the whole of ``wz_dlq`` that every V_STATUS
   cycle is preceded by a V_SUM since reset or since the last status, and a
   cover reaches V_STATUS. ``make mutants`` runs this proof after the runner.
-- M20 and M31 stay waived with their written reasons.
+- M20 stays waived with its written reason. M31 was waived as well until its
+  line went with the discard state (design review row R4-7).
 
-The last run gave ``37 killed, 2 waived, 1 equivalent`` and ``40 passed, 0 failed`` with six jobs on commit 9394388, then ``M42 PASS`` from the equivalence run.
+The last run gave ``37 killed, 2 waived, 1 equivalent`` and ``40 passed, 0 failed`` with six jobs on commit 9394388, then ``M42 PASS`` from the equivalence run. The whole runner has not been run since M31 left the table, and M07, whose context lines changed with it, was run alone.
 
 Fixed-point loss
 ----------------

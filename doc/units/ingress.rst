@@ -84,9 +84,10 @@ The snapshot of the job table is registered relative to the sequence
 counter. A slot holds job *seq* + k when its lap bit equals bit 3 of
 *seq* + k. Job *seq* has left the table when the fetch index in the slot
 state is past *seq* and its slot no longer holds it, and it is then skipped.
-The full 16-bit index is compared, because a run of departed jobs can be
-longer than the eight slots (eight descriptor errors behind a job held in an
-overrun discard, for one).
+The full 16-bit index is compared, because a run of departed jobs could be
+longer than the eight slots. Jobs complete in ring order and no state holds
+*seq* at a job that has left, so this is a guard rather than a case we
+expect.
 After the counter moves we wait one cycle for a fresh snapshot, and a job
 then spends one cycle in ``JOB_LOAD``. The context port is driven with the
 slot of *seq* at all times, and since *seq* holds still from ``JOB_IDLE``
@@ -180,9 +181,6 @@ Policing state machine
    * - ``JOB_REJECT``
      - Rejected, until TLAST, another job's tag or the timeout
      - Rules 1 to 4, timeout, no output
-   * - ``JOB_DISCARD``
-     - Accepted, G LLRs taken without TLAST
-     - Own tag discarded until TLAST, any other tag closes the job
    * - ``JOB_FILL``
      - Closing with zero fill, one chunk per cycle
      - History tags dropped, others wait
@@ -193,7 +191,19 @@ Policing state machine
 DUP_TAG and DESC_ERR jobs close in ``JOB_LOAD`` without taking a beat. Every
 job that closes pushes its tag into the 8-entry history, these two included,
 because they also close at the stream. A job skipped because it has left the
-table has no known tag and is not pushed.
+table is pushed as well. Its slot may by then hold the job eight later, so
+each slot keeps a copy of its tag, written while the slot holds job *seq* + k
+(the fetch index lies 1 + k to 8 + k past *seq*).
+
+An accepted job that takes its G LLRs without TLAST closes at once and opens
+the overrun discard, which holds its tag, slot and ring index. The next job
+becomes current in the same step, so its abort and its timeout act even if
+the stream stops there. In every state a head beat with the discarding tag is
+taken by the discard, ahead of the current job, and the first one sends
+OVERRUN for the departed job. TLAST on such a beat, or a head beat with
+another tag, ends the discard, and that other beat is then judged as usual.
+If the current job sends a flag in the same cycle (its abort or its timeout),
+the first discarded beat waits one cycle so that both flags go out.
 
 While job *seq* has left the table the later jobs compared stop one short of
 the table, whose oldest job may be *seq* + 1, so a beat of job *seq* + 8
@@ -211,7 +221,8 @@ beat's own job takes it. Beats with no match wait while any job in the table
 is fetched but not validated, and are dropped with ``stray_o`` otherwise.
 
 The timeout counter runs in ``JOB_STREAM`` and ``JOB_REJECT`` in every cycle
-with TREADY high and no beat consumed by the current job. With TVALID low,
+with TREADY high and no beat consumed by the current job, and in every cycle
+whose head beat belongs to the overrun discard. With TVALID low,
 TREADY in ``JOB_STREAM`` is the chunk FIFO credit, so back-pressure alone
 cannot advance it. It clears at job load and at every consumed beat.
 
@@ -236,10 +247,10 @@ follows, and the testbench model follows the same choices.
   even when no zero fill was needed. The zero-filled block in progress gets
   BF_TRUNCATED, not BF_ABORTED.
 * An abort that arrives after the job closed at the stream (including during
-  its zero fill and its overrun discard) changes nothing at the stream. In
-  ``JOB_DISCARD`` the abort bit of the slot may belong to the job that
-  refilled it once the discarding job has completed, and ending the discard
-  there would hand the rest of its beats to a later job with its tag.
+  its zero fill and its overrun discard) changes nothing at the stream. No
+  abort ends the discard, because the abort bit of the slot may belong to the
+  job that refilled it once the discarding job has completed, and ending the
+  discard there would hand the rest of its beats to a later job with its tag.
 * Rule-3 drops are not signalled. ``wz_events_t`` has one stream event, which
   is used for STRAY, so CNT_DROPPED sees only rule-4 drops.
 * A job in ``JOB_REJECT`` whose slot no longer holds it is closed, and in
@@ -301,6 +312,14 @@ builds into ``build/ingress`` and runs every case.
        9's stream
    * - overrun_abort_own
      - The same with job 0 itself aborted in its discard
+   * - overrun_stop
+     - Job 0 overruns by one beat and the stream stops for good. The next
+       job and a rejected one time out, an aborted one closes by its abort
+       and the last one times out
+   * - rejected_departed
+     - Two rejected jobs leave the table while job 0 streams, so both are
+       skipped. Beats of their tags inside the next job's stream are dropped
+       silently
    * - dtx
      - MAG_SUM exactly at and one below DTX_THRESH times E_r
    * - rejected

@@ -354,10 +354,11 @@ reason.
 - An aborted downlink job writes n or n + 1 blocks for n blocks handed to rate
   matching when DL_ABORT is written, as specified, so its exact block count is
   timing-dependent. The tests check the window.
-- Two mutants are waived: M20 is unreachable for accepted jobs (a bounded
-  check of 36 cycles, the unbounded proof did not finish in 40 minutes) and
-  M31 is argued equivalent by reading the code, without an eqy proof. M42 is
-  proved equivalent by SymbiYosys.
+- One mutant is waived: M20 is unreachable for accepted jobs (a bounded
+  check of 36 cycles, the unbounded proof did not finish in 40 minutes). M42
+  is proved equivalent by SymbiYosys. The table row above predates the removal
+  of M31 (waived, argued equivalent by reading the code), whose line went with
+  the ingress discard state. The runner has not been run on the 39 rows since.
 - `wz_seg` takes 361 cycles per job, validation is one job at a time, and the
   uplink and downlink queues share it by round robin, so a downlink validation
   can delay an uplink one by one segmentation job.
@@ -371,18 +372,6 @@ reason.
   its completion start, combinationally from inputs, which gives each a
   port-to-port path in its own layout, timed against both port budgets
   (`make synth` leaves +556.4 ps on the one of `wz_dispatch`).
-- While a job is in its overrun discard (G LLRs taken without TLAST), the
-  next job is not yet current at the stream, so its abort and its inactivity
-  timeout act only once another beat arrives. A stream that stops for good
-  after such a job leaves the later jobs without a completion, where the
-  model closes them. No test drives a stream that stops there.
-- A rejected job that completes and leaves the table before the stream
-  reaches it is skipped without entering the history of policing rule 3, so
-  a late beat of it is counted as stray (CNT_DROPPED, STRAY) where the model
-  drops it silently, and an older tag stays in the history longer than in the
-  model. The model's DUP_TAG check likewise counts the seven jobs before a
-  job as in the table even when rejected ones among them have left. No test
-  drives either case.
 - The coverage figures predate the coverage comments and the downlink cover
   points. The check was run only on a partial instrumented run (the 18
   downlink runs, `smoke`, `qm_layers_rv`, `multi_block`, `back_to_back` and
