@@ -777,6 +777,12 @@ of commit 2b79b25), before ``dr19_uci_demux``, ``overrun_at_record``,
 ``overrun_refill_abort``, ``same_base_rejected`` and
 ``rejected_run_late_beats`` were added. Those, with their extra seeds, and
 the tests nearest their change have passed since on their own branches.
+``overrun_stream_stop``, ``rejected_departed_late`` and ``dup_tag_departed``
+came later. With their second seeds and the runs of the suite whose names
+touch overrun, timeout, foreign tags, aborts, rejection, late beats, tags or
+reset, plus ``smoke``, ``random``, ``vanished_eighth``, ``trunc`` and
+``lost_streams`` at seed 1, 51 runs passed on their branch, one of them on the
+one-engine build. The rest of the suite was not run on that change.
 Runs that are expected to fail are listed in
 ``dv/tests/cases/known_failures.txt``, which is empty.
 
