@@ -56,7 +56,6 @@ module wz_ingress
     JOB_LOAD,
     JOB_STREAM,
     JOB_REJECT,
-    JOB_DISCARD,
     JOB_FILL,
     JOB_ABORT
   } state_e;
@@ -73,12 +72,14 @@ module wz_ingress
   logic                 unvalidated_q;
   logic                 vanished_q;  // job seq was fetched
   logic                 present_q;  // the slot of seq holds job seq
+  tag_t [NUM_SLOTS-1:0] held_tag_q;  // per slot, last tag seen while it held job seq + k
 
   logic [NUM_SLOTS-1:0] ready_d;  // job seq + k is in the table and validated
   logic [NUM_SLOTS-1:0] later_d;
   tag_t [NUM_SLOTS-1:0] tag_d;
   logic                 unvalidated_d;
   logic                 vanished_d;
+  logic [NUM_SLOTS-1:0] held_d;  // slot holds job seq + k
 
   always_comb begin
     logic [SLOT_W-1:0] slot;
@@ -88,11 +89,14 @@ module wz_ingress
     chain         = 1'b1;
     unvalidated_d = 1'b0;
     vanished_d    = 1'b0;
+    ahead         = slots_i.head - seq_q;
     for (int unsigned k = 0; k < NUM_SLOTS; k++) begin
       target = seq_q + seq_t'(k);
       slot = target[SLOT_W-1:0];
       ready_d[k] = slots_i.busy[slot] && slots_i.ready[slot] &&
           (slots_i.lap[slot] == target[SLOT_W]);
+      // The slot's newest job is seq + k while the fetch index lies past it by at most eight.
+      held_d[slot] = slots_i.busy[slot] && (ahead > seq_t'(k)) && (ahead <= seq_t'(k + NUM_SLOTS));
       tag_d[k] = tags_i[slot];
       if (k != 0) begin
         chain = chain && ready_d[k];
@@ -108,7 +112,6 @@ module wz_ingress
         unvalidated_d = 1'b1;
       end
     end
-    ahead = slots_i.head - seq_q;
     vanished_d = (ahead != '0) && !ahead[RING_IDX_W-1];
   end
 
@@ -145,12 +148,20 @@ module wz_ingress
   logic                     rem_short_q;  // rem_q <= 16
   logic                     descr_off_q;  // LLRs arrive descrambled
   logic                     abort_q;
-  logic                     overrun_seen_q;
   logic     [TIMEOUT_W-1:0] idle_cnt_q;
   logic     [TIMEOUT_W-1:0] idle_limit_q;
   logic                     idle_en_q;
   tag_t     [  HISTORY-1:0] hist_tag_q;
   logic     [  HISTORY-1:0] hist_valid_q;
+
+  // OVERRUN DISCARD
+  // A job that has taken its G LLRs without TLAST closes at once, and its later beats are
+  // discarded here while the next job is current.
+  logic                     disc_q;
+  tag_t                     disc_tag_q;
+  logic     [   SLOT_W-1:0] disc_slot_q;
+  seq_t                     disc_idx_q;
+  logic                     disc_flagged_q;  // OVERRUN sent for the discarding job
 
   // STREAM SIDE
   llr_req_t                 stream;  // head of the input slice
@@ -162,6 +173,7 @@ module wz_ingress
   logic                     match_later;
   logic                     match_next;
   logic                     match_hist;
+  logic                     disc_hit;  // head beat carries the discarding job's tag
   logic                     tready;
   assign tvalid = stream.tvalid;
   assign tlast  = stream.tlast;
@@ -183,6 +195,7 @@ module wz_ingress
   end
 
   assign match_cur  = tuser == cur_tag_q;
+  assign disc_hit   = disc_q && tvalid && (tuser == disc_tag_q);
   assign match_next = ready_q && (tuser == tag_q[0]);
 
   // POLICING
@@ -192,6 +205,9 @@ module wz_ingress
   logic          close;
   logic          skip;  // job left the table before it closed here
   logic          idle_count;
+  logic          disc_wait;  // head beat left to the discard, counted as dropped
+  logic          disc_open;
+  logic          disc_take;
   logic          idle_fire;
   logic          issue;
   chunk_kind_e   issue_kind;
@@ -209,6 +225,9 @@ module wz_ingress
     close      = 1'b0;
     skip       = 1'b0;
     idle_count = 1'b0;
+    disc_wait  = 1'b0;
+    disc_open  = 1'b0;
+    disc_take  = 1'b0;
     issue      = 1'b0;
     issue_kind = CHUNK_DATA;
     flag_valid = 1'b0;
@@ -221,7 +240,7 @@ module wz_ingress
         // Rule 3 waits for a fresh snapshot of a job seq that is in the table or not yet
         // fetched. Seen from a departed job seq, the table reaches past the seven later jobs
         // compared, and a beat of the last one that reuses a recent tag would be dropped.
-        if (tvalid && match_hist && !match_later && !match_next && !snap_stale_q &&
+        if (tvalid && !disc_hit && match_hist && !match_later && !match_next && !snap_stale_q &&
             (present_q || !vanished_q)) begin
           tready = 1'b1;
           drop   = 1'b1;
@@ -259,6 +278,8 @@ module wz_ingress
           state_d        = JOB_ABORT;
         end else if (!tvalid) begin
           tready = issue_ok;
+        end else if (disc_hit) begin
+          disc_wait = 1'b1;
         end else if (match_cur) begin
           if (issue_ok) begin
             tready     = 1'b1;
@@ -267,11 +288,8 @@ module wz_ingress
             issue_kind = CHUNK_DATA;
             rem_step   = 1'b1;
             if (rem_short_q) begin
-              if (tlast) begin
-                close = 1'b1;
-              end else begin
-                state_d = JOB_DISCARD;
-              end
+              close     = 1'b1;
+              disc_open = !tlast;
             end else if (tlast) begin
               flag_valid     = 1'b1;
               flag.truncated = 1'b1;
@@ -290,7 +308,7 @@ module wz_ingress
           drop   = 1'b1;
           stray  = 1'b1;
         end
-        idle_count = tready && !consume;
+        idle_count = (tready && !consume) || disc_wait;
         if (idle_count && idle_fire && state_d == JOB_STREAM) begin
           flag_valid     = 1'b1;
           flag.truncated = 1'b1;
@@ -304,6 +322,8 @@ module wz_ingress
           close = 1'b1;
         end else if (!tvalid) begin
           tready = 1'b1;
+        end else if (disc_hit) begin
+          disc_wait = 1'b1;
         end else if (match_cur) begin
           tready  = 1'b1;
           consume = 1'b1;
@@ -318,32 +338,14 @@ module wz_ingress
           drop   = 1'b1;
           stray  = 1'b1;
         end
-        idle_count = tready && !consume;
+        idle_count = (tready && !consume) || disc_wait;
         if (idle_count && idle_fire) begin
           close = 1'b1;
         end
       end
 
-      JOB_DISCARD: begin
-        // No abort ends the discard, since the job has closed at the stream. Once it has
-        // completed, the slot's abort bit may be that of the job that refilled it, and a later
-        // job reusing its tag would take the rest of its beats.
-        if (!tvalid) begin
-          tready = 1'b1;
-        end else if (match_cur) begin
-          tready = 1'b1;
-          close  = tlast;
-          if (!overrun_seen_q) begin
-            flag_valid   = 1'b1;
-            flag.overrun = 1'b1;
-          end
-        end else begin
-          close = 1'b1;
-        end
-      end
-
       JOB_FILL: begin
-        if (tvalid && match_hist && !match_later && !match_next) begin
+        if (tvalid && !disc_hit && match_hist && !match_later && !match_next) begin
           tready = 1'b1;
           drop   = 1'b1;
         end
@@ -357,7 +359,7 @@ module wz_ingress
       end
 
       JOB_ABORT: begin
-        if (tvalid && match_hist && !match_later && !match_next) begin
+        if (tvalid && !disc_hit && match_hist && !match_later && !match_next) begin
           tready = 1'b1;
           drop   = 1'b1;
         end
@@ -374,6 +376,18 @@ module wz_ingress
     if (close || skip) begin
       state_d = JOB_IDLE;
     end
+
+    // The discard takes its beat in any state. A flag of the current job in the same cycle goes
+    // first and the beat waits a cycle, so that the first one still carries OVERRUN. No abort
+    // ends the discard: the slot's abort bit may already be that of the job that refilled it.
+    if (disc_hit && !(flag_valid && !disc_flagged_q)) begin
+      disc_take = 1'b1;
+      tready    = 1'b1;
+      if (!disc_flagged_q) begin
+        flag_valid = 1'b1;
+        flag       = '{slot: disc_slot_q, idx: disc_idx_q, overrun: 1'b1, default: 1'b0};
+      end
+    end
   end
 
   assign idle_fire = idle_en_q && (idle_cnt_q >= idle_limit_q);
@@ -389,17 +403,22 @@ module wz_ingress
       unvalidated_q  <= 1'b0;
       vanished_q     <= 1'b0;
       present_q      <= 1'b0;
+      held_tag_q     <= '0;
       cur_tag_q      <= '0;
       rem_q          <= '0;
       rem_short_q    <= 1'b0;
       descr_off_q    <= 1'b0;
       abort_q        <= 1'b0;
-      overrun_seen_q <= 1'b0;
       idle_cnt_q     <= '0;
       idle_limit_q   <= '0;
       idle_en_q      <= 1'b0;
       hist_tag_q     <= '0;
       hist_valid_q   <= '0;
+      disc_q         <= 1'b0;
+      disc_tag_q     <= '0;
+      disc_slot_q    <= '0;
+      disc_idx_q     <= '0;
+      disc_flagged_q <= 1'b0;
     end else begin
       state_q       <= state_d;
       snap_stale_q  <= close || skip;
@@ -409,32 +428,50 @@ module wz_ingress
       unvalidated_q <= unvalidated_d;
       vanished_q    <= vanished_d;
       present_q     <= cur_present;
-      abort_q       <= cur_abort && !load;
-      idle_limit_q  <= regs_i.timeout - 1'b1;
-      idle_en_q     <= regs_i.timeout != '0;
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        if (held_d[s]) begin
+          held_tag_q[s] <= tags_i[s];
+        end
+      end
+      abort_q      <= cur_abort && !load;
+      idle_limit_q <= regs_i.timeout - 1'b1;
+      idle_en_q    <= regs_i.timeout != '0;
 
       // JOB SEQUENCE AND HISTORY
+      // A skipped job closes here too. Its slot may already hold the job eight later, so its
+      // tag comes from the copy taken while the slot held it.
       if (close || skip) begin
         seq_q <= seq_q + 1'b1;
-      end
-      if (close) begin
-        hist_tag_q   <= history_t'({hist_tag_q[HISTORY-2:0], load ? cur_tag : cur_tag_q});
+        hist_tag_q <= history_t'({
+          hist_tag_q[HISTORY-2:0], skip ? held_tag_q[cur_slot] : (load ? cur_tag : cur_tag_q)
+        });
         hist_valid_q <= {hist_valid_q[HISTORY-2:0], 1'b1};
       end
 
       // POSITION IN THE JOB
       if (load) begin
-        cur_tag_q      <= cur_tag;
-        rem_q          <= cur_g;
-        rem_short_q    <= cur_g <= G_W'(BEAT_LLRS);
-        descr_off_q    <= cur_descr_off;
-        overrun_seen_q <= 1'b0;
+        cur_tag_q   <= cur_tag;
+        rem_q       <= cur_g;
+        rem_short_q <= cur_g <= G_W'(BEAT_LLRS);
+        descr_off_q <= cur_descr_off;
       end else if (rem_step) begin
         rem_q       <= rem_q - G_W'(BEAT_LLRS);
         rem_short_q <= rem_q <= G_W'(2 * BEAT_LLRS);
       end
-      if (flag_valid && flag.overrun) begin
-        overrun_seen_q <= 1'b1;
+
+      // OVERRUN DISCARD
+      // A head beat with another tag ends the discard and is judged as usual.
+      if (disc_open) begin
+        disc_q         <= 1'b1;
+        disc_tag_q     <= cur_tag_q;
+        disc_slot_q    <= cur_slot;
+        disc_idx_q     <= seq_q;
+        disc_flagged_q <= 1'b0;
+      end else if (tvalid && (!disc_hit || (disc_take && tlast))) begin
+        disc_q <= 1'b0;
+      end
+      if (disc_take) begin
+        disc_flagged_q <= 1'b1;
       end
 
       // INACTIVITY TIMEOUT
@@ -603,7 +640,7 @@ module wz_ingress
   else $error("wz_ingress: beat consumed while TREADY low");
   assert property (@(posedge clk_i) disable iff (!rst_ni) drop |-> handshake)
   else $error("wz_ingress: beat dropped while TREADY low");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) handshake |-> consume || drop || (state_q == JOB_DISCARD))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) handshake |-> consume || drop || disc_take)
   else $error("wz_ingress: beat accepted without a decision");
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_q |-> chunk_in_ready)
   else $error("wz_ingress: chunk queue overflow");
