@@ -6,16 +6,18 @@ from their ring, has them segmented by the shared wz_seg, validates them, keeps
 the four-slot job table, hands accepted jobs to wz_enc_src in ring order and
 writes one completion record per job, also in ring order. The downlink register
 page, its ring indices, counters and interrupt live here too. The unit has
-three modules, and the APB page split sits beside it.
+two modules of its own and uses three shared ones (see Ring fetch and
+registers), and the APB page split sits beside it.
 
-* ``wz_dlq`` holds the descriptor fetch, the validation sequencer, the job
-  table, the issue pointer, the done intake, the abort compare and the context
-  read ports.
-* ``wz_dlq_regs`` is the register page (offsets 0x800 to 0xFFF) with
-  DL_DESC_HEAD, DL_CMPL_HEAD, the halt state, DL_IRQ_STATUS, the counters and
-  ``irq_o``.
-* ``wz_dlq_cmpl`` writes the 32-byte record of the oldest job and reports the
-  write response.
+* ``wz_dlq`` holds the validation sequencer, the job table, the issue
+  pointer, the done intake, the abort compare and the context read ports, and
+  takes its descriptors from ``wz_ring_fetch``.
+* ``wz_dlq_regs`` is the downlink page (offsets 0x800 to 0xBFF). It places
+  ``wz_ring_regs`` (DL_DESC_HEAD, DL_CMPL_HEAD, the halt state,
+  DL_IRQ_STATUS, DL_CNT_DONE, DL_CNT_REJECTED and ``irq_o``) beside
+  DL_CNT_BLOCKS and the downlink causes.
+* ``wz_ring_cmpl`` writes the 32-byte record of the oldest job with ID
+  SYS_ID_DLQ and reports the write response.
 * ``wz_apb_page`` splits the APB port on PADDR bit 11 between the uplink page
   (wz_jobq) and the downlink page.
 

@@ -6,14 +6,18 @@ ring, has them segmented by wz_seg, validates them and keeps the eight-slot job
 table. The table stays inside the unit. Other units see per-slot state vectors
 and read the fields they need through one context read port each. wz_jobq also
 holds the registers, the ring indices, the counters and the interrupt. The unit
-has three modules.
+has three modules of its own and uses two shared ones (see Ring fetch and
+registers).
 
-* ``wz_jobq`` holds the descriptor fetch, the validation sequencer, the job
-  table, the context read ports and the abort compare.
+* ``wz_jobq`` holds the validation sequencer, the job table, the context read
+  ports and the abort compare, and takes its descriptors from
+  ``wz_ring_fetch``.
 * ``wz_jobq_hmask`` keeps, per slot, the mask of older jobs in flight on the
   same HARQ page.
-* ``wz_jobq_regs`` is the APB register file with DESC_HEAD, CMPL_HEAD, the
-  halt state, IRQ_STATUS, the counters and ``irq_o``.
+* ``wz_jobq_regs`` is the uplink page. It places ``wz_ring_regs`` (ring
+  bases and indices, halt and restart, abort, IRQ_STATUS, CNT_DONE,
+  CNT_REJECTED and ``irq_o``) beside the uplink settings (DTX_THRESH,
+  TIMEOUT), the uplink counters and the uplink causes.
 
 Registers, descriptor and completion layouts follow the interface specification
 and ``include/wz_regs.h``.
@@ -269,10 +273,10 @@ Assertions
 ----------
 
 * AR held and stable until ARREADY, segmentation request held and stable
-  until ready.
+  until ready (AR in ``wz_ring_fetch``).
 * R beats arrive only while a read is outstanding, with ID 0 and RLAST on the
-  fourth beat.
-* No fetch into a busy slot, validation only of a stored descriptor.
+  fourth beat, and only for a busy slot (``wz_ring_fetch``).
+* Validation only of a stored descriptor.
 * Completion start and done only for validated slots, stream flags only for
   busy slots.
 * The busy slot count equals DESC_HEAD - CMPL_HEAD.

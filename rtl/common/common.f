@@ -4,3 +4,6 @@ rtl/common/wz_ram_1r1w.sv
 rtl/common/wz_ram_1rw.sv
 rtl/common/wz_fifo.sv
 rtl/common/wz_fifo_ram.sv
+rtl/common/wz_ring_fetch.sv
+rtl/common/wz_ring_regs.sv
+rtl/common/wz_ring_cmpl.sv

@@ -6,7 +6,6 @@ rtl/dl/wz_enc_rot.sv
 rtl/dl/wz_enc_par.sv
 rtl/dl/wz_enc.sv
 rtl/dl/wz_dlq_regs.sv
-rtl/dl/wz_dlq_cmpl.sv
 rtl/dl/wz_dlq.sv
 rtl/dl/wz_apb_page.sv
 rtl/dl/wz_rm_pkg.sv

@@ -41,15 +41,6 @@ module wz_dlq
     output logic                              irq_o
 );
 
-  localparam int unsigned BEATS = DESC_BYTES / SYS_STRB_W;
-  localparam logic [2:0] BEAT_SIZE = 3'($clog2(SYS_STRB_W));
-
-  typedef enum logic [1:0] {
-    F_IDLE,
-    F_AR,
-    F_R
-  } fetch_state_e;
-
   typedef enum logic [2:0] {
     V_IDLE,
     V_SEG_REQ,
@@ -80,8 +71,6 @@ module wz_dlq
 
   typedef struct packed {
     logic                  busy;
-    logic                  stored;     // descriptor fully received
-    logic                  desc_err;
     logic                  ready;      // validated
     logic                  accepted;
     logic                  issued;     // handed to wz_enc_src
@@ -176,63 +165,55 @@ module wz_dlq
   end
 
   // DESCRIPTOR FETCH
-  fetch_state_e fetch_state_q;
-  logic [DL_SLOT_W-1:0] fetch_slot_q;
-  logic [1:0] beat_q;
-  logic beat_err_q;
-  addr_t ar_addr_q;
   logic [DL_SLOT_W-1:0] head_slot;
-  logic [RING_IDX_W-1:0] ring_used;
-  logic can_fetch;
-  logic r_beat;
-  logic r_err;
-  logic r_done;
+  logic [DL_SLOTS-1:0] busy;
+  logic [DL_SLOTS-1:0] stored;  // descriptor fully received
+  logic [DL_SLOTS-1:0] slot_desc_err;  // a beat of the descriptor returned an error
+  logic [RING_IDX_W-1:0] stored_idx;  // one past the last descriptor received
+  logic beat_valid;
+  logic [DL_SLOT_W-1:0] beat_slot;
+  logic [1:0] beat_idx;
+  logic [SYS_DATA_W-1:0] beat_data;
+  logic beat_last;
+  logic beat_err;
+  axi_req_t fetch_req;
 
-  assign head_slot = desc_head[DL_SLOT_W-1:0];
-  assign ring_used = desc_head - cmpl_tail;
-  assign can_fetch = (fetch_state_q == F_IDLE) && running && (desc_head != desc_tail) &&
-      !table_q[head_slot].busy && (ring_used <= ring_mask);
-  assign fetch = can_fetch;
-  assign r_beat = (fetch_state_q == F_R) && axi_rsp_i.r_valid;
-  assign r_err = axi_rsp_i.r.resp[1];
-  assign r_done = r_beat && axi_rsp_i.r.last;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fetch_state_q <= F_IDLE;
-      fetch_slot_q <= '0;
-      beat_q <= '0;
-      beat_err_q <= 1'b0;
-      ar_addr_q <= '0;
-    end else begin
-      unique case (fetch_state_q)
-        F_IDLE: begin
-          if (can_fetch) begin
-            fetch_slot_q <= head_slot;
-            ar_addr_q <= desc_base + {26'd0, desc_head & ring_mask, 6'd0};
-            beat_q <= '0;
-            beat_err_q <= 1'b0;
-            fetch_state_q <= F_AR;
-          end
-        end
-        F_AR: begin
-          if (axi_rsp_i.ar_ready) begin
-            fetch_state_q <= F_R;
-          end
-        end
-        F_R: begin
-          if (r_beat) begin
-            beat_q <= beat_q + 1'b1;
-            beat_err_q <= beat_err_q || r_err;
-            if (axi_rsp_i.r.last) begin
-              fetch_state_q <= F_IDLE;
-            end
-          end
-        end
-        default: fetch_state_q <= F_IDLE;
-      endcase
+  always_comb begin
+    for (int unsigned s = 0; s < DL_SLOTS; s++) begin
+      busy[s] = table_q[s].busy;
     end
   end
+
+  wz_ring_fetch #(
+      .SLOTS    (DL_SLOTS),
+      .DESC_W   (DESC_BYTES * 8),
+      .ID       (SYS_ID_DLQ),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_fetch (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .running_i   (running),
+      .desc_base_i (desc_base),
+      .ring_mask_i (ring_mask),
+      .desc_head_i (desc_head),
+      .desc_tail_i (desc_tail),
+      .cmpl_tail_i (cmpl_tail),
+      .busy_i      (busy),
+      .fetch_o     (fetch),
+      .head_slot_o (head_slot),
+      .axi_req_o   (fetch_req),
+      .axi_rsp_i   (axi_rsp_i),
+      .beat_valid_o(beat_valid),
+      .beat_slot_o (beat_slot),
+      .beat_idx_o  (beat_idx),
+      .beat_data_o (beat_data),
+      .beat_last_o (beat_last),
+      .beat_err_o  (beat_err),
+      .stored_o    (stored),
+      .desc_err_o  (slot_desc_err),
+      .stored_idx_o(stored_idx)
+  );
 
   // Each beat rewrites the whole descriptor with its own fields replaced.
   dl_desc_t beat_desc;
@@ -241,9 +222,9 @@ module wz_dlq
   // Address bits 63 to 48 and the unused descriptor words are ignored.
   always_comb begin
     logic [SYS_DATA_W-1:0] data;
-    data = axi_rsp_i.r.data;
-    beat_desc = table_q[fetch_slot_q].desc;
-    unique case (beat_q)
+    data = beat_data;
+    beat_desc = table_q[beat_slot].desc;
+    unique case (beat_idx)
       2'd0: begin
         beat_desc.tag = data[15:0];
         beat_desc.crc_type_raw = data[17:16];
@@ -273,7 +254,6 @@ module wz_dlq
   // VALIDATION
   val_state_e val_state_q;
   logic [RING_IDX_W-1:0] val_idx_q;  // next job to validate, in ring order
-  logic [RING_IDX_W-1:0] stored_idx_q;  // one past the last descriptor received
   logic [DL_SLOT_W-1:0] val_slot;
   dl_desc_t desc;
   // verilator lint_off UNUSEDSIGNAL
@@ -321,7 +301,7 @@ module wz_dlq
 
   always_comb begin
     for (int unsigned s = 0; s < DL_SLOTS; s++) begin
-      tag_match[s] = table_q[s].busy && table_q[s].ready && !table_q[s].desc_err &&
+      tag_match[s] = table_q[s].busy && table_q[s].ready && !slot_desc_err[s] &&
           (table_q[s].desc.tag == desc.tag) && (DL_SLOT_W'(s) != val_slot);
     end
     bad.seg = wz_seg_checks(shared_fields(desc), seg_q, CFG.lanes, CFG.max_cb);
@@ -359,8 +339,8 @@ module wz_dlq
     end else begin
       unique case (val_state_q)
         V_IDLE: begin
-          if (val_idx_q != stored_idx_q) begin
-            if (table_q[val_slot].desc_err) begin
+          if (val_idx_q != stored_idx) begin
+            if (slot_desc_err[val_slot]) begin
               status_q <= ST_DESC_ERR;
               val_state_q <= V_WRITE;
             end else begin
@@ -454,8 +434,8 @@ module wz_dlq
 
   always_comb begin
     for (int unsigned s = 0; s < DL_SLOTS; s++) begin
-      abort_match[s] = abort_valid && table_q[s].busy && table_q[s].stored &&
-          !table_q[s].desc_err && (table_q[s].desc.tag == abort_tag) && !table_q[s].closing &&
+      abort_match[s] = abort_valid && table_q[s].busy && stored[s] &&
+          !slot_desc_err[s] && (table_q[s].desc.tag == abort_tag) && !table_q[s].closing &&
           !(cmpl_start && cmpl_slot == DL_SLOT_W'(s));
     end
   end
@@ -493,7 +473,7 @@ module wz_dlq
     record[39:32] = job.accepted ? job.blocks : '0;
     record[48] = job.abort_req;
     record[95:80] = job.idx;
-    record[191:128] = job.desc_err ? '0 : job.desc.cookie;
+    record[191:128] = slot_desc_err[cmpl_slot] ? '0 : job.desc.cookie;
   end
   // verilator lint_on UNUSEDSIGNAL
 
@@ -502,7 +482,9 @@ module wz_dlq
       (!table_q[cmpl_slot].accepted || table_q[cmpl_slot].done) && !halted;
   assign cmpl_addr = cmpl_base + {27'd0, cmpl_head & ring_mask, 5'd0};
 
-  wz_dlq_cmpl u_cmpl (
+  wz_ring_cmpl #(
+      .ID(SYS_ID_DLQ)
+  ) u_cmpl (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_valid_i(cmpl_ready),
@@ -525,14 +507,7 @@ module wz_dlq
 
   // SYSTEM PORT
   always_comb begin
-    axi_req_o = '0;
-    axi_req_o.ar.id = SYS_ID_DLQ;
-    axi_req_o.ar.addr = ar_addr_q;
-    axi_req_o.ar.len = 8'(BEATS - 1);
-    axi_req_o.ar.size = BEAT_SIZE;
-    axi_req_o.ar.burst = BURST_INCR;
-    axi_req_o.ar_valid = (fetch_state_q == F_AR);
-    axi_req_o.r_ready = (fetch_state_q == F_R);
+    axi_req_o = fetch_req;
     axi_req_o.aw = cmpl_aw;
     axi_req_o.aw_valid = cmpl_aw_valid;
     axi_req_o.w = cmpl_w;
@@ -544,12 +519,7 @@ module wz_dlq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       table_q <= '0;
-      stored_idx_q <= '0;
     end else begin
-      if (r_done) begin
-        stored_idx_q <= stored_idx_q + 1'b1;
-      end
-
       for (int unsigned s = 0; s < DL_SLOTS; s++) begin
         // fetch
         if (fetch && head_slot == DL_SLOT_W'(s)) begin
@@ -560,14 +530,10 @@ module wz_dlq
         end
 
         // descriptor beats
-        if (r_beat && fetch_slot_q == DL_SLOT_W'(s)) begin
+        if (beat_valid && beat_slot == DL_SLOT_W'(s)) begin
           table_q[s].desc <= beat_desc;
-          if (r_done) begin
-            table_q[s].stored   <= 1'b1;
-            table_q[s].desc_err <= beat_err_q || r_err;
-            if (beat_err_q || r_err) begin
-              table_q[s].desc.tag <= '0;
-            end
+          if (beat_last && beat_err) begin
+            table_q[s].desc.tag <= '0;
           end
         end
 
@@ -615,8 +581,8 @@ module wz_dlq
   // SLOT STATE
   always_comb begin
     slots_o = '0;
+    slots_o.busy = busy;
     for (int unsigned s = 0; s < DL_SLOTS; s++) begin
-      slots_o.busy[s]     = table_q[s].busy;
       slots_o.ready[s]    = table_q[s].ready;
       slots_o.accepted[s] = table_q[s].accepted;
       slots_o.abort[s]    = table_q[s].abort_req;
@@ -697,21 +663,11 @@ module wz_dlq
     end
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid && $stable(
-      axi_req_o.ar
-  ))
-  else $error("wz_dlq: AR dropped or changed while stalled");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_rsp_i.r_valid |-> fetch_state_q == F_R && axi_req_o.r_ready)
-  else $error("wz_dlq: read data without an outstanding descriptor read");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_beat |-> axi_rsp_i.r.last == (beat_q == 2'(BEATS - 1)))
-  else $error("wz_dlq: descriptor burst with a wrong length");
   assert property (@(posedge clk_i) disable iff (!rst_ni) seg_req_valid_o && !seg_req_ready_i |=> seg_req_valid_o && $stable(
       seg_req_o
   ))
   else $error("wz_dlq: segmentation request dropped or changed while stalled");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch |-> !table_q[head_slot].busy)
-  else $error("wz_dlq: fetch into a busy slot");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) val_state_q != V_IDLE |-> table_q[val_slot].busy && table_q[val_slot].stored)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) val_state_q != V_IDLE |-> table_q[val_slot].busy && stored[val_slot])
   else $error("wz_dlq: validating a slot without a stored descriptor");
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_o && !job_ready_i |=> job_valid_o && $stable(
       job_o

@@ -1,4 +1,4 @@
-// APB register page, ring indices, counters and interrupt of the downlink job queue.
+// Downlink register page: the shared ring registers with the downlink counter and causes.
 module wz_dlq_regs
   import wz_pkg::*;
 #(
@@ -10,10 +10,7 @@ module wz_dlq_regs
     // The assertions sample the reset synchronously in their disable condition.
     input  logic                      rst_ni,
     // verilator lint_on SYNCASYNCNET
-    // verilator lint_off UNUSEDSIGNAL
-    // PPROT and PSTRB are ignored, whole words are written.
     input  apb_req_t                  apb_req_i,
-    // verilator lint_on UNUSEDSIGNAL
     output apb_rsp_t                  apb_rsp_o,
     // ring state
     output logic                      running_o,
@@ -44,33 +41,9 @@ module wz_dlq_regs
     output logic                      irq_o
 );
 
-  // OFFSETS
-  localparam logic [APB_ADDR_W-1:0] A_ID = 12'h800;
-  localparam logic [APB_ADDR_W-1:0] A_CTRL = 12'h804;
-  localparam logic [APB_ADDR_W-1:0] A_STATUS = 12'h808;
-  localparam logic [APB_ADDR_W-1:0] A_RESTART = 12'h80C;
-  localparam logic [APB_ADDR_W-1:0] A_DESC_BASE_LO = 12'h810;
-  localparam logic [APB_ADDR_W-1:0] A_DESC_BASE_HI = 12'h814;
-  localparam logic [APB_ADDR_W-1:0] A_RING_LOG2 = 12'h818;
-  localparam logic [APB_ADDR_W-1:0] A_DESC_TAIL = 12'h81C;
-  localparam logic [APB_ADDR_W-1:0] A_DESC_HEAD = 12'h820;
-  localparam logic [APB_ADDR_W-1:0] A_CMPL_BASE_LO = 12'h824;
-  localparam logic [APB_ADDR_W-1:0] A_CMPL_BASE_HI = 12'h828;
-  localparam logic [APB_ADDR_W-1:0] A_CMPL_HEAD = 12'h82C;
-  localparam logic [APB_ADDR_W-1:0] A_CMPL_TAIL = 12'h830;
-  localparam logic [APB_ADDR_W-1:0] A_IRQ_STATUS = 12'h840;
-  localparam logic [APB_ADDR_W-1:0] A_IRQ_ENABLE = 12'h844;
-  localparam logic [APB_ADDR_W-1:0] A_FATAL_INDEX = 12'h848;
-  localparam logic [APB_ADDR_W-1:0] A_ABORT = 12'h850;
-  localparam logic [APB_ADDR_W-1:0] A_ABORT_STATUS = 12'h854;
-  localparam logic [APB_ADDR_W-1:0] A_CNT_DONE = 12'h870;
-  localparam logic [APB_ADDR_W-1:0] A_CNT_REJECTED = 12'h874;
   localparam logic [APB_ADDR_W-1:0] A_CNT_BLOCKS = 12'h878;
 
-  localparam logic [31:0] ID_VALUE = 32'h575A_D100;
-
   // DL_IRQ_STATUS BITS
-  localparam int unsigned IRQ_CMPL = 0;
   localparam int unsigned IRQ_DESC_ERR = 1;
   localparam int unsigned IRQ_FATAL = 2;
   localparam int unsigned IRQ_PAYLOAD_ERR = 3;
@@ -78,57 +51,9 @@ module wz_dlq_regs
   localparam int unsigned IRQ_REJECT = 5;
   localparam int unsigned IRQ_W = 6;
 
-  logic ring_en_q;
-  logic cmpl_ie_q;
-  logic halted_q;
-  logic [ADDR_W-1:6] desc_base_q;
-  logic [ADDR_W-1:5] cmpl_base_q;
-  logic [3:0] ring_log2_q;
-  logic [RING_IDX_W-1:0] desc_tail_q;
-  logic [RING_IDX_W-1:0] desc_head_q;
-  logic [RING_IDX_W-1:0] cmpl_head_q;
-  logic [RING_IDX_W-1:0] cmpl_tail_q;
-  logic [IRQ_W-1:1] irq_status_q;
-  logic [IRQ_W-1:1] irq_enable_q;
-  logic [RING_IDX_W-1:0] fatal_index_q;
-  logic [1:0] abort_status_q;
-  logic [31:0] cnt_done_q;
-  logic [31:0] cnt_rejected_q;
-  logic [31:0] cnt_blocks_q;
-  logic [31:0] rdata_q;
-  logic pready_q;
-  logic irq_q;
-
-  // APB DECODE
-  logic setup;
-  logic access;
-  logic wr;
-  logic [APB_ADDR_W-1:0] addr;
-  logic [31:0] wdata;
-
-  assign setup = apb_req_i.psel && !pready_q;
-  assign access = apb_req_i.psel && apb_req_i.penable && pready_q;
-  assign wr = access && apb_req_i.pwrite;
-  assign addr = {apb_req_i.paddr[APB_ADDR_W-1:2], 2'b00};
-  assign wdata = apb_req_i.pwdata;
-
-  // RING GEOMETRY
-  logic [3:0] log2_eff;
-  logic [RING_IDX_W-1:0] ring_mask;
-  logic cmpl_level;
-  logic [IRQ_W-1:0] irq_view;
-
-  assign log2_eff   = (ring_log2_q == 4'd0 || ring_log2_q > 4'(RING_LOG2_MAX)) ? 4'd1 : ring_log2_q;
-  assign ring_mask  = RING_IDX_W'((17'd1 << log2_eff) - 17'd1);
-  assign cmpl_level = (cmpl_head_q != cmpl_tail_q);
-
-  always_comb begin
-    irq_view = {irq_status_q, 1'b0};
-    irq_view[IRQ_CMPL] = cmpl_level;
-  end
-
-  // CAUSES RAISED THIS CYCLE
   logic [IRQ_W-1:1] irq_set;
+  logic [APB_ADDR_W-1:0] page_addr;
+  logic [31:0] page_rdata;
 
   always_comb begin
     irq_set = '0;
@@ -139,168 +64,68 @@ module wz_dlq_regs
     irq_set[IRQ_REJECT] = reject_i;
   end
 
-  // REGISTERS
+  // RING REGISTERS
+  wz_ring_regs #(
+      .apb_req_t (apb_req_t),
+      .apb_rsp_t (apb_rsp_t),
+      .PAGE      (12'h800),
+      .ID_VALUE  (32'h575A_D100),
+      .SLOT_IDX_W(DL_SLOT_W),
+      .IRQ_W     (IRQ_W)
+  ) u_ring (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .apb_req_i      (apb_req_i),
+      .apb_rsp_o      (apb_rsp_o),
+      .running_o      (running_o),
+      .halted_o       (halted_o),
+      .desc_base_o    (desc_base_o),
+      .cmpl_base_o    (cmpl_base_o),
+      .ring_mask_o    (ring_mask_o),
+      .desc_head_o    (desc_head_o),
+      .desc_tail_o    (desc_tail_o),
+      .cmpl_head_o    (cmpl_head_o),
+      .cmpl_tail_o    (cmpl_tail_o),
+      .fetch_i        (fetch_i),
+      .cmpl_ok_i      (cmpl_ok_i),
+      .cmpl_fail_i    (cmpl_fail_i),
+      .cmpl_fail_idx_i(cmpl_fail_idx_i),
+      .rejected_i     (reject_i || desc_err_i),
+      .irq_set_i      (irq_set),
+      .busy_count_i   (busy_count_i),
+      .abort_valid_o  (abort_valid_o),
+      .abort_tag_o    (abort_tag_o),
+      .abort_found_i  (abort_found_i),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .page_wr_o      (),
+      .page_wdata_o   (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .page_addr_o    (page_addr),
+      .page_rdata_i   (page_rdata),
+      .irq_o          (irq_o)
+  );
+
+  // BLOCK COUNTER
+  logic [31:0] cnt_blocks_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ring_en_q <= 1'b0;
-      cmpl_ie_q <= 1'b0;
-      halted_q <= 1'b0;
-      desc_base_q <= '0;
-      cmpl_base_q <= '0;
-      ring_log2_q <= '0;
-      desc_tail_q <= '0;
-      desc_head_q <= '0;
-      cmpl_head_q <= '0;
-      cmpl_tail_q <= '0;
-      irq_status_q <= '0;
-      irq_enable_q <= '0;
-      fatal_index_q <= '0;
-      abort_status_q <= '0;
-      cnt_done_q <= '0;
-      cnt_rejected_q <= '0;
       cnt_blocks_q <= '0;
-    end else begin
-      // software writes
-      if (wr) begin
-        case (addr)
-          A_CTRL: begin
-            ring_en_q <= wdata[0];
-            cmpl_ie_q <= wdata[1];
-          end
-          A_DESC_BASE_LO: desc_base_q[31:6] <= wdata[31:6];
-          A_DESC_BASE_HI: desc_base_q[ADDR_W-1:32] <= wdata[ADDR_W-33:0];
-          A_RING_LOG2: ring_log2_q <= wdata[3:0];
-          A_DESC_TAIL: desc_tail_q <= wdata[RING_IDX_W-1:0];
-          A_CMPL_BASE_LO: cmpl_base_q[31:5] <= wdata[31:5];
-          A_CMPL_BASE_HI: cmpl_base_q[ADDR_W-1:32] <= wdata[ADDR_W-33:0];
-          A_CMPL_TAIL: cmpl_tail_q <= wdata[RING_IDX_W-1:0];
-          A_IRQ_ENABLE: irq_enable_q <= wdata[IRQ_W-1:1];
-          default: ;
-        endcase
-      end
-
-      // A cause raised in the cycle of its write-one-to-clear stays set.
-      if (wr && addr == A_IRQ_STATUS) begin
-        irq_status_q <= (irq_status_q & ~wdata[IRQ_W-1:1]) | irq_set;
-      end else begin
-        irq_status_q <= irq_status_q | irq_set;
-      end
-
-      // halt and restart
-      if (cmpl_fail_i) begin
-        halted_q <= 1'b1;
-        fatal_index_q <= cmpl_fail_idx_i;
-      end else if (wr && addr == A_RESTART && wdata[0]) begin
-        halted_q <= 1'b0;
-      end
-
-      // ring indices
-      if (fetch_i) begin
-        desc_head_q <= desc_head_q + 1'b1;
-      end
-      if (cmpl_ok_i) begin
-        cmpl_head_q <= cmpl_head_q + 1'b1;
-      end
-
-      // abort outcome
-      if (abort_valid_o) begin
-        abort_status_q <= abort_found_i ? 2'b01 : 2'b10;
-      end
-
-      // counters
-      if (cmpl_ok_i) begin
-        cnt_done_q <= cnt_done_q + 1'b1;
-      end
-      if (reject_i || desc_err_i) begin
-        cnt_rejected_q <= cnt_rejected_q + 1'b1;
-      end
-      if (blocks_valid_i) begin
-        cnt_blocks_q <= cnt_blocks_q + 32'(blocks_i);
-      end
+    end else if (blocks_valid_i) begin
+      cnt_blocks_q <= cnt_blocks_q + 32'(blocks_i);
     end
   end
 
-  // READ DATA
-  logic [31:0] rdata;
-
-  always_comb begin
-    rdata = '0;
-    case (addr)
-      A_ID: rdata = ID_VALUE;
-      A_CTRL: rdata = {30'd0, cmpl_ie_q, ring_en_q};
-      A_STATUS: rdata = {25'd0, busy_count_i, 1'b0, (busy_count_i == '0), halted_q, running_o};
-      A_DESC_BASE_LO: rdata = {desc_base_q[31:6], 6'd0};
-      A_DESC_BASE_HI: rdata = 32'(desc_base_q[ADDR_W-1:32]);
-      A_RING_LOG2: rdata = 32'(ring_log2_q);
-      A_DESC_TAIL: rdata = 32'(desc_tail_q);
-      A_DESC_HEAD: rdata = 32'(desc_head_q);
-      A_CMPL_BASE_LO: rdata = {cmpl_base_q[31:5], 5'd0};
-      A_CMPL_BASE_HI: rdata = 32'(cmpl_base_q[ADDR_W-1:32]);
-      A_CMPL_HEAD: rdata = 32'(cmpl_head_q);
-      A_CMPL_TAIL: rdata = 32'(cmpl_tail_q);
-      A_IRQ_STATUS: rdata = 32'(irq_view);
-      A_IRQ_ENABLE: rdata = 32'({irq_enable_q, 1'b0});
-      A_FATAL_INDEX: rdata = 32'(fatal_index_q);
-      A_ABORT_STATUS: rdata = 32'(abort_status_q);
-      A_CNT_DONE: rdata = cnt_done_q;
-      A_CNT_REJECTED: rdata = cnt_rejected_q;
-      A_CNT_BLOCKS: rdata = cnt_blocks_q;
-      default: rdata = '0;
-    endcase
-  end
-
-  // Read data and PREADY are loaded in the setup phase, so no APB input reaches
-  // an APB output in the same cycle. An access whose setup fell in reset gets
-  // one wait state.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rdata_q  <= '0;
-      pready_q <= 1'b0;
-      irq_q    <= 1'b0;
-    end else begin
-      if (setup) begin
-        rdata_q <= apb_req_i.pwrite ? '0 : rdata;
-      end
-      pready_q <= setup;
-      irq_q    <= (cmpl_level && cmpl_ie_q) || |(irq_status_q & irq_enable_q);
-    end
-  end
-
-  always_comb begin
-    apb_rsp_o = '0;
-    apb_rsp_o.pready = pready_q;
-    apb_rsp_o.prdata = pready_q ? rdata_q : '0;
-    apb_rsp_o.pslverr = 1'b0;
-  end
-
-  // OUTPUTS
-  assign running_o = ring_en_q && !halted_q;
-  assign halted_o = halted_q;
-  assign desc_base_o = {desc_base_q, 6'd0};
-  assign cmpl_base_o = {cmpl_base_q, 5'd0};
-  assign ring_mask_o = ring_mask;
-  assign desc_head_o = desc_head_q;
-  assign desc_tail_o = desc_tail_q;
-  assign cmpl_head_o = cmpl_head_q;
-  assign cmpl_tail_o = cmpl_tail_q;
-  assign abort_valid_o = wr && (addr == A_ABORT) && wdata[31];
-  assign abort_tag_o = wdata[TAG_W-1:0];
-  assign irq_o = irq_q;
+  assign page_rdata = (page_addr == A_CNT_BLOCKS) ? cnt_blocks_q : '0;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_rsp_o.pready |-> apb_req_i.psel && apb_req_i.penable)
-  else $error("wz_dlq_regs: PREADY outside the access phase");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !apb_rsp_o.pslverr)
-  else $error("wz_dlq_regs: PSLVERR raised");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (desc_head_q - cmpl_head_q) == RING_IDX_W'(busy_count_i))
-  else $error("wz_dlq_regs: busy slots differ from jobs between the heads");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(cmpl_ok_i && cmpl_fail_i))
-  else $error("wz_dlq_regs: completion both written and failed");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) halted_q |-> !cmpl_ok_i && !cmpl_fail_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) halted_o |-> !cmpl_ok_i && !cmpl_fail_i)
   else $error("wz_dlq_regs: completion written while halted");
-  assert property (@(posedge clk_i) !rst_ni |-> !apb_rsp_o.pready && !irq_o)
-  else $error("wz_dlq_regs: PREADY or irq high in reset");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(reject_i && desc_err_i))
+  else $error("wz_dlq_regs: job both rejected and a descriptor error");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (payload_err_i || out_err_i) |-> blocks_valid_i)
+  else $error("wz_dlq_regs: job error without its done report");
 `endif
 
 endmodule

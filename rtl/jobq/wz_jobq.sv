@@ -57,15 +57,6 @@ module wz_jobq
     output logic                        irq_o
 );
 
-  localparam int unsigned BEATS = DESC_BYTES / SYS_STRB_W;
-  localparam logic [3:0] DESC_SIZE = 4'($clog2(SYS_STRB_W));
-
-  typedef enum logic [1:0] {
-    F_IDLE,
-    F_AR,
-    F_R
-  } fetch_state_e;
-
   typedef enum logic [2:0] {
     V_IDLE,
     V_SEG_REQ,
@@ -77,9 +68,7 @@ module wz_jobq
   } val_state_e;
 
   wz_job_t [NUM_SLOTS-1:0] table_q;
-  logic [NUM_SLOTS-1:0] stored_q;  // descriptor fully received
   logic [NUM_SLOTS-1:0] takes_beats_q;
-  logic [NUM_SLOTS-1:0] desc_err_q;  // a beat of the descriptor returned an error
 
   // REGISTER FILE
   logic running;
@@ -138,78 +127,52 @@ module wz_jobq
   assign cmpl_fail = cmpl_done_valid_i && !cmpl_done_i.ok;
 
   // DESCRIPTOR FETCH
-  fetch_state_e fetch_state_q;
-  logic [SLOT_W-1:0] fetch_slot_q;
-  logic [1:0] beat_q;
-  logic beat_err_q;
-  addr_t ar_addr_q;
   logic [SLOT_W-1:0] head_slot;
-  logic [RING_IDX_W-1:0] ring_used;
-  logic can_fetch;
-  logic r_beat;
-  logic r_err;
-  logic r_done;
+  logic [NUM_SLOTS-1:0] busy;
+  logic [NUM_SLOTS-1:0] stored;  // descriptor fully received
+  logic [NUM_SLOTS-1:0] slot_desc_err;  // a beat of the descriptor returned an error
+  logic [RING_IDX_W-1:0] stored_idx;  // one past the last descriptor received
+  logic beat_valid;
+  logic [SLOT_W-1:0] beat_slot;
+  logic [1:0] beat_idx;
+  logic [SYS_DATA_W-1:0] beat_data;
+  logic beat_last;
+  logic beat_err;
 
-  assign head_slot = desc_head[SLOT_W-1:0];
-  assign ring_used = desc_head - cmpl_tail;
-  assign can_fetch = (fetch_state_q == F_IDLE) && running && (desc_head != desc_tail) &&
-      !table_q[head_slot].busy && (ring_used <= ring_mask);
-  assign fetch = can_fetch;
-  assign r_beat = (fetch_state_q == F_R) && axi_rsp_i.r_valid;
-  assign r_err = axi_rsp_i.r.resp[1];
-  assign r_done = r_beat && axi_rsp_i.r.last;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fetch_state_q <= F_IDLE;
-      fetch_slot_q <= '0;
-      beat_q <= '0;
-      beat_err_q <= 1'b0;
-      ar_addr_q <= '0;
-    end else begin
-      unique case (fetch_state_q)
-        F_IDLE: begin
-          if (can_fetch) begin
-            fetch_slot_q <= head_slot;
-            ar_addr_q <= desc_base + {26'd0, desc_head & ring_mask, 6'd0};
-            beat_q <= '0;
-            beat_err_q <= 1'b0;
-            fetch_state_q <= F_AR;
-          end
-        end
-        F_AR: begin
-          if (axi_rsp_i.ar_ready) begin
-            fetch_state_q <= F_R;
-          end
-        end
-        F_R: begin
-          if (r_beat) begin
-            beat_q <= beat_q + 1'b1;
-            beat_err_q <= beat_err_q || r_err;
-            if (axi_rsp_i.r.last) begin
-              fetch_state_q <= F_IDLE;
-            end
-          end
-        end
-      endcase
-    end
-  end
-
-  always_comb begin
-    axi_req_o = '0;
-    axi_req_o.ar.id = '0;
-    axi_req_o.ar.addr = ar_addr_q;
-    axi_req_o.ar.len = 8'(BEATS - 1);
-    axi_req_o.ar.size = DESC_SIZE[2:0];
-    axi_req_o.ar.burst = BURST_INCR;
-    axi_req_o.ar_valid = (fetch_state_q == F_AR);
-    axi_req_o.r_ready = (fetch_state_q == F_R);
-  end
+  wz_ring_fetch #(
+      .SLOTS    (NUM_SLOTS),
+      .DESC_W   (DESC_BYTES * 8),
+      .ID       (SYS_ID_JOBQ),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_fetch (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .running_i   (running),
+      .desc_base_i (desc_base),
+      .ring_mask_i (ring_mask),
+      .desc_head_i (desc_head),
+      .desc_tail_i (desc_tail),
+      .cmpl_tail_i (cmpl_tail),
+      .busy_i      (busy),
+      .fetch_o     (fetch),
+      .head_slot_o (head_slot),
+      .axi_req_o   (axi_req_o),
+      .axi_rsp_i   (axi_rsp_i),
+      .beat_valid_o(beat_valid),
+      .beat_slot_o (beat_slot),
+      .beat_idx_o  (beat_idx),
+      .beat_data_o (beat_data),
+      .beat_last_o (beat_last),
+      .beat_err_o  (beat_err),
+      .stored_o    (stored),
+      .desc_err_o  (slot_desc_err),
+      .stored_idx_o(stored_idx)
+  );
 
   // VALIDATION
   val_state_e val_state_q;
   logic [RING_IDX_W-1:0] val_idx_q;  // next job to validate, in ring order
-  logic [RING_IDX_W-1:0] stored_idx_q;  // one past the last descriptor received
   // verilator lint_off UNUSEDSIGNAL
   // Validation reads only the fields it checks.
   wz_seg_rsp_t seg_q;
@@ -296,8 +259,8 @@ module wz_jobq
     end else begin
       unique case (val_state_q)
         V_IDLE: begin
-          if (val_idx_q != stored_idx_q) begin
-            if (desc_err_q[val_slot]) begin
+          if (val_idx_q != stored_idx) begin
+            if (slot_desc_err[val_slot]) begin
               status_q <= ST_DESC_ERR;
               val_state_q <= V_WRITE;
             end else begin
@@ -377,7 +340,7 @@ module wz_jobq
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
       closing_now[s] = table_q[s].closing ||
           (cmpl_start_valid_i && cmpl_start_slot_i == SLOT_W'(s));
-      abort_match[s] = abort_valid && table_q[s].busy && stored_q[s] && !desc_err_q[s] &&
+      abort_match[s] = abort_valid && table_q[s].busy && stored[s] && !slot_desc_err[s] &&
           (table_q[s].desc.tag == abort_tag) && !closing_now[s];
     end
   end
@@ -390,15 +353,8 @@ module wz_jobq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       table_q <= '0;
-      stored_q <= '0;
       takes_beats_q <= '0;
-      desc_err_q <= '0;
-      stored_idx_q <= '0;
     end else begin
-      if (r_done) begin
-        stored_idx_q <= stored_idx_q + 1'b1;
-      end
-
       for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
         // fetch
         if (fetch && head_slot == SLOT_W'(s)) begin
@@ -406,20 +362,14 @@ module wz_jobq
           table_q[s].busy <= 1'b1;
           table_q[s].idx <= desc_head;
           table_q[s].status <= ST_OK;
-          stored_q[s] <= 1'b0;
-          desc_err_q[s] <= 1'b0;
           takes_beats_q[s] <= 1'b0;
         end
 
         // descriptor beats
-        if (r_beat && fetch_slot_q == SLOT_W'(s)) begin
+        if (beat_valid && beat_slot == SLOT_W'(s)) begin
           table_q[s].desc <= beat_desc;
-          if (r_done) begin
-            stored_q[s]   <= 1'b1;
-            desc_err_q[s] <= beat_err_q || r_err;
-            if (beat_err_q || r_err) begin
-              table_q[s].desc.tag <= '0;
-            end
+          if (beat_last && beat_err) begin
+            table_q[s].desc.tag <= '0;
           end
         end
 
@@ -465,9 +415,9 @@ module wz_jobq
   // Each beat rewrites the whole descriptor with its own fields replaced.
   always_comb begin
     logic [SYS_DATA_W-1:0] data;
-    data = axi_rsp_i.r.data;
-    beat_desc = table_q[fetch_slot_q].desc;
-    unique case (beat_q)
+    data = beat_data;
+    beat_desc = table_q[beat_slot].desc;
+    unique case (beat_idx)
       2'd0: begin
         beat_desc.tag = data[15:0];
         beat_desc.crc_type = crc_type_e'(data[17:16]);
@@ -506,7 +456,6 @@ module wz_jobq
   // holds the previous cycle, which is the same job and the same pages for
   // every slot that is still validated.
   logic [NUM_SLOTS-1:0] same_page_q;
-  logic [NUM_SLOTS-1:0] busy;
   logic [NUM_SLOTS-1:0] ready;
   logic [NUM_SLOTS-1:0] lap;
   logic [NUM_SLOTS-1:0] harq_wait;
@@ -685,19 +634,10 @@ module wz_jobq
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_req_o.ar_valid && !axi_rsp_i.ar_ready |=> axi_req_o.ar_valid && $stable(
-      axi_req_o.ar
-  ))
-  else $error("wz_jobq: AR dropped or changed while stalled");
   assert property (@(posedge clk_i) disable iff (!rst_ni) seg_req_valid_o && !seg_req_ready_i |=> seg_req_valid_o && $stable(
       seg_req_o
   ))
   else $error("wz_jobq: segmentation request dropped or changed while stalled");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_rsp_i.r_valid |-> fetch_state_q == F_R && axi_req_o.r_ready)
-  else $error("wz_jobq: read data without an outstanding descriptor read");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_beat |-> axi_rsp_i.r.id == '0 &&
-                   (axi_rsp_i.r.last == (beat_q == 2'(BEATS - 1))))
-  else $error("wz_jobq: descriptor burst with a wrong ID or length");
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_done_valid_i |-> table_q[cmpl_done_i.slot].busy &&
                    table_q[cmpl_done_i.slot].ready)
   else $error("wz_jobq: completion for a slot without a validated job");
@@ -711,10 +651,8 @@ module wz_jobq
   assert property (@(posedge clk_i) disable iff (!rst_ni) ing_flags_valid_i |->
                    (flag_age != '0) && !flag_age[RING_IDX_W-1])
   else $error("wz_jobq: stream flags for a job not yet fetched");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) val_state_q != V_IDLE |-> table_q[val_slot].busy && stored_q[val_slot])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) val_state_q != V_IDLE |-> table_q[val_slot].busy && stored[val_slot])
   else $error("wz_jobq: validating a slot without a stored descriptor");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch |-> !table_q[head_slot].busy)
-  else $error("wz_jobq: fetch into a busy slot");
 `endif
 
 endmodule

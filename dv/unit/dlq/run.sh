@@ -18,7 +18,7 @@ for lanes in 384 256; do
   if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style ${WZ_COVERAGE:+--coverage-line --coverage-user} \
       -DLANES="$lanes" -Mdir "$obj" --top-module tb_dlq --build-jobs 2 \
       -f rtl/common/common.f -f rtl/seg/seg.f rtl/jobq/wz_jobq_regs.sv \
-      rtl/dl/wz_dlq_regs.sv rtl/dl/wz_dlq_cmpl.sv rtl/dl/wz_dlq.sv rtl/dl/wz_apb_page.sv \
+      rtl/dl/wz_dlq_regs.sv rtl/dl/wz_dlq.sv rtl/dl/wz_apb_page.sv \
       dv/tb/wz_tb_pkg.sv dv/bfm/wz_apb_master.sv dv/bfm/wz_axi_mem.sv dv/unit/dlq/tb_dlq.sv \
       > "$build/build_$lanes.log" 2>&1; then
     echo "lanes $lanes: build failed (see $build/build_$lanes.log)"

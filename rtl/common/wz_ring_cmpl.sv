@@ -1,7 +1,9 @@
-// Completion record writer of the downlink job queue.
-module wz_dlq_cmpl
+// Completion record writer of a job ring, shared by the downlink and UCI queues.
+module wz_ring_cmpl
   import wz_pkg::*;
-(
+#(
+    parameter logic [SYS_ID_W-1:0] ID = SYS_ID_DLQ
+) (
     input  logic                       clk_i,
     // verilator lint_off SYNCASYNCNET
     // The assertions sample the reset synchronously in their disable condition.
@@ -101,7 +103,7 @@ module wz_dlq_cmpl
   // AXI CHANNELS
   always_comb begin
     aw_o = '0;
-    aw_o.id = SYS_ID_DLQ;
+    aw_o.id = ID;
     aw_o.addr = addr_q;
     aw_o.len = 8'(BEATS - 1);
     aw_o.size = BEAT_SIZE;
@@ -123,19 +125,19 @@ module wz_dlq_cmpl
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
       aw_o
   ))
-  else $error("wz_dlq_cmpl: AW dropped or changed while stalled");
+  else $error("wz_ring_cmpl: AW dropped or changed while stalled");
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_valid_o && !w_ready_i |=> w_valid_o && $stable(
       w_o
   ))
-  else $error("wz_dlq_cmpl: W dropped or changed while stalled");
+  else $error("wz_ring_cmpl: W dropped or changed while stalled");
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_fire |=> w_valid_o && !w_o.last)
-  else $error("wz_dlq_cmpl: completion data does not follow its address");
+  else $error("wz_ring_cmpl: completion data does not follow its address");
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_fire && w_o.last |=> b_ready_o)
-  else $error("wz_dlq_cmpl: BREADY low with a write outstanding");
+  else $error("wz_ring_cmpl: BREADY low with a write outstanding");
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == C_HALT |-> !start_o && !aw_valid_o)
-  else $error("wz_dlq_cmpl: new completion while the failed one waits");
+  else $error("wz_ring_cmpl: new completion while the failed one waits");
   assert property (@(posedge clk_i) !rst_ni |-> !aw_valid_o && !w_valid_o && !b_ready_o)
-  else $error("wz_dlq_cmpl: write channel active in reset");
+  else $error("wz_ring_cmpl: write channel active in reset");
 `endif
 
 endmodule
