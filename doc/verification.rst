@@ -730,7 +730,7 @@ Unit benches
 ``make test-unit`` runs ``scripts/run_units.sh``, which runs the bench of each
 unit in turn and sums their ``N passed, N failed`` lines. The benches are seg,
 jobq, crc, ingress, rr, harq, engine and out on the uplink, dlq, enc, rm and
-sys_arb on the downlink, and pol_out on the UCI path. The sys_arb bench also runs the wz_seg_arb bench
+sys_arb on the downlink, and pol_out and ucq on the UCI path. The sys_arb bench also runs the wz_seg_arb bench
 and the sys_arb formal harness in simulation. Each unit note describes its
 own bench. The last entry, dl_bfm, tests no RTL. It is the self-test of the
 downlink testbench parts described under Downlink reset and loopback.

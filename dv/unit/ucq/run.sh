@@ -1,0 +1,86 @@
+#!/usr/bin/env bash
+# Lints wz_ucq, sweeps its code parameters and runs the queue bench at two seeds.
+set -u
+cd "$(dirname "$0")/../../.."
+build=${BUILD_DIR:-build/ucq}
+mkdir -p "$build"
+
+passed=0
+failed=0
+
+count() {
+  if [ "$1" -eq 0 ]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+    echo "FAIL: $2"
+  fi
+}
+
+# Reads the closing "N passed, M failed" line of a log into the totals.
+tally() {
+  local log=$1 what=$2 line
+  grep -E '^(FAIL|ERROR|%Error|watchdog)' "$log" | head -40
+  line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
+  if [[ -z "$line" ]]; then
+    count 1 "$what: no result (see $log)"
+    return
+  fi
+  echo "$what: $line"
+  local p f
+  p=$(echo "$line" | awk '{print $1}')
+  f=$(echo "$line" | awk '{print $3}')
+  if grep -q '^%Error' "$log" && [[ "$f" == 0 ]]; then
+    f=1
+  fi
+  passed=$((passed + p))
+  failed=$((failed + f))
+}
+
+sources=(-f rtl/common/common.f rtl/uci/wz_uci_pkg.sv rtl/uci/wz_ucq_code.sv rtl/uci/wz_ucq_regs.sv
+  rtl/uci/wz_ucq.sv)
+
+# LINT
+verilator --lint-only -Wall lint/waivers.vlt dv/unit/pol_out/lint.vlt "${sources[@]}" \
+  --top-module wz_ucq > "$build/lint.log" 2>&1
+count $? "verilator lint of wz_ucq (see $build/lint.log)"
+slang -Werror "${sources[@]}" --top wz_ucq > "$build/slang.log" 2>&1
+count $? "slang of wz_ucq (see $build/slang.log)"
+
+# CODE PARAMETER SWEEP
+if ! python3 dv/unit/ucq/gen_code_cases.py --out "$build/code_cases.txt" > "$build/gen_code.log" 2>&1; then
+  count 1 "code case generation (see $build/gen_code.log)"
+elif ! verilator --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  ${WZ_COVERAGE:+--coverage-line --coverage-user} -Mdir "$build/obj_code" --top-module tb_ucq_code \
+  "${sources[@]}" dv/tb/wz_tb_pkg.sv dv/unit/ucq/tb_ucq_code.sv > "$build/build_code.log" 2>&1; then
+  count 1 "code bench build (see $build/build_code.log)"
+else
+  cat "$build/gen_code.log"
+  timeout 600 "$build/obj_code/Vtb_ucq_code" +cases="$build/code_cases.txt" \
+    ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage_code.dat"} > "$build/sim_code.log" 2>&1
+  grep -E '^[0-9]+ cases' "$build/sim_code.log"
+  tally "$build/sim_code.log" "code sweep"
+fi
+
+# QUEUE BENCH
+if ! verilator --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  ${WZ_COVERAGE:+--coverage-line --coverage-user} -Mdir "$build/obj" --top-module tb_ucq \
+  "${sources[@]}" dv/tb/wz_tb_pkg.sv dv/bfm/wz_apb_master.sv dv/bfm/wz_axi_mem.sv \
+  dv/unit/ucq/tb_ucq.sv > "$build/build.log" 2>&1; then
+  count 1 "queue bench build (see $build/build.log)"
+else
+  for seed in 1 2; do
+    cases="$build/cases_$seed.txt"
+    if ! python3 dv/unit/ucq/gen_cases.py --seed "$seed" --out "$cases" > "$build/gen_$seed.log" 2>&1; then
+      count 1 "seed $seed: case generation (see $build/gen_$seed.log)"
+      continue
+    fi
+    cat "$build/gen_$seed.log"
+    timeout 600 "$build/obj/Vtb_ucq" +cases="$cases" +verilator+seed+"$seed" \
+      ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage_$seed.dat"} > "$build/sim_$seed.log" 2>&1
+    tally "$build/sim_$seed.log" "queue seed $seed"
+  done
+fi
+
+echo "$passed passed, $failed failed"
+[[ "$failed" == 0 ]]

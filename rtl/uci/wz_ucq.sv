@@ -1,0 +1,614 @@
+// UCI job queue with descriptor fetch, validation, code parameters, job table and completions.
+module wz_ucq
+  import wz_pkg::*;
+  import wz_uci_pkg::*;
+#(
+    parameter type apb_req_t = wz_pkg::apb_req_t,
+    parameter type apb_rsp_t = wz_pkg::apb_rsp_t,
+    parameter type axi_req_t = wz_pkg::axi_sys_req_t,
+    parameter type axi_rsp_t = wz_pkg::axi_sys_rsp_t
+) (
+    input  logic                               clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The assertions sample the reset synchronously in their disable condition.
+    input  logic                               rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  apb_req_t                           apb_req_i,
+    output apb_rsp_t                           apb_rsp_o,
+    output axi_req_t                           axi_req_o,
+    input  axi_rsp_t                           axi_rsp_i,
+    output wz_uci_job_t                        job_o,
+    output logic                               job_valid_o,
+    input  logic                               job_ready_i,
+    output wz_uci_slot_state_t                 slots_o,
+    output logic               [DTX_THR_W-1:0] dtx_thresh_o,
+    input  wz_uci_done_t                       done_i,
+    input  logic                               done_valid_i,
+    output logic                               done_ready_o,
+    output logic                               irq_o
+);
+
+  typedef enum logic [1:0] {
+    V_IDLE,
+    V_REQ,
+    V_RSP,
+    V_WRITE
+  } val_state_e;
+
+  // DESCRIPTOR AND JOB TABLE ENTRY
+  typedef struct packed {
+    logic [TAG_W-1:0]      tag;
+    logic [UCI_A_W-1:0]    a;
+    logic [UCI_EUCI_W-1:0] e_uci;
+    addr_t                 llr_addr;
+    addr_t                 payload_addr;
+    logic [63:0]           cookie;
+  } uci_desc_t;
+
+  typedef struct packed {
+    logic                  busy;
+    logic                  ready;      // validated
+    logic                  accepted;
+    logic                  issued;     // handed to wz_pol_src
+    logic                  done;       // done record received
+    logic                  abort_req;  // an abort request found the job
+    logic                  closing;    // completion write started
+    logic [RING_IDX_W-1:0] idx;
+    logic [7:0]            status;     // validation outcome
+    logic                  two_seg;
+    logic                  filler;
+    wz_pol_code_t          code;
+    uci_desc_t             desc;
+    wz_uci_done_t          res;
+  } uci_job_t;
+
+  uci_job_t [UCI_SLOTS-1:0] table_q;
+  logic active_q;  // low in reset and its first cycle, holds done_ready_o low
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // REGISTER PAGE
+  logic running;
+  logic halted;
+  addr_t desc_base;
+  addr_t cmpl_base;
+  logic [RING_IDX_W-1:0] ring_mask;
+  logic [RING_IDX_W-1:0] desc_head;
+  logic [RING_IDX_W-1:0] desc_tail;
+  logic [RING_IDX_W-1:0] cmpl_head;
+  logic [RING_IDX_W-1:0] cmpl_tail;
+  logic fetch;
+  logic cmpl_start;
+  logic cmpl_ok;
+  logic cmpl_fail;
+  logic reject;
+  logic desc_err;
+  logic done_fire;
+  logic [UCI_MAX_SEG-1:0] done_decoded;
+
+  // Outcome of a done record as counted, one cycle after the record
+  typedef struct packed {
+    logic                   valid;
+    logic                   llr_err;
+    logic                   out_err;
+    logic [UCI_MAX_SEG-1:0] decoded;
+    logic [UCI_MAX_SEG-1:0] crc_fail;
+    logic [UCI_MAX_SEG-1:0] dtx;
+  } done_count_t;
+
+  done_count_t count_q;
+  logic [UCI_SLOT_W:0] busy_count;
+  logic abort_valid;
+  logic [TAG_W-1:0] abort_tag;
+  logic abort_found;
+  logic [UCI_SLOT_W-1:0] cmpl_slot;
+
+  assign cmpl_slot = cmpl_head[UCI_SLOT_W-1:0];
+  assign done_fire = done_valid_i && done_ready_o;
+
+  wz_ucq_regs #(
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_regs (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .apb_req_i      (apb_req_i),
+      .apb_rsp_o      (apb_rsp_o),
+      .running_o      (running),
+      .halted_o       (halted),
+      .desc_base_o    (desc_base),
+      .cmpl_base_o    (cmpl_base),
+      .ring_mask_o    (ring_mask),
+      .desc_head_o    (desc_head),
+      .desc_tail_o    (desc_tail),
+      .cmpl_head_o    (cmpl_head),
+      .cmpl_tail_o    (cmpl_tail),
+      .fetch_i        (fetch),
+      .cmpl_ok_i      (cmpl_ok),
+      .cmpl_fail_i    (cmpl_fail),
+      .cmpl_fail_idx_i(table_q[cmpl_slot].idx),
+      .reject_i       (reject),
+      .desc_err_i     (desc_err),
+      .done_valid_i   (count_q.valid),
+      .llr_err_i      (count_q.llr_err),
+      .out_err_i      (count_q.out_err),
+      .decoded_i      (count_q.decoded),
+      .crc_fail_i     (count_q.crc_fail),
+      .dtx_i          (count_q.dtx),
+      .busy_count_i   (busy_count),
+      .abort_valid_o  (abort_valid),
+      .abort_tag_o    (abort_tag),
+      .abort_found_i  (abort_found),
+      .dtx_thresh_o   (dtx_thresh_o),
+      .irq_o          (irq_o)
+  );
+
+  always_comb begin
+    busy_count = '0;
+    for (int unsigned s = 0; s < UCI_SLOTS; s++) begin
+      busy_count = busy_count + (UCI_SLOT_W + 1)'(table_q[s].busy);
+    end
+  end
+
+  // DESCRIPTOR FETCH
+  logic [UCI_SLOT_W-1:0] head_slot;
+  logic [UCI_SLOTS-1:0] busy;
+  logic [UCI_SLOTS-1:0] stored;  // descriptor fully received
+  logic [UCI_SLOTS-1:0] slot_desc_err;  // a beat of the descriptor returned an error
+  logic [RING_IDX_W-1:0] stored_idx;  // one past the last descriptor received
+  logic beat_valid;
+  logic [UCI_SLOT_W-1:0] beat_slot;
+  logic [1:0] beat_idx;
+  logic [SYS_DATA_W-1:0] beat_data;
+  logic beat_last;
+  logic beat_err;
+  axi_req_t fetch_req;
+
+  always_comb begin
+    for (int unsigned s = 0; s < UCI_SLOTS; s++) begin
+      busy[s] = table_q[s].busy;
+    end
+  end
+
+  wz_ring_fetch #(
+      .SLOTS    (UCI_SLOTS),
+      .DESC_W   (DESC_BYTES * 8),
+      .ID       (SYS_ID_UCQ),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_fetch (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .running_i   (running),
+      .desc_base_i (desc_base),
+      .ring_mask_i (ring_mask),
+      .desc_head_i (desc_head),
+      .desc_tail_i (desc_tail),
+      .cmpl_tail_i (cmpl_tail),
+      .busy_i      (busy),
+      .fetch_o     (fetch),
+      .head_slot_o (head_slot),
+      .axi_req_o   (fetch_req),
+      .axi_rsp_i   (axi_rsp_i),
+      .beat_valid_o(beat_valid),
+      .beat_slot_o (beat_slot),
+      .beat_idx_o  (beat_idx),
+      .beat_data_o (beat_data),
+      .beat_last_o (beat_last),
+      .beat_err_o  (beat_err),
+      .stored_o    (stored),
+      .desc_err_o  (slot_desc_err),
+      .stored_idx_o(stored_idx)
+  );
+
+  // Each beat rewrites the whole descriptor with its own fields replaced.
+  uci_desc_t beat_desc;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Address bits 63 to 48 and the unused descriptor words are ignored.
+  always_comb begin
+    logic [SYS_DATA_W-1:0] data;
+    data = beat_data;
+    beat_desc = table_q[beat_slot].desc;
+    unique case (beat_idx)
+      2'd0: begin
+        beat_desc.tag   = data[15:0];
+        beat_desc.a     = data[32+:UCI_A_W];
+        beat_desc.e_uci = data[64+:UCI_EUCI_W];
+      end
+      2'd1: begin
+        beat_desc.llr_addr = data[0+:ADDR_W];
+        beat_desc.payload_addr = data[64+:ADDR_W];
+      end
+      2'd2: ;
+      2'd3: begin
+        beat_desc.cookie = data[127:64];
+      end
+    endcase
+  end
+  // verilator lint_on UNUSEDSIGNAL
+
+  // VALIDATION AND CODE PARAMETERS
+  val_state_e val_state_q;
+  logic [RING_IDX_W-1:0] val_idx_q;  // next job to validate, in ring order
+  logic [UCI_SLOT_W-1:0] val_slot;
+  // verilator lint_off UNUSEDSIGNAL
+  // Validation reads A, E_UCI and the low address bits.
+  uci_desc_t desc;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [7:0] status_q;
+  logic two_seg_q;
+  logic filler_q;
+  wz_pol_code_t code_q;
+  logic code_ready;
+  logic code_rsp_valid;
+  logic [7:0] code_status;
+  logic code_two_seg;
+  logic code_filler;
+  wz_pol_code_t code;
+
+  assign val_slot = val_idx_q[UCI_SLOT_W-1:0];
+  assign desc = table_q[val_slot].desc;
+
+  wz_ucq_code u_code (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_valid_i (val_state_q == V_REQ),
+      .req_ready_o (code_ready),
+      .a_i         (desc.a),
+      .e_uci_i     (desc.e_uci),
+      .misaligned_i((desc.llr_addr[3:0] != '0) || (desc.payload_addr[3:0] != '0)),
+      .rsp_valid_o (code_rsp_valid),
+      .status_o    (code_status),
+      .two_seg_o   (code_two_seg),
+      .filler_o    (code_filler),
+      .code_o      (code)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      val_state_q <= V_IDLE;
+      val_idx_q <= '0;
+      status_q <= ST_OK;
+      two_seg_q <= 1'b0;
+      filler_q <= 1'b0;
+      code_q <= '0;
+    end else begin
+      unique case (val_state_q)
+        V_IDLE: begin
+          if (val_idx_q != stored_idx) begin
+            if (slot_desc_err[val_slot]) begin
+              status_q <= ST_DESC_ERR;
+              two_seg_q <= 1'b0;
+              filler_q <= 1'b0;
+              code_q <= '0;
+              val_state_q <= V_WRITE;
+            end else begin
+              val_state_q <= V_REQ;
+            end
+          end
+        end
+        V_REQ: begin
+          if (code_ready) begin
+            val_state_q <= V_RSP;
+          end
+        end
+        V_RSP: begin
+          if (code_rsp_valid) begin
+            status_q <= code_status;
+            two_seg_q <= code_two_seg;
+            filler_q <= code_filler;
+            code_q <= code;
+            val_state_q <= V_WRITE;
+          end
+        end
+        V_WRITE: begin
+          val_idx_q   <= val_idx_q + 1'b1;
+          val_state_q <= V_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign reject   = (val_state_q == V_WRITE) && (status_q != ST_OK) && (status_q != ST_DESC_ERR);
+  assign desc_err = (val_state_q == V_WRITE) && (status_q == ST_DESC_ERR);
+
+  // JOB ISSUE
+  logic [RING_IDX_W-1:0] issue_idx_q;  // next job to hand to wz_pol_src or skip
+  logic [UCI_SLOT_W-1:0] issue_slot;
+  logic issue_here;
+  logic issue_skip;
+  logic issue_fire;
+
+  assign issue_slot = issue_idx_q[UCI_SLOT_W-1:0];
+  assign issue_here = table_q[issue_slot].busy && table_q[issue_slot].ready &&
+      (table_q[issue_slot].idx == issue_idx_q);
+  assign issue_skip = issue_here && !table_q[issue_slot].accepted;
+  assign job_valid_o = issue_here && table_q[issue_slot].accepted;
+  assign issue_fire = job_valid_o && job_ready_i;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The job takes some fields of the entry.
+  always_comb begin
+    uci_job_t entry;
+    entry = table_q[issue_slot];
+    job_o = '0;
+    job_o.slot = issue_slot;
+    job_o.idx = issue_idx_q;
+    job_o.two_seg = entry.two_seg;
+    job_o.filler = entry.filler;
+    job_o.a = entry.desc.a;
+    job_o.code = entry.code;
+    job_o.llr_addr = entry.desc.llr_addr;
+    job_o.payload_addr = entry.desc.payload_addr;
+  end
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_idx_q <= '0;
+    end else if (issue_skip || issue_fire) begin
+      issue_idx_q <= issue_idx_q + 1'b1;
+    end
+  end
+
+  // DONE RECORDS
+  // The segments written follow from the payload bits written, W = 0, the
+  // bits of segment 0 or A, and every written segment that is not DTX was
+  // decoded.
+  logic [UCI_MAX_SEG-1:0] done_written;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The count needs only A and C of the job.
+  always_comb begin
+    uci_job_t entry;
+    entry = table_q[done_i.slot];
+    if (done_i.bits_written == '0) done_written = 2'b00;
+    else if (done_i.bits_written == entry.desc.a && entry.two_seg) done_written = 2'b11;
+    else done_written = 2'b01;
+  end
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign done_decoded = done_written & ~done_i.dtx;
+  assign done_ready_o = active_q;
+
+  // The counters take the record a cycle later, so that the compare of W with
+  // A and the counter adds fall in different cycles.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else begin
+      count_q.valid <= done_fire;
+      count_q.llr_err <= done_i.llr_err;
+      count_q.out_err <= done_i.out_err;
+      count_q.decoded <= done_decoded;
+      count_q.crc_fail <= done_i.crc_fail;
+      count_q.dtx <= done_i.dtx;
+    end
+  end
+
+  // ABORT
+  logic [UCI_SLOTS-1:0] abort_match;
+
+  always_comb begin
+    for (int unsigned s = 0; s < UCI_SLOTS; s++) begin
+      abort_match[s] = abort_valid && table_q[s].busy && stored[s] && !slot_desc_err[s] &&
+          (table_q[s].desc.tag == abort_tag) && !table_q[s].closing &&
+          !(cmpl_start && cmpl_slot == UCI_SLOT_W'(s));
+    end
+  end
+
+  assign abort_found = |abort_match;
+
+  // COMPLETION
+  logic [CMPL_BYTES*8-1:0] record;
+  logic cmpl_ready;
+  logic [RING_IDX_W-1:0] cmpl_pos;
+  addr_t cmpl_addr;
+  sys_ax_t cmpl_aw;
+  logic cmpl_aw_valid;
+  sys_w_t cmpl_w;
+  logic cmpl_w_valid;
+  logic cmpl_b_ready;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The record takes a few fields of the oldest entry.
+  always_comb begin
+    uci_job_t job;
+    logic [7:0] final_status;
+    logic [7:0] c_field;
+    job = table_q[cmpl_slot];
+    final_status = job.status;
+    if (job.accepted) begin
+      if (job.abort_req || job.res.aborted) final_status = ST_ABORTED;
+      else if (job.res.llr_err) final_status = ST_UCI_LLR_ERR;
+      else if (job.res.out_err) final_status = ST_OUTPUT_ERR;
+      else if (job.res.dtx != '0) final_status = ST_UCI_DTX;
+      else if (job.res.crc_fail != '0) final_status = ST_UCI_CRC_FAIL;
+    end
+    c_field = job.two_seg ? 8'd2 : 8'd1;
+    if (job.status inside {ST_DESC_ERR, ST_UCI_SMALL_A, ST_UCI_BAD_A}) c_field = '0;
+    record = '0;
+    record[15:0] = job.desc.tag;
+    record[23:16] = final_status;
+    record[31:24] = c_field;
+    if (job.accepted) begin
+      record[33:32] = job.res.dtx;
+      record[35:34] = job.res.crc_fail;
+      record[36] = job.res.llr_err;
+      record[37] = job.res.out_err;
+      record[64+:UCI_A_W] = job.res.bits_written;
+      record[96+:POL_PM_W] = job.res.metric[0];
+      record[112+:POL_PM_W] = job.res.metric[1];
+      record[128+:UCI_MAG_W] = job.res.mag_sum[0];
+      record[160+:UCI_MAG_W] = job.res.mag_sum[1];
+    end
+    record[38] = job.abort_req;
+    record[95:80] = job.idx;
+    record[255:192] = slot_desc_err[cmpl_slot] ? '0 : job.desc.cookie;
+  end
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign cmpl_ready = table_q[cmpl_slot].busy && table_q[cmpl_slot].ready &&
+      (table_q[cmpl_slot].idx == cmpl_head) && !table_q[cmpl_slot].closing &&
+      (!table_q[cmpl_slot].accepted || table_q[cmpl_slot].done) && !halted;
+  assign cmpl_pos = cmpl_head & ring_mask;
+  assign cmpl_addr = cmpl_base + (addr_t'(cmpl_pos) << $clog2(CMPL_BYTES));
+
+  wz_ring_cmpl #(
+      .ID(SYS_ID_UCQ)
+  ) u_cmpl (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_valid_i(cmpl_ready),
+      .record_i     (record),
+      .addr_i       (cmpl_addr),
+      .halted_i     (halted),
+      .start_o      (cmpl_start),
+      .ok_o         (cmpl_ok),
+      .fail_o       (cmpl_fail),
+      .aw_o         (cmpl_aw),
+      .aw_valid_o   (cmpl_aw_valid),
+      .aw_ready_i   (axi_rsp_i.aw_ready),
+      .w_o          (cmpl_w),
+      .w_valid_o    (cmpl_w_valid),
+      .w_ready_i    (axi_rsp_i.w_ready),
+      .b_i          (axi_rsp_i.b),
+      .b_valid_i    (axi_rsp_i.b_valid),
+      .b_ready_o    (cmpl_b_ready)
+  );
+
+  // SYSTEM PORT
+  always_comb begin
+    axi_req_o = fetch_req;
+    axi_req_o.aw = cmpl_aw;
+    axi_req_o.aw_valid = cmpl_aw_valid;
+    axi_req_o.w = cmpl_w;
+    axi_req_o.w_valid = cmpl_w_valid;
+    axi_req_o.b_ready = cmpl_b_ready;
+  end
+
+  // JOB TABLE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < UCI_SLOTS; s++) begin
+        // fetch
+        if (fetch && head_slot == UCI_SLOT_W'(s)) begin
+          table_q[s] <= '0;
+          table_q[s].busy <= 1'b1;
+          table_q[s].idx <= desc_head;
+          table_q[s].status <= ST_OK;
+        end
+
+        // descriptor beats
+        if (beat_valid && beat_slot == UCI_SLOT_W'(s)) begin
+          table_q[s].desc <= beat_desc;
+          if (beat_last && beat_err) begin
+            table_q[s].desc.tag <= '0;
+          end
+        end
+
+        // validation
+        if (val_state_q == V_WRITE && val_slot == UCI_SLOT_W'(s)) begin
+          table_q[s].ready <= 1'b1;
+          table_q[s].accepted <= (status_q == ST_OK);
+          table_q[s].status <= status_q;
+          table_q[s].two_seg <= two_seg_q;
+          table_q[s].filler <= filler_q;
+          table_q[s].code <= code_q;
+        end
+
+        // issue, done record and abort
+        if (issue_fire && issue_slot == UCI_SLOT_W'(s)) begin
+          table_q[s].issued <= 1'b1;
+        end
+        if (done_fire && done_i.slot == UCI_SLOT_W'(s)) begin
+          table_q[s].done <= 1'b1;
+          table_q[s].res  <= done_i;
+        end
+        if (abort_match[s]) begin
+          table_q[s].abort_req <= 1'b1;
+        end
+
+        // completion
+        if (cmpl_start && cmpl_slot == UCI_SLOT_W'(s)) begin
+          table_q[s].closing <= 1'b1;
+        end
+        if (cmpl_ok && cmpl_slot == UCI_SLOT_W'(s)) begin
+          table_q[s].busy <= 1'b0;
+          table_q[s].ready <= 1'b0;
+          table_q[s].accepted <= 1'b0;
+          table_q[s].issued <= 1'b0;
+          table_q[s].done <= 1'b0;
+          table_q[s].abort_req <= 1'b0;
+          table_q[s].closing <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // SLOT STATE
+  always_comb begin
+    slots_o = '0;
+    slots_o.busy = busy;
+    for (int unsigned s = 0; s < UCI_SLOTS; s++) begin
+      slots_o.abort[s]   = table_q[s].abort_req;
+      slots_o.closing[s] = table_q[s].closing;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  logic [UCI_SLOTS-1:0] older_pending;
+
+  always_comb begin
+    for (int unsigned s = 0; s < UCI_SLOTS; s++) begin
+      older_pending[s] = table_q[s].issued && !table_q[s].done &&
+          ((table_q[s].idx - table_q[done_i.slot].idx) >= 16'h8000);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) val_state_q != V_IDLE |-> table_q[val_slot].busy && stored[val_slot])
+  else $error("wz_ucq: validating a slot without a stored descriptor");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_o && !job_ready_i |=> job_valid_o && $stable(
+      job_o
+  ))
+  else $error("wz_ucq: job dropped or changed while stalled");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_o |-> table_q[issue_slot].accepted && !table_q[issue_slot].issued)
+  else $error("wz_ucq: job handed on twice or without acceptance");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_i |-> table_q[done_i.slot].busy &&
+                   table_q[done_i.slot].accepted && table_q[done_i.slot].issued &&
+                   !table_q[done_i.slot].done)
+  else $error("wz_ucq: done record for a job that is not in the path");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_i |-> older_pending == '0)
+  else $error("wz_ucq: done record out of ring order");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_i |->
+                   done_i.bits_written <= table_q[done_i.slot].desc.a &&
+                   (table_q[done_i.slot].two_seg || done_i.dtx[1] == 1'b0))
+  else $error("wz_ucq: done record with more bits or segments than its job");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_start |-> table_q[cmpl_slot].idx == cmpl_head &&
+                   !table_q[cmpl_slot].closing && !halted)
+  else $error("wz_ucq: completion out of ring order or repeated");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_ok || cmpl_fail |-> table_q[cmpl_slot].closing)
+  else $error("wz_ucq: completion response for a job that is not closing");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (cmpl_start && table_q[cmpl_slot].accepted) |-> table_q[cmpl_slot].done)
+  else $error("wz_ucq: completion of an accepted job before its done record");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_o |->
+                   table_q[issue_slot].status == ST_OK && 32'(job_o.a) >= UCI_A_MIN &&
+                   32'(job_o.a) <= UCI_A_MAX && job_o.filler == (job_o.two_seg && job_o.a[0]))
+  else $error("wz_ucq: job handed on with parameters out of range");
+  assert property (@(posedge clk_i) !rst_ni |-> !axi_req_o.ar_valid && !axi_req_o.r_ready &&
+                   !axi_req_o.aw_valid && !axi_req_o.w_valid && !axi_req_o.b_ready &&
+                   !job_valid_o && !done_ready_o)
+  else $error("wz_ucq: handshake output high in reset");
+`endif
+
+endmodule
