@@ -16,6 +16,10 @@ descriptor field decode and page-specific registers.
   rewrite after a completion write error. The uplink writes its completions
   in wz_out instead.
 
+The fetch drives only the read channels of its ``axi_req_o`` and the writer
+only the write channels, so a queue forms its system port as the OR of the
+two.
+
 Parameters
 ----------
 
@@ -35,8 +39,8 @@ Parameters
      - Offset of the page's ID register, its reset value, slot index bits (the
        busy count has one more), IRQ_STATUS bits
    * - ``wz_ring_cmpl``
-     - ``ID``
-     - AXI ID of the completion writes
+     - ``ID``, ``axi_req_t``, ``axi_rsp_t``
+     - AXI ID of the completion writes, system port structs
 
 Fetch
 -----
@@ -80,7 +84,8 @@ Assertions
   its access phase, the busy count equal to DESC_HEAD - CMPL_HEAD, never a
   completion both written and failed, PREADY and ``irq_o`` low in reset.
 * AW and W held and stable until ready, W after AW, BREADY with a write
-  outstanding, no new record while a failed one waits.
+  outstanding, write responses with the unit's ID, no new record while a
+  failed one waits.
 
 Verification
 ------------

@@ -446,11 +446,7 @@ module wz_dlq
   logic [CMPL_BYTES*8-1:0] record;
   logic cmpl_ready;
   addr_t cmpl_addr;
-  sys_ax_t cmpl_aw;
-  logic cmpl_aw_valid;
-  sys_w_t cmpl_w;
-  logic cmpl_w_valid;
-  logic cmpl_b_ready;
+  axi_req_t cmpl_req;
 
   // verilator lint_off UNUSEDSIGNAL
   // The record takes a few fields of the oldest entry.
@@ -483,7 +479,9 @@ module wz_dlq
   assign cmpl_addr = cmpl_base + {27'd0, cmpl_head & ring_mask, 5'd0};
 
   wz_ring_cmpl #(
-      .ID(SYS_ID_DLQ)
+      .ID       (SYS_ID_DLQ),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
   ) u_cmpl (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -494,26 +492,14 @@ module wz_dlq
       .start_o      (cmpl_start),
       .ok_o         (cmpl_ok),
       .fail_o       (cmpl_fail),
-      .aw_o         (cmpl_aw),
-      .aw_valid_o   (cmpl_aw_valid),
-      .aw_ready_i   (axi_rsp_i.aw_ready),
-      .w_o          (cmpl_w),
-      .w_valid_o    (cmpl_w_valid),
-      .w_ready_i    (axi_rsp_i.w_ready),
-      .b_i          (axi_rsp_i.b),
-      .b_valid_i    (axi_rsp_i.b_valid),
-      .b_ready_o    (cmpl_b_ready)
+      .axi_req_o    (cmpl_req),
+      .axi_rsp_i    (axi_rsp_i)
   );
 
   // SYSTEM PORT
-  always_comb begin
-    axi_req_o = fetch_req;
-    axi_req_o.aw = cmpl_aw;
-    axi_req_o.aw_valid = cmpl_aw_valid;
-    axi_req_o.w = cmpl_w;
-    axi_req_o.w_valid = cmpl_w_valid;
-    axi_req_o.b_ready = cmpl_b_ready;
-  end
+  // The fetch drives only the read channels and the writer only the write
+  // channels, each leaving the other half at zero.
+  assign axi_req_o = fetch_req | cmpl_req;
 
   // JOB TABLE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -688,6 +674,8 @@ module wz_dlq
   else $error("wz_dlq: completion response for a job that is not closing");
   assert property (@(posedge clk_i) disable iff (!rst_ni) (cmpl_start && table_q[cmpl_slot].accepted) |-> table_q[cmpl_slot].done)
   else $error("wz_dlq: completion of an accepted job before its done report");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (fetch_req & cmpl_req) == '0)
+  else $error("wz_dlq: read and write halves of the system port overlap");
   assert property (@(posedge clk_i) !rst_ni |-> !axi_req_o.ar_valid && !axi_req_o.r_ready &&
                    !axi_req_o.aw_valid && !axi_req_o.w_valid && !axi_req_o.b_ready &&
                    !seg_req_valid_o && !seg_rsp_ready_o && !job_valid_o && !done_ready_o)

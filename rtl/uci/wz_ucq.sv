@@ -411,11 +411,7 @@ module wz_ucq
   logic cmpl_ready;
   logic [RING_IDX_W-1:0] cmpl_pos;
   addr_t cmpl_addr;
-  sys_ax_t cmpl_aw;
-  logic cmpl_aw_valid;
-  sys_w_t cmpl_w;
-  logic cmpl_w_valid;
-  logic cmpl_b_ready;
+  axi_req_t cmpl_req;
 
   // verilator lint_off UNUSEDSIGNAL
   // The record takes a few fields of the oldest entry.
@@ -462,7 +458,9 @@ module wz_ucq
   assign cmpl_addr = cmpl_base + (addr_t'(cmpl_pos) << $clog2(CMPL_BYTES));
 
   wz_ring_cmpl #(
-      .ID(SYS_ID_UCQ)
+      .ID       (SYS_ID_UCQ),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
   ) u_cmpl (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -473,26 +471,14 @@ module wz_ucq
       .start_o      (cmpl_start),
       .ok_o         (cmpl_ok),
       .fail_o       (cmpl_fail),
-      .aw_o         (cmpl_aw),
-      .aw_valid_o   (cmpl_aw_valid),
-      .aw_ready_i   (axi_rsp_i.aw_ready),
-      .w_o          (cmpl_w),
-      .w_valid_o    (cmpl_w_valid),
-      .w_ready_i    (axi_rsp_i.w_ready),
-      .b_i          (axi_rsp_i.b),
-      .b_valid_i    (axi_rsp_i.b_valid),
-      .b_ready_o    (cmpl_b_ready)
+      .axi_req_o    (cmpl_req),
+      .axi_rsp_i    (axi_rsp_i)
   );
 
   // SYSTEM PORT
-  always_comb begin
-    axi_req_o = fetch_req;
-    axi_req_o.aw = cmpl_aw;
-    axi_req_o.aw_valid = cmpl_aw_valid;
-    axi_req_o.w = cmpl_w;
-    axi_req_o.w_valid = cmpl_w_valid;
-    axi_req_o.b_ready = cmpl_b_ready;
-  end
+  // The fetch drives only the read channels and the writer only the write
+  // channels, each leaving the other half at zero.
+  assign axi_req_o = fetch_req | cmpl_req;
 
   // JOB TABLE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -605,6 +591,8 @@ module wz_ucq
                    table_q[issue_slot].status == ST_OK && 32'(job_o.a) >= UCI_A_MIN &&
                    32'(job_o.a) <= UCI_A_MAX && job_o.filler == (job_o.two_seg && job_o.a[0]))
   else $error("wz_ucq: job handed on with parameters out of range");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (fetch_req & cmpl_req) == '0)
+  else $error("wz_ucq: read and write halves of the system port overlap");
   assert property (@(posedge clk_i) !rst_ni |-> !axi_req_o.ar_valid && !axi_req_o.r_ready &&
                    !axi_req_o.aw_valid && !axi_req_o.w_valid && !axi_req_o.b_ready &&
                    !job_valid_o && !done_ready_o)
