@@ -11,3 +11,6 @@ rtl/uci/wz_pol_src_pkg.sv
 rtl/uci/wz_pol_src_rd.sv
 rtl/uci/wz_pol_src_walk.sv
 rtl/uci/wz_pol_src.sv
+rtl/uci/wz_ucq_code.sv
+rtl/uci/wz_ucq_regs.sv
+rtl/uci/wz_ucq.sv
