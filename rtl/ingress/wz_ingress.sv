@@ -95,8 +95,6 @@ module wz_ingress
       slot = target[SLOT_W-1:0];
       ready_d[k] = slots_i.busy[slot] && slots_i.ready[slot] &&
           (slots_i.lap[slot] == target[SLOT_W]);
-      // The slot's newest job is seq + k while the fetch index lies past it by at most eight.
-      held_d[slot] = slots_i.busy[slot] && (ahead > seq_t'(k)) && (ahead <= seq_t'(k + NUM_SLOTS));
       tag_d[k] = tags_i[slot];
       if (k != 0) begin
         chain = chain && ready_d[k];
@@ -108,9 +106,15 @@ module wz_ingress
     // no longer holds it, and it is then skipped. A run of departed jobs can
     // be longer than the eight slots, so the full index is compared.
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      logic [SLOT_W-1:0] offset;
       if (slots_i.busy[s] && !slots_i.ready[s]) begin
         unvalidated_d = 1'b1;
       end
+      // Slot s holds job seq + offset as its newest job while the fetch index lies past that
+      // job by at most eight.
+      offset = SLOT_W'(s) - seq_q[SLOT_W-1:0];
+      held_d[s] = slots_i.busy[s] && (ahead > seq_t'(offset)) &&
+          (ahead <= seq_t'(offset) + seq_t'(NUM_SLOTS));
     end
     vanished_d = (ahead != '0) && !ahead[RING_IDX_W-1];
   end
