@@ -1,0 +1,301 @@
+// Bench for wz_pol_dec against decoded blocks from the Python model.
+module tb_pol_dec;
+  import wz_pkg::*;
+  import wz_uci_pkg::*;
+
+  localparam int unsigned MAX_WORDS = POL_N_MAX / POL_OUT_W;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // BLOCK DATA
+  typedef struct {
+    string name;
+    int    log_n;
+    int    k;
+    int    crc11;
+    int    pc;
+    int    dtx;
+    int    llr_err;
+    int    aborted;
+    int    mag_sum;
+    int    crc_ok;
+    int    metric;
+    int    words;
+    int    first_word;  // into exp_words
+    int    llr_base;  // into llr_words
+    int    mask_base;  // into mask_words
+  } blk_data_t;
+
+  blk_data_t                     blocks    [$];
+  wz_pol_chword_t                llr_words [$];
+  wz_pol_mask_word_t             mask_words[$];
+  logic           [POL_OUT_W-1:0] exp_words [$];
+  int                            passed = 0;
+  int                            failed = 0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL: %s", what);
+    end
+  endfunction
+
+  // Vector file of the model's decoder cases, see the vector formats note.
+  task automatic load_blocks(string path);
+    int fd;
+    int count;
+    string tag;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    if ($fscanf(fd, "%s %d", tag, count) != 2 || tag != "blocks") $fatal(1, "bad header in %s", path);
+    for (int b = 0; b < count; b++) begin
+      blk_data_t bd;
+      int n;
+      if ($fscanf(
+              fd,
+              "%s %s %d %d %d %d %d %d %d %d",
+              tag,
+              bd.name,
+              bd.log_n,
+              bd.k,
+              bd.crc11,
+              bd.pc,
+              bd.dtx,
+              bd.llr_err,
+              bd.aborted,
+              bd.mag_sum
+          ) != 10 || tag != "blk") begin
+        $fatal(1, "bad block line %0d in %s", b, path);
+      end
+      n = 1 << bd.log_n;
+      bd.llr_base = llr_words.size();
+      for (int w = 0; w < n / POL_WORD_LLRS; w++) begin
+        wz_pol_chword_t word;
+        if ($fscanf(fd, "%h", word) != 1) $fatal(1, "short LLR data in block %0d", b);
+        llr_words.push_back(word);
+      end
+      bd.mask_base = mask_words.size();
+      for (int w = 0; w < n / POL_MASK_WORD; w++) begin
+        logic [2*POL_MASK_WORD-1:0] word;
+        if ($fscanf(fd, "%h", word) != 1) $fatal(1, "short mask data in block %0d", b);
+        mask_words.push_back(wz_pol_mask_word_t'(word));
+      end
+      if ($fscanf(fd, "%s %d %d %d", tag, bd.crc_ok, bd.metric, bd.words) != 4 || tag != "exp") begin
+        $fatal(1, "bad expected line in block %0d", b);
+      end
+      bd.first_word = exp_words.size();
+      for (int w = 0; w < bd.words; w++) begin
+        logic [POL_OUT_W-1:0] word;
+        if ($fscanf(fd, "%h", word) != 1) $fatal(1, "short expected bits in block %0d", b);
+        exp_words.push_back(word);
+      end
+      blocks.push_back(bd);
+    end
+    $fclose(fd);
+  endtask
+
+  // DUT
+  wz_pol_blk_t       blk;
+  logic              blk_valid = 1'b0;
+  logic              blk_ready;
+  wz_pol_chrd_t      chrd;
+  logic              chrd_valid;
+  wz_pol_chword_t    chrd_data;
+  logic              release_valid;
+  logic              release_buf;
+  wz_pol_mask_rd_t   mask_rd;
+  logic              mask_rd_valid;
+  wz_pol_mask_word_t mask_rd_data;
+  wz_pol_dout_t      dout;
+  logic              dout_valid;
+  logic              dout_ready = 1'b0;
+
+  wz_pol_dec u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .blk_i          (blk),
+      .blk_valid_i    (blk_valid),
+      .blk_ready_o    (blk_ready),
+      .chrd_o         (chrd),
+      .chrd_valid_o   (chrd_valid),
+      .chrd_data_i    (chrd_data),
+      .release_valid_o(release_valid),
+      .release_buf_o  (release_buf),
+      .mask_rd_o      (mask_rd),
+      .mask_rd_valid_o(mask_rd_valid),
+      .mask_rd_data_i (mask_rd_data),
+      .dout_o         (dout),
+      .dout_valid_o   (dout_valid),
+      .dout_ready_i   (dout_ready)
+  );
+
+  // CHANNEL BUFFERS AND MASKS
+  // Two buffers as rate recovery fills them. A buffer is owned by the decoder
+  // from the block hand-off to its release; the model scrambles a released
+  // buffer, and a read of a buffer the decoder does not own is an error.
+  wz_pol_chword_t    buf_llr [POL_BUFS][POL_WORDS];
+  wz_pol_mask_word_t buf_mask[POL_BUFS][POL_MASK_WORDS];
+  bit                buf_owned[POL_BUFS];
+  int                releases = 0;
+  int                bad_reads = 0;
+  wz_pol_chword_t    ch_pipe;
+  wz_pol_mask_word_t mask_pipe;
+  longint            cycle = 0;
+
+  always @(posedge clk) begin
+    cycle++;
+    ch_pipe   <= buf_llr[chrd.buf_idx][chrd.word];
+    chrd_data <= ch_pipe;
+    mask_pipe <= buf_mask[mask_rd.buf_idx][mask_rd.word];
+    mask_rd_data <= mask_pipe;
+    if (rst_n && chrd_valid && !buf_owned[chrd.buf_idx]) begin
+      bad_reads++;
+      $display("FAIL: channel read of buffer %0d, which the decoder does not own", chrd.buf_idx);
+    end
+    if (rst_n && mask_rd_valid && !buf_owned[mask_rd.buf_idx]) begin
+      bad_reads++;
+      $display("FAIL: mask read of buffer %0d, which the decoder does not own", mask_rd.buf_idx);
+    end
+    if (rst_n && release_valid) begin
+      if (!buf_owned[release_buf]) begin
+        bad_reads++;
+        $display("FAIL: release of buffer %0d, which the decoder does not own", release_buf);
+      end
+      buf_owned[release_buf]  = 1'b0;
+      for (int w = 0; w < POL_WORDS; w++) buf_llr[release_buf][w] = {$urandom, $urandom, $urandom, $urandom};
+      for (int w = 0; w < POL_MASK_WORDS; w++) buf_mask[release_buf][w] = {$urandom, $urandom};
+      releases++;
+    end
+  end
+
+  // BLOCK DRIVER
+  int     gap_pct = 30;
+  int     ready_pct = 70;
+  longint accept_cycle[$];
+
+  task automatic drive();
+    for (int b = 0; b < blocks.size(); b++) begin
+      automatic blk_data_t bd = blocks[b];
+      automatic int        buf_idx = b % POL_BUFS;
+      automatic int        n = 1 << bd.log_n;
+      while (buf_owned[buf_idx]) @(negedge clk);
+      for (int w = 0; w < n / POL_WORD_LLRS; w++) buf_llr[buf_idx][w] = llr_words[bd.llr_base+w];
+      for (int w = 0; w < n / POL_MASK_WORD; w++) buf_mask[buf_idx][w] = mask_words[bd.mask_base+w];
+      while ($urandom_range(99) < gap_pct) @(negedge clk);
+      blk = '0;
+      blk.tag.slot = UCI_SLOT_W'(b);
+      blk.tag.idx = RING_IDX_W'(b);
+      blk.tag.seg = b[0];
+      blk.tag.last = b[1];
+      blk.buf_idx = buf_idx[0];
+      blk.code.log_n = POL_LOG_N_W'(bd.log_n);
+      blk.code.k = POL_K_W'(bd.k);
+      blk.code.crc11 = bd.crc11[0];
+      blk.code.pc = bd.pc[0];
+      blk.a = UCI_A_W'(bd.k);
+      blk.payload_addr = addr_t'(64'h1000 * b);
+      blk.dtx = bd.dtx[0];
+      blk.llr_err = bd.llr_err[0];
+      blk.aborted = bd.aborted[0];
+      blk.mag_sum = UCI_MAG_W'(bd.mag_sum);
+      buf_owned[buf_idx] = 1'b1;
+      blk_valid = 1'b1;
+      @(posedge clk);
+      while (!blk_ready) @(posedge clk);
+      accept_cycle.push_back(cycle);
+      @(negedge clk);
+      blk_valid = 1'b0;
+      blk = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    end
+  endtask
+
+  // OUTPUT MONITOR
+  int         out_blk = 0;
+  int         out_word = 0;
+  longint     done_cycle[$];
+
+  always @(negedge clk) begin
+    dout_ready <= ($urandom_range(99) < ready_pct);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dout_valid && dout_ready) begin
+      if (out_blk >= blocks.size()) begin
+        check(0, "output word beyond the last block");
+      end else begin
+        automatic blk_data_t bd = blocks[out_blk];
+        automatic bit        skipped = (bd.dtx != 0) || (bd.llr_err != 0) || (bd.aborted != 0);
+        automatic int        words = skipped ? 1 : (bd.k + POL_OUT_W - 1) / POL_OUT_W;
+        automatic bit        last = (out_word == words - 1);
+        automatic int        count = skipped ? 0 : (last ? bd.k - POL_OUT_W * out_word : POL_OUT_W);
+        automatic logic [POL_OUT_W-1:0] mask = (count == POL_OUT_W) ? '1 : (POL_OUT_W'(1) << count) - 1'b1;
+        automatic bit        ok = 1'b1;
+        automatic string     why = "";
+        if (int'(dout.count) != count || dout.last != last) begin
+          ok  = 1'b0;
+          why = $sformatf("count %0d last %0d, expected %0d %0d", dout.count, dout.last, count, last);
+        end else if (!skipped && ((dout.bits ^ exp_words[bd.first_word+out_word]) & mask) != '0) begin
+          ok  = 1'b0;
+          why = $sformatf("bits %h, expected %h", dout.bits & mask, exp_words[bd.first_word+out_word] & mask);
+        end else if (dout.blk.tag.idx != RING_IDX_W'(out_blk) || dout.blk.buf_idx != out_blk[0]) begin
+          ok  = 1'b0;
+          why = "block tag not carried";
+        end else if (last && (dout.res.decoded != !skipped || dout.res.dtx != bd.dtx[0] ||
+                              dout.res.llr_err != bd.llr_err[0] || dout.res.aborted != bd.aborted[0] ||
+                              int'(dout.res.mag_sum) != bd.mag_sum)) begin
+          ok  = 1'b0;
+          why = "result flags differ";
+        end else if (last && !skipped && (dout.res.crc_ok != bd.crc_ok[0] ||
+                                          int'(dout.res.metric) != bd.metric)) begin
+          ok  = 1'b0;
+          why = $sformatf("crc_ok %0d metric %0d, expected %0d %0d", dout.res.crc_ok, dout.res.metric,
+                          bd.crc_ok, bd.metric);
+        end
+        check(ok, $sformatf("block %0d (%s) word %0d: %s", out_blk, bd.name, out_word, why));
+        if (last) begin
+          done_cycle.push_back(cycle);
+          out_blk++;
+          out_word = 0;
+        end else begin
+          out_word++;
+        end
+      end
+    end
+  end
+
+  // RUN
+  initial begin
+    string path;
+    longint limit;
+    if (!$value$plusargs("cases=%s", path)) $fatal(1, "+cases=<file> missing");
+    void'($value$plusargs("gap_pct=%d", gap_pct));
+    void'($value$plusargs("ready_pct=%d", ready_pct));
+    load_blocks(path);
+    for (int b = 0; b < POL_BUFS; b++) begin
+      buf_owned[b] = 1'b0;
+    end
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    limit = 0;
+    foreach (blocks[b]) limit += 64'(20000);
+    fork
+      drive();
+    join_none
+    while (out_blk < blocks.size() && cycle < limit) @(negedge clk);
+    repeat (20) @(negedge clk);
+    check(out_blk == blocks.size(), $sformatf("%0d of %0d blocks came out", out_blk, blocks.size()));
+    check(releases == blocks.size(), $sformatf("%0d releases for %0d blocks", releases, blocks.size()));
+    check(bad_reads == 0, $sformatf("%0d reads or releases of buffers not owned", bad_reads));
+    for (int b = 0; b < out_blk; b++) begin
+      $display("measure %s log_n %0d k %0d cycles %0d", blocks[b].name, blocks[b].log_n, blocks[b].k,
+               done_cycle[b] - accept_cycle[b]);
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
