@@ -6,7 +6,7 @@ root=$(pwd)
 out="${root}/build/formal"
 mkdir -p "${out}"
 
-proofs=(fifo/fifo bitpack/bitpack seg_div/seg_div dispatch/dispatch dispatch/dispatch_cover dispatch/dispatch_one hmask/hmask sys_arb/sys_arb)
+proofs=(fifo/fifo bitpack/bitpack seg_div/seg_div dispatch/dispatch dispatch/dispatch_cover dispatch/dispatch_one hmask/hmask sys_arb/sys_arb pol_sel/pol_sel pol_ptr/pol_ptr)
 passed=0
 failed=0
 
@@ -41,7 +41,10 @@ if verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
   --top-module wz_formal_tb -Mdir "${sim}/obj" -o wz_formal_tb \
   rtl/common/wz_pkg.sv rtl/common/wz_fifo.sv rtl/common/wz_ram_1r1w.sv \
   rtl/crc/wz_bitpack.sv rtl/seg/wz_seg_div.sv rtl/dispatch/wz_sb_buf.sv \
-  rtl/dispatch/wz_dispatch.sv rtl/jobq/wz_jobq_hmask.sv dv/formal/fifo/wz_formal_fifo.sv \
+  rtl/dispatch/wz_dispatch.sv rtl/jobq/wz_jobq_hmask.sv rtl/uci/wz_uci_pkg.sv \
+  rtl/uci/wz_pol_dec_pkg.sv rtl/uci/wz_pol_sel.sv rtl/uci/wz_pol_ptr.sv rtl/uci/wz_pol_ctl.sv \
+  dv/formal/pol_sel/wz_formal_pol_sel.sv dv/formal/pol_ptr/wz_formal_pol_ptr.sv \
+  dv/formal/fifo/wz_formal_fifo.sv \
   dv/formal/bitpack/wz_formal_bitpack.sv dv/formal/seg_div/wz_formal_seg_div.sv \
   dv/formal/dispatch/wz_formal_dispatch.sv dv/formal/hmask/wz_formal_hmask.sv \
   dv/formal/wz_formal_tb.sv \

@@ -126,6 +126,35 @@ module wz_formal_tb;
       .same_page_i(hmask_same_page)
   );
 
+  // POLAR SELECTION STIMULUS
+  // Four-bit metrics over 16 candidates tie often.
+  logic                 sel_valid;
+  logic [15:0]          sel_active;
+  logic [15:0][3:0]     sel_metric;
+
+  wz_formal_pol_sel u_pol_sel (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .in_valid_i (sel_valid),
+      .in_active_i(sel_active),
+      .in_metric_i(sel_metric)
+  );
+
+  // POLAR POINTER STIMULUS
+  logic                 ptr_start;
+  logic                 ptr_long;
+  wz_uci_pkg::pol_bit_e ptr_kind;
+  logic [3:0][1:0]      ptr_parent;
+
+  wz_formal_pol_ptr u_pol_ptr (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .start_i (ptr_start),
+      .long_i  (ptr_long),
+      .kind_i  (ptr_kind),
+      .parent_i(ptr_parent)
+  );
+
   // RANDOM DRIVE
   function automatic logic chance(int unsigned percent);
     return ($urandom % 100) < percent;
@@ -179,6 +208,19 @@ module wz_formal_tb;
       eng_blk_done[engine]    = chance(40);
     end
     drive_hmask();
+    drive_pol();
+  endtask
+
+  task automatic drive_pol();
+    sel_valid  = chance(70);
+    sel_active = chance(30) ? 16'($urandom) : ((16'(1) << $urandom_range(16)) - 1'b1);
+    for (int unsigned c = 0; c < 16; c++) begin
+      sel_metric[c] = chance(50) ? 4'($urandom_range(3)) : 4'($urandom);
+    end
+    ptr_start  = chance(5);
+    ptr_long   = chance(50);
+    ptr_kind   = wz_uci_pkg::pol_bit_e'($urandom_range(2));
+    ptr_parent = 8'($urandom);
   endtask
 
   // EVENT COUNTS
@@ -189,6 +231,9 @@ module wz_formal_tb;
   int unsigned allocations;
   int unsigned releases;
   int unsigned page_waits;
+  int unsigned selections;
+  int unsigned pointer_reads;
+  int unsigned pointer_blocks;
   int          failed;
 
   task automatic count_events();
@@ -199,6 +244,9 @@ module wz_formal_tb;
     allocations += 32'(u_dispatch.rob_alloc_valid);
     releases += 32'($countones(u_dispatch.owned_q & u_dispatch.loaded_q & u_dispatch.read_back_q));
     page_waits += 32'(u_hmask.validate && u_hmask.wait_vec != '0);
+    selections += 32'(u_pol_sel.out_valid && u_pol_sel.out_keep[7]);
+    pointer_reads += 32'(u_pol_ptr.ps_rd != '0 && u_pol_ptr.active_q[3]);
+    pointer_blocks += 32'(u_pol_ptr.done);
   endtask
 
   // WATCHDOG
@@ -224,6 +272,9 @@ module wz_formal_tb;
     allocations = 0;
     releases = 0;
     page_waits = 0;
+    selections = 0;
+    pointer_reads = 0;
+    pointer_blocks = 0;
     failed = 0;
 
     // Reset starts high and falls, so that flops starting from random values
@@ -249,6 +300,9 @@ module wz_formal_tb;
     report("dispatch allocation", allocations, 100);
     report("dispatch release", releases, 100);
     report("hmask validation beside a wait", page_waits, 100);
+    report("polar selection of eight", selections, 100);
+    report("polar partial-sum read by four paths", pointer_reads, 30);
+    report("polar block", pointer_blocks, 20);
     if (failed != 0) $fatal(1, "wz_formal_tb: %0d event counts too low", failed);
     $display("wz_formal_tb: done");
     $finish;

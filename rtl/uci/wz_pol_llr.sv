@@ -16,12 +16,15 @@ module wz_pol_llr
     input  logic                                                          ld_valid_i,
     input  logic           [POL_WORD_IDX_W-1:0]                           ld_word_i,
     input  wz_pol_chword_t                                                ld_data_i,
+    // The unit reads only the fields of the shared operation structs it needs.
+    // verilator lint_off UNUSEDSIGNAL
     input  pol_ram_op_t                                                   ram_e0_i,
     input  pol_ram_op_t                                                   ram_e1_i,
     input  pol_ram_op_t                                                   ram_e2_i,
     input  pol_ram_op_t                                                   ram_e3_i,
     input  pol_flop_op_t                                                  flop_i,
     input  pol_leaf_op_t                                                  leaf_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic           [         PATHS-1:0][POL_LLR_STAGES-1:0][PATH_W-1:0] ptr_i,
     input  logic           [         PATHS-1:0][     POL_CHUNK-1:0]       ps_chunk_i,  // at E2
     input  logic           [         PATHS-1:0][POL_SMALL_PS_W-1:0]       small_ps_i,

@@ -12,7 +12,10 @@ module wz_pol_path
     input  logic                                         rst_ni,
     input  logic                                         init_i,          // start of a block
     input  logic                                         crc11_i,
+    // The unit reads only the fields of the shared operation structs it needs.
+    // verilator lint_off UNUSEDSIGNAL
     input  pol_leaf_op_t                                 leaf_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  llr_t         [PATHS-1:0]                     leaf_llr_i,
     input  logic                                         final_i,         // rank the final metrics
     // selector

@@ -16,9 +16,12 @@ module wz_pol_psum
     input  logic        [  POL_STAGE_W-1:0]                          upd_ones_i,
     input  logic        [        PATHS-1:0][        PATH_W-1:0]      upd_src_i,
     input  logic        [        PATHS-1:0]                          upd_u_i,
+    // The unit reads only the fields of the shared operation structs it needs.
+    // verilator lint_off UNUSEDSIGNAL
     input  pol_ram_op_t                                              ram_e0_i,
     input  pol_ram_op_t                                              ram_e1_i,
     input  pol_ram_op_t                                              ram_e3_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic        [        PATHS-1:0][ POL_PS_STAGES-1:0][PATH_W-1:0] ptr_i,
     output logic        [        PATHS-1:0][POL_SMALL_PS_W-1:0]      small_ps_o,
     output logic        [        PATHS-1:0][     POL_CHUNK-1:0]      chunk_o     // at E2
