@@ -13,8 +13,8 @@ What the model covers
 * Stream policing rules 1 to 4, early TLAST, overrun and zero fill. The
   inactivity timeout is modelled only where the outcome cannot depend on cycle
   timing (a stream that has ended for good).
-* Clamping and descrambling with the TS 38.211 Gold sequence, SAT_CNT,
-  MAG_SUM and DTX.
+* Clamping and descrambling with the TS 38.211 Gold sequence (clamping only
+  when DESCR_OFF is set), SAT_CNT, MAG_SUM and DTX.
 * Rate recovery in stream order with saturation after every addition,
   including repetition, filler and limited-buffer rate matching.
 * The fixed-point layered offset min-sum decoder with active rows, convergence,
@@ -26,6 +26,9 @@ What the model covers
   status and flags.
 * Job aborts at a stream position or after a number of the job's HARQ
   bursts, with the iteration count of a block stopped in an engine left open.
+* HARQ-ACK multiplexed on a PUSCH as TS 38.212 clause 6.2.7 places it, and
+  the demultiplexer upstream of the block that descrambles the whole
+  codeword and removes the HARQ-ACK LLRs (``uci_mux``), for stimulus only.
 * The downlink encoder (``dl``): payload bits, TB and code-block CRCs,
   segmentation and filler, LDPC encoding, bit selection with repetition and
   limited-buffer rate matching, bit interleaving, the packed coded bits of a
@@ -33,6 +36,10 @@ What the model covers
 * Every outcome of the downlink error table: descriptor read error, each
   validation code, an error on a given payload beat, a coded-bit write error,
   a completion write error with its restart, and an abort before block n.
+* The polar UCI path from validation to the payload bytes, with the bit-exact
+  list decoder, and a UCI job's completion record, payload bytes and
+  interrupt causes for every row of the UCI error table (UCI model below).
+  The UCI registers and ring pointers are not modelled.
 
 Descriptor read errors other than through the fault file, the register block
 and all timing are outside the model.
@@ -141,6 +148,291 @@ The outcome of each event follows the downlink error table:
 A block's payload bits are the TBS bits of the payload followed by the TB CRC,
 split into blocks of K' - L_CB bits. The TB CRC is not read from memory, so a
 block only touches the beats that hold its payload bits.
+
+UCI model
+---------
+
+The polar UCI path is modelled in ``uci`` (code parameters, validation,
+segmentation, the job encoder, stimulus, job decoding and payload packing),
+``polar`` (construction, encoder, rate matching and rate recovery) and ``scl``
+(the list decoders). The reliability sequence of TS 38.212 table 5.3.1.2-1 is
+read at run time from the installed py3gpp package, and the sub-block
+interleaver pattern is typed in.
+
+``uci.validate`` gives the status of a descriptor in the contract's order and,
+for an accepted one, the code (C, A', the filler bit, K, the CRC, n_PC,
+n_PC^wm, E_r, N, the rate-matching mode and T). ``polar.construct`` gives the
+kind of every index u_0 to u_(N-1). ``uci.encode_job`` produces the
+rate-matched bits of a whole job, segment 1 directly after segment 0.
+``uci.channel_bytes`` turns coded bits into memory bytes over BPSK and AWGN at
+``uci.LLR_SCALE`` = 4 LSBs per natural LLR unit, the input scale of the
+interface specification, and the vectors and the figures use that scale.
+
+On the receive side ``polar.Recovery`` takes the E_r memory bytes of one block
+and returns, per natural position, the full-width sum, the written bit and the
+decoder input (saturated once, 0 or +127 when unwritten), with the magnitude
+sum and the DTX decision for a threshold. ``scl.decode`` is the bit-exact
+CA-SCL decoder with list 8. It returns the K bits of the chosen path, its CRC
+result, the reported metric (the offset OFS plus the rank-0 final metric,
+saturated at 4095), and for debugging the chosen slot, the number
+of information bits at which the eighth and ninth candidates tied, and the
+number of leaves at which a metric saturated. ``uci.decode_job`` runs a job's
+blocks through recovery and decoding and forms the payload bits, the packed
+bytes, the payload bits written and the status. An early end is given as the
+first segment that is not decoded and its reason (LLR read error or abort).
+
+The decoder keeps one LLR array per stage and path and copies the arrays of
+every stage at each selection, which is slow but leaves no room for a stale
+path pointer. A block of N = 1,024 takes about 0.1 to 0.25 s.
+
+``scl.decode_float`` is the floating-point reference with the same tree, the
+same candidate ranking, survivor placement and CRC rule, but the exact box-plus
+f and the exact path metric ln(1 + exp(-(1 - 2u) L)). With the ``MinSum``
+arithmetic and list 1 it is a min-sum SC decoder, which is how its tree is
+compared with py3gpp.
+
+UCI jobs
+~~~~~~~~
+
+``uci_job.run_job`` takes a UCI descriptor (``UciDescriptor``, or its 64 bytes
+read with the ignored bits masked), the LLR bytes from LLR_ADDR on, the value
+of UCI_DTX_THRESH and the events of the job (``UciEvents``). It returns the
+32-byte completion record, the payload bits written (a_0 to a_(W-1)) and the
+ceil(W/8) payload bytes, the UCI_IRQ_STATUS causes the job sets, its
+increments of the rejection, block, CRC-failure and DTX counters, and the
+number of LLR beats read (a shared beat once per segment). ``uci_job.run``
+gives each job of a ring its ring index. There is no DUP_TAG rule, so the jobs
+are independent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Status
+     - W
+   * - ``desc_err``
+     - DESC_ERR, TAG, C and COOKIE 0
+     - 0
+   * - Failed validation
+     - The rule's code, C 0 for UCI_SMALL_A and UCI_BAD_A
+     - 0
+   * - ``llr_error_beats`` (beat indices from LLR_ADDR)
+     - UCI_LLR_ERR with LLR_ERR
+     - Bits of the segments before the first segment that has a failed beat
+   * - UCI_DTX_THRESH, or an all-zero segment
+     - UCI_DTX with DTX_r
+     - A, the DTX segment's bits as zeros
+   * - A decoded segment that fails its CRC
+     - UCI_CRC_FAIL with CRC_FAIL_r
+     - A, the rank-0 path's bits
+   * - ``out_error_beats`` (beat indices from PAYLOAD_ADDR) inside the written
+       bytes
+     - OUTPUT_ERR with OUT_ERR
+     - Unchanged
+   * - ``abort_before`` n
+     - ABORTED with ABORT_SEEN
+     - Bits of the segments before n, or A when n is C or more
+   * - ``cmpl_write_error``
+     - Unchanged, the record is written again after UCI_RESTART
+     - Unchanged
+
+Flags combine and the status follows the specification's precedence, so an
+abort after a failed LLR beat reports ABORTED with LLR_ERR and ABORT_SEEN. An
+abort before the segment with the failed beat ends the job first, and that
+beat is never read. A rejected job with ``abort_before`` set reports
+ABORT_SEEN, which the specification allows but does not require, so a test
+that cannot place the abort before the completion starts must mask that bit.
+After a failed LLR beat the number of beats read is an upper bound, because
+the reads of the failed segment that were issued before the error response
+depend on timing.
+
+Readings
+~~~~~~~~
+
+These points are not settled by the contract and are modelled as follows:
+
+* With C = 2 and an odd E_UCI, the last LLR of the job is not read
+  (2 E_r = E_UCI - 1).
+* An abort or LLR read error that falls after the last segment changes
+  nothing. A job that ends early writes ceil(bits/8) bytes, and the bits of
+  the last byte past the written segments are zero.
+* DTX segments count as written payload bits.
+
+Cross-checks
+~~~~~~~~~~~~
+
+py3gpp 0.6.0 has polar functions for the PBCH and PDCCH cases only:
+``nrPolarEncode`` and ``generate_5g_ranking`` know neither parity-check bits
+nor the indices frozen by puncturing or shortening, ``nrRateMatchPolar`` and
+``nrRateRecoverPolar`` implement repetition without the triangular
+interleaver, and ``nrPolarDecode`` is a min-sum SC decoder for N = 512 and
+1,024. The rest is checked against a transcription of TS 38.212 sections
+5.2.1, 5.3.1, 5.3.1.2, 5.4.1.1 to 5.4.1.3 and 6.3.2.2 to 6.3.2.4 in
+``dv/model/tests/test_uci_transcription.py``, written with plain lists and
+loops and sharing no code with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Checked against
+     - Cases
+   * - CRC6, CRC11
+     - ``nrCRCEncode``, and long division in the unit tests
+     - Lengths 1 to 853
+   * - Reliability sequence
+     - Its restriction to N = 32 typed from table 5.3.1.2-1
+     - N = 32 only. Longer restrictions rest on py3gpp's table
+   * - Construction
+     - ``generate_5g_ranking``
+     - Repetition codes with A of 20 or more, N = 32 to 1,024
+   * - Construction
+     - Transcription
+     - Every mode, parity-check bits with and without n_PC^wm (both sides of
+       E_r - K + 3 = 192), 24 directed and 150 random codes
+   * - Polar transform
+     - ``nrPolarEncode`` with K = N
+     - Random u for N = 32 to 1,024
+   * - Encoder
+     - ``nrPolarEncode``
+     - Repetition codes with A of 20 or more
+   * - Job encoder
+     - Transcription
+     - Segmentation with filler, CRC, parity-check bits, encoding, the three
+       bit selections and the triangular interleaver, 24 directed and 40
+       random codes
+   * - Sub-block interleaver, repetition
+     - ``nrRateMatchPolar``
+     - Every N with E = N, and repetition codes
+   * - Rate recovery sums
+     - ``nrRateRecoverPolar`` with repetitions kept
+     - Repetition codes, values from sequence order mapped to memory order
+       by the model's triangle
+   * - Rate recovery
+     - Transcription
+     - Every mode: sums, written bits, saturation, defaults and the -128
+       clamp, 54 codes
+   * - SC tree
+     - ``nrPolarDecode``, bit for bit
+     - ``MinSum`` with list 1 at Eb/N0 of -2 to 1 dB, N = 512 and 1,024
+   * - Floating-point CA-SCL
+     - ``nrPolarDecode``
+     - Clean blocks decode to the sent bits in both, and every noisy block
+       (Eb/N0 1.5 and 2.5 dB) that SC decodes gets the same bits from the list
+       decoder
+   * - Bit-exact CA-SCL
+     - A plain list decoder in the transcription file that recomputes each
+       leaf from the channel for every path
+     - N = 32 to 256, parity-check bits with n_PC^wm, CRC6 and CRC11, noisy,
+       low-SNR, tie, noise-only and saturating inputs, and one N = 512 block of
+       full-scale random signs. Every bit, the CRC result and the reported
+       metric, which must also equal the rank-0 path's penalties summed
+       without normalization and saturated once at 4095
+
+What is not cross-checked:
+
+* The bit-exact decoder is compared with the plain decoder only up to N = 256
+  and on one N = 512 block, because the plain decoder's cost grows with N
+  squared. N = 512 and 1,024
+  rest on the shared tree code, which the SC comparison with py3gpp covers in
+  floating point.
+* The plain decoder and the model were written from the same contract, so a
+  misreading of the contract would be shared. The unit tests check the tie
+  rule, the CRC6 rule and the metric saturation directly.
+* Validation, payload packing, DTX, the early end and the completion record
+  have no counterpart in py3gpp and are checked by the model's own directed
+  tests. ``test_uci_job.py`` reads every record back at the bit positions of
+  the specification's table and works out the expected fields from the code
+  parameters, one test per row of the UCI error table.
+* py3gpp's reliability table is the source of both the model and the
+  transcription.
+
+Figures
+~~~~~~~
+
+``make fxp-uci``, which ``make fxp`` runs after the LDPC figures, measures the
+UCI fixed-point loss and the DTX false-success rate with
+``python3 -m wz_model.uci_fxp`` on ``FXP_UCI_JOBS`` processes (4 by default).
+It exits nonzero when a figure misses its target or cannot be computed.
+
+* Loss: AWGN with BPSK, the job's payload encoded by the model, bytes of
+  ``--scale`` LSBs per unit of LLR (4 by default, the input scale). The
+  bit-exact path decodes the bytes through rate recovery, the floating-point
+  decoder the unquantized LLRs summed per position. A job is in error when
+  any segment's bits differ or its CRC fails. The cases are A = 12 with
+  E_UCI = 256, A = 64 with 2,048 and A = 400 with 4,096, with Eb/N0 taken
+  over the A payload bits.
+* A pilot of 200 blocks per point at six points 0.5 dB apart (from 0.5 dB for
+  A = 12 and -0.5 dB for the others) estimates where each decoder crosses
+  10 % BLER. The sweep then takes the two points of a 0.2 dB grid around each
+  estimate at ``--blocks`` per point (2,000 by default), and adds a point
+  beyond the edge of a curve that misses 10 %, up to three times. The crossing
+  is interpolated as for the LDPC figures, from the sweep points only. A case
+  fails when the loss is above 0.3 dB, when a sweep point is short of its
+  blocks, or when a curve does not bracket 10 %.
+* DTX: noise-only bytes with a standard deviation of one LLR unit (4 LSBs at
+  the input scale, about the spread of received LLRs near BLER 0.1) through
+  rate recovery and the bit-exact decoder with the magnitude test off, for two
+  CRC6 cases (A = 12, E_UCI = 256 with n_PC^wm and A = 16, E_UCI = 100) and
+  two CRC11 cases (A = 20, E_UCI = 1,024 and A = 400, E_UCI = 4,096), 2,000
+  blocks each. A case passes when at least 2,000 blocks were decoded and the
+  number of false passes lies in the central band of a binomial count at the
+  CRC's rate, 0.15 % in each tail (about three standard deviations). The rate
+  is 2^-6 for CRC6 and 1 - (1 - 2^-11)^8 for CRC11. A count above the band
+  passes noise too often, and one below it points at a CRC check that rejects
+  too much.
+
+Every finished chunk of blocks is appended to ``build/fxp/uci_chunks.txt``
+with its scale. ``FXP_UCI_FLAGS=--resume`` keeps the chunks already there, so
+a run that was cut short continues where it stopped. The report is written to
+``build/fxp/uci_result.txt``.
+
+Results
+~~~~~~~
+
+The figures below were taken on commit 9cfe328 with the ``FXP_UCI_FLAGS``
+variable of the next commit, on two processes at ``nice -n 10`` while a
+layout, a synthesis and unit builds shared the eight cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - DTX false passes, 2,000 noise-only blocks per case
+     - Near the CRC's rate, within the band
+     - CRC6: 35 (A = 12) and 37 (A = 16), band 16 to 49, rate 0.0175 and
+       0.0185 against 0.0156. CRC11: 8 (A = 20) and 12 (A = 400), band 1 to
+       17, rate 0.0040 and 0.0060 against 0.0039. All pass, 441 s.
+   * - Loss at 10 % BLER, pilot only (200 blocks per point, 0.5 dB apart)
+     - At most 0.3 dB, over 2,000 blocks per point
+     - Not measured at full size. The pilot crossings give -0.02 dB
+       (A = 12, 2.14 against 2.15 dB), 0.17 dB (A = 64, 0.76 against
+       0.58 dB) and 0.07 dB (A = 400, 0.64 against 0.58 dB), which are
+       estimates and not the target figures.
+
+The DTX row is ``nice -n 10 make fxp-uci FXP_UCI_JOBS=2
+FXP_UCI_FLAGS="--configs= --resume"``. The pilot came from ``nice -n 10 make
+fxp-uci FXP_UCI_JOBS=2``, stopped once its 18 points were done after 20
+minutes, because the whole run was then estimated above 90 minutes. At the
+load of the DTX run one sweep point of 2,000 blocks took about 2.5 minutes
+for A = 12, 8 minutes for A = 64 and 15 minutes for A = 400 with both
+decoders on two processes (from 50-block chunks timed at 7, 23 and 45 s).
+From the pilot the sweep needs the equivalent of two points with both
+decoders per case, about 50 minutes at that load, up to 25 minutes more if a
+curve needs a point beyond its edge. The pilot itself ran about a third
+slower than these chunk times predict, so a busier machine stretches the
+sweep to well over an hour. ``nice -n 10 make fxp-uci FXP_UCI_JOBS=2
+FXP_UCI_FLAGS=--resume`` runs the sweep from the kept pilot and DTX chunks.
+
+The input scale was chosen from an earlier small run, one process, seed 11,
+with 40 blocks per point. At 8 LSBs per unit the loss was 0.17 dB (A = 12),
+0.06 dB (A = 64) and 0.60 dB (A = 400), and at 4 LSBs per unit the A = 400
+loss was 0.00 dB. On the same 40 A = 400 jobs at Eb/N0 = 1 dB the bit-exact
+decoder failed 10 at 8 LSBs per unit and 2 at 4, and the floating-point
+decoder 2. At N = 1,024 the 8-bit LLRs of the upper stages saturate at the
+finer scale, and g of two saturated values loses their difference.
 
 Stimulus
 --------

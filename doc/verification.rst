@@ -478,6 +478,19 @@ test whose name starts with ``dl_`` from ``python3 -m wz_model.gen_dl``.
        Odd seeds hold the stream at the flush job's first beat, even seeds at
        the combine job's fourth beat, so that the abort comes about 100
        cycles after the flush job's fetch.
+   * - ``dr19_uci_demux``
+     - A 1,600-bit BG2 transport block at Qm 4 on two layers shares a PUSCH
+       (14 symbols, DMRS on symbols 2 and 11, 48 subcarriers) with 560 random
+       HARQ-ACK bits. The generator places them as TS 38.212 clause 6.2.7
+       does (all of symbol 3, then 22 REs of symbol 4 at a step of 2),
+       scrambles the whole multiplexed codeword with C_INIT and adds noise.
+       Its demultiplexer model (``wz_model.uci_mux``) descrambles the whole
+       codeword, removes the HARQ-ACK LLRs and streams the data LLRs as job
+       0 with DESCR_OFF 1, which must decode to the transmitted bits. Job 1
+       takes the same LLRs with DESCR_OFF 0, and job 2 the data LLRs left
+       scrambled with DESCR_OFF 0 (the case of design review row DR-19).
+       Both fail the CRC, and their status, reports and hard bits are
+       checked against the model like any other job.
    * - ``overrun_slot_reuse``
      - Job 0 gets its G LLRs without TLAST, and its extra beat with TLAST is
        held until job 9 is fetched. Job 1 is rejected without beats, and jobs 2
@@ -704,9 +717,13 @@ Status
 ------
 
 ``dv/tb/run_suite.sh`` runs every generator test at seed 1 plus the runs of
-``dv/tests/cases/top_suite.txt``. That makes 99 runs, four of them on the
-one-engine build and 18 of them downlink runs. The last run gave
-``99 passed, 0 failed`` (the instrumented run of ``.ci/run`` on a clean clone of commit 2b79b25).
+``dv/tests/cases/top_suite.txt``. That makes 101 runs, four of them on the
+one-engine build and 18 of them downlink runs. The last run of the whole
+suite gave ``99 passed, 0 failed`` (the instrumented run of ``.ci/run`` on a clean clone of commit 2b79b25),
+before ``dr19_uci_demux`` and its two runs were added. With the descrambling
+flag in the design, ``dr19_uci_demux`` at seeds 1 and 2 and ``smoke``,
+``random``, ``qm_layers_rv`` and ``dl_loopback`` at seed 1 pass, and the whole
+suite has not been run again.
 Runs that are expected to fail are listed in
 ``dv/tests/cases/known_failures.txt``, which is empty.
 
@@ -729,8 +746,8 @@ Unit benches
 
 ``make test-unit`` runs ``scripts/run_units.sh``, which runs the bench of each
 unit in turn and sums their ``N passed, N failed`` lines. The benches are seg,
-jobq, crc, ingress, rr, harq, engine and out on the uplink, and dlq, enc, rm
-and sys_arb on the downlink. The sys_arb bench also runs the wz_seg_arb bench
+jobq, crc, ingress, rr, harq, engine and out on the uplink, dlq, enc, rm and
+sys_arb on the downlink, and pol_out on the UCI path. The sys_arb bench also runs the wz_seg_arb bench
 and the sys_arb formal harness in simulation. Each unit note describes its
 own bench. The last entry, dl_bfm, tests no RTL. It is the self-test of the
 downlink testbench parts described under Downlink reset and loopback.
@@ -905,8 +922,8 @@ and ``BUILD_DIR`` moves a unit bench out of its usual folder. Without the
 variable the scripts behave as before.
 
 ``make coverage`` runs ``dv/cov/run.sh``, which runs the top suite and then
-twelve unit benches side by side (seg, jobq, crc, ingress, rr, harq, engine,
-out, dlq, enc, rm and sys_arb). It merges the data with ``verilator_coverage``
+thirteen unit benches side by side (seg, jobq, crc, ingress, rr, harq, engine,
+out, dlq, enc, rm, sys_arb and pol_out). It merges the data with ``verilator_coverage``
 and writes ``build/cov/summary.txt`` (per-file table, cover point counts,
 exclusions), ``build/cov/uncovered.txt`` and an annotated source tree in
 ``build/cov/annotated``.
@@ -916,7 +933,7 @@ exclusions), ``build/cov/uncovered.txt`` and an annotated source tree in
 ``scripts/run_units.sh`` (into ``build/cov/<unit>``) and the top suite (into
 ``build/cov/top``) run on instrumented builds, and their pass and fail
 results are the test results of the run. After the formal proofs,
-``dv/cov/run.sh --reuse`` checks that each suite run and each of the twelve
+``dv/cov/run.sh --reuse`` checks that each suite run and each of the thirteen
 units wrote coverage data and merges every ``.dat`` file under
 ``build/cov``. It fails when ``build/cov`` does not exist. Because it merges
 whatever data it finds, ``build/cov`` must be cleared before an instrumented
@@ -930,34 +947,82 @@ blocks). Branches are the if/else and ``?:`` points and the case arms.
 Continuous assignments carry no point in Verilator.
 
 The run fails when lines or branches are below 90 %, when a run wrote no
-coverage data (build failure, crash, timeout or an assertion stop), or when an
-exclusion matches no point. A test that completes with a mismatch is listed
-as a note and is left to ``make test``.
+coverage data (build failure, crash, timeout or an assertion stop), when a
+cover point of the plan is not hit, when an exclusion is malformed, or when
+the merged data hold a point inside an exclusion (see Exclusions). A test
+that completes with a mismatch is listed as a note and is left to
+``make test``.
 
 Exclusions
 ~~~~~~~~~~
 
-``dv/cov/exclusions.txt`` holds one exclusion per line as file, line or line
-range, and reason. Lines and branch points inside the range are removed from
-both counts. The summary prints the first source line of every range, so a
-range that moved with an RTL edit is easy to spot. The current entries fall
-in four groups:
+An exclusion sits in the RTL around the code it removes, as a pair of
+Verilator comments, with its reason on the line directly below
+``coverage_off``:
 
-- constant functions that build CRC and Gold sequence tables while the design
-  is elaborated (``wz_crc``, ``wz_harq_crc32``, ``wz_ingress_gold``)
+.. code-block:: systemverilog
+
+   // verilator coverage_off
+   // Coverage: default arm of a case over every state, unreachable from reset
+   default: state_q <= ST_IDLE;
+   // verilator coverage_on
+
+Both directives stand alone on their lines in exactly this spelling, and the
+reason is the rest of the ``// Coverage:`` line. Verilator creates no line or
+branch point for the code between the two comments, so an excluded point is
+missing from every ``coverage.dat`` and from the merged data. It counts
+neither as hit nor as missed, and the exclusion moves with its code when the
+file is edited.
+
+``python3 dv/cov/exclusions.py`` reads the comments of every file under
+``rtl/`` and prints one row per exclusion with its file, the lines of its two
+comments, its reason and its first line of code. ``dv/cov/summary.py`` writes
+the same table into ``build/cov/summary.txt``. Both report an error for:
+
+- a ``coverage_off`` without a ``// Coverage:`` line with a reason directly
+  below it
+- a ``coverage_off`` with no ``coverage_on`` after it in the same file, a
+  second ``coverage_off`` before its ``coverage_on``, or a ``coverage_on``
+  without a ``coverage_off``
+- a coverage directive in any other form (``/* verilator coverage_off */``,
+  ``coverage_block_off``, text after the directive)
+- an exclusion that holds no code
+- a ``coverage_off`` in a Verilator configuration file (``*.vlt``), which
+  would exclude lines from outside the RTL
+
+``make lint`` runs the scan and fails on an error, and so does the coverage
+check. The coverage check also fails when a point of the merged data lies on
+a line between a ``coverage_off`` and its ``coverage_on``. That happens when
+data from a build older than the comments is merged, or when Verilator did
+not honour a comment.
+
+We checked Verilator 5.052 on a small module built with
+``--coverage-line --coverage-user``. With the comments, a constant function,
+an if/else in a function, a case default arm and an ``always_ff`` block under
+``ifndef SYNTHESIS`` left no point in ``coverage.dat`` and none in the file
+written by ``verilator_coverage --write``. An if statement excluded from the
+middle of a block left the block's point in place with a line span that skips
+the excluded lines. Without the comments the same code had line, branch and
+case points. The same module showed that an arm in a function that ends in
+``return`` always counts 0 although it runs, for the line points of an
+if/else-if chain and for the branch points of an if/else alike, while the
+same arms ending in an assignment are counted.
+
+The exclusions fall in four groups:
+
+- constant functions that build CRC and Gold sequence tables while the
+  design is elaborated (``wz_crc``, ``wz_harq_crc32``, ``wz_ingress_gold``)
 - functions whose arms end in ``return`` (``clamp_lanes`` in ``wz_ldpc_dp``,
-  ``row_wrap`` in ``wz_rr``). Verilator 5.052 never counts such an arm, which
-  a small function of the same shape confirms.
+  ``row_wrap`` in ``wz_rr``)
 - default arms of case statements that list every state of their enum
+  (``wz_ldpc_ctl``, ``wz_out``, ``wz_out_cmpl``)
 - tracking logic under ``ifndef SYNTHESIS`` that only feeds assertions
+  (``wz_ingress_stats``, ``wz_rr``)
 
-A range that matches no point is reported as stale and fails the run, but a
-range that an edit moved onto other code is not caught by the script. Seven
-ranges had moved that way (in ``wz_crc``, ``wz_ldpc_dp``, ``wz_rr`` twice,
-``wz_ldpc_ctl``, ``wz_out`` and ``wz_out_cmpl``, three of them already before
-the context ports) and excluded other code until they were set back on the
-lines they name, so the printed first lines must be read after every RTL
-edit.
+They replace a list of line ranges, seven of which had moved onto other code
+after RTL edits. Each of the ten ranges was compared with its file before it
+was turned into a pair of comments, and each still covered the code its reason
+named.
 
 Cover points
 ~~~~~~~~~~~~
@@ -965,8 +1030,10 @@ Cover points
 ``dv/cov/wz_cov_top.sv`` is bound into ``wz_top`` in the coverage build only.
 Its ``cover property`` statements watch the ports and a few internal
 handshakes. Job properties are sampled when the completion of an accepted job
-starts, and the status when any completion starts. A point is hit when its
-count in the merged data is above zero.
+starts, and the status when any completion starts. On the downlink the job
+properties are read from the downlink job table when its completion record is
+taken. A point is hit when its count in the merged data is above zero, and
+every point named in the file must be hit.
 
 .. list-table::
    :header-rows: 1
@@ -978,6 +1045,8 @@ count in the merged data is above zero.
    * - Code
      - BG1, BG2, CRC none, CRC16, CRC24A, several code blocks, filler,
        limited-buffer rate matching with Ncb below N, two E values in one job
+   * - Descrambling
+     - DESCR_OFF 0 and DESCR_OFF 1 on an accepted job
    * - Early termination
      - Each ET mode, a block that stops before its iteration limit
    * - Job status
@@ -995,6 +1064,24 @@ count in the merged data is above zero.
    * - Engines and queues
      - A start on engine 0 and on engine 1, both engines busy, every reorder
        entry allocated, every job slot busy, ring halted, interrupt raised
+   * - Downlink jobs
+     - Every QM (1, 2, 4, 6, 8), BG1, BG2, every RV, limited-buffer rate
+       matching with Ncb below N, repetition (E above Ncb), C = 1 with CRC16,
+       Zc 2
+   * - Downlink errors and traffic
+     - A payload error on a beat that holds the end of one block and the
+       start of the next, an abort that stops a job after at least one block
+       and before its last, the downlink ring halted by a completion write
+       error, an uplink beat taken while an accepted downlink job is open
+
+The shared beat is taken from ``wz_enc_src``. The point is hit when the last
+word of a block that is not the job's last takes its upper bits from a second
+beat (a nonzero byte offset of the word grid) and that beat returned an
+error. Such a beat also carries the first bits of the next block. The abort point takes the completion
+of an accepted job whose former stopped on the abort (cause ABORT) with
+BLOCKS_WRITTEN above 0. The abort then landed while the job's payload was
+being read, the case of the n to n + 1 window of Downlink aborts, and the job
+neither ended before its first block nor ran past its last.
 
 The block never holds off R or B itself (BREADY and HARQ RREADY stay high, and
 the job queue asserts system RREADY whenever read data can arrive), so those
@@ -1007,7 +1094,10 @@ The figures below come from ``dv/cov/run.sh --reuse`` in ``make ci``, over
 the 99 top suite runs and the twelve units. It gave
 ``116 passed, 0 failed`` on the data of the ``.ci/run`` test run of commit 2b79b25, merged again after the exclusions were moved to the lines they name (commit 9394388). Totals over ``rtl/`` are
 99.1 % (2,403 of 2,425) of line points and
-97.6 % (1,784 of 1,827) of branch points.
+97.6 % (1,784 of 1,827) of branch points. That run used the former list of
+line ranges and had no downlink cover points. The whole suite has not been run
+instrumented since the exclusions became comments in the RTL, so no full
+figure exists for the current tree.
 
 .. list-table::
    :header-rows: 1
@@ -1058,8 +1148,28 @@ reach ``cover_harq_wr_err``, ``combine_dtx`` reaches
 ``cover_harq_combine_dtx``, and ``rob_full`` holds every reorder entry
 allocated (``cover_rob_full``). The one-engine runs record no points for the
 second engine, so ``cover_engine_1`` and ``cover_engines_together`` come from
-the default build. Every cover point watches the uplink path. The downlink
-units are measured by their line and branch points only.
+the default build.
+
+The downlink points were checked on a partial instrumented run: the 18
+downlink runs of ``top_suite.txt``, ``smoke``, ``qm_layers_rv``,
+``multi_block``, ``back_to_back`` and ``reject`` at seed 1, and the crc, rr,
+ingress and out benches, on the coverage build with two compile jobs. Every
+run passed. ``dv/cov/run.sh --reuse`` on that data hit all 19 downlink points,
+reported the ten exclusions without an error and found no point inside one. It
+failed as expected on the eight units without data and on the 19 uplink
+points that only the tests left out reach. Lines stood at 97.6 % (2,359 of
+2,417) and branches at 94.4 % (1,725 of 1,827) on that data, which is not a
+measure of the suite. The sources of the downlink points are ``dl_basic``
+(every QM, both graphs, every RV, limited-buffer rate matching),
+``dl_repeat`` (repetition), ``dl_crc16`` (C = 1 with CRC16), ``dl_zc2``
+(Zc 2), ``dl_payload_straddle`` (the shared beat), ``dl_abort`` (both aborted
+jobs stop after n + 1 blocks), ``dl_cmpl_err`` (ring halted) and ``dl_mixed``,
+``dl_reset`` and ``dl_loopback`` (uplink beside downlink).
+
+The two descrambling points came after that run and are not in its 70. One
+instrumented run of ``dr19_uci_demux`` at seed 1 hits both (DESCR_OFF 0 on
+two jobs, DESCR_OFF 1 on one). The line and branch figures above do not
+include the flag's logic.
 
 ``build/cov/uncovered.txt`` lists the points left open. In the downlink units
 they are mostly default arms of case statements that list every state or Qm

@@ -8,7 +8,7 @@ cd "$root"
 out=build/cov
 reuse=0
 [[ "${1:-}" == --reuse ]] && reuse=1
-units=(seg jobq crc ingress rr harq engine out dlq enc rm sys_arb)
+units=(seg jobq crc ingress rr harq engine out dlq enc rm sys_arb pol_cons pol_src pol_out)
 passed=0
 failed=0
 
@@ -98,7 +98,7 @@ verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat
   > "$out/annotate.log" 2>&1
 tally $? "verilator_coverage annotate"
 
-python3 dv/cov/summary.py --exclusions dv/cov/exclusions.txt --summary "$out/summary.txt" \
+python3 dv/cov/summary.py --covers dv/cov/wz_cov_top.sv --summary "$out/summary.txt" \
   --uncovered "$out/uncovered.txt" "$out/merged.dat" > "$out/report.log" 2>&1
 status=$?
 grep -v '^RESULT' "$out/report.log"

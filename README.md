@@ -43,8 +43,10 @@ APB4 registers.
 - Both base graphs, every lifting size up to 384, Qm 1 to 8, 1 to 4 layers,
   RV0 to RV3, limited-buffer rate matching, CRC24A, CRC16 or no CRC.
 - Gold-sequence descrambling at 16 LLRs per cycle behind a registered
-  TREADY, stream policing (early TLAST, overrun, foreign tags, lost streams,
-  inactivity timeout), saturation counts and a DTX metric per code block.
+  TREADY, switched off per job by a descriptor flag when UCI shares the PUSCH
+  and the demultiplexer upstream has descrambled the whole codeword, stream
+  policing (early TLAST, overrun, foreign tags, lost streams, inactivity
+  timeout), saturation counts and a DTX metric per code block.
 - Rate recovery at 16 LLRs per cycle in stream order with saturating
   accumulation, repetition included, so every Qm gives the reference model's
   result bit for bit.
@@ -114,7 +116,8 @@ and targets are the requirements' figures. Commits after 2b79b25 change
 documents, the coverage exclusions and, in 1c720f6, the grouping of the job
 queue's validation flags and slot-state vectors without a change of logic,
 checked by lint, the job queue bench, four top-level tests and its six
-mutant rows.
+mutant rows. The coverage exclusions are now comments in nine RTL files,
+which change no logic, and the coverage build has 19 downlink cover points.
 
 | Result | Target | Measured | Command |
 |---|---|---|---|
@@ -124,10 +127,12 @@ mutant rows.
 | Downlink slot beside the uplink RV2 slot, each measured as above | both within 172,800 cycles | uplink 155,350, downlink 79,883, same run | `make slot` |
 | Fault handling, 2,000 jobs with one injected fault each | 99 % with the model's status within the specified completion bound | on commit 53defc2, whose RTL, testbench and model equal 2b79b25: 1,999 of 2,000 (99.95 %), no neighbour difference; the miss is listed below | `make faults` |
 | Fixed-point loss at 10 % BLER against the best py3gpp decoder option (normalized min-sum) | at most 0.3 dB worse | 0.08 dB (BG1 rate 1/3), 0.02 dB (BG2 rate 1/5), 0.08 dB (RV0 plus RV2), 2,000 blocks per point, not rerun on this tree, whose decoder model files are unchanged since that run | `make fxp` |
+| UCI fixed-point loss at 10 % BLER against the model's floating-point CA-SCL, list 8 (A = 12 with E = 256, A = 64 with 2,048, A = 400 with 4,096), input at 4 LSBs per LLR unit | at most 0.3 dB | not measured at 2,000 blocks per point (see known issues); the 200-block pilot estimates -0.02, 0.17 and 0.07 dB, on commit 9cfe328 | `make fxp-uci` |
+| UCI DTX false successes on noise-only blocks, 2,000 per case, magnitude test off | near the CRC's rate (1 in 64 for CRC6, about 1 in 256 for CRC11 over eight paths) | CRC6 35 and 37 of 2,000 (A = 12, 16), CRC11 8 and 12 of 2,000 (A = 20, 400), each inside the binomial band at the CRC's rate, on commit 9cfe328 | `make fxp-uci FXP_UCI_FLAGS="--configs= --resume"` |
 | Top-level suite (uplink and downlink, random initial state, back-pressure, errors, resets, aborts, one-engine build) | all pass | 99 of 99 runs pass (18 downlink, 4 on the one-engine build) | `make test-top` |
 | Unit testbenches (13 benches) | all pass | all pass (seg 400, jobq 840, crc 603, ingress 21, rr 615, harq 26, engine 112, out 35, dlq 10,702, enc 111, rm 74, sys_arb 11, dl_bfm 24 checks), one listed HARQ rate case | `make test-unit` |
 | Reference model and its py3gpp cross-checks, uplink and downlink | all pass | 54 of 54 | `make test-model` |
-| Line and branch coverage of `rtl/` (Verilator coverage points) | 90 % | 99.1 % of line points (2,403 of 2,425), 97.6 % of branch points (1,784 of 1,827), 70 of 70 cover points, on the data of the `.ci/run` test run with the exclusions of commit 9394388 | `make ci` (coverage on the data of its test run) |
+| Line and branch coverage of `rtl/` (Verilator coverage points) | 90 % | 99.1 % of line points (2,403 of 2,425), 97.6 % of branch points (1,784 of 1,827), 70 of 70 cover points, on the data of the `.ci/run` test run with the line-range exclusions of commit 9394388. Not measured over the whole suite since the exclusions became coverage comments in the RTL and the 19 downlink cover points were added (89 points in all). A partial instrumented run (the 18 downlink runs, five uplink tests at seed 1, four unit benches) hits all 19 downlink points, applies all ten exclusions and finds no point inside one | `make ci` (coverage on the data of its test run); the partial run with `dv/cov/run.sh --reuse` |
 | Formal proofs (FIFO, bit packer, divider, buffer ownership, same-base mask, system port arbiter) | all proved | 7 proofs hold (6 unbounded; buffer ownership with two engines bounded at depth 20, unbounded with one engine), and the harnesses pass 3 random simulations | `make formal` |
 | Mutants (40 rows, deliberate test bugs) | 30 faults, each survivor killed by a new test or proved equivalent, at most two waived | 37 killed, 2 waived (M20 unreachable for accepted jobs, M31 argued equivalent), 1 proved equivalent by SymbiYosys (M42) | `make mutants` |
 | Decoder cycles per iteration, BG1 Zc 384, RV2 (28 active rows) and all columns | | 259 and 377, the same with CRC early termination | `dv/unit/engine/run.sh measure` |
@@ -226,6 +231,20 @@ reason.
 - `make ci` should take about 30 minutes on eight cores. The one timed run
   took about 45 minutes while layouts and a synthesis shared the machine, and
   it has not been timed on an idle one.
+- The per-job descrambling flag (DESCR_OFF, descriptor word 0 bit 31) came
+  after the measured commit, and the table above does not cover it. It was
+  checked by `make lint`, the ingress and job queue benches,
+  `make test-model` and six top-level runs (`dr19_uci_demux` at seeds 1 and
+  2, `smoke`, `random`, `qm_layers_rv` and `dl_loopback`), all passing. The
+  whole top suite, `make ci`, coverage, mutants, synthesis and layout were
+  not run with it. The HARQ-ACK output of the demultiplexer model is checked
+  in the model tests only, because the block has no UCI decoder.
+- The UCI fixed-point loss has not been measured at 2,000 blocks per point.
+  `make fxp-uci` was stopped after its pilot (18 points of 200 blocks, 20
+  minutes on two processes beside a layout), because the sweep was estimated
+  at 50 to 75 minutes more on the shared machine. The script logs every
+  finished chunk, and `make fxp-uci FXP_UCI_FLAGS=--resume` continues a run
+  from the chunks in its build folder.
 - `make gl` (gate-level reset from X and the top-level test on the netlist)
   was not rerun after the context ports and the downlink path, so it has not
   been run on this tree.
@@ -285,5 +304,14 @@ reason.
   descriptor-error jobs (the latter with an unchecked HARQ base), which only
   adds wait time; the model's policing window (current job plus eight) does
   not allow for rejected jobs that have already left the table.
-- No cover point of the top-level coverage watches the downlink path; its
-  coverage comes from the line and branch points of the unit and top tests.
+- The coverage figures predate the coverage comments and the downlink cover
+  points. The check was run only on a partial instrumented run (the 18
+  downlink runs, `smoke`, `qm_layers_rv`, `multi_block`, `back_to_back` and
+  `reject` at seed 1, and the crc, rr, ingress and out benches), where it
+  fails as it should on the eight benches without data and on the 19 uplink
+  cover points that only the omitted tests reach. The 90 % line and branch
+  figure and the 89 cover points need the whole instrumented suite
+  (`make ci` or `make coverage`), which has not been run on this tree.
+- The arms of `row_of` and `elem_of` in `wz_rm` end in `return`, which
+  Verilator 5.052 never counts as hit, so they stay open in the coverage
+  report although they run. They carry no exclusion.
