@@ -747,7 +747,7 @@ Unit benches
 ``make test-unit`` runs ``scripts/run_units.sh``, which runs the bench of each
 unit in turn and sums their ``N passed, N failed`` lines. The benches are seg,
 jobq, crc, ingress, rr, harq, engine and out on the uplink, dlq, enc, rm and
-sys_arb on the downlink, and pol_out on the UCI path. The sys_arb bench also runs the wz_seg_arb bench
+sys_arb on the downlink, and pol_out and pol_dec on the UCI path. The sys_arb bench also runs the wz_seg_arb bench
 and the sys_arb formal harness in simulation. Each unit note describes its
 own bench. The last entry, dl_bfm, tests no RTL. It is the self-test of the
 downlink testbench parts described under Downlink reset and loopback.
@@ -758,10 +758,12 @@ beats and the 4 KB boundary. This check kills mutant M35 (see Mutants).
 Formal proofs
 -------------
 
-Six blocks are proved with SymbiYosys on small harnesses in ``dv/formal``.
+Nine blocks are proved with SymbiYosys on small harnesses in ``dv/formal``.
 Each harness instantiates the unmodified RTL and drives it from free inputs,
 which it turns into legal traffic by construction (for example, an offer that
-was not taken is repeated unchanged). No proof rests on an ``assume``. The RTL
+was not taken is repeated unchanged). Only the ``pol_ptr`` proof rests on
+``assume`` statements, and each of them is proved on the same harness by
+``pol_ptr_walk``. The RTL
 is read with ``SYNTHESIS`` defined, because the formal front end accepts only
 properties of one boolean expression and the RTL assertions use implications.
 Each harness therefore states its properties as single expressions for the
@@ -832,6 +834,31 @@ second time for Verilator.
        R and B at each requester hold still while stalled.
      - ``abc pdr``, unbounded
      - PASS, 5 s
+   * - ``wz_pol_sel``
+     - 16 candidates, 4-bit metrics
+     - Slot r holds the active candidate with r active candidates ahead of it
+       (smaller metric, or equal metric and smaller index), with its metric,
+       and is empty when there is none. Lemmas on the way: the stage
+       registers hold the candidates in flight and their comparisons, the
+       pairwise bits are the tie rule, the candidates ahead of a candidate
+       nest, and active candidates have distinct counts.
+     - ``smtbmc bitwuzla``, k-induction, depth 4
+     - PASS, 5 min
+   * - ``wz_pol_ctl``
+     - four paths, N of 32 or 64, free bit kinds and survivor parents
+     - The walk reads an LLR or partial-sum stage only after writing it in the
+       same block, applies no selection beside a stage write or a start, and
+       writes only stages that have pointers (``pol_ptr_walk``).
+     - ``abc pdr``, unbounded
+     - PASS, 20 s
+   * - ``wz_pol_ctl`` and ``wz_pol_ptr``
+     - the same
+     - Every path's pointer at a stage it holds values for names the copy
+       that holds them, and every active path reads each stage through such a
+       pointer, so no path reads a copy that another path has overwritten
+       (``pol_ptr``, the three walk facts assumed).
+     - ``smtbmc yices``, k-induction, depth 2
+     - PASS, 40 s
 
 The dispatch harness replaces ``wz_sb_buf`` with a stand-in without storage
 (``wz_sb_buf_stub.sv``), because the buffer contents never reach the
@@ -851,6 +878,19 @@ any response ID is allowed, and IDs that name no requester are folded onto
 requester 0. W beats carry the index of their requester, and a shadow queue
 of the AW grants gives the order W must follow.
 
+The pol_sel harness checks its steps one cycle apart (the counts are
+registered, and the slot check looks at the outputs a cycle late), so that
+induction assumes each lemma when it proves the next. Stated in one cycle,
+the counting argument behind distinct ranks did not finish within 20 minutes
+in yices, boolector, ABC PDR or ABC BMC, and yices does not finish the chain
+either. The same harness with four paths proves in under a minute with yices.
+Properties that state the outcome without ranks (min(8, active) survivors,
+each slot ahead of the next, every dropped candidate behind the last
+survivor) need the same argument in its pigeonhole form and are checked in
+the random simulation only. The pol_ptr harness keeps, per path and stage,
+the copy that holds the path's values, moved by the stage writes and copied
+at selections, and a per-block record of the stages written.
+
 With two engines ``abc pdr`` did not converge within ten minutes, so that
 configuration is proved to a bound only. A cover run (``dispatch_cover.sby``)
 checks that a buffer can be allocated again within the bound. It is first
@@ -867,7 +907,11 @@ comparison in the subtract step, and a dispatch release after the load done
 alone (found at step 12 with one engine and with two). Every mutant failed.
 For the sys_arb proof, mutants that take W from the AW winner instead of the
 head of the grant order, or that drop one B response, fail within five steps.
-No such run is recorded for the hmask proof.
+No such run is recorded for the hmask proof. For pol_sel, a tie rule by
+strict comparison, slots 0 and 1 swapped and a survivor given its neighbour's
+metric each fail the induction. For pol_ptr_walk, a drain one cycle short
+fails at step 6, and for pol_ptr a write that leaves the pointer unchanged
+fails the induction.
 
 The equivalence proof of mutant M42 is run by ``make mutants`` and is
 described under Mutants.
@@ -880,18 +924,20 @@ The same harnesses run together in ``wz_formal_tb`` on Verilator with
 cycles with random stimulus, random initial state and one reset halfway. It
 fails unless it sees at least 100 of each of these events: tracked FIFO
 tokens leaving, tracked bits leaving, divisions with more than two quotient
-bits, buffer allocations, buffer releases and hmask validations in a cycle in
-which some slot waits. The sys_arb harness is not in this testbench. Its own random run
+bits, buffer allocations, buffer releases, hmask validations in a cycle in
+which some slot waits and polar selections that fill all eight slots. It also
+needs 30 partial-sum reads with four active paths and 20 finished polar
+blocks. The sys_arb harness is not in this testbench. Its own random run
 of 200,000 cycles is part of the sys_arb unit bench.
 
 Running
 ~~~~~~~
 
-``dv/formal/run.sh`` runs the eight proof files (``fifo``, ``bitpack``,
-``seg_div``, ``dispatch``, ``dispatch_cover``, ``dispatch_one``, ``hmask`` and
-``sys_arb``) with ``sby -f`` into ``build/formal/<proof>``, then builds the
-testbench and runs it at seeds 1 to 3. It ends with the line ``N passed, N
-failed`` over 11 entries. A proof that fails, errors
+``dv/formal/run.sh`` runs the eleven proof files (``fifo``, ``bitpack``,
+``seg_div``, ``dispatch``, ``dispatch_cover``, ``dispatch_one``, ``hmask``,
+``sys_arb``, ``pol_sel``, ``pol_ptr`` and ``pol_ptr_walk``) with ``sby -f``
+into ``build/formal/<proof>``, then builds the testbench and runs it at seeds
+1 to 3. It ends with the line ``N passed, N failed`` over 14 entries. A proof that fails, errors
 or times out counts as failed.
 
 .. list-table::

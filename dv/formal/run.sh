@@ -6,7 +6,7 @@ root=$(pwd)
 out="${root}/build/formal"
 mkdir -p "${out}"
 
-proofs=(fifo/fifo bitpack/bitpack seg_div/seg_div dispatch/dispatch dispatch/dispatch_cover dispatch/dispatch_one hmask/hmask sys_arb/sys_arb pol_sel/pol_sel pol_ptr/pol_ptr)
+proofs=(fifo/fifo bitpack/bitpack seg_div/seg_div dispatch/dispatch dispatch/dispatch_cover dispatch/dispatch_one hmask/hmask sys_arb/sys_arb pol_sel/pol_sel pol_ptr/pol_ptr pol_ptr/pol_ptr_walk)
 passed=0
 failed=0
 

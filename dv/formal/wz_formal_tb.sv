@@ -128,9 +128,9 @@ module wz_formal_tb;
 
   // POLAR SELECTION STIMULUS
   // Four-bit metrics over 16 candidates tie often.
-  logic                 sel_valid;
-  logic [15:0]          sel_active;
-  logic [15:0][3:0]     sel_metric;
+  logic             sel_valid;
+  logic [15:0]      sel_active;
+  logic [15:0][3:0] sel_metric;
 
   wz_formal_pol_sel u_pol_sel (
       .clk_i      (clk),
@@ -141,10 +141,10 @@ module wz_formal_tb;
   );
 
   // POLAR POINTER STIMULUS
-  logic                 ptr_start;
-  logic                 ptr_long;
-  wz_uci_pkg::pol_bit_e ptr_kind;
-  logic [3:0][1:0]      ptr_parent;
+  logic                            ptr_start;
+  logic                            ptr_long;
+  wz_uci_pkg::pol_bit_e            ptr_kind;
+  logic                 [3:0][1:0] ptr_parent;
 
   wz_formal_pol_ptr u_pol_ptr (
       .clk_i   (clk),

@@ -6,28 +6,28 @@ module wz_pol_ctl
     parameter  int unsigned PATHS  = 8,
     localparam int unsigned PATH_W = (PATHS > 1) ? $clog2(PATHS) : 1
 ) (
-    input  logic                                                clk_i,
-    input  logic                                                rst_ni,
-    input  logic                                                start_i,
-    input  logic        [POL_LOG_N_W-1:0]                       log_n_i,
-    output logic                                                busy_o,
-    output logic                                                done_o,        // last leaf decided
+    input logic clk_i,
+    input logic rst_ni,
+    input logic start_i,
+    input logic [POL_LOG_N_W-1:0] log_n_i,
+    output logic busy_o,
+    output logic done_o,  // last leaf decided
     // kind of the current leaf
-    output logic        [  POL_IDX_W-1:0]                       leaf_idx_o,
-    input  pol_bit_e                                            kind_i,
+    output logic [POL_IDX_W-1:0] leaf_idx_o,
+    input pol_bit_e kind_i,
     // survivors of an information bit, in the cycle they are applied
-    input  logic                                                sel_valid_i,
-    input  logic        [      PATHS-1:0]                       sel_keep_i,
-    input  logic        [      PATHS-1:0][PATH_W-1:0]           sel_parent_i,
-    input  logic        [      PATHS-1:0]                       active_i,
-    output pol_ram_op_t                                         ram_e0_o,
-    output pol_ram_op_t                                         ram_e1_o,
-    output pol_ram_op_t                                         ram_e2_o,
-    output pol_ram_op_t                                         ram_e3_o,
-    output pol_flop_op_t                                        flop_o,
-    output pol_leaf_op_t                                        leaf_o,
-    output logic        [      PATHS-1:0][POL_LLR_STAGES-1:0][PATH_W-1:0] llr_ptr_o,
-    output logic        [      PATHS-1:0][ POL_PS_STAGES-1:0][PATH_W-1:0] ps_ptr_o
+    input logic sel_valid_i,
+    input logic [PATHS-1:0] sel_keep_i,
+    input logic [PATHS-1:0][PATH_W-1:0] sel_parent_i,
+    input logic [PATHS-1:0] active_i,
+    output pol_ram_op_t ram_e0_o,
+    output pol_ram_op_t ram_e1_o,
+    output pol_ram_op_t ram_e2_o,
+    output pol_ram_op_t ram_e3_o,
+    output pol_flop_op_t flop_o,
+    output pol_leaf_op_t leaf_o,
+    output logic [PATHS-1:0][POL_LLR_STAGES-1:0][PATH_W-1:0] llr_ptr_o,
+    output logic [PATHS-1:0][POL_PS_STAGES-1:0][PATH_W-1:0] ps_ptr_o
 );
 
   localparam int unsigned LLR_PTR_W = $clog2(POL_LLR_STAGES);
@@ -41,22 +41,22 @@ module wz_pol_ctl
     C_INFO    // survivors of an information bit on their way
   } ctl_state_e;
 
-  ctl_state_e                   state_q;
-  logic       [POL_LOG_N_W-1:0] log_n_q;
-  logic       [  POL_IDX_W-1:0] leaf_q;
-  logic       [POL_STAGE_W-1:0] stage_q;
-  logic                         g_q;
+  ctl_state_e                       state_q;
+  logic       [    POL_LOG_N_W-1:0] log_n_q;
+  logic       [      POL_IDX_W-1:0] leaf_q;
+  logic       [    POL_STAGE_W-1:0] stage_q;
+  logic                             g_q;
   logic       [POL_CHUNK_IDX_W-1:0] chunk_q;
-  logic       [            1:0] wait_q;
+  logic       [                1:0] wait_q;
 
-  logic       [  POL_IDX_W-1:0] last_leaf;
-  logic       [  POL_IDX_W-1:0] next_leaf;
-  logic       [POL_STAGE_W-1:0] next_zeros;
-  logic       [POL_STAGE_W-1:0] leaf_ones;
+  logic       [      POL_IDX_W-1:0] last_leaf;
+  logic       [      POL_IDX_W-1:0] next_leaf;
+  logic       [    POL_STAGE_W-1:0] next_zeros;
+  logic       [    POL_STAGE_W-1:0] leaf_ones;
   logic       [POL_CHUNK_IDX_W-1:0] last_chunk;
-  logic                         ram_stage;
-  logic                         step_done;
-  logic                         leaf_done;
+  logic                             ram_stage;
+  logic                             step_done;
+  logic                             leaf_done;
 
   assign last_leaf = POL_IDX_W'((1 << log_n_q) - 1);
   assign next_leaf = leaf_q + 1'b1;
@@ -86,8 +86,7 @@ module wz_pol_ctl
   end
 
   // SEQUENCER
-  assign step_done = (state_q == C_STEP && !ram_stage) ||
-      (state_q == C_DRAIN && wait_q == '0);
+  assign step_done = (state_q == C_STEP && !ram_stage) || (state_q == C_DRAIN && wait_q == '0);
   assign leaf_done = (state_q == C_LEAF && kind_i != BIT_INFO) ||
       (state_q == C_INFO && wait_q == '0);
   assign done_o = leaf_done && leaf_q == last_leaf;
@@ -310,8 +309,9 @@ module wz_pol_ctl
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    sel_valid_i |-> state_q == C_INFO && wait_q == '0)
   else $error("wz_pol_ctl: survivors outside the information-bit window");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   $onehot0({ram_e0.valid, flop_o.valid, leaf_o.valid}))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {ram_e0.valid, flop_o.valid, leaf_o.valid}
+  ))
   else $error("wz_pol_ctl: two operations in one cycle");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (flop_o.valid || leaf_o.valid || ram_e0.valid) |->

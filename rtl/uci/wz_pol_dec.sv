@@ -53,22 +53,22 @@ module wz_pol_dec
     D_OUT      // ranking, traceback and output words
   } dec_state_e;
 
-  dec_state_e                          state_q;
-  blk_t                                blk_q;
-  logic       [POL_WORD_IDX_W:0]       ch_req_q;  // next channel word to request
-  logic       [POL_WORD_IDX_W:0]       ch_got_q;  // channel words received
-  logic       [POL_MASK_IDX_W:0]       mask_req_q;
-  logic       [POL_MASK_IDX_W:0]       mask_got_q;
-  logic       [POL_WORD_IDX_W:0]       ch_words;
-  logic       [POL_MASK_IDX_W:0]       mask_words;
-  logic                                blk_take;
-  logic                                skip;
-  logic                                ch_back;
-  logic                                mask_back;
-  logic                                load_done;
-  logic                                rel_q;
-  logic                                start_q;
-  logic                                final_q;
+  dec_state_e                    state_q;
+  blk_t                          blk_q;
+  logic       [POL_WORD_IDX_W:0] ch_req_q;  // next channel word to request
+  logic       [POL_WORD_IDX_W:0] ch_got_q;  // channel words received
+  logic       [POL_MASK_IDX_W:0] mask_req_q;
+  logic       [POL_MASK_IDX_W:0] mask_got_q;
+  logic       [POL_WORD_IDX_W:0] ch_words;
+  logic       [POL_MASK_IDX_W:0] mask_words;
+  logic                          blk_take;
+  logic                          skip;
+  logic                          ch_back;
+  logic                          mask_back;
+  logic                          load_done;
+  logic                          rel_q;
+  logic                          start_q;
+  logic                          final_q;
 
   assign blk_ready_o = (state_q == D_IDLE);
   assign blk_take = blk_valid_i && blk_ready_o;
@@ -137,7 +137,6 @@ module wz_pol_dec
             mask_got_q <= '0;
             if (skip) begin
               state_q <= D_SKIP;
-              rel_q   <= 1'b1;
             end else begin
               state_q <= D_LOAD;
             end
@@ -186,28 +185,28 @@ module wz_pol_dec
   end
 
   assign release_valid_o = rel_q;
-  assign release_buf_o = blk_q.buf_idx;
+  assign release_buf_o   = blk_q.buf_idx;
 
   // TREE WALK
-  pol_ram_op_t                                           ram_e0;
-  pol_ram_op_t                                           ram_e1;
-  pol_ram_op_t                                           ram_e2;
-  pol_ram_op_t                                           ram_e3;
-  pol_flop_op_t                                          flop_op;
-  pol_leaf_op_t                                          leaf_op;
-  logic        [POL_IDX_W-1:0]                           leaf_idx;
-  pol_bit_e                                              kind;
-  logic        [    PATHS-1:0][POL_LLR_STAGES-1:0][PATH_W-1:0] llr_ptr;
-  logic        [    PATHS-1:0][ POL_PS_STAGES-1:0][PATH_W-1:0] ps_ptr;
-  logic                                                  info_valid;
-  logic        [    PATHS-1:0][        PATH_W-1:0]       info_parent;
-  logic        [    PATHS-1:0]                           info_u;
-  logic        [    PATHS-1:0]                           active;
-  logic                                                  sel_valid;
-  logic        [    PATHS-1:0]                           sel_keep;
-  logic        [    PATHS-1:0][        CAND_W-1:0]       sel_cand;
-  logic        [    PATHS-1:0][      POL_PM_W-1:0]       sel_metric;
-  logic                                                  ctl_busy;
+  pol_ram_op_t                                                  ram_e0;
+  pol_ram_op_t                                                  ram_e1;
+  pol_ram_op_t                                                  ram_e2;
+  pol_ram_op_t                                                  ram_e3;
+  pol_flop_op_t                                                 flop_op;
+  pol_leaf_op_t                                                 leaf_op;
+  logic         [POL_IDX_W-1:0]                                 leaf_idx;
+  pol_bit_e                                                     kind;
+  logic         [    PATHS-1:0][POL_LLR_STAGES-1:0][PATH_W-1:0] llr_ptr;
+  logic         [    PATHS-1:0][ POL_PS_STAGES-1:0][PATH_W-1:0] ps_ptr;
+  logic                                                         info_valid;
+  logic         [    PATHS-1:0][        PATH_W-1:0]             info_parent;
+  logic         [    PATHS-1:0]                                 info_u;
+  logic         [    PATHS-1:0]                                 active;
+  logic                                                         sel_valid;
+  logic         [    PATHS-1:0]                                 sel_keep;
+  logic         [    PATHS-1:0][        CAND_W-1:0]             sel_cand;
+  logic         [    PATHS-1:0][      POL_PM_W-1:0]             sel_metric;
+  logic                                                         ctl_busy;
 
   wz_pol_mask u_mask (
       .clk_i       (clk_i),
@@ -246,13 +245,13 @@ module wz_pol_dec
   );
 
   // LLRS AND PARTIAL SUMS
-  logic [PATHS-1:0][     POL_CHUNK-1:0] ps_chunk;
-  logic [PATHS-1:0][POL_SMALL_PS_W-1:0] small_ps;
-  llr_t [PATHS-1:0]                     leaf_llr;
-  logic                                 upd_valid;
-  logic [POL_STAGE_W-1:0]               upd_ones;
-  logic [PATHS-1:0][        PATH_W-1:0] upd_src;
-  logic [PATHS-1:0]                     upd_u;
+  logic [      PATHS-1:0][     POL_CHUNK-1:0] ps_chunk;
+  logic [      PATHS-1:0][POL_SMALL_PS_W-1:0] small_ps;
+  llr_t [      PATHS-1:0]                     leaf_llr;
+  logic                                       upd_valid;
+  logic [POL_STAGE_W-1:0]                     upd_ones;
+  logic [      PATHS-1:0][        PATH_W-1:0] upd_src;
+  logic [      PATHS-1:0]                     upd_u;
 
   wz_pol_llr #(
       .PATHS(PATHS)
@@ -293,12 +292,13 @@ module wz_pol_dec
   );
 
   // PATHS AND SELECTION
-  logic                                cand_valid;
-  logic [2*PATHS-1:0]                  cand_active;
-  logic [2*PATHS-1:0][   POL_PM_W-1:0] cand_metric;
-  logic                                rank_valid;
-  logic [  PATHS-1:0][   POL_PM_W-1:0] metric;
-  logic [  PATHS-1:0]                  crc_ok;
+  logic                              cand_valid;
+  logic [ 2*PATHS-1:0]               cand_active;
+  logic [ 2*PATHS-1:0][POL_PM_W-1:0] cand_metric;
+  logic                              rank_valid;
+  logic [   PATHS-1:0][POL_PM_W-1:0] metric;
+  logic [POL_PM_W-1:0]               offset;
+  logic [   PATHS-1:0]               crc_ok;
 
   wz_pol_path #(
       .PATHS(PATHS)
@@ -327,6 +327,7 @@ module wz_pol_dec
       .rank_valid_o (rank_valid),
       .active_o     (active),
       .metric_o     (metric),
+      .offset_o     (offset),
       .crc_ok_o     (crc_ok)
   );
 
@@ -370,6 +371,7 @@ module wz_pol_dec
       .rank_cand_i  (sel_cand),
       .crc_ok_i     (crc_ok),
       .metric_i     (metric),
+      .offset_i     (offset),
       .out_valid_o  (word_valid),
       .out_ready_i  (dout_ready_i && state_q == D_OUT),
       .out_bits_o   (word_bits),
@@ -404,27 +406,28 @@ module wz_pol_dec
 `ifndef SYNTHESIS
   // ASSERTIONS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   blk_valid_i && !blk_ready_o |=> blk_valid_i && $stable(blk_i))
+                   blk_valid_i && !blk_ready_o |=> blk_valid_i && $stable(
+      blk_i
+  ))
   else $error("wz_pol_dec: block withdrawn or changed while stalled");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   dout_valid_o && !dout_ready_i |=> dout_valid_o && $stable(dout_o))
+                   dout_valid_o && !dout_ready_i |=> dout_valid_o && $stable(
+      dout_o
+  ))
   else $error("wz_pol_dec: output word withdrawn or changed while stalled");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    blk_take && !skip |-> blk_i.code.log_n >= POL_LOG_N_W'(POL_LOG_N_MIN) &&
                    blk_i.code.log_n <= POL_LOG_N_W'(POL_LOG_N_MAX) &&
                    32'(blk_i.code.k) <= (1 << blk_i.code.log_n))
   else $error("wz_pol_dec: code length or K out of range");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   release_valid_o |=> !release_valid_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_valid_o |=> !release_valid_o)
   else $error("wz_pol_dec: release longer than a pulse");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ch_back |-> state_q == D_LOAD && ch_got_q < ch_words)
   else $error("wz_pol_dec: channel word outside the load");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   word_valid |-> state_q == D_OUT)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) word_valid |-> state_q == D_OUT)
   else $error("wz_pol_dec: output word outside the output phase");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ctl_busy |-> state_q == D_DECODE)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctl_busy |-> state_q == D_DECODE)
   else $error("wz_pol_dec: tree walk outside the decode phase");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    dout_valid_o && dout_o.last && dout_o.res.decoded |->

@@ -35,7 +35,7 @@ package wz_pol_dec_pkg;
   // f or g over one chunk of every path, issued at E0 and written at E3
   typedef struct packed {
     logic                       valid;
-    logic [POL_STAGE_W-1:0]     stage;  // stage written
+    logic [POL_STAGE_W-1:0]     stage;    // stage written
     logic                       g;
     logic                       channel;  // the stage read is the channel
     logic                       first;
@@ -55,7 +55,7 @@ package wz_pol_dec_pkg;
     logic                   valid;
     logic [POL_IDX_W-1:0]   index;
     pol_bit_e               kind;
-    logic [POL_STAGE_W-1:0] ones;  // trailing ones of the index, the subtrees it closes
+    logic [POL_STAGE_W-1:0] ones;   // trailing ones of the index, the subtrees it closes
   } pol_leaf_op_t;
 
   // FIXED POINT
@@ -77,7 +77,7 @@ package wz_pol_dec_pkg;
     logic signed [POL_LLR_W:0] sum;
     logic signed [POL_LLR_W:0] limit;
     limit = (POL_LLR_W + 1)'(POL_LLR_MAX);
-    sum   = u ? (POL_LLR_W + 1)'(b) - (POL_LLR_W + 1)'(a) : (POL_LLR_W + 1)'(b) + (POL_LLR_W + 1)'(a);
+    sum = u ? (POL_LLR_W + 1)'(b) - (POL_LLR_W + 1)'(a) : (POL_LLR_W + 1)'(b) + (POL_LLR_W + 1)'(a);
     if (sum > limit) begin
       return llr_t'(limit);
     end else if (sum < -limit) begin
@@ -95,6 +95,13 @@ package wz_pol_dec_pkg;
                                                    logic [POL_LLR_W-1:0] penalty);
     logic [POL_PM_W:0] sum;
     sum = (POL_PM_W + 1)'(metric) + (POL_PM_W + 1)'(penalty);
+    return sum[POL_PM_W] ? '1 : sum[POL_PM_W-1:0];
+  endfunction
+
+  function automatic logic [POL_PM_W-1:0] pol_metric_sum(logic [POL_PM_W-1:0] a,
+                                                         logic [POL_PM_W-1:0] b);
+    logic [POL_PM_W:0] sum;
+    sum = (POL_PM_W + 1)'(a) + (POL_PM_W + 1)'(b);
     return sum[POL_PM_W] ? '1 : sum[POL_PM_W-1:0];
   endfunction
 

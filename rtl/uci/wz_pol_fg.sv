@@ -5,11 +5,11 @@ module wz_pol_fg
 #(
     parameter int unsigned LANES = POL_CHUNK
 ) (
-    input  logic                   g_i,
-    input  llr_t       [LANES-1:0] a_i,  // first half of the stage read
-    input  llr_t       [LANES-1:0] b_i,  // second half
-    input  logic       [LANES-1:0] u_i,  // partial sums of the left child, for g
-    output llr_t       [LANES-1:0] llr_o
+    input  logic             g_i,
+    input  llr_t [LANES-1:0] a_i,   // first half of the stage read
+    input  llr_t [LANES-1:0] b_i,   // second half
+    input  logic [LANES-1:0] u_i,   // partial sums of the left child, for g
+    output llr_t [LANES-1:0] llr_o
 );
 
   always_comb begin

@@ -6,29 +6,29 @@ module wz_pol_llr
     parameter  int unsigned PATHS  = 8,
     localparam int unsigned PATH_W = (PATHS > 1) ? $clog2(PATHS) : 1
 ) (
-    input  logic                                                          clk_i,
+    input logic clk_i,
     // verilator lint_off SYNCASYNCNET
     // The assertions sample rst_ni in their disable condition.
-    input  logic                                                          rst_ni,
+    input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic           [   POL_LOG_N_W-1:0]                           log_n_i,
+    input logic [POL_LOG_N_W-1:0] log_n_i,
     // channel LLRs in natural order, 16 per word
-    input  logic                                                          ld_valid_i,
-    input  logic           [POL_WORD_IDX_W-1:0]                           ld_word_i,
-    input  wz_pol_chword_t                                                ld_data_i,
+    input logic ld_valid_i,
+    input logic [POL_WORD_IDX_W-1:0] ld_word_i,
+    input wz_pol_chword_t ld_data_i,
     // The unit reads only the fields of the shared operation structs it needs.
     // verilator lint_off UNUSEDSIGNAL
-    input  pol_ram_op_t                                                   ram_e0_i,
-    input  pol_ram_op_t                                                   ram_e1_i,
-    input  pol_ram_op_t                                                   ram_e2_i,
-    input  pol_ram_op_t                                                   ram_e3_i,
-    input  pol_flop_op_t                                                  flop_i,
-    input  pol_leaf_op_t                                                  leaf_i,
+    input pol_ram_op_t ram_e0_i,
+    input pol_ram_op_t ram_e1_i,
+    input pol_ram_op_t ram_e2_i,
+    input pol_ram_op_t ram_e3_i,
+    input pol_flop_op_t flop_i,
+    input pol_leaf_op_t leaf_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic           [         PATHS-1:0][POL_LLR_STAGES-1:0][PATH_W-1:0] ptr_i,
-    input  logic           [         PATHS-1:0][     POL_CHUNK-1:0]       ps_chunk_i,  // at E2
-    input  logic           [         PATHS-1:0][POL_SMALL_PS_W-1:0]       small_ps_i,
-    output llr_t           [         PATHS-1:0]                           leaf_llr_o
+    input logic [PATHS-1:0][POL_LLR_STAGES-1:0][PATH_W-1:0] ptr_i,
+    input logic [PATHS-1:0][POL_CHUNK-1:0] ps_chunk_i,  // at E2
+    input logic [PATHS-1:0][POL_SMALL_PS_W-1:0] small_ps_i,
+    output llr_t [PATHS-1:0] leaf_llr_o
 );
 
   localparam int unsigned CHUNK_W = POL_CHUNK * POL_LLR_W;
@@ -92,7 +92,7 @@ module wz_pol_llr
   logic                        st_wr_a;
   logic                        st_wr_b;
   logic [POL_STAGE_ADDR_W-1:0] st_wr_addr;
-  logic [POL_CHUNK_IDX_W-1:0]  st_wr_half;
+  logic [ POL_CHUNK_IDX_W-1:0] st_wr_half;
   logic [           ROW_W-1:0] st_wr_data;
 
   assign st_rd = ram_e0_i.valid && !ram_e0_i.channel;
@@ -101,8 +101,9 @@ module wz_pol_llr
   assign st_wr_half = POL_CHUNK_IDX_W'(1 << (ram_e3_i.stage - POL_STAGE_W'(POL_RAM_BOT)));
   assign st_wr_a = st_wr && ram_e3_i.chunk < st_wr_half;
   assign st_wr_b = st_wr && ram_e3_i.chunk >= st_wr_half;
-  assign st_wr_addr = pol_stage_base(ram_e3_i.stage) +
-      POL_STAGE_ADDR_W'(st_wr_a ? ram_e3_i.chunk : ram_e3_i.chunk - st_wr_half);
+  assign st_wr_addr = pol_stage_base(
+      ram_e3_i.stage
+  ) + POL_STAGE_ADDR_W'(st_wr_a ? ram_e3_i.chunk : ram_e3_i.chunk - st_wr_half);
 
   wz_ram_1r1w #(
       .WIDTH(ROW_W),
@@ -258,8 +259,7 @@ module wz_pol_llr
   // ASSERTIONS
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(flop_i.valid && ram_e2_i.valid))
   else $error("wz_pol_llr: f and g units claimed twice");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ld_valid_i |-> ld_word_i < 2 * ch_half)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ld_valid_i |-> ld_word_i < 2 * ch_half)
   else $error("wz_pol_llr: channel word beyond the code length");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ram_e0_i.valid && !ram_e0_i.channel |-> ram_e0_i.stage >= POL_STAGE_W'(POL_FLOP_TOP)

@@ -2,17 +2,17 @@
 module wz_pol_mask
   import wz_uci_pkg::*;
 (
-    input  logic                                  clk_i,
+    input  logic                                   clk_i,
     // verilator lint_off SYNCASYNCNET
     // The assertions sample rst_ni in their disable condition.
-    input  logic                                  rst_ni,
+    input  logic                                   rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic                                  wr_valid_i,
+    input  logic                                   wr_valid_i,
     input  logic              [POL_MASK_IDX_W-1:0] wr_word_i,
-    input  wz_pol_mask_word_t                     wr_data_i,
-    input  logic                                  leaf_valid_i,
+    input  wz_pol_mask_word_t                      wr_data_i,
+    input  logic                                   leaf_valid_i,
     input  logic              [     POL_IDX_W-1:0] leaf_idx_i,
-    output pol_bit_e                              kind_o
+    output pol_bit_e                               kind_o
 );
 
   localparam int unsigned WORD_W = $bits(wz_pol_mask_word_t);

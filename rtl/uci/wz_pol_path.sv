@@ -10,36 +10,37 @@ module wz_pol_path
 ) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
-    input  logic                                         init_i,          // start of a block
+    input  logic                                         init_i,         // start of a block
     input  logic                                         crc11_i,
     // The unit reads only the fields of the shared operation structs it needs.
     // verilator lint_off UNUSEDSIGNAL
     input  pol_leaf_op_t                                 leaf_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  llr_t         [PATHS-1:0]                     leaf_llr_i,
-    input  logic                                         final_i,         // rank the final metrics
+    input  llr_t         [      PATHS-1:0]               leaf_llr_i,
+    input  logic                                         final_i,        // rank the final metrics
     // selector
     output logic                                         cand_valid_o,
-    output logic         [CANDS-1:0]                     cand_active_o,
-    output logic         [CANDS-1:0][POL_PM_W-1:0]       cand_metric_o,
+    output logic         [      CANDS-1:0]               cand_active_o,
+    output logic         [      CANDS-1:0][POL_PM_W-1:0] cand_metric_o,
     input  logic                                         sel_valid_i,
-    input  logic         [PATHS-1:0]                     sel_keep_i,
-    input  logic         [PATHS-1:0][  CAND_W-1:0]       sel_cand_i,
-    input  logic         [PATHS-1:0][POL_PM_W-1:0]       sel_metric_i,
+    input  logic         [      PATHS-1:0]               sel_keep_i,
+    input  logic         [      PATHS-1:0][  CAND_W-1:0] sel_cand_i,
+    input  logic         [      PATHS-1:0][POL_PM_W-1:0] sel_metric_i,
     // survivors of an information bit, applied in this cycle
     output logic                                         info_valid_o,
-    output logic         [PATHS-1:0][  PATH_W-1:0]       info_parent_o,
-    output logic         [PATHS-1:0]                     info_u_o,
+    output logic         [      PATHS-1:0][  PATH_W-1:0] info_parent_o,
+    output logic         [      PATHS-1:0]               info_u_o,
     // leaf decided, for the partial sums
     output logic                                         upd_valid_o,
     output logic         [POL_STAGE_W-1:0]               upd_ones_o,
-    output logic         [PATHS-1:0][  PATH_W-1:0]       upd_src_o,
-    output logic         [PATHS-1:0]                     upd_u_o,
+    output logic         [      PATHS-1:0][  PATH_W-1:0] upd_src_o,
+    output logic         [      PATHS-1:0]               upd_u_o,
     // final ranking, slot r holding the path of rank r
     output logic                                         rank_valid_o,
-    output logic         [PATHS-1:0]                     active_o,
-    output logic         [PATHS-1:0][POL_PM_W-1:0]       metric_o,
-    output logic         [PATHS-1:0]                     crc_ok_o
+    output logic         [      PATHS-1:0]               active_o,
+    output logic         [      PATHS-1:0][POL_PM_W-1:0] metric_o,
+    output logic         [   POL_PM_W-1:0]               offset_o,       // rank-0 metrics taken off
+    output logic         [      PATHS-1:0]               crc_ok_o
 );
 
   localparam int unsigned CRC_W = CRC11_LEN;
@@ -65,10 +66,11 @@ module wz_pol_path
     return {value[0], value[PC_W-1:1]};
   endfunction
 
-  logic [PATHS-1:0]                 active_q;
-  logic [PATHS-1:0][POL_PM_W-1:0]   metric_q;
-  pc_t  [PATHS-1:0]                 pc_q;
-  crc_t [PATHS-1:0]                 crc_q;
+  logic [       PATHS-1:0]                  active_q;
+  logic [       PATHS-1:0][   POL_PM_W-1:0] metric_q;
+  logic [    POL_PM_W-1:0]                  offset_q;
+  pc_t  [       PATHS-1:0]                  pc_q;
+  crc_t [       PATHS-1:0]                  crc_q;
 
   // SELECTION PIPELINE
   // The selector answers three cycles after the candidates; the tag tells an
@@ -159,6 +161,18 @@ module wz_pol_path
   end
 
   // STATE
+  // The offset sums the rank-0 metrics taken off at the selections, so that
+  // the block can report a metric without normalization.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offset_q <= '0;
+    end else if (init_i) begin
+      offset_q <= '0;
+    end else if (apply) begin
+      offset_q <= pol_metric_sum(offset_q, sel_metric_i[0]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= '0;
@@ -190,6 +204,7 @@ module wz_pol_path
   assign rank_valid_o = final_pipe_q[POL_INFO_LAT-1];
   assign active_o = active_q;
   assign metric_o = metric_q;
+  assign offset_o = offset_q;
 
   always_comb begin
     for (int unsigned p = 0; p < PATHS; p++) begin
@@ -205,8 +220,13 @@ module wz_pol_path
   else $error("wz_pol_path: selector result without a request");
   assert property (@(posedge clk_i) disable iff (!rst_ni) apply |-> sel_keep_i[0])
   else $error("wz_pol_path: no survivor in slot 0");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   apply |-> $countones(sel_keep_i) == ($countones(active_q) * 2 > PATHS ? PATHS : $countones(active_q) * 2))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply |-> $countones(
+      sel_keep_i
+  ) == ($countones(
+      active_q
+  ) * 2 > PATHS ? PATHS : $countones(
+      active_q
+  ) * 2))
   else $error("wz_pol_path: survivor count differs from min(L, 2 x active)");
   assert property (@(posedge clk_i) disable iff (!rst_ni) leaf_i.valid |-> active_q[0] && !(final_i || apply))
   else $error("wz_pol_path: leaf while a selection is pending or with no path");

@@ -6,25 +6,25 @@ module wz_pol_psum
     parameter  int unsigned PATHS  = 8,
     localparam int unsigned PATH_W = (PATHS > 1) ? $clog2(PATHS) : 1
 ) (
-    input  logic                                                     clk_i,
+    input  logic                                                          clk_i,
     // verilator lint_off SYNCASYNCNET
     // The assertions sample rst_ni in their disable condition.
-    input  logic                                                     rst_ni,
+    input  logic                                                          rst_ni,
     // verilator lint_on SYNCASYNCNET
     // leaf decided: slot p takes the small sums of slot src[p] and the bit u[p]
-    input  logic                                                     upd_valid_i,
-    input  logic        [  POL_STAGE_W-1:0]                          upd_ones_i,
-    input  logic        [        PATHS-1:0][        PATH_W-1:0]      upd_src_i,
-    input  logic        [        PATHS-1:0]                          upd_u_i,
+    input  logic                                                          upd_valid_i,
+    input  logic        [POL_STAGE_W-1:0]                                 upd_ones_i,
+    input  logic        [      PATHS-1:0][        PATH_W-1:0]             upd_src_i,
+    input  logic        [      PATHS-1:0]                                 upd_u_i,
     // The unit reads only the fields of the shared operation structs it needs.
     // verilator lint_off UNUSEDSIGNAL
-    input  pol_ram_op_t                                              ram_e0_i,
-    input  pol_ram_op_t                                              ram_e1_i,
-    input  pol_ram_op_t                                              ram_e3_i,
+    input  pol_ram_op_t                                                   ram_e0_i,
+    input  pol_ram_op_t                                                   ram_e1_i,
+    input  pol_ram_op_t                                                   ram_e3_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic        [        PATHS-1:0][ POL_PS_STAGES-1:0][PATH_W-1:0] ptr_i,
-    output logic        [        PATHS-1:0][POL_SMALL_PS_W-1:0]      small_ps_o,
-    output logic        [        PATHS-1:0][     POL_CHUNK-1:0]      chunk_o     // at E2
+    input  logic        [      PATHS-1:0][ POL_PS_STAGES-1:0][PATH_W-1:0] ptr_i,
+    output logic        [      PATHS-1:0][POL_SMALL_PS_W-1:0]             small_ps_o,
+    output logic        [      PATHS-1:0][     POL_CHUNK-1:0]             chunk_o       // at E2
 );
 
   localparam int unsigned ROW_W = PATHS * POL_CHUNK;
@@ -105,8 +105,7 @@ module wz_pol_psum
 
     assign rd_addr = ram_e0_i.chunk[$clog2(DEPTH)-1:0];
     assign wr_addr = ram_e3_i.chunk[$clog2(DEPTH)-1:0];
-    assign wr_en = ram_e3_i.valid && ram_e3_i.g &&
-        ram_e3_i.stage == POL_STAGE_W'(s + POL_PS_BOT);
+    assign wr_en   = ram_e3_i.valid && ram_e3_i.g && ram_e3_i.stage == POL_STAGE_W'(s + POL_PS_BOT);
 
     wz_ram_1r1w #(
         .WIDTH(ROW_W),

@@ -5,24 +5,24 @@ module wz_pol_ptr #(
     localparam int unsigned PATH_W  = (PATHS > 1) ? $clog2(PATHS) : 1,
     localparam int unsigned STAGE_W = (STAGES > 1) ? $clog2(STAGES) : 1
 ) (
-    input  logic                                    clk_i,
+    input  logic                                       clk_i,
     // verilator lint_off SYNCASYNCNET
     // The assertions sample rst_ni in their disable condition.
-    input  logic                                    rst_ni,
+    input  logic                                       rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic                                    init_i,         // start of a block
+    input  logic                                       init_i,         // start of a block
     // every path writes its own copy of one stage
-    input  logic                                    wr_valid_i,
-    input  logic [STAGE_W-1:0]                      wr_stage_i,
+    input  logic                                       wr_valid_i,
+    input  logic [STAGE_W-1:0]                         wr_stage_i,
     // slot p takes the pointers of slot parent[p] where keep[p] is set
-    input  logic                                    copy_valid_i,
-    input  logic [PATHS-1:0]                        copy_keep_i,
-    input  logic [PATHS-1:0][ PATH_W-1:0]           copy_parent_i,
+    input  logic                                       copy_valid_i,
+    input  logic [  PATHS-1:0]                         copy_keep_i,
+    input  logic [  PATHS-1:0][PATH_W-1:0]             copy_parent_i,
     // reads through the pointers, checked by the assertions only
-    input  logic                                    rd_valid_i,
-    input  logic [STAGES-1:0]                       rd_stages_i,
-    input  logic [PATHS-1:0]                        rd_paths_i,
-    output logic [PATHS-1:0][STAGES-1:0][PATH_W-1:0] ptr_o
+    input  logic                                       rd_valid_i,
+    input  logic [ STAGES-1:0]                         rd_stages_i,
+    input  logic [  PATHS-1:0]                         rd_paths_i,
+    output logic [  PATHS-1:0][STAGES-1:0][PATH_W-1:0] ptr_o
 );
 
   logic [PATHS-1:0][STAGES-1:0][PATH_W-1:0] ptr_q;

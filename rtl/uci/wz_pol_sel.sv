@@ -6,18 +6,18 @@ module wz_pol_sel #(
     localparam int unsigned CAND_W   = $clog2(CANDS),
     localparam int unsigned PAIRS    = CANDS * (CANDS - 1) / 2
 ) (
-    input  logic                               clk_i,
+    input  logic                           clk_i,
     // verilator lint_off SYNCASYNCNET
     // The assertions sample rst_ni in their disable condition.
-    input  logic                               rst_ni,
+    input  logic                           rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic                               in_valid_i,
-    input  logic [CANDS-1:0]                   in_active_i,
-    input  logic [CANDS-1:0][METRIC_W-1:0]     in_metric_i,
-    output logic                               out_valid_o,
-    output logic [PATHS-1:0]                   out_keep_o,    // slot holds a survivor
-    output logic [PATHS-1:0][  CAND_W-1:0]     out_cand_o,
-    output logic [PATHS-1:0][METRIC_W-1:0]     out_metric_o
+    input  logic                           in_valid_i,
+    input  logic [CANDS-1:0]               in_active_i,
+    input  logic [CANDS-1:0][METRIC_W-1:0] in_metric_i,
+    output logic                           out_valid_o,
+    output logic [PATHS-1:0]               out_keep_o,   // slot holds a survivor
+    output logic [PATHS-1:0][  CAND_W-1:0] out_cand_o,
+    output logic [PATHS-1:0][METRIC_W-1:0] out_metric_o
 );
 
   // Index of the pair (i, j), i < j, in the beat vector
@@ -26,8 +26,8 @@ module wz_pol_sel #(
   endfunction
 
   // INPUT STAGE
-  logic                          in_q;
-  logic [CANDS-1:0]              active_q;
+  logic                           in_q;
+  logic [CANDS-1:0]               active_q;
   logic [CANDS-1:0][METRIC_W-1:0] metric_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -49,10 +49,10 @@ module wz_pol_sel #(
   // Bit (i, j) is set when candidate i ranks ahead of candidate j: it is
   // active and j is not, or both are and i's metric is not larger. The
   // smaller index wins a tie.
-  logic [PAIRS-1:0] beat;
-  logic             cmp_q;
-  logic [PAIRS-1:0] beat_q;
-  logic [CANDS-1:0] cmp_active_q;
+  logic [PAIRS-1:0]               beat;
+  logic                           cmp_q;
+  logic [PAIRS-1:0]               beat_q;
+  logic [CANDS-1:0]               cmp_active_q;
   logic [CANDS-1:0][METRIC_W-1:0] cmp_metric_q;
 
   always_comb begin
@@ -82,11 +82,11 @@ module wz_pol_sel #(
   // RANK AND PLACE
   // A candidate's rank is the number of candidates ahead of it. Survivor
   // ranks are distinct and dense, so slot r takes the one of rank r.
-  logic [CANDS-1:0][CANDS-1:0]  ahead;  // ahead[i][j]: j ranks ahead of i
-  logic [CANDS-1:0][CAND_W-1:0] rank;
-  logic [PATHS-1:0][CANDS-1:0]  take;
-  logic [PATHS-1:0]             keep;
-  logic [PATHS-1:0][CAND_W-1:0] cand;
+  logic [CANDS-1:0][   CANDS-1:0] ahead;  // ahead[i][j]: j ranks ahead of i
+  logic [CANDS-1:0][  CAND_W-1:0] rank;
+  logic [PATHS-1:0][   CANDS-1:0] take;
+  logic [PATHS-1:0]               keep;
+  logic [PATHS-1:0][  CAND_W-1:0] cand;
   logic [PATHS-1:0][METRIC_W-1:0] metric;
 
   always_comb begin

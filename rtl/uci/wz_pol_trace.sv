@@ -8,31 +8,32 @@ module wz_pol_trace
     localparam int unsigned CANDS  = 2 * PATHS,
     localparam int unsigned CAND_W = $clog2(CANDS)
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic                                   init_i,         // start of a block
-    input  logic [     POL_K_W-1:0]                k_i,
-    input  logic                                   crc11_i,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               init_i,         // start of a block
+    input  logic [  POL_K_W-1:0]               k_i,
+    input  logic                               crc11_i,
     // survivors of each information bit
-    input  logic                                   info_valid_i,
-    input  logic [       PATHS-1:0][PATH_W-1:0]    info_parent_i,
-    input  logic [       PATHS-1:0]                info_u_i,
-    input  logic                                   decode_done_i,  // last leaf decided
+    input  logic                               info_valid_i,
+    input  logic [    PATHS-1:0][  PATH_W-1:0] info_parent_i,
+    input  logic [    PATHS-1:0]               info_u_i,
+    input  logic                               decode_done_i,  // last leaf decided
     // final ranking, slot r holding candidate 2p of the path of rank r
-    input  logic                                   rank_valid_i,
-    input  logic [       PATHS-1:0]                rank_keep_i,
-    input  logic [       PATHS-1:0][CAND_W-1:0]    rank_cand_i,
-    input  logic [       PATHS-1:0]                crc_ok_i,
-    input  logic [       PATHS-1:0][POL_PM_W-1:0]  metric_i,
+    input  logic                               rank_valid_i,
+    input  logic [    PATHS-1:0]               rank_keep_i,
+    input  logic [    PATHS-1:0][  CAND_W-1:0] rank_cand_i,
+    input  logic [    PATHS-1:0]               crc_ok_i,
+    input  logic [    PATHS-1:0][POL_PM_W-1:0] metric_i,
+    input  logic [ POL_PM_W-1:0]               offset_i,
     // decided bits of the chosen path, c_(32w) in bit 0 of word w
-    output logic                                   out_valid_o,
-    input  logic                                   out_ready_i,
-    output logic [   POL_OUT_W-1:0]                out_bits_o,
-    output logic [             5:0]                out_count_o,
-    output logic                                   out_last_o,
-    output logic                                   crc_ok_o,
-    output logic [    POL_PM_W-1:0]                metric_o,
-    output logic                                   done_o          // last word taken
+    output logic                               out_valid_o,
+    input  logic                               out_ready_i,
+    output logic [POL_OUT_W-1:0]               out_bits_o,
+    output logic [          5:0]               out_count_o,
+    output logic                               out_last_o,
+    output logic                               crc_ok_o,
+    output logic [ POL_PM_W-1:0]               metric_o,
+    output logic                               done_o          // last word taken
 );
 
   localparam int unsigned LANES = 4;  // information bits per history row
@@ -69,13 +70,13 @@ module wz_pol_trace
   // HISTORY
   // Each information bit records every slot's parent and bit; four bits make
   // a row, and the last partial row is written one cycle after the last leaf.
-  logic [   INFO_W-1:0] info_q;
-  step_t [LANES-2:0]    acc_q;
-  step_t                step;
-  logic                 hist_wr;
-  logic [ROW_IDX_W-1:0] hist_wr_addr;
-  row_t                 hist_wr_data;
-  logic                 flush_q;
+  logic  [   INFO_W-1:0] info_q;
+  step_t [    LANES-2:0] acc_q;
+  step_t                 step;
+  logic                  hist_wr;
+  logic  [ROW_IDX_W-1:0] hist_wr_addr;
+  row_t                  hist_wr_data;
+  logic                  flush_q;
 
   always_comb begin
     for (int unsigned p = 0; p < PATHS; p++) begin
@@ -131,22 +132,22 @@ module wz_pol_trace
   end
 
   // TRACEBACK
-  trace_state_e                   state_q;
-  logic         [ ROW_IDX_W-1:0]  rd_row_q;
-  logic         [ROW_IDX_W-1:0]   last_row;
-  logic                           hist_rd;
-  row_t                           hist_rd_data;
-  logic                           proc_q;     // history row arriving
-  logic         [ ROW_IDX_W-1:0]  proc_row_q;
-  logic         [    PATH_W-1:0]  slot_q;
-  logic         [ POL_OUT_W-1:0]  word_q;
-  logic         [    PATH_W-1:0]  slot_next;
-  logic         [     LANES-1:0]  row_bits;
-  logic         [ POL_OUT_W-1:0]  word_next;
-  logic                           word_wr;
+  trace_state_e                 state_q;
+  logic         [ROW_IDX_W-1:0] rd_row_q;
+  logic         [ROW_IDX_W-1:0] last_row;
+  logic                         hist_rd;
+  row_t                         hist_rd_data;
+  logic                         proc_q;  // history row arriving
+  logic         [ROW_IDX_W-1:0] proc_row_q;
+  logic         [   PATH_W-1:0] slot_q;
+  logic         [POL_OUT_W-1:0] word_q;
+  logic         [   PATH_W-1:0] slot_next;
+  logic         [    LANES-1:0] row_bits;
+  logic         [POL_OUT_W-1:0] word_next;
+  logic                         word_wr;
 
   assign last_row = ROW_IDX_W'((k_i - 1'b1) >> 2);
-  assign hist_rd = (state_q == T_READ);
+  assign hist_rd  = (state_q == T_READ);
 
   wz_ram_1r1w #(
       .WIDTH(ROW_W),
@@ -198,16 +199,16 @@ module wz_pol_trace
   // OUTPUT WORDS
   // Words leave from the first, through a two-entry queue that the word
   // buffer reads only when an entry is sure to be free.
-  logic [ WORD_IDX_W-1:0] out_rd_q;
-  logic [ WORD_IDX_W-1:0] last_word;
+  logic  [WORD_IDX_W-1:0] out_rd_q;
+  logic  [WORD_IDX_W-1:0] last_word;
   logic                   out_rd;
   logic                   out_rd_q1;
-  logic [ WORD_IDX_W-1:0] out_rd_word_q1;
-  logic [  POL_OUT_W-1:0] out_rd_data;
+  logic  [WORD_IDX_W-1:0] out_rd_word_q1;
+  logic  [ POL_OUT_W-1:0] out_rd_data;
   word_t                  fifo_in;
   word_t                  fifo_out;
   logic                   fifo_ready;
-  logic [            1:0] fifo_count;
+  logic  [           1:0] fifo_count;
   logic                   out_pop;
 
   assign last_word = WORD_IDX_W'((k_i - 1'b1) >> 5);
@@ -227,8 +228,8 @@ module wz_pol_trace
   );
 
   always_comb begin
-    fifo_in.bits = out_rd_data;
-    fifo_in.last = (out_rd_word_q1 == last_word);
+    fifo_in.bits  = out_rd_data;
+    fifo_in.last  = (out_rd_word_q1 == last_word);
     fifo_in.count = fifo_in.last ? 6'(32'(k_i) - 32'(last_word) * POL_OUT_W) : 6'(POL_OUT_W);
   end
 
@@ -272,7 +273,7 @@ module wz_pol_trace
             state_q  <= T_READ;
             rd_row_q <= last_row;
             crc_ok_o <= crc_ok_i[chosen];
-            metric_o <= metric_i[best];
+            metric_o <= pol_metric_sum(offset_i, metric_i[best]);
           end
         end
         T_READ: begin
@@ -308,7 +309,9 @@ module wz_pol_trace
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_rd_q1 |-> fifo_ready)
   else $error("wz_pol_trace: output queue overrun");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   out_valid_o && !out_ready_i |=> out_valid_o && $stable(fifo_out))
+                   out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      fifo_out
+  ))
   else $error("wz_pol_trace: output word dropped or changed while stalled");
   assert property (@(posedge clk_i) disable iff (!rst_ni) rank_valid_i |-> state_q == T_IDLE &&
                    rank_keep_i[0] && !out_valid_o)

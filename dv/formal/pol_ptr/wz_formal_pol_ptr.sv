@@ -6,15 +6,15 @@ module wz_formal_pol_ptr
     parameter  int unsigned PATHS  = 4,
     localparam int unsigned PATH_W = $clog2(PATHS)
 ) (
-    input logic                         clk_i,
+    input logic                             clk_i,
     // verilator lint_off SYNCASYNCNET
     // The properties sample the reset in their disable condition.
-    input logic                         rst_ni,
+    input logic                             rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input logic                         start_i,
-    input logic                         long_i,    // N = 64, else N = 32
-    input pol_bit_e                     kind_i,
-    input logic [PATHS-1:0][PATH_W-1:0] parent_i
+    input logic                             start_i,
+    input logic                             long_i,   // N = 64, else N = 32
+    input pol_bit_e                         kind_i,
+    input logic     [PATHS-1:0][PATH_W-1:0] parent_i
 );
 
   // RESET
@@ -35,25 +35,25 @@ module wz_formal_pol_ptr
   // each a copy of any active parent, three cycles after its leaf.
   localparam int unsigned LAT = POL_INFO_LAT;
 
-  logic                                               busy;
-  logic                                               done;
-  logic                                               start;
-  logic [         POL_LOG_N_W-1:0]                    log_n;
-  pol_bit_e                                           kind;
-  logic [           POL_IDX_W-1:0]                    leaf_idx;
-  pol_ram_op_t                                        ram_e0;
-  pol_ram_op_t                                        ram_e1;
-  pol_ram_op_t                                        ram_e2;
-  pol_ram_op_t                                        ram_e3;
-  pol_flop_op_t                                       flop_op;
-  pol_leaf_op_t                                       leaf_op;
-  logic [               PATHS-1:0][POL_LLR_STAGES-1:0][PATH_W-1:0] llr_ptr;
-  logic [               PATHS-1:0][ POL_PS_STAGES-1:0][PATH_W-1:0] ps_ptr;
-  logic [               PATHS-1:0]                    active_q;
-  logic [                 LAT-1:0]                    info_q;
-  logic                                               sel_valid;
-  logic [               PATHS-1:0]                    sel_keep;
-  logic [               PATHS-1:0][    PATH_W-1:0]    sel_parent;
+  logic                                                           busy;
+  logic                                                           done;
+  logic                                                           start;
+  logic         [POL_LOG_N_W-1:0]                                 log_n;
+  pol_bit_e                                                       kind;
+  logic         [  POL_IDX_W-1:0]                                 leaf_idx;
+  pol_ram_op_t                                                    ram_e0;
+  pol_ram_op_t                                                    ram_e1;
+  pol_ram_op_t                                                    ram_e2;
+  pol_ram_op_t                                                    ram_e3;
+  pol_flop_op_t                                                   flop_op;
+  pol_leaf_op_t                                                   leaf_op;
+  logic         [      PATHS-1:0][POL_LLR_STAGES-1:0][PATH_W-1:0] llr_ptr;
+  logic         [      PATHS-1:0][ POL_PS_STAGES-1:0][PATH_W-1:0] ps_ptr;
+  logic         [      PATHS-1:0]                                 active_q;
+  logic         [        LAT-1:0]                                 info_q;
+  logic                                                           sel_valid;
+  logic         [      PATHS-1:0]                                 sel_keep;
+  logic         [      PATHS-1:0][        PATH_W-1:0]             sel_parent;
 
   assign start = start_i && !busy;
   assign log_n = long_i ? POL_LOG_N_W'(6) : POL_LOG_N_W'(5);
@@ -113,15 +113,15 @@ module wz_formal_pol_ptr
   // wherever they are. A path may read a stage only if its values there were
   // written in this block and its pointer names the copy that holds them,
   // which no other path has overwritten since.
-  logic [PATHS-1:0][POL_LLR_STAGES-1:0][PATH_W-1:0] llr_loc_q;
-  logic [PATHS-1:0][POL_LLR_STAGES-1:0]             llr_has_q;
-  logic [PATHS-1:0][ POL_PS_STAGES-1:0][PATH_W-1:0] ps_loc_q;
-  logic [PATHS-1:0][ POL_PS_STAGES-1:0]             ps_has_q;
-  logic                                             llr_wr;
-  logic [         POL_STAGE_W-1:0]                  llr_wr_stage;  // stage written
-  logic                                             ps_wr;
-  logic [POL_LLR_STAGES:0]                          llr_rd;  // bit s: stage s read
-  logic [ POL_PS_STAGES-1:0]                        ps_rd;   // bit s: stage s + 4 read
+  logic [        PATHS-1:0][POL_LLR_STAGES-1:0][PATH_W-1:0] llr_loc_q;
+  logic [        PATHS-1:0][POL_LLR_STAGES-1:0]             llr_has_q;
+  logic [        PATHS-1:0][ POL_PS_STAGES-1:0][PATH_W-1:0] ps_loc_q;
+  logic [        PATHS-1:0][ POL_PS_STAGES-1:0]             ps_has_q;
+  logic                                                     llr_wr;
+  logic [  POL_STAGE_W-1:0]                                 llr_wr_stage;  // stage written
+  logic                                                     ps_wr;
+  logic [ POL_LLR_STAGES:0]                                 llr_rd;  // bit s: stage s read
+  logic [POL_PS_STAGES-1:0]                                 ps_rd;  // bit s: stage s + 4 read
 
   always_comb begin
     llr_wr = flop_op.valid || (ram_e3.valid && ram_e3.first);
@@ -170,7 +170,7 @@ module wz_formal_pol_ptr
   // Every path holds values at a stage exactly when the stage was written in
   // this block, since all paths write in step and survivors copy paths. What is left is that the walk reads a stage only after
   // writing it in the same block.
-  logic [POL_LLR_STAGES:0]  written_q;  // bit s: stage s
+  logic [ POL_LLR_STAGES:0] written_q;  // bit s: stage s
   logic [POL_PS_STAGES-1:0] ps_written_q;
   logic                     walk_ok;
   logic                     apart_ok;  // no selection beside a stage write

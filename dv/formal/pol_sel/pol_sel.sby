@@ -3,7 +3,7 @@ mode prove
 depth 4
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS wz_pkg.sv wz_uci_pkg.sv wz_pol_sel.sv wz_formal_pol_sel.sv --top wz_formal_pol_sel

@@ -89,22 +89,22 @@ module wz_formal_pol_sel #(
     return active[j] && (metric[j] < metric[c] || (metric[j] == metric[c] && j < c));
   endfunction
 
-  cands_t                         active;
-  metrics_t                       metric;
-  logic                           ahead_ok;
-  logic                           nested_ok;
-  logic                           distinct_ok;
-  logic                           slot_ok;
-  cands_t                         rank_active_q;  // candidates of the counts below
-  count_t   [CANDS-1:0]           rank_q;
-  logic                           slot_q;  // outputs below valid
-  cands_t                         slot_active_q;
-  metrics_t                       slot_metric_q;
-  count_t   [CANDS-1:0]           slot_rank_q;
-  logic     [PATHS-1:0]           slot_keep_q;
-  logic     [PATHS-1:0][CAND_W-1:0] slot_cand_q;
+  cands_t                             active;
+  metrics_t                           metric;
+  logic                               ahead_ok;
+  logic                               nested_ok;
+  logic                               distinct_ok;
+  logic                               slot_ok;
+  cands_t                             rank_active_q;  // candidates of the counts below
+  count_t   [CANDS-1:0]               rank_q;
+  logic                               slot_q;  // outputs below valid
+  cands_t                             slot_active_q;
+  metrics_t                           slot_metric_q;
+  count_t   [CANDS-1:0]               slot_rank_q;
+  logic     [PATHS-1:0]               slot_keep_q;
+  logic     [PATHS-1:0][  CAND_W-1:0] slot_cand_q;
   logic     [PATHS-1:0][METRIC_W-1:0] slot_out_metric_q;
-  count_t                         count;
+  count_t                             count;
 
   assign active = active_q[LAT-1];
   assign metric = metric_q[LAT-1];
@@ -230,8 +230,8 @@ module wz_formal_pol_sel #(
       stages_ok &= (u_sel.cmp_active_q == active_q[1]) && (u_sel.cmp_metric_q == metric_q[1]);
       for (int unsigned i = 0; i < CANDS; i++) begin
         for (int unsigned j = i + 1; j < CANDS; j++) begin
-          stages_ok &= u_sel.beat_q[pair(i, j)] == (active_q[1][i] &&
-              (!active_q[1][j] || metric_q[1][i] <= metric_q[1][j]));
+          stages_ok &= u_sel.beat_q[pair(i, j)] ==
+              (active_q[1][i] && (!active_q[1][j] || metric_q[1][i] <= metric_q[1][j]));
         end
       end
     end

@@ -11,29 +11,28 @@ module tb_pol_dec;
 
   // BLOCK DATA
   typedef struct {
-    string name;
-    int    log_n;
-    int    k;
-    int    crc11;
-    int    pc;
-    int    dtx;
-    int    llr_err;
-    int    aborted;
-    int    mag_sum;
-    int    crc_ok;
-    int    metric;
-    int    words;
-    int    first_word;  // into exp_words
-    int    llr_base;  // into llr_words
-    int    mask_base;  // into mask_words
+    int case_idx;    // -1 for a marker block
+    int log_n;
+    int k;
+    int crc11;
+    int pc;
+    int dtx;
+    int llr_err;
+    int aborted;
+    int mag_sum;
+    int crc_ok;
+    int metric;
+    int first_word;  // into exp_words
+    int llr_base;    // into llr_words
+    int mask_base;   // into mask_words
   } blk_data_t;
 
-  blk_data_t                     blocks    [$];
-  wz_pol_chword_t                llr_words [$];
-  wz_pol_mask_word_t             mask_words[$];
-  logic           [POL_OUT_W-1:0] exp_words [$];
-  int                            passed = 0;
-  int                            failed = 0;
+  blk_data_t                         blocks     [$];
+  wz_pol_chword_t                    llr_words  [$];
+  wz_pol_mask_word_t                 mask_words [$];
+  logic              [POL_OUT_W-1:0] exp_words  [$];
+  int                                passed = 0;
+  int                                failed = 0;
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -44,58 +43,99 @@ module tb_pol_dec;
     end
   endfunction
 
-  // Vector file of the model's decoder cases, see the vector formats note.
-  task automatic load_blocks(string path);
+  function automatic int open_file(string path);
     int fd;
-    int count;
-    string tag;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
-    if ($fscanf(fd, "%s %d", tag, count) != 2 || tag != "blocks") $fatal(1, "bad header in %s", path);
-    for (int b = 0; b < count; b++) begin
+    return fd;
+  endfunction
+
+  // Decoder vectors of the model (dec_cases, dec_llr, dec_kinds, dec_exp),
+  // with a marker block (DTX, LLR read error, abort in turn) after every
+  // MARKER_EVERY decoded blocks.
+  task automatic load_blocks(string dir, int marker_every);
+    int fd_case;
+    int fd_llr;
+    int fd_kind;
+    int fd_exp;
+    int decoded;
+    string line;
+    fd_case = open_file({dir, "/dec_cases.txt"});
+    fd_llr  = open_file({dir, "/dec_llr.txt"});
+    fd_kind = open_file({dir, "/dec_kinds.txt"});
+    fd_exp  = open_file({dir, "/dec_exp.txt"});
+    decoded = 0;
+    while ($fgets(
+        line, fd_case
+    ) > 0) begin
       blk_data_t bd;
+      int pc_wm;
+      int rm;
+      int e;
+      int t;
+      int path;
+      int ties;
       int n;
-      if ($fscanf(
-              fd,
-              "%s %s %d %d %d %d %d %d %d %d",
-              tag,
-              bd.name,
+      if (line.len() < 2 || line.substr(0, 0) == "#") continue;
+      if ($sscanf(
+              line,
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d",
+              bd.case_idx,
               bd.log_n,
               bd.k,
               bd.crc11,
               bd.pc,
-              bd.dtx,
-              bd.llr_err,
-              bd.aborted,
-              bd.mag_sum
-          ) != 10 || tag != "blk") begin
-        $fatal(1, "bad block line %0d in %s", b, path);
+              pc_wm,
+              rm,
+              e,
+              t,
+              bd.crc_ok,
+              bd.metric,
+              path,
+              ties
+          ) != 13) begin
+        $fatal(1, "bad case line: %s", line);
       end
+      bd.dtx = 0;
+      bd.llr_err = 0;
+      bd.aborted = 0;
+      bd.mag_sum = e * 3 + bd.case_idx;
       n = 1 << bd.log_n;
       bd.llr_base = llr_words.size();
       for (int w = 0; w < n / POL_WORD_LLRS; w++) begin
         wz_pol_chword_t word;
-        if ($fscanf(fd, "%h", word) != 1) $fatal(1, "short LLR data in block %0d", b);
+        if ($fscanf(fd_llr, "%h", word) != 1) $fatal(1, "short LLR data in case %0d", bd.case_idx);
         llr_words.push_back(word);
       end
       bd.mask_base = mask_words.size();
       for (int w = 0; w < n / POL_MASK_WORD; w++) begin
-        logic [2*POL_MASK_WORD-1:0] word;
-        if ($fscanf(fd, "%h", word) != 1) $fatal(1, "short mask data in block %0d", b);
+        logic [$bits(wz_pol_mask_word_t)-1:0] word;
+        if ($fscanf(fd_kind, "%h", word) != 1) $fatal(1, "short kinds in case %0d", bd.case_idx);
         mask_words.push_back(wz_pol_mask_word_t'(word));
       end
-      if ($fscanf(fd, "%s %d %d %d", tag, bd.crc_ok, bd.metric, bd.words) != 4 || tag != "exp") begin
-        $fatal(1, "bad expected line in block %0d", b);
-      end
       bd.first_word = exp_words.size();
-      for (int w = 0; w < bd.words; w++) begin
+      for (int w = 0; w < (bd.k + POL_OUT_W - 1) / POL_OUT_W; w++) begin
         logic [POL_OUT_W-1:0] word;
-        if ($fscanf(fd, "%h", word) != 1) $fatal(1, "short expected bits in block %0d", b);
+        if ($fscanf(fd_exp, "%h", word) != 1)
+          $fatal(1, "short expected bits in case %0d", bd.case_idx);
         exp_words.push_back(word);
       end
       blocks.push_back(bd);
+      decoded++;
+      if (marker_every > 0 && decoded % marker_every == 0) begin
+        blk_data_t marker = bd;
+        marker.case_idx = -1;
+        marker.dtx = (decoded / marker_every) % 3 == 0;
+        marker.llr_err = (decoded / marker_every) % 3 == 1;
+        marker.aborted = (decoded / marker_every) % 3 == 2;
+        blocks.push_back(marker);
+      end
     end
-    $fclose(fd);
+    $fclose(fd_case);
+    $fclose(fd_llr);
+    $fclose(fd_kind);
+    $fclose(fd_exp);
+    if (blocks.size() == 0) $fatal(1, "no decoder cases in %s", dir);
   endtask
 
   // DUT
@@ -134,12 +174,14 @@ module tb_pol_dec;
   );
 
   // CHANNEL BUFFERS AND MASKS
-  // Two buffers as rate recovery fills them. A buffer is owned by the decoder
-  // from the block hand-off to its release; the model scrambles a released
-  // buffer, and a read of a buffer the decoder does not own is an error.
-  wz_pol_chword_t    buf_llr [POL_BUFS][POL_WORDS];
-  wz_pol_mask_word_t buf_mask[POL_BUFS][POL_MASK_WORDS];
-  bit                buf_owned[POL_BUFS];
+  // Two buffers as rate recovery fills them. The buffer of a decoded block is
+  // owned by the decoder from the hand-over to its release; that of a marker
+  // block is taken back at the hand-over, as wz_pol_src does. The model
+  // scrambles a buffer it takes back, and a read or release of a buffer the
+  // decoder does not own is an error.
+  wz_pol_chword_t    buf_llr       [POL_BUFS] [     POL_WORDS];
+  wz_pol_mask_word_t buf_mask      [POL_BUFS] [POL_MASK_WORDS];
+  bit                buf_owned     [POL_BUFS];
   int                releases = 0;
   int                bad_reads = 0;
   wz_pol_chword_t    ch_pipe;
@@ -148,7 +190,7 @@ module tb_pol_dec;
 
   always @(posedge clk) begin
     cycle++;
-    ch_pipe   <= buf_llr[chrd.buf_idx][chrd.word];
+    ch_pipe <= buf_llr[chrd.buf_idx][chrd.word];
     chrd_data <= ch_pipe;
     mask_pipe <= buf_mask[mask_rd.buf_idx][mask_rd.word];
     mask_rd_data <= mask_pipe;
@@ -165,8 +207,9 @@ module tb_pol_dec;
         bad_reads++;
         $display("FAIL: release of buffer %0d, which the decoder does not own", release_buf);
       end
-      buf_owned[release_buf]  = 1'b0;
-      for (int w = 0; w < POL_WORDS; w++) buf_llr[release_buf][w] = {$urandom, $urandom, $urandom, $urandom};
+      buf_owned[release_buf] = 1'b0;
+      for (int w = 0; w < POL_WORDS; w++)
+      buf_llr[release_buf][w] = {$urandom, $urandom, $urandom, $urandom};
       for (int w = 0; w < POL_MASK_WORDS; w++) buf_mask[release_buf][w] = {$urandom, $urandom};
       releases++;
     end
@@ -175,7 +218,7 @@ module tb_pol_dec;
   // BLOCK DRIVER
   int     gap_pct = 30;
   int     ready_pct = 70;
-  longint accept_cycle[$];
+  longint accept_cycle   [$];
 
   task automatic drive();
     for (int b = 0; b < blocks.size(); b++) begin
@@ -207,16 +250,17 @@ module tb_pol_dec;
       @(posedge clk);
       while (!blk_ready) @(posedge clk);
       accept_cycle.push_back(cycle);
+      if (bd.case_idx < 0) buf_owned[buf_idx] = 1'b0;
       @(negedge clk);
       blk_valid = 1'b0;
-      blk = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      blk = wz_pol_blk_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
     end
   endtask
 
   // OUTPUT MONITOR
-  int         out_blk = 0;
-  int         out_word = 0;
-  longint     done_cycle[$];
+  int     out_blk = 0;
+  int     out_word = 0;
+  longint done_cycle   [$];
 
   always @(negedge clk) begin
     dout_ready <= ($urandom_range(99) < ready_pct);
@@ -228,19 +272,23 @@ module tb_pol_dec;
         check(0, "output word beyond the last block");
       end else begin
         automatic blk_data_t bd = blocks[out_blk];
-        automatic bit        skipped = (bd.dtx != 0) || (bd.llr_err != 0) || (bd.aborted != 0);
-        automatic int        words = skipped ? 1 : (bd.k + POL_OUT_W - 1) / POL_OUT_W;
-        automatic bit        last = (out_word == words - 1);
-        automatic int        count = skipped ? 0 : (last ? bd.k - POL_OUT_W * out_word : POL_OUT_W);
-        automatic logic [POL_OUT_W-1:0] mask = (count == POL_OUT_W) ? '1 : (POL_OUT_W'(1) << count) - 1'b1;
-        automatic bit        ok = 1'b1;
-        automatic string     why = "";
+        automatic bit skipped = (bd.dtx != 0) || (bd.llr_err != 0) || (bd.aborted != 0);
+        automatic int words = skipped ? 1 : (bd.k + POL_OUT_W - 1) / POL_OUT_W;
+        automatic bit last = (out_word == words - 1);
+        automatic int count = skipped ? 0 : (last ? bd.k - POL_OUT_W * out_word : POL_OUT_W);
+        automatic
+        logic [POL_OUT_W-1:0]
+        mask = (count == POL_OUT_W) ? '1 : (POL_OUT_W'(1) << count) - 1'b1;
+        automatic bit ok = 1'b1;
+        automatic string why = "";
         if (int'(dout.count) != count || dout.last != last) begin
-          ok  = 1'b0;
-          why = $sformatf("count %0d last %0d, expected %0d %0d", dout.count, dout.last, count, last);
+          ok = 1'b0;
+          why =
+              $sformatf("count %0d last %0d, expected %0d %0d", dout.count, dout.last, count, last);
         end else if (!skipped && ((dout.bits ^ exp_words[bd.first_word+out_word]) & mask) != '0) begin
-          ok  = 1'b0;
-          why = $sformatf("bits %h, expected %h", dout.bits & mask, exp_words[bd.first_word+out_word] & mask);
+          ok = 1'b0;
+          why = $sformatf("bits %h, expected %h", dout.bits & mask,
+                          exp_words[bd.first_word+out_word] & mask);
         end else if (dout.blk.tag.idx != RING_IDX_W'(out_blk) || dout.blk.buf_idx != out_blk[0]) begin
           ok  = 1'b0;
           why = "block tag not carried";
@@ -251,11 +299,17 @@ module tb_pol_dec;
           why = "result flags differ";
         end else if (last && !skipped && (dout.res.crc_ok != bd.crc_ok[0] ||
                                           int'(dout.res.metric) != bd.metric)) begin
-          ok  = 1'b0;
-          why = $sformatf("crc_ok %0d metric %0d, expected %0d %0d", dout.res.crc_ok, dout.res.metric,
-                          bd.crc_ok, bd.metric);
+          ok = 1'b0;
+          why = $sformatf(
+              "crc_ok %0d metric %0d, expected %0d %0d",
+              dout.res.crc_ok,
+              dout.res.metric,
+              bd.crc_ok,
+              bd.metric
+          );
         end
-        check(ok, $sformatf("block %0d (%s) word %0d: %s", out_blk, bd.name, out_word, why));
+        check(ok, $sformatf("block %0d (case %0d) word %0d: %s", out_blk, bd.case_idx, out_word, why
+              ));
         if (last) begin
           done_cycle.push_back(cycle);
           out_blk++;
@@ -269,12 +323,18 @@ module tb_pol_dec;
 
   // RUN
   initial begin
-    string path;
+    string dir;
+    int marker_every;
+    int decoded_blocks;
     longint limit;
-    if (!$value$plusargs("cases=%s", path)) $fatal(1, "+cases=<file> missing");
+    if (!$value$plusargs("dir=%s", dir)) $fatal(1, "+dir=<vector directory> missing");
+    marker_every = 7;
     void'($value$plusargs("gap_pct=%d", gap_pct));
     void'($value$plusargs("ready_pct=%d", ready_pct));
-    load_blocks(path);
+    void'($value$plusargs("marker_every=%d", marker_every));
+    load_blocks(dir, marker_every);
+    decoded_blocks = 0;
+    foreach (blocks[b]) decoded_blocks += int'(blocks[b].case_idx >= 0);
     for (int b = 0; b < POL_BUFS; b++) begin
       buf_owned[b] = 1'b0;
     end
@@ -287,12 +347,16 @@ module tb_pol_dec;
     join_none
     while (out_blk < blocks.size() && cycle < limit) @(negedge clk);
     repeat (20) @(negedge clk);
-    check(out_blk == blocks.size(), $sformatf("%0d of %0d blocks came out", out_blk, blocks.size()));
-    check(releases == blocks.size(), $sformatf("%0d releases for %0d blocks", releases, blocks.size()));
+    check(out_blk == blocks.size(), $sformatf("%0d of %0d blocks came out", out_blk, blocks.size()
+          ));
+    check(releases == decoded_blocks, $sformatf(
+          "%0d releases for %0d decoded blocks", releases, decoded_blocks));
     check(bad_reads == 0, $sformatf("%0d reads or releases of buffers not owned", bad_reads));
     for (int b = 0; b < out_blk; b++) begin
-      $display("measure %s log_n %0d k %0d cycles %0d", blocks[b].name, blocks[b].log_n, blocks[b].k,
-               done_cycle[b] - accept_cycle[b]);
+      if (blocks[b].case_idx >= 0) begin
+        $display("measure case %0d log_n %0d k %0d cycles %0d", blocks[b].case_idx,
+                 blocks[b].log_n, blocks[b].k, done_cycle[b] - accept_cycle[b]);
+      end
     end
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
