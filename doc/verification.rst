@@ -843,14 +843,14 @@ second time for Verilator.
        pairwise bits are the tie rule, the candidates ahead of a candidate
        nest, and active candidates have distinct counts.
      - ``smtbmc bitwuzla``, k-induction, depth 4
-     - PASS, 5 min
+     - PASS, 4 min
    * - ``wz_pol_ctl``
      - four paths, N of 32 or 64, free bit kinds and survivor parents
      - The walk reads an LLR or partial-sum stage only after writing it in the
        same block, applies no selection beside a stage write or a start, and
        writes only stages that have pointers (``pol_ptr_walk``).
      - ``abc pdr``, unbounded
-     - PASS, 20 s
+     - PASS, 26 s
    * - ``wz_pol_ctl`` and ``wz_pol_ptr``
      - the same
      - Every path's pointer at a stage it holds values for names the copy
@@ -858,7 +858,7 @@ second time for Verilator.
        pointer, so no path reads a copy that another path has overwritten
        (``pol_ptr``, the three walk facts assumed).
      - ``smtbmc yices``, k-induction, depth 2
-     - PASS, 40 s
+     - PASS, 2 s
 
 The dispatch harness replaces ``wz_sb_buf`` with a stand-in without storage
 (``wz_sb_buf_stub.sv``), because the buffer contents never reach the
@@ -881,9 +881,11 @@ of the AW grants gives the order W must follow.
 The pol_sel harness checks its steps one cycle apart (the counts are
 registered, and the slot check looks at the outputs a cycle late), so that
 induction assumes each lemma when it proves the next. Stated in one cycle,
-the counting argument behind distinct ranks did not finish within 20 minutes
-in yices, boolector, ABC PDR or ABC BMC, and yices does not finish the chain
-either. The same harness with four paths proves in under a minute with yices.
+the counting argument behind distinct ranks did not finish in the time we gave
+it (ten minutes in yices, two to five minutes each in boolector, bitwuzla, z3,
+ABC PDR and ABC BMC), and yices did not finish the stepped chain in ten
+minutes either. The stepped chain with four paths proves in under a minute
+with yices.
 Properties that state the outcome without ranks (min(8, active) survivors,
 each slot ahead of the next, every dropped candidate behind the last
 survivor) need the same argument in its pigeonhole form and are checked in
@@ -955,6 +957,8 @@ or times out counts as failed.
 
 The current result is ``11 passed, 0 failed`` in
 about two and a half minutes of proof time (the run of ``.ci/run`` on commit 2b79b25, with other jobs on the machine).
+With the three polar proofs the script gave ``14 passed, 0 failed`` in 7
+minutes 17 seconds on the commit that added them, run on its own.
 
 Coverage
 --------

@@ -187,6 +187,15 @@ N = 1,024 with K = 864 (the largest case). A block costs about N/16 cycles of
 load, 4 cycles per information bit, one per other leaf, one per flop
 operation, chunks plus three per RAM operation and K/4 cycles of traceback.
 
+Synthesis
+---------
+
+The unit alone, through the flow's Yosys script with the RAM wrappers boxed,
+gives 143,971 cells (7,827 of them flops, 15,866 square micrometres) besides
+the ten RAMs. Its worst setup slack at the slow corner before layout is
+1,151 ps of the 2,604 ps clock, on the path from the stage-1 pointers through
+the leaf LLR into a path metric. ``make synth`` does not include the unit yet.
+
 Bench
 -----
 
@@ -201,7 +210,8 @@ decoder does not hold.
 
 * The default run stalls the hand-over and the output at random and adds a
   marker block after every seventh block (DTX, read error and abort in turn).
-* The heavy run stalls harder and adds a marker after every third block.
+* The heavy run stalls harder, adds a marker after every third block and
+  starts from random flop values.
 * The measure run has no stalls and no markers and prints the cycles per
   block, summed up by ``cycles.py``.
 

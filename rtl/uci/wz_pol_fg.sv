@@ -18,4 +18,16 @@ module wz_pol_fg
     end
   end
 
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // The unit has no clock, so the range check is a deferred immediate one.
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      assert final (llr_o[lane] != llr_t'(-(POL_LLR_MAX + 1)) ||
+                    a_i[lane] == llr_t'(-(POL_LLR_MAX + 1)) || b_i[lane] == llr_t'(-(POL_LLR_MAX + 1)))
+      else $error("wz_pol_fg: lane %0d leaves the range -127 to 127", lane);
+    end
+  end
+`endif
+
 endmodule

@@ -61,9 +61,10 @@ cat "$build/gen.log"
 
 # RUN
 # The default run stalls the block hand-over and the output at random and
-# puts a marker block after every seventh block. The measure run has no
-# stalls and no markers, and prints the cycles from each block's hand-over
-# to its last output word.
+# puts a marker block after every seventh block. The heavy run stalls harder,
+# puts a marker after every third block and starts from random flop values.
+# The measure run has no stalls and no markers, and prints the cycles from
+# each block's hand-over to its last output word.
 simulate() {
   local log=$build/$1.log
   local data=$build/$1.dat
@@ -83,7 +84,7 @@ simulate() {
 }
 
 simulate sim
-simulate heavy +gap_pct=60 +ready_pct=30 +marker_every=3
+simulate heavy +gap_pct=60 +ready_pct=30 +marker_every=3 +verilator+rand+reset+2
 simulate measure +gap_pct=0 +ready_pct=100 +marker_every=0
 python3 dv/unit/pol_dec/cycles.py "$vectors/dec_cases.txt" "$build/measure.log"
 tally $? "cycle summary (see $build/measure.log)"
