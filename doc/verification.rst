@@ -843,14 +843,14 @@ second time for Verilator.
        pairwise bits are the tie rule, the candidates ahead of a candidate
        nest, and active candidates have distinct counts.
      - ``smtbmc bitwuzla``, k-induction, depth 4
-     - PASS, 4 min
+     - PASS, 4 to 6 min
    * - ``wz_pol_ctl``
-     - four paths, N of 32 or 64, free bit kinds and survivor parents
+     - eight paths, N of 32 or 64, free bit kinds and survivor parents
      - The walk reads an LLR or partial-sum stage only after writing it in the
        same block, applies no selection beside a stage write or a start, and
        writes only stages that have pointers (``pol_ptr_walk``).
      - ``abc pdr``, unbounded
-     - PASS, 26 s
+     - PASS, 55 s
    * - ``wz_pol_ctl`` and ``wz_pol_ptr``
      - the same
      - Every path's pointer at a stage it holds values for names the copy
@@ -858,7 +858,7 @@ second time for Verilator.
        pointer, so no path reads a copy that another path has overwritten
        (``pol_ptr``, the three walk facts assumed).
      - ``smtbmc yices``, k-induction, depth 2
-     - PASS, 2 s
+     - PASS, 46 s
 
 The dispatch harness replaces ``wz_sb_buf`` with a stand-in without storage
 (``wz_sb_buf_stub.sv``), because the buffer contents never reach the
@@ -928,7 +928,7 @@ fails unless it sees at least 100 of each of these events: tracked FIFO
 tokens leaving, tracked bits leaving, divisions with more than two quotient
 bits, buffer allocations, buffer releases, hmask validations in a cycle in
 which some slot waits and polar selections that fill all eight slots. It also
-needs 30 partial-sum reads with four active paths and 20 finished polar
+needs 30 partial-sum reads with eight active paths and 20 finished polar
 blocks. The sys_arb harness is not in this testbench. Its own random run
 of 200,000 cycles is part of the sys_arb unit bench.
 
@@ -957,8 +957,8 @@ or times out counts as failed.
 
 The current result is ``11 passed, 0 failed`` in
 about two and a half minutes of proof time (the run of ``.ci/run`` on commit 2b79b25, with other jobs on the machine).
-With the three polar proofs the script gave ``14 passed, 0 failed`` in 7
-minutes 17 seconds on the commit that added them, run on its own.
+With the three polar proofs the script gave ``14 passed, 0 failed`` in 11
+minutes on the commit that added them, with other jobs on the machine.
 
 Coverage
 --------

@@ -54,7 +54,8 @@ Ports
      - ``wz_pol_dout_t`` words to wz_pol_out, c_(32w) in bit 0, the
        segment's ``wz_pol_res_t`` on the last word
 
-The configuration struct gives the list size (``pol_list``, 2, 4 or 8) and
+The configuration struct gives the list size (``pol_list``, 2, 4 or 8, of
+which the bench runs 8) and
 the f and g units per path (``pol_pe``, which must equal the 16 LLRs of a
 channel word). The block, read, word and output types are type parameters.
 
@@ -133,9 +134,9 @@ Selection
 ---------
 
 The selector registers the 16 candidates, compares every pair in the next
-cycle (candidate i ahead of j when it is active and j is not, or both are and
-i's metric is not larger), and in the third counts for each candidate the
-candidates ahead of it. Slot r takes the active candidate of count r. Ranks
+cycle (for i below j, candidate i is ahead of j when it is active and j is
+not, or both are and i's metric is not larger), and in the third counts for
+each candidate the candidates ahead of it. Slot r takes the active candidate of count r. Ranks
 of active candidates are distinct, so each slot has at most one. In the
 update cycle each survivor takes its parent's pointers, partial sums,
 parity-check and CRC registers, and its metric less the rank-0 metric, which
@@ -224,7 +225,7 @@ Three proofs sit in ``dv/formal``.
   4-bit metrics, that slot r holds the active candidate with r candidates
   ahead of it (smaller metric, or equal metric and smaller index) and is empty
   when there is none, so the survivors are the eight best in rank order.
-* ``pol_ptr_walk`` proves, by PDR on ``wz_pol_ctl`` with four paths, N of 32
+* ``pol_ptr_walk`` proves, by PDR on ``wz_pol_ctl`` with eight paths, N of 32
   or 64, free bit kinds and free survivor parents, that the walk reads a stage
   only after writing it in the same block, never applies a selection beside a
   stage write, and writes only stages that have pointers.

@@ -144,7 +144,7 @@ module wz_formal_tb;
   logic                            ptr_start;
   logic                            ptr_long;
   wz_uci_pkg::pol_bit_e            ptr_kind;
-  logic                 [3:0][1:0] ptr_parent;
+  logic                 [7:0][2:0] ptr_parent;
 
   wz_formal_pol_ptr u_pol_ptr (
       .clk_i   (clk),
@@ -220,7 +220,7 @@ module wz_formal_tb;
     ptr_start  = chance(5);
     ptr_long   = chance(50);
     ptr_kind   = wz_uci_pkg::pol_bit_e'($urandom_range(2));
-    ptr_parent = 8'($urandom);
+    ptr_parent = 24'($urandom);
   endtask
 
   // EVENT COUNTS
@@ -245,7 +245,7 @@ module wz_formal_tb;
     releases += 32'($countones(u_dispatch.owned_q & u_dispatch.loaded_q & u_dispatch.read_back_q));
     page_waits += 32'(u_hmask.validate && u_hmask.wait_vec != '0);
     selections += 32'(u_pol_sel.out_valid && u_pol_sel.out_keep[7]);
-    pointer_reads += 32'(u_pol_ptr.ps_rd != '0 && u_pol_ptr.active_q[3]);
+    pointer_reads += 32'(u_pol_ptr.ps_rd != '0 && u_pol_ptr.active_q[7]);
     pointer_blocks += 32'(u_pol_ptr.done);
   endtask
 
@@ -301,7 +301,7 @@ module wz_formal_tb;
     report("dispatch release", releases, 100);
     report("hmask validation beside a wait", page_waits, 100);
     report("polar selection of eight", selections, 100);
-    report("polar partial-sum read by four paths", pointer_reads, 30);
+    report("polar partial-sum read by eight paths", pointer_reads, 30);
     report("polar block", pointer_blocks, 20);
     if (failed != 0) $fatal(1, "wz_formal_tb: %0d event counts too low", failed);
     $display("wz_formal_tb: done");

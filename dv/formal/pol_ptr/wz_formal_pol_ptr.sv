@@ -3,7 +3,7 @@ module wz_formal_pol_ptr
   import wz_uci_pkg::*;
   import wz_pol_dec_pkg::*;
 #(
-    parameter  int unsigned PATHS  = 4,
+    parameter  int unsigned PATHS  = 8,
     localparam int unsigned PATH_W = $clog2(PATHS)
 ) (
     input logic                             clk_i,
