@@ -26,7 +26,7 @@ package wz_uci_pkg;
   localparam int unsigned POL_LOG_N_MIN = 5;
   localparam int unsigned POL_LOG_N_W = 4;
   localparam int unsigned POL_IDX_W = 10;  // bit index 0 to N - 1
-  localparam int unsigned POL_K_W = 10;  // K including the CRC, at most 864
+  localparam int unsigned POL_K_W = 10;  // K with its CRC, at most 1,023
   localparam int unsigned POL_T_W = 8;  // triangle size, at most 128
   localparam int unsigned POL_NPC = 3;  // parity-check bits when A is 12 to 19
   localparam int unsigned POL_WM_LIMIT = 192;  // n_PC^wm is 1 when E_r - K + 3 exceeds it

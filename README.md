@@ -74,11 +74,20 @@ APB4 registers.
 The interface is specified in `doc/interface.rst`, the register header is
 `include/wz_regs.h`.
 
+The polar UCI decode path is specified at the ports (interface
+specification, section "UCI decoder") and its five units are written with
+unit benches against the model: `wz_ucq` (rings, validation and code
+parameters on the shared ring modules), `wz_pol_cons` (construction),
+`wz_pol_src` with `wz_pol_chbuf` (LLR reads, DTX and rate recovery),
+`wz_pol_dec` (CA-SCL, list 8) and `wz_pol_out` (payload writes). They are not
+yet connected in `wz_top` (`rtl/uci/uci.f` is not in `rtl/wz.f`), so the block
+does not decode UCI yet.
+
 ## Layout
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL, one folder per unit (`rtl/dl/` for the downlink), file lists `rtl/wz.f` and `rtl/*/*.f` |
+| `rtl/` | RTL, one folder per unit (`rtl/dl/` for the downlink, `rtl/uci/` for the UCI units), file lists `rtl/wz.f` and `rtl/*/*.f` |
 | `dv/model/` | Bit-exact Python reference model and vector generators, uplink and downlink |
 | `dv/tb/`, `dv/bfm/` | Top-level testbench and bus-functional models |
 | `dv/unit/` | Unit testbenches |
@@ -272,56 +281,52 @@ Each line is a missed target, a check not run or a weakness found, with its
 reason.
 
 - Layout is complete for `wz_crc`, `wz_seg` and `wz_sys_arb` only, so this
-  tree is not a release. On the new RTL with narrow context ports, the die of
-  every unit is now sized from its cells (40 % utilization) rather than its
-  ports, and `wz_jobq` (79,327 cells after clock-tree synthesis, its third
-  attempt), `wz_dlq` (36,939) and `wz_enc_src` (39,457) passed global routing
-  with positive setup and hold slack. Detailed routing still needs more memory
-  than this machine has when runs share it: `wz_jobq` was killed by the kernel
-  at 14.7 GB a fifth of the way through its first pass and `wz_enc_src` at
-  11.0 GB after an hour, while three layouts, a synthesis and the test runs
-  shared 23 GB. `wz_dlq` was still routing when the work stopped.
-  `wz_ingress` was routed on the decoder before the context ports (41,545
-  cells, WC +642.8 / +65.3 ps, BC +1,215.0 / +21.5 ps, no DRC) and was not
-  rerun. `wz_harq`, `wz_out`, `wz_dispatch`, `wz_rr`, `wz_engine`, `wz_enc`
-  and `wz_rm` have not been laid out on the new RTL. Their last runs, on the
-  earlier RTL, ended in global routing with congestion (`wz_harq`, `wz_out`
-  at 32 lanes), in clock-tree hold repair (`wz_dispatch` at 32 lanes) and
-  after placement (`wz_rr` at -4.2 ps, a path now fixed in the RTL with
-  +715.8 ps before placement, and the engine at 32 lanes).
+  tree is not a release. `wz_jobq` was laid out whole a second time on the
+  context-port RTL (commit 57c8c2c), alone apart from small unit benches and
+  two small sub-unit layouts: 68,961 cells after clock-tree synthesis with no
+  hold buffer, and after global routing WC setup +463.8 ps and hold +24.3 ps.
+  Detailed routing was stopped by hand in its second pass, after 1 h 32 min,
+  with 18,132 violations left and 21.6 GB at its peak, to free the machine
+  for the gate-level run and CI. With two attempts on this RTL both stopped in
+  detailed routing, the whole `wz_jobq` is recorded as a miss at those figures.
+  `wz_dlq` (36,939 cells) and `wz_enc_src` (39,457) passed global routing with
+  positive slack on earlier commits and were not rerun. `wz_ingress` was
+  routed on the decoder before the context ports (41,545 cells, WC +642.8 /
+  +65.3 ps, BC +1,215.0 / +21.5 ps, no DRC) and was not rerun. `wz_harq`,
+  `wz_out`, `wz_dispatch`, `wz_rr`, `wz_engine`, `wz_enc` and `wz_rm` have not
+  been laid out whole on the context-port RTL.
 - `wz_engine`, `wz_rr`, `wz_harq`, `wz_rm`, `wz_jobq` and `wz_out` are set up
-  for layout by sub-unit and their sub-units have been synthesized only, not
-  placed or routed. Three sub-units stay past the 40,000-cell budget with no
-  size left to reduce: `wz_ldpc_dp` at 32 lanes (47,226 cells), the remaining
-  top of `wz_rr` (51,528) and the remaining top of `wz_jobq` (60,485, the job
-  table, validation and the context ports). At 180 MB per thousand placed cells
-  they would need about 11 to 13 GB, 12 to 14 GB and 14 to 16 GB, which only an
-  otherwise idle machine has. Each needs a split of its RTL to fit. For
-  `wz_rr`, a synthesis of a scratch copy with the word selection from the row
-  queues tied off left 37,493 cells, so moving that selection into its own
-  module would be enough. `wz_ldpc_dp` and `wz_jobq` have not been tried.
+  for layout by sub-unit (`syn/pnr_split.txt`). On commit 4ce9083,
+  `wz_jobq_regs` (5,074 cells, WC +676.7 / +72.3 ps, BC +850.9 / +2.6 ps) is
+  routed clean, and `wz_out_cmpl` (4,897 cells, WC +424.5 / +71.1 ps, BC
+  +730.4 / -2.4 ps) is routed with no DRC but misses fast-corner hold by
+  2.4 ps, because hold is repaired at the slow corner only. `wz_jobq_hmask`
+  (618 placed cells) stopped in clock-tree hold repair at the flow's buffer
+  limit with -52.3 ps left on its outputs: its own clock tree is far shorter
+  than the 350 ps insertion delay that the port clock carries, so every
+  output path looks early. Small sub-units need a port latency that follows
+  their own tree, which the constraints do not yet give. The other sub-units
+  are synthesized only. Three stay past the 40,000-cell budget with no size
+  left to reduce: `wz_ldpc_dp` at 32 lanes (47,226 cells), the remaining top
+  of `wz_rr` (51,528) and the remaining top of `wz_jobq` (60,485, the job
+  table, validation and the context ports). Each needs a split of its RTL to
+  fit. For `wz_rr`, a synthesis of a scratch copy with the word selection from
+  the row queues tied off left 37,493 cells, so moving that selection into its
+  own module would be enough. `wz_ldpc_dp` and `wz_jobq` have not been tried.
 - The rate matcher's write beat FIFO (32 beats of 144 bits, 4,608 bits) is in
   flops, past the 4,096 bits that the layout flow accepts for one array, so
   `syn/run_pnr.sh` raises the flow's check to 4,608 bits for `wz_rm`. Without
   that, the flow's synthesis of `wz_rm_wr` stopped at the check.
-- The runs of `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_enc_src` and `wz_jobq`
-  used the first form of the port latency, an ideal latency that the flow
-  drops when it propagates the clock, so `wz_jobq` still inserted 8,599 hold
-  buffers in clock-tree synthesis, its worst hold path being the reset. With the latency as a
-  source latency (the constraints as they are now) `wz_dlq` needed 193. The
-  `wz_sys_arb` run predates the gating of its response READY in reset, and
-  the `wz_enc_src` run the stop of payload reads after an error beat.
+- The runs of `wz_crc`, `wz_seg`, `wz_sys_arb` and `wz_enc_src` used the
+  first form of the port latency, an ideal latency that the flow drops when it
+  propagates the clock. With the source latency of the constraints as they
+  are now, the whole `wz_jobq` needed no hold buffer (8,599 with the first
+  form). The `wz_sys_arb` run predates the gating of its response READY in
+  reset, and the `wz_enc_src` run the stop of payload reads after an error
+  beat.
 - `make ci` should take about 30 minutes on eight cores. The one timed run
   took about 45 minutes while layouts and a synthesis shared the machine, and
   it has not been timed on an idle one.
-- The per-job descrambling flag (DESCR_OFF, descriptor word 0 bit 31) came
-  after the measured commit, and the table above does not cover it. It was
-  checked by `make lint`, the ingress and job queue benches,
-  `make test-model` and six top-level runs (`dr19_uci_demux` at seeds 1 and
-  2, `smoke`, `random`, `qm_layers_rv` and `dl_loopback`), all passing. The
-  whole top suite, `make ci`, coverage, mutants, synthesis and layout were
-  not run with it. The HARQ-ACK output of the demultiplexer model is checked
-  in the model tests only, because the block has no UCI decoder.
 - The UCI fixed-point loss has not been measured at 2,000 blocks per point.
   `make fxp-uci` was stopped after its pilot (18 points of 200 blocks, 20
   minutes on two processes beside a layout), because the sweep was estimated
