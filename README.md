@@ -118,22 +118,12 @@ in `$FLOW_HOME` and OpenSTA.
 
 ## Measured results
 
-The figures below were measured on commit 2b79b25 of this tree unless the
-row names another commit. The tree is not yet a release, because `make pnr`
-does not pass on every unit. Each figure names the command that measured it,
-and targets are the requirements' figures. Commits after 2b79b25 change
-documents, the coverage exclusions and, in 1c720f6, the grouping of the job
-queue's validation flags and slot-state vectors without a change of logic,
-checked by lint, the job queue bench, four top-level tests and its six
-mutant rows. The coverage exclusions are now comments in nine RTL files,
-which change no logic, and the coverage build has 19 downlink cover points.
-The commits for design review rows R4-3 to R4-6
-change `wz_jobq`, `wz_jobq_hmask` and `wz_ingress`, the model's policing and
-the testbench, and add four top-level tests. They were checked by lint, the
-job queue and ingress benches, the model tests, the same-base mask proof, the
-mutant rows of the two units and 35 top-level runs (the new tests, with
-`overrun_at_record` at six seeds, and the tests nearest the change), not by
-the whole suite.
+Each figure names the commit it was measured on where that is not the
+tree's own, and the command that measured it. Targets are the requirements'
+figures. The tree is not yet a release, because `make pnr` does not pass on
+every unit. Commit f51e2c8 is the last one with a change to the RTL of
+`wz_top` (`rtl/wz.f`); the commits after it add the polar list decoder, which
+is not in `wz_top`, and documents.
 
 | Result | Target | Measured | Command |
 |---|---|---|---|
@@ -145,19 +135,22 @@ the whole suite.
 | Fixed-point loss at 10 % BLER against the best py3gpp decoder option (normalized min-sum) | at most 0.3 dB worse | 0.08 dB (BG1 rate 1/3), 0.02 dB (BG2 rate 1/5), 0.08 dB (RV0 plus RV2), 2,000 blocks per point, not rerun on this tree, whose decoder model files are unchanged since that run | `make fxp` |
 | UCI fixed-point loss at 10 % BLER against the model's floating-point CA-SCL, list 8 (A = 12 with E = 256, A = 64 with 2,048, A = 400 with 4,096), input at 4 LSBs per LLR unit | at most 0.3 dB | not measured at 2,000 blocks per point (see known issues); the 200-block pilot estimates -0.02, 0.17 and 0.07 dB, on commit 9cfe328 | `make fxp-uci` |
 | UCI DTX false successes on noise-only blocks, 2,000 per case, magnitude test off | near the CRC's rate (1 in 64 for CRC6, about 1 in 256 for CRC11 over eight paths) | CRC6 35 and 37 of 2,000 (A = 12, 16), CRC11 8 and 12 of 2,000 (A = 20, 400), each inside the binomial band at the CRC's rate, on commit 9cfe328 | `make fxp-uci FXP_UCI_FLAGS="--configs= --resume"` |
-| Top-level suite (uplink and downlink, random initial state, back-pressure, errors, resets, aborts, one-engine build) | all pass | 99 of 99 runs pass (18 downlink, 4 on the one-engine build) | `make test-top` |
-| Unit testbenches (13 benches) | all pass | all pass (seg 400, jobq 840, crc 603, ingress 21, rr 615, harq 26, engine 112, out 35, dlq 10,702, enc 111, rm 74, sys_arb 11, dl_bfm 24 checks), one listed HARQ rate case | `make test-unit` |
-| Reference model and its py3gpp cross-checks, uplink and downlink | all pass | 54 of 54 | `make test-model` |
-| Line and branch coverage of `rtl/` (Verilator coverage points) | 90 % | 99.1 % of line points (2,403 of 2,425), 97.6 % of branch points (1,784 of 1,827), 70 of 70 cover points, on the data of the `.ci/run` test run with the line-range exclusions of commit 9394388. Not measured over the whole suite since the exclusions became coverage comments in the RTL and the 19 downlink cover points were added (89 points in all). A partial instrumented run (the 18 downlink runs, five uplink tests at seed 1, four unit benches) hits all 19 downlink points, applies all ten exclusions and finds no point inside one | `make ci` (coverage on the data of its test run); the partial run with `dv/cov/run.sh --reuse` |
-| Formal proofs (FIFO, bit packer, divider, buffer ownership, same-base mask, system port arbiter) | all proved | 7 proofs hold (6 unbounded; buffer ownership with two engines bounded at depth 20, unbounded with one engine), and the harnesses pass 3 random simulations | `make formal` |
+| Top-level suite (uplink and downlink, random initial state, back-pressure, errors, resets, aborts, one-engine build) | all pass | 116 of 116 runs pass (18 downlink, 4 on the one-engine build), instrumented, in `.ci/run` on a clean clone of f51e2c8 | `make test-top` |
+| Unit testbenches (18 benches) | all pass | all pass in `.ci/run` on f51e2c8 (seg 400, jobq 888, crc 603, ingress 26, rr 615, harq 26, engine 112, out 35, dlq 10,702, enc 111, rm 74, sys_arb 11, dl_bfm 24, pol_cons 405, pol_src 332, pol_out 9,614, ucq 399,607 checks), one listed HARQ rate case; pol_dec 4,371 checks on the final tree, run on its own | `make test-unit` |
+| Reference model and its py3gpp cross-checks, uplink, downlink and UCI | all pass | 97 of 97, in `.ci/run` on f51e2c8 | `make test-model` |
+| Line and branch coverage of `rtl/` (Verilator coverage points), cover points of the test plan | 90 %, every cover point hit | 99.0 % of line points (2,811 of 2,838), 97.7 % of branch points (2,073 of 2,121), 91 of 91 cover points, ten anchored exclusions with reasons, on the data of the `.ci/run` test run on f51e2c8 (the polar list decoder's bench came after it) | `make ci` (coverage on the data of its test run) |
+| Formal proofs (FIFO, bit packer, divider, buffer ownership, same-base mask, system port arbiter, polar 16-to-8 selection and path pointers) | all proved | 10 proofs hold (9 unbounded; buffer ownership with two engines bounded at depth 20, unbounded with one engine) and the harnesses pass 3 random simulations, 14 passed, on the final tree in 10 min 50 s; the run in `.ci/run` on f51e2c8, before the polar proofs, gave 11 passed | `make formal` |
 | Mutants (40 rows, deliberate test bugs) | 30 faults, each survivor killed by a new test or proved equivalent, at most two waived | 37 killed, 2 waived (M20 unreachable for accepted jobs, M31 argued equivalent), 1 proved equivalent by SymbiYosys (M42) | `make mutants` |
 | Decoder cycles per iteration, BG1 Zc 384, RV2 (28 active rows) and all columns | | 259 and 377, the same with CRC early termination | `dv/unit/engine/run.sh measure` |
 | Rate recovery, Zc 384, with and without repetition, Qm 1 to 8 | 16 LLRs per cycle | 15.98 to 16.00 LLRs per cycle | `dv/unit/rr/run.sh` |
 | Downlink rate matching, merge rate while a job runs | 16 coded bits per cycle at Zc 16 and above | 15.96 at Zc 384 Qm 8 (10 blocks), 15.09 to 15.61 at Zc 16, 7.72 at Zc 8 | `dv/unit/rm/run.sh` |
 | HARQ prefill, R channel busy from the first header to the last line, 100-cycle latency | 90 % | 98.0 % at Zc 384, 90.8 % at Zc 64 (66-column priors), 87.3 % at Zc 64 with 24-column priors | `dv/unit/harq/run.sh` |
+| UCI rate recovery (`wz_pol_src`), one block after another, 100-cycle latency | at least 1 LLR per cycle | 1.976 to 1.997 LLRs per cycle on repetition blocks with E_r of 1,024 and more, 1.987 over all filled blocks, on the branch commit merged in 50f2bd5 | `dv/unit/pol_src/run.sh` |
+| UCI decoder cycles per block, hand-over to the last output word, no stalls (unit bench, not the end-to-end targets) | | 142 (N 32, K 18), 764 (N 256, K 31), 3,006 (N 1,024, K 75), 5,606 (N 1,024, K 864), 6,130 (N 1,024, K 1,023) | `dv/unit/pol_dec/run.sh` |
+| UCI code construction, request to masks | | at most 135 cycles | `dv/unit/pol_cons/run.sh` |
 | Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | all 14 units meet on commit 53defc2, worst +528.1 ps (`wz_top`), no input-to-output path at `wz_top` or `wz_engine`; per unit below | `make synth` |
 | Layout per unit, ASAP7, 2,604 ps, slow and fast corners | every unit routed, no DRC, no negative slack | `wz_crc`, `wz_seg` and `wz_sys_arb` routed with no DRC and positive slack at both corners; `wz_jobq` and `wz_enc_src` passed global routing and were killed in detailed routing for memory, `wz_dlq` still routing; the other units not laid out on this RTL; `wz_engine`, `wz_rr`, `wz_harq`, `wz_rm`, `wz_jobq` and `wz_out` split into sub-units and synthesized only, three sub-units past the 40,000-cell budget (below) | `make pnr` |
-| Gate-level checks | reset from X and one top-level test | not rerun on this tree; the last run was on the decoder before the context ports and the downlink | `make gl` |
+| Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | on f51e2c8: cell models 192 of 192 match the PDK's, reset check 832 of 832 (13 control outputs in each of 64 cycles), `small_zc` and `dl_zc2` pass on the netlist, 1,026 passed in all, in 51 minutes beside CI | `make gl` |
 
 `.ci/run` on a clean clone of commit 2b79b25 reached the end of the coverage step in 30 minutes on eight cores, and `make mutants` then took 15 minutes with six jobs, both while layouts and a synthesis ran on the same machine, so about 45 minutes in all. It was not timed on an idle machine.
 
@@ -198,14 +191,20 @@ Layout per unit from `syn/run_pnr.sh` (the stock OpenROAD flow, ASAP7, slow
 corner WC and fast corner BC, minimum and maximum delays on every port, the
 port delays against a virtual clock with 350 ps of insertion delay). Units
 were run several side by side, each from a worktree of the commit named in its
-row.
+row. The whole `wz_jobq` ran beside small unit benches and the small
+sub-units only.
 
 | Unit | Size | Commit | Stage reached | Cells | WC setup / hold | BC setup / hold | DRC | Hold buffers |
 |---|---|---|---|---|---|---|---|---|
 | `wz_crc` | full | 646c0f3 | routed | 2,605 | +1,226.8 / +61.2 ps | +1,523.9 / +28.4 ps | 0 | 0 |
 | `wz_seg` | full | 646c0f3 | routed | 11,697 | +1,087.1 / +32.7 ps | +1,483.6 / +27.1 ps | 0 | 192 |
 | `wz_sys_arb` | full | d3aad6b | routed | 9,557 | +408.3 / +39.6 ps | +729.7 / +41.5 ps | 0 | 129 |
-| `wz_jobq` | full | 89954fe | global route; detailed route killed for memory at 14.7 GB, a fifth of the way through its first pass | 79,327 | +499.9 / +28.3 ps after global route | | | 8,599 |
+| `wz_jobq` | full | 57c8c2c | detailed route, stopped by hand in its second pass after 1 h 32 min with 18,132 violations, 21.6 GB peak | 68,961 | +463.8 / +24.3 ps after global route | | | 0 |
+| `wz_jobq_regs` (sub-unit) | full | 4ce9083 | routed | 5,074 | +676.7 / +72.3 ps | +850.9 / +2.6 ps | 0 | 219 |
+| `wz_out_cmpl` (sub-unit) | full | 4ce9083 | routed, fast-corner hold missed | 4,897 | +424.5 / +71.1 ps | +730.4 / -2.4 ps | 0 | 213 |
+| `wz_rm_row` (sub-unit, 8 instances) | full | 4ce9083 | routed | 5,918 | +551.5 / +73.1 ps | +1,022.8 / +3.6 ps | 0 | 313 |
+| `wz_jobq_hmask` (sub-unit) | full | 4ce9083 | clock-tree hold repair stopped at the buffer limit, -52.3 ps left on its outputs | 618 after placement | +803.5 / +35.4 ps after placement | | | 132 |
+| `wz_rr_row` (sub-unit, 8 instances) | full | 4ce9083 | clock-tree hold repair stopped at the buffer limit, -19.4 ps left on its outputs | | | | | 1,099 |
 | `wz_dlq` | full | 82c719b | detailed route, first pass, still running | 36,939 | +366.7 / +19.4 ps after global route | | | 645 |
 | `wz_enc_src` | full | d3aad6b | global route; detailed route killed for memory at 11.0 GB after an hour, with violations left | 39,457 | +511.3 / +20.9 ps after global route | | | 5 after global route |
 
@@ -238,11 +237,11 @@ under their unit, which counts as laid out only when every sub-unit is.
 against the budget.
 
 The sub-units below have been synthesized for layout with the flow's synthesis
-step only (`PNR_SYNTH_ONLY=1`, one or two at a time, on the RTL of commit
-57c8c2c).
-None has been placed or routed yet. Cells and port bits are those of the
-flow's synthesis report. The instances of a sub-unit in its unit share one
-layout.
+step (`PNR_SYNTH_ONLY=1`, one or two at a time, on the RTL of commit
+57c8c2c). Of them, `wz_jobq_regs`, `wz_out_cmpl`, `wz_rm_row`,
+`wz_jobq_hmask` and `wz_rr_row` have been laid out (layout table above), and
+the others have not been placed. Cells and port bits are those of the flow's
+synthesis report. The instances of a sub-unit in its unit share one layout.
 
 | Unit | Sub-unit | Size | Instances | Cells | Port bits | Budget |
 |---|---|---|---|---|---|---|
@@ -333,12 +332,9 @@ reason.
   at 50 to 75 minutes more on the shared machine. The script logs every
   finished chunk, and `make fxp-uci FXP_UCI_FLAGS=--resume` continues a run
   from the chunks in its build folder.
-- `make gl` (gate-level reset from X and the top-level test on the netlist)
-  was not rerun after the context ports and the downlink path, so it has not
-  been run on this tree.
 - The gate-level top-level test runs at 32 lanes, the smallest configuration
   of the top, so only tests whose lifting sizes are at most 32 apply
-  (`small_zc`). Its cell models are written from the Liberty functions and
+  (`small_zc` on the uplink and `dl_zc2` on the downlink). Its cell models are written from the Liberty functions and
   carry no timing.
 - Synthesis timing is before placement, with the RAM wrappers as black boxes
   carrying the macro arcs and the engines boxed at the top with arcs from
@@ -385,14 +381,39 @@ reason.
   its completion start, combinationally from inputs, which gives each a
   port-to-port path in its own layout, timed against both port budgets
   (`make synth` leaves +556.4 ps on the one of `wz_dispatch`).
-- The coverage figures predate the coverage comments and the downlink cover
-  points. The check was run only on a partial instrumented run (the 18
-  downlink runs, `smoke`, `qm_layers_rv`, `multi_block`, `back_to_back` and
-  `reject` at seed 1, and the crc, rr, ingress and out benches), where it
-  fails as it should on the eight benches without data and on the 19 uplink
-  cover points that only the omitted tests reach. The 90 % line and branch
-  figure and the 89 cover points need the whole instrumented suite
-  (`make ci` or `make coverage`), which has not been run on this tree.
 - The arms of `row_of` and `elem_of` in `wz_rm` end in `return`, which
   Verilator 5.052 never counts as hit, so they stay open in the coverage
   report although they run. They carry no exclusion.
+- The UCI decode path is not connected in `wz_top`: the system port arbiter
+  has no UCI requesters, the APB page split does not decode the UCI page and
+  the interrupt does not take the UCI causes. There are no UCI top-level
+  tests, so none of the UCI targets (the HARQ-ACK case within 4,000 cycles,
+  the largest case within 24,000, the UCI slot beside the uplink and downlink
+  slots, `make faults` with UCI jobs) is measured. `wz_ucq`, `wz_pol_src`,
+  `wz_pol_dec` and `wz_pol_out` have been run together only through their
+  unit benches, each against stand-ins of its neighbours. The UCI side of the
+  multiplexed PUSCH test (`dr19_uci_demux`) is checked in the model only.
+- No mutant rows have been drawn from the UCI units, and `make synth` and
+  `make pnr` do not cover them. `wz_pol_dec` alone has 143,971 cells in the
+  flow's synthesis (RAM wrappers boxed, worst setup slack +1,151 ps before
+  placement), far past the 40,000-cell layout budget. `wz_ucq`'s code
+  parameter pipeline is kept to about one adder per stage by construction,
+  without a timing run.
+- `wz_pol_dec` elaborates only with 16 f and g units per path (`pol_pe`).
+  List sizes 2 and 4 elaborate but have not been simulated. The selection
+  property in its full form (at most eight survivors in rank order and every
+  dropped candidate behind the last) is checked in the formal harness's
+  random simulation only; the proof covers the rank of each slot.
+- `wz_pol_cons` walks the whole reliability sequence for every block, so a
+  block with N below 128 can wait up to about 130 cycles for its masks.
+- The UCI job model reports ABORTED only when the abort ended the job early,
+  while the interface specification and `wz_ucq` report it whenever an abort
+  found the job. No top-level test compares the two yet.
+- A descriptor-error job enters the ingress history of late tags with tag 0,
+  and the model enters its descriptor's tag, so a late beat with either tag
+  would be counted differently. No test drives this.
+- `make slot`, `make faults`, `make synth` and `make fxp` (LDPC) were not
+  rerun after this tree's changes to `wz_ingress` (the overrun discard and
+  the late-tag history), `wz_jobq` (the same-base mask and the completion
+  flags) and the ring modules now shared by `wz_jobq` and `wz_dlq`. Their rows
+  name the commits they were measured on.
