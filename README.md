@@ -140,7 +140,7 @@ is not in `wz_top`, and documents.
 | Reference model and its py3gpp cross-checks, uplink, downlink and UCI | all pass | 97 of 97, in `.ci/run` on f51e2c8 | `make test-model` |
 | Line and branch coverage of `rtl/` (Verilator coverage points), cover points of the test plan | 90 %, every cover point hit | 99.0 % of line points (2,811 of 2,838), 97.7 % of branch points (2,073 of 2,121), 91 of 91 cover points, ten anchored exclusions with reasons, on the data of the `.ci/run` test run on f51e2c8 (the polar list decoder's bench came after it) | `make ci` (coverage on the data of its test run) |
 | Formal proofs (FIFO, bit packer, divider, buffer ownership, same-base mask, system port arbiter, polar 16-to-8 selection and path pointers) | all proved | 10 proofs hold (9 unbounded; buffer ownership with two engines bounded at depth 20, unbounded with one engine) and the harnesses pass 3 random simulations, 14 passed, on the final tree in 10 min 50 s; the run in `.ci/run` on f51e2c8, before the polar proofs, gave 11 passed | `make formal` |
-| Mutants (40 rows, deliberate test bugs) | 30 faults, each survivor killed by a new test or proved equivalent, at most two waived | 37 killed, 2 waived (M20 unreachable for accepted jobs, M31 argued equivalent), 1 proved equivalent by SymbiYosys (M42) | `make mutants` |
+| Mutants (39 rows, deliberate test bugs; M31 left the table with its line) | 30 faults, each survivor killed by a new test or proved equivalent, at most two waived | 37 killed, 1 waived (M20 unreachable for accepted jobs), 1 proved equivalent by SymbiYosys (M42), in `.ci/run` on f51e2c8; no rows drawn from the UCI units yet | `make mutants` |
 | Decoder cycles per iteration, BG1 Zc 384, RV2 (28 active rows) and all columns | | 259 and 377, the same with CRC early termination | `dv/unit/engine/run.sh measure` |
 | Rate recovery, Zc 384, with and without repetition, Qm 1 to 8 | 16 LLRs per cycle | 15.98 to 16.00 LLRs per cycle | `dv/unit/rr/run.sh` |
 | Downlink rate matching, merge rate while a job runs | 16 coded bits per cycle at Zc 16 and above | 15.96 at Zc 384 Qm 8 (10 blocks), 15.09 to 15.61 at Zc 16, 7.72 at Zc 8 | `dv/unit/rm/run.sh` |
@@ -152,7 +152,7 @@ is not in `wz_top`, and documents.
 | Layout per unit, ASAP7, 2,604 ps, slow and fast corners | every unit routed, no DRC, no negative slack | `wz_crc`, `wz_seg` and `wz_sys_arb` routed with no DRC and positive slack at both corners; `wz_jobq` and `wz_enc_src` passed global routing and were killed in detailed routing for memory, `wz_dlq` still routing; the other units not laid out on this RTL; `wz_engine`, `wz_rr`, `wz_harq`, `wz_rm`, `wz_jobq` and `wz_out` split into sub-units and synthesized only, three sub-units past the 40,000-cell budget (below) | `make pnr` |
 | Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | on f51e2c8: cell models 192 of 192 match the PDK's, reset check 832 of 832 (13 control outputs in each of 64 cycles), `small_zc` and `dl_zc2` pass on the netlist, 1,026 passed in all, in 51 minutes beside CI | `make gl` |
 
-`.ci/run` on a clean clone of commit 2b79b25 reached the end of the coverage step in 30 minutes on eight cores, and `make mutants` then took 15 minutes with six jobs, both while layouts and a synthesis ran on the same machine, so about 45 minutes in all. It was not timed on an idle machine.
+`.ci/run` on a clean clone of commit f51e2c8 passed in 49 minutes 21 seconds on eight cores, while `make gl`, a sub-unit layout and the UCI unit benches and proofs ran on the same machine. It was not timed on an idle machine.
 
 Synthesis and timing per unit from `make synth` on commit 53defc2, whose RTL
 equals 2b79b25 (Yosys and OpenSTA, ASAP7 RVT slow corner, 2,604 ps, before
@@ -324,8 +324,11 @@ reason.
   reset, and the `wz_enc_src` run the stop of payload reads after an error
   beat.
 - `make ci` should take about 30 minutes on eight cores. The one timed run
-  took about 45 minutes while layouts and a synthesis shared the machine, and
-  it has not been timed on an idle one.
+  of this tree took 49 minutes 21 seconds with the gate-level run, a layout
+  and the UCI benches beside it, and it has not been timed on an idle
+  machine. The UCI benches (the code-parameter sweep of `wz_ucq` is the
+  longest) and the polar proofs (about 11 minutes of `make formal` in all)
+  added to it.
 - The UCI fixed-point loss has not been measured at 2,000 blocks per point.
   `make fxp-uci` was stopped after its pilot (18 points of 200 blocks, 20
   minutes on two processes beside a layout), because the sweep was estimated
@@ -365,9 +368,8 @@ reason.
   timing-dependent. The tests check the window.
 - One mutant is waived: M20 is unreachable for accepted jobs (a bounded
   check of 36 cycles, the unbounded proof did not finish in 40 minutes). M42
-  is proved equivalent by SymbiYosys. The table row above predates the removal
-  of M31 (waived, argued equivalent by reading the code), whose line went with
-  the ingress discard state. The runner has not been run on the 39 rows since.
+  is proved equivalent by SymbiYosys. M31 (waived, argued equivalent by
+  reading the code) left the table with its line, the ingress discard state.
 - `wz_seg` takes 361 cycles per job, validation is one job at a time, and the
   uplink and downlink queues share it by round robin, so a downlink validation
   can delay an uplink one by one segmentation job.
