@@ -18,7 +18,10 @@ holds four parts:
     and the block result.
 
 * ``wz_ldpc_dp`` is the lane-parallel datapath with the posterior, check-message
-  and Q memories, the cyclic shifter, the check-node unit and the load masks.
+  and Q memories, the cyclic shifter and the load masks. It holds
+  ``wz_ldpc_cnu``, the check-node unit with the finished records of the rows
+  in flight and the new posteriors of the write-back. The message record and
+  its helpers are in the package ``wz_ldpc_msg_pkg``.
 * ``wz_ldpc_snap`` holds the hard-decision snapshot of two iterations and its
   one-bit-per-lane rotator.
 * ``wz_bitpack`` and ``wz_crc`` (from ``rtl/crc``) check the systematic hard

@@ -6,12 +6,15 @@ ring, has them segmented by wz_seg, validates them and keeps the eight-slot job
 table. The table stays inside the unit. Other units see per-slot state vectors
 and read the fields they need through one context read port each. wz_jobq also
 holds the registers, the ring indices, the counters and the interrupt. The unit
-has three modules of its own and uses two shared ones (see Ring fetch and
+has five modules of its own and uses two shared ones (see Ring fetch and
 registers).
 
-* ``wz_jobq`` holds the validation sequencer, the job table, the context read
-  ports and the abort compare, and takes its descriptors from
-  ``wz_ring_fetch``.
+* ``wz_jobq`` holds the validation sequencer and the slot state, and takes its
+  descriptors from ``wz_ring_fetch``.
+* ``wz_jobq_table`` holds the eight table entries, the context read ports, the
+  abort and duplicate-tag compares and the same-page compare.
+* ``wz_jobq_entry`` is one table entry with its writes. A descriptor beat
+  replaces its fields in place, so no slot reads another slot's descriptor.
 * ``wz_jobq_hmask`` keeps, per slot, the mask of older jobs in flight on the
   same HARQ page.
 * ``wz_jobq_regs`` is the uplink page. It places ``wz_ring_regs`` (ring

@@ -5,11 +5,12 @@ wz_rr takes the block-aligned beats of wz_ingress and merges every LLR into the
 soft buffer that wz_dispatch assigned to the block. Each LLR is added to its
 circular-buffer position with saturation to -127..127 after every addition,
 starting from the value already in the buffer (zero, or the prior that wz_harq
-loaded). The unit works on one block at a time and has three modules.
+loaded). The unit works on one block at a time and has four modules.
 
 * ``wz_rr`` holds the block state machine, spreads each beat over the row
-  streams, picks the next bank word within each row's allowance and reports
-  the finished block.
+  streams, computes each row's allowance and reports the finished block.
+* ``wz_rr_rows`` holds the eight rows, picks the next row round robin and
+  gathers its bank word from the row's queue.
 * ``wz_rr_row`` is one interleaver row: a 64-entry LLR queue and the row's
   pointer (position, column, lane) into the circular buffer.
 * ``wz_rr_rmw`` is the read-add-write pipeline on the soft-buffer port, with

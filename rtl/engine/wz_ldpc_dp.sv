@@ -1,6 +1,7 @@
 // Lane-parallel layered min-sum datapath of one decoder engine.
 module wz_ldpc_dp
   import wz_pkg::*;
+  import wz_ldpc_msg_pkg::*;
 #(
     parameter  int unsigned LANES   = MAX_LANES,
     localparam int unsigned BOUND_W = ZC_W + 1
@@ -62,29 +63,16 @@ module wz_ldpc_dp
 
   localparam int unsigned POST_BITS = LANES * POST_W;
   localparam int unsigned QBUF_W = Q_W + 1;  // Q and the hard decision of P
-  localparam int unsigned ROW_BANKS = 4;
   localparam int unsigned QBUF_DEPTH = ROW_BANKS * MAX_DEGREE;
   localparam int unsigned QBUF_ADDR_W = $clog2(QBUF_DEPTH);
-  localparam int unsigned REC_W = 2 * MSG_MAG_W + EDGE_W + 1;
   localparam int unsigned SIGN_DEPTH = MAX_ROWS * 32;
   localparam int unsigned SIGN_ADDR_W = $clog2(SIGN_DEPTH);
   localparam int unsigned GROUPS = (LANES + 31) / 32;
   localparam int unsigned SHIFT_W = $clog2(POST_BITS + 1);
-  localparam int unsigned MSG_W = MSG_MAG_W + 1;
   localparam int unsigned DIFF_W = 17;  // signed lane offsets up to 68 columns of 384
-  localparam logic [MSG_MAG_W-1:0] MAG_MAX = '1;
 
   typedef logic [LANES-1:0][POST_W-1:0] post_t;
   typedef logic [LANES-1:0][Q_W-1:0] q_t;
-  typedef logic signed [MSG_W-1:0] msg_t;
-
-  typedef struct packed {
-    logic                 sign_xor;
-    logic [EDGE_W-1:0]    idx;
-    logic [MSG_MAG_W-1:0] min2;
-    logic [MSG_MAG_W-1:0] min1;
-  } rec_t;
-
   typedef logic [LANES-1:0][REC_W-1:0] rec_vec_t;
 
   typedef struct packed {
@@ -111,19 +99,7 @@ module wz_ldpc_dp
     logic              snap;
   } wr_ctl_t;
 
-  // MESSAGE HELPERS
-  function automatic logic [MSG_MAG_W-1:0] less_offset(logic [MSG_MAG_W-1:0] mag,
-                                                       logic [OFFSET_W-1:0] amount);
-    return (mag > MSG_MAG_W'(amount)) ? mag - MSG_MAG_W'(amount) : '0;
-  endfunction
-
-  function automatic msg_t check_msg(rec_t rec, logic [EDGE_W-1:0] edge_idx, logic edge_sign,
-                                     logic [OFFSET_W-1:0] amount);
-    logic [MSG_MAG_W-1:0] mag;
-    mag = less_offset((rec.idx == edge_idx) ? rec.min2 : rec.min1, amount);
-    return (rec.sign_xor ^ edge_sign) ? -msg_t'({1'b0, mag}) : msg_t'({1'b0, mag});
-  endfunction
-
+  // HELPERS
   function automatic logic [QBUF_ADDR_W-1:0] qbuf_addr(logic [1:0] bank,
                                                        logic [EDGE_W-1:0] edge_idx);
     return QBUF_ADDR_W'(bank) * QBUF_ADDR_W'(MAX_DEGREE) + QBUF_ADDR_W'(edge_idx);
@@ -304,14 +280,10 @@ module wz_ldpc_dp
 
   // CHECK-MESSAGE RECORDS
   // The record of a row is read with every edge, so it travels down the
-  // pipeline beside the edge and rows in flight never share a register. The
-  // finished copy used by the write-back already has the offset applied.
-  logic                                rec_we;
-  rec_vec_t                            rec_rd_data;
-  rec_t     [    LANES-1:0]            acc_q;
-  rec_t     [ROW_BANKS-1:0][LANES-1:0] rec_fin_q;  // finished rows, one per bank
-  rec_t     [    LANES-1:0]            rec_fin_next;
-  rec_t     [    LANES-1:0]            rec_fin_wb;
+  // pipeline beside the edge and rows in flight never share a register.
+  logic                 rec_we;
+  rec_vec_t             rec_rd_data;
+  rec_t     [LANES-1:0] acc;
 
   assign rec_we = rd_s6_q.valid && rd_s6_q.last && !rd_s6_q.check && !rd_s6_q.readout;
 
@@ -325,7 +297,7 @@ module wz_ldpc_dp
       .rd_data_o(rec_rd_data),
       .wr_en_i  (rec_we),
       .wr_addr_i(rd_s6_q.row),
-      .wr_data_i(acc_q)
+      .wr_data_i(acc)
   );
 
   // EDGE SIGNS
@@ -372,7 +344,7 @@ module wz_ldpc_dp
   wr_ctl_t             wr_s5_q;
   // verilator lint_on UNUSEDSIGNAL
 
-  post_t               p_new_s3_q;
+  post_t               p_new_s3;
 
   // WRITE-BACK FORWARDING
   // A column may be read two cycles after its write-back enters the pipeline.
@@ -385,7 +357,7 @@ module wz_ldpc_dp
 
   always_comb begin
     if (wr_s3_q.valid && wr_s3_q.col == rd_s1_q.col) begin
-      post_s1 = p_new_s3_q;
+      post_s1 = p_new_s3;
     end else if (fwd_hold_valid_q && fwd_hold_col_q == rd_s1_q.col) begin
       post_s1 = fwd_hold_q;
     end else begin
@@ -402,7 +374,7 @@ module wz_ldpc_dp
   end
 
   always_ff @(posedge clk_i) begin
-    fwd_hold_q     <= p_new_s3_q;
+    fwd_hold_q     <= p_new_s3;
     fwd_hold_col_q <= wr_s3_q.col;
   end
 
@@ -516,43 +488,31 @@ module wz_ldpc_dp
   );
 
   // CHECK-NODE UNIT
-  always_ff @(posedge clk_i) begin
-    if (rd_s5_q.valid && !rd_s5_q.readout && !rd_s5_q.check) begin
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        if (rd_s5_q.first) begin
-          acc_q[lane] <= '{
-              sign_xor: sign_s5_q[lane],
-              idx: rd_s5_q.edge_idx,
-              min2: MAG_MAX,
-              min1: mag_s5_q[lane]
-          };
-        end else begin
-          acc_q[lane].sign_xor <= acc_q[lane].sign_xor ^ sign_s5_q[lane];
-          if (mag_s5_q[lane] < acc_q[lane].min1) begin
-            acc_q[lane].min1 <= mag_s5_q[lane];
-            acc_q[lane].min2 <= acc_q[lane].min1;
-            acc_q[lane].idx  <= rd_s5_q.edge_idx;
-          end else if (mag_s5_q[lane] < acc_q[lane].min2) begin
-            acc_q[lane].min2 <= mag_s5_q[lane];
-          end
-        end
-      end
-    end
-    if (rec_we) begin
-      rec_fin_q[rd_s6_q.bank] <= rec_fin_next;
-    end
-  end
+  logic             cnu_valid;
+  logic [LANES-1:0] hd_old_s3;
 
-  always_comb begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      rec_fin_next[lane] = '{
-          sign_xor: acc_q[lane].sign_xor,
-          idx: acc_q[lane].idx,
-          min2: less_offset(acc_q[lane].min2, offset_i),
-          min1: less_offset(acc_q[lane].min1, offset_i)
-      };
-    end
-  end
+  assign cnu_valid = rd_s5_q.valid && !rd_s5_q.readout && !rd_s5_q.check;
+
+  wz_ldpc_cnu #(
+      .LANES(LANES)
+  ) u_cnu (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .offset_i   (offset_i),
+      .in_valid_i (cnu_valid),
+      .in_first_i (rd_s5_q.first),
+      .in_edge_i  (rd_s5_q.edge_idx),
+      .in_sign_i  (sign_s5_q),
+      .in_mag_i   (mag_s5_q),
+      .acc_o      (acc),
+      .fin_valid_i(rec_we),
+      .fin_bank_i (rd_s6_q.bank),
+      .wb_q_i     (qbuf_rd_data),
+      .wb_bank_i  (wr_s2_q.bank),
+      .wb_edge_i  (wr_s2_q.edge_idx),
+      .p_new_o    (p_new_s3),
+      .hd_old_o   (hd_old_s3)
+  );
 
   // The write-back of a row may start as soon as its last Q is in the buffer,
   // because the finished record is only needed two stages into it.
@@ -605,37 +565,13 @@ module wz_ldpc_dp
     end
   end
 
-  logic [ LANES-1:0][QBUF_W-1:0] qbuf_s2_q;
-  logic [ LANES-1:0]             hd_old_s3_q;
-  logic [ LANES-1:0]             changed_s3;
-  logic [GROUPS-1:0]             changed_group_q;
-  logic                          changed_q;
-
-  assign rec_fin_wb = rec_fin_q[wr_s2_q.bank];
-
-  always_ff @(posedge clk_i) begin
-    qbuf_s2_q <= qbuf_rd_data;
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      logic [Q_W-1:0] q;
-      msg_t r_new;
-      logic signed [Q_W-1:0] sum;
-      q = qbuf_s2_q[lane][Q_W-1:0];
-      r_new = check_msg(rec_fin_wb[lane], wr_s2_q.edge_idx, q[Q_W-1], '0);
-      sum = $signed(q) + Q_W'($signed(r_new));
-      hd_old_s3_q[lane] <= qbuf_s2_q[lane][Q_W];
-      if (sum > 511) begin
-        p_new_s3_q[lane] <= POST_W'(511);
-      end else if (sum < -511) begin
-        p_new_s3_q[lane] <= POST_W'(-511);
-      end else begin
-        p_new_s3_q[lane] <= sum[POST_W-1:0];
-      end
-    end
-  end
+  logic [ LANES-1:0] changed_s3;
+  logic [GROUPS-1:0] changed_group_q;
+  logic              changed_q;
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      changed_s3[lane] = (p_new_s3_q[lane][POST_W-1] != hd_old_s3_q[lane]) && zc_mask[lane];
+      changed_s3[lane] = (p_new_s3[lane][POST_W-1] != hd_old_s3[lane]) && zc_mask[lane];
     end
   end
 
@@ -677,7 +613,7 @@ module wz_ldpc_dp
       post_wr_data = ld_post_q;
     end else if (wr_s3_q.valid) begin
       post_wr_addr = wr_s3_q.col;
-      post_wr_data = p_new_s3_q;
+      post_wr_data = p_new_s3;
     end else begin
       post_wr_addr = rs_col_i;
       post_wr_data = rs_post;
@@ -690,7 +626,7 @@ module wz_ldpc_dp
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      snap_bits_o[lane] = p_new_s3_q[lane][POST_W-1];
+      snap_bits_o[lane] = p_new_s3[lane][POST_W-1];
     end
   end
   // The scoreboard is released as the write-back enters the pipeline, so the

@@ -67,9 +67,6 @@ module wz_jobq
     V_WRITE
   } val_state_e;
 
-  wz_job_t [NUM_SLOTS-1:0] table_q;
-  logic [NUM_SLOTS-1:0] takes_beats_q;
-
   // REGISTER FILE
   logic running;
   addr_t desc_base;
@@ -86,6 +83,8 @@ module wz_jobq
   logic abort_valid;
   logic [TAG_W-1:0] abort_tag;
   logic abort_found;
+  logic [RING_IDX_W-1:0] cmpl_idx;
+  logic [NUM_SLOTS-1:0] busy;
 
   wz_jobq_regs #(
       .apb_req_t(apb_req_t),
@@ -104,7 +103,7 @@ module wz_jobq
       .fetch_i        (fetch),
       .cmpl_ok_i      (cmpl_ok),
       .cmpl_fail_i    (cmpl_fail),
-      .cmpl_fail_idx_i(table_q[cmpl_done_i.slot].idx),
+      .cmpl_fail_idx_i(cmpl_idx),
       .reject_i       (reject),
       .desc_err_i     (desc_err),
       .events_i       (events_i),
@@ -119,7 +118,7 @@ module wz_jobq
   always_comb begin
     busy_count = '0;
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      busy_count = busy_count + (SLOT_W + 1)'(table_q[s].busy);
+      busy_count = busy_count + (SLOT_W + 1)'(busy[s]);
     end
   end
 
@@ -128,7 +127,6 @@ module wz_jobq
 
   // DESCRIPTOR FETCH
   logic [SLOT_W-1:0] head_slot;
-  logic [NUM_SLOTS-1:0] busy;
   logic [NUM_SLOTS-1:0] stored;  // descriptor fully received
   logic [NUM_SLOTS-1:0] slot_desc_err;  // a beat of the descriptor returned an error
   logic [RING_IDX_W-1:0] stored_idx;  // one past the last descriptor received
@@ -196,20 +194,12 @@ module wz_jobq
   bad_t bad_q;
 
   assign val_slot = val_idx_q[SLOT_W-1:0];
-  assign desc = table_q[val_slot].desc;
 
   // FIELD CHECKS
   wz_seg_bad_t seg_bad;
-  logic [NUM_SLOTS-1:0] tag_match;
+  logic dup_tag;
 
   assign seg_bad = wz_seg_checks(desc, seg_q, CFG.lanes, CFG.max_cb);
-
-  always_comb begin
-    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      tag_match[s] = table_q[s].busy && table_q[s].ready && (table_q[s].status != ST_DESC_ERR) &&
-          (table_q[s].desc.tag == desc.tag) && (SLOT_W'(s) != val_slot);
-    end
-  end
 
   always_comb begin
     bad = '0;
@@ -220,7 +210,7 @@ module wz_jobq
     bad.offset = (desc.offset_raw > 5'd15);
     bad.align = (desc.harq_base[11:0] != '0) || (desc.out_addr[3:0] != '0) ||
         (desc.rpt_addr[3:0] != '0);
-    bad.dup_tag = |tag_match;
+    bad.dup_tag = dup_tag;
   end
 
   // G is a whole number of QM LAYERS groups exactly when the E values add up to it.
@@ -332,169 +322,82 @@ module wz_jobq
     else cb_crc_sel = CRC_SEL_24A;
   end
 
-  // ABORT
-  logic [NUM_SLOTS-1:0] abort_match;
-  logic [NUM_SLOTS-1:0] closing_now;
-
-  always_comb begin
-    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      closing_now[s] = table_q[s].closing ||
-          (cmpl_start_valid_i && cmpl_start_slot_i == SLOT_W'(s));
-      abort_match[s] = abort_valid && table_q[s].busy && stored[s] && !slot_desc_err[s] &&
-          (table_q[s].desc.tag == abort_tag) && !closing_now[s];
-    end
-  end
-
-  assign abort_found = |abort_match;
-
-  // STREAM FLAGS
-  // A flag names its job by ring index, so a late one of a job that has left its slot is dropped.
-  logic [NUM_SLOTS-1:0] flag_hit;
-
-  always_comb begin
-    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      flag_hit[s] = ing_flags_valid_i && ing_flags_i.slot == SLOT_W'(s) && table_q[s].busy &&
-          table_q[s].idx == ing_flags_i.idx;
-    end
-  end
-
   // JOB TABLE
-  wz_desc_t beat_desc;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      table_q <= '0;
-      takes_beats_q <= '0;
-    end else begin
-      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-        // fetch
-        if (fetch && head_slot == SLOT_W'(s)) begin
-          table_q[s] <= '0;
-          table_q[s].busy <= 1'b1;
-          table_q[s].idx <= desc_head;
-          table_q[s].status <= ST_OK;
-          takes_beats_q[s] <= 1'b0;
-        end
-
-        // descriptor beats
-        if (beat_valid && beat_slot == SLOT_W'(s)) begin
-          table_q[s].desc <= beat_desc;
-          if (beat_last && beat_err) begin
-            table_q[s].desc.tag <= '0;
-          end
-        end
-
-        // segmentation result and validation
-        if (val_state_q == V_SEG_RSP && seg_rsp_valid_i && val_slot == SLOT_W'(s)) begin
-          table_q[s].seg <= wz_seg_rsp_t'(seg_rsp_i);
-        end
-        if (val_state_q == V_WRITE && val_slot == SLOT_W'(s)) begin
-          table_q[s].ready <= 1'b1;
-          table_q[s].accepted <= (status_q == ST_OK);
-          table_q[s].status <= status_q;
-          table_q[s].cb_crc_sel <= cb_crc_sel;
-          table_q[s].offset <= desc.offset_raw[OFFSET_W-1:0];
-          table_q[s].et_mode <= et_mode_e'(desc.et_mode_raw);
-          takes_beats_q[s] <= (status_q != ST_DESC_ERR) && (status_q != ST_DUP_TAG);
-        end
-
-        // stream flags
-        if (flag_hit[s]) begin
-          table_q[s].ing_truncated <= table_q[s].ing_truncated || ing_flags_i.truncated;
-          table_q[s].ing_overrun   <= table_q[s].ing_overrun || ing_flags_i.overrun;
-          table_q[s].ing_timeout   <= table_q[s].ing_timeout || ing_flags_i.timeout;
-        end
-
-        // abort and completion
-        if (abort_match[s]) begin
-          table_q[s].abort <= 1'b1;
-        end
-        if (cmpl_start_valid_i && cmpl_start_slot_i == SLOT_W'(s)) begin
-          table_q[s].closing <= 1'b1;
-        end
-        if (cmpl_ok && cmpl_done_i.slot == SLOT_W'(s)) begin
-          table_q[s].busy <= 1'b0;
-          table_q[s].ready <= 1'b0;
-          table_q[s].accepted <= 1'b0;
-          takes_beats_q[s] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Each beat rewrites the whole descriptor with its own fields replaced.
-  always_comb begin
-    logic [SYS_DATA_W-1:0] data;
-    data = beat_data;
-    beat_desc = table_q[beat_slot].desc;
-    unique case (beat_idx)
-      2'd0: begin
-        beat_desc.tag = data[15:0];
-        beat_desc.crc_type = crc_type_e'(data[17:16]);
-        beat_desc.crc_type_raw = data[17:16];
-        beat_desc.bg2 = data[18];
-        beat_desc.lbrm = data[19];
-        beat_desc.combine = data[20];
-        beat_desc.rv = data[22:21];
-        beat_desc.qm = data[27:24];
-        beat_desc.layers = data[30:28];
-        beat_desc.descr_off = data[31];
-        beat_desc.zc = data[32+:ZC_W];
-        beat_desc.max_iter = data[48+:ITER_W];
-        beat_desc.et_mode_raw = data[55:54];
-        beat_desc.offset_raw = data[60:56];
-        beat_desc.tbs_raw = data[95:64];
-        beat_desc.g_raw = data[127:96];
-      end
-      2'd1: begin
-        beat_desc.n_ref   = data[31:0];
-        beat_desc.c_init  = data[62:32];
-        beat_desc.harq_id = data[79:64];
-      end
-      2'd2: begin
-        beat_desc.harq_base = data[63:0];
-        beat_desc.out_addr  = data[127:64];
-      end
-      2'd3: begin
-        beat_desc.rpt_addr = data[63:0];
-        beat_desc.cookie   = data[127:64];
-      end
-    endcase
-  end
-
-  // SAME-PAGE WAIT
-  // The page compare is registered every cycle. At the validation write it
-  // holds the previous cycle, which is the same job and the same pages for
-  // every slot that is still validated.
-  logic [NUM_SLOTS-1:0] same_page_q;
+  logic [NUM_SLOTS-1:0] same_page;
   logic [NUM_SLOTS-1:0] ready;
   logic [NUM_SLOTS-1:0] accepted;
+  logic [NUM_SLOTS-1:0] abort;
+  logic [NUM_SLOTS-1:0] closing;
   logic [NUM_SLOTS-1:0] lap;
+  logic [NUM_SLOTS-1:0] takes_beats;
   logic [NUM_SLOTS-1:0] harq_wait;
   // verilator lint_off UNUSEDSIGNAL
   // The masks are read by the coverage and the benches only.
   logic [NUM_SLOTS-1:0][NUM_SLOTS-1:0] harq_mask;
   // verilator lint_on UNUSEDSIGNAL
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      same_page_q <= '0;
-    end else begin
-      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-        same_page_q[s] <= table_q[s].desc.harq_base[ADDR_W-1:12] == desc.harq_base[ADDR_W-1:12];
-      end
-    end
-  end
+  wz_jobq_table #(
+      .CFG(CFG)
+  ) u_table (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .fetch_i           (fetch),
+      .fetch_slot_i      (head_slot),
+      .fetch_idx_i       (desc_head),
+      .beat_valid_i      (beat_valid),
+      .beat_slot_i       (beat_slot),
+      .beat_idx_i        (beat_idx),
+      .beat_data_i       (beat_data),
+      .beat_last_i       (beat_last),
+      .beat_err_i        (beat_err),
+      .stored_i          (stored),
+      .desc_err_i        (slot_desc_err),
+      .val_slot_i        (val_slot),
+      .val_desc_o        (desc),
+      .dup_tag_o         (dup_tag),
+      .seg_valid_i       (val_state_q == V_SEG_RSP && seg_rsp_valid_i),
+      .seg_i             (wz_seg_rsp_t'(seg_rsp_i)),
+      .val_write_i       (val_state_q == V_WRITE),
+      .val_status_i      (status_q),
+      .val_crc_sel_i     (cb_crc_sel),
+      .ing_flags_i       (ing_flags_i),
+      .ing_flags_valid_i (ing_flags_valid_i),
+      .abort_valid_i     (abort_valid),
+      .abort_tag_i       (abort_tag),
+      .abort_found_o     (abort_found),
+      .cmpl_start_slot_i (cmpl_start_slot_i),
+      .cmpl_start_valid_i(cmpl_start_valid_i),
+      .cmpl_done_slot_i  (cmpl_done_i.slot),
+      .cmpl_ok_i         (cmpl_ok),
+      .cmpl_idx_o        (cmpl_idx),
+      .busy_o            (busy),
+      .ready_o           (ready),
+      .accepted_o        (accepted),
+      .abort_o           (abort),
+      .closing_o         (closing),
+      .lap_o             (lap),
+      .takes_beats_o     (takes_beats),
+      .same_page_o       (same_page),
+      .tags_o            (tags_o),
+      .ing_ctx_slot_i    (ing_ctx_slot_i),
+      .ing_ctx_o         (ing_ctx_o),
+      .pack_ctx_slot_i   (pack_ctx_slot_i),
+      .pack_ctx_o        (pack_ctx_o),
+      .rr_ctx_slot_i     (rr_ctx_slot_i),
+      .rr_ctx_o          (rr_ctx_o),
+      .disp_ctx_slot_i   (disp_ctx_slot_i),
+      .disp_ctx_o        (disp_ctx_o),
+      .harq_ctx_slot_i   (harq_ctx_slot_i),
+      .harq_ctx_o        (harq_ctx_o),
+      .eng_ctx_slot_i    (eng_ctx_slot_i),
+      .eng_ctx_o         (eng_ctx_o),
+      .out_ctx_slot_i    (out_ctx_slot_i),
+      .out_ctx_o         (out_ctx_o),
+      .cmpl_ctx_slot_i   (cmpl_ctx_slot_i),
+      .cmpl_ctx_o        (cmpl_ctx_o)
+  );
 
-  always_comb begin
-    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      busy[s]     = table_q[s].busy;
-      ready[s]    = table_q[s].ready;
-      accepted[s] = table_q[s].accepted;
-      lap[s]      = table_q[s].idx[SLOT_W];
-    end
-  end
-
+  // SAME-PAGE WAIT
   // Only an accepted job takes a mask, and only accepted jobs are named in one, because a
   // rejected or descriptor-error job makes no HARQ access and its HARQ base may be garbage.
   wz_jobq_hmask u_hmask (
@@ -506,7 +409,7 @@ module wz_jobq
       .lap_i        (lap),
       .set_valid_i  (val_state_q == V_WRITE && status_q == ST_OK),
       .set_slot_i   (val_slot),
-      .same_page_i  (same_page_q),
+      .same_page_i  (same_page),
       .fetch_valid_i(fetch),
       .fetch_slot_i (head_slot),
       .done_valid_i (cmpl_ok),
@@ -517,149 +420,16 @@ module wz_jobq
 
   // SLOT STATE
   always_comb begin
-    slots_o = '0;
-    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      slots_o.accepted[s] = table_q[s].accepted;
-      slots_o.abort[s]    = table_q[s].abort;
-      slots_o.closing[s]  = table_q[s].closing;
-      tags_o[s]           = table_q[s].desc.tag;
-    end
+    slots_o             = '0;
+    slots_o.accepted    = accepted;
+    slots_o.abort       = abort;
+    slots_o.closing     = closing;
     slots_o.busy        = busy;
     slots_o.ready       = ready;
     slots_o.lap         = lap;
-    slots_o.takes_beats = takes_beats_q;
+    slots_o.takes_beats = takes_beats;
     slots_o.harq_wait   = harq_wait;
     slots_o.head        = desc_head;
-  end
-
-  // CONTEXT READ PORTS
-  // verilator lint_off UNUSEDSIGNAL
-  // Each consumer gets only its own fields of the table entry.
-  function automatic wz_ing_ctx_t ing_fields(wz_job_t job);
-    wz_ing_ctx_t ctx;
-    ctx.idx       = job.idx;
-    ctx.g         = job.desc.g_raw[G_W-1:0];
-    ctx.c_init    = job.desc.c_init;
-    ctx.descr_off = job.desc.descr_off;
-    ctx.c         = job.seg.c;
-    ctx.n_e0      = job.seg.n_e0;
-    ctx.e0        = job.seg.e0;
-    ctx.e1        = job.seg.e1;
-    return ctx;
-  endfunction
-
-  function automatic wz_rr_ctx_t rr_fields(wz_job_t job);
-    wz_rr_ctx_t ctx;
-    ctx.bg2       = job.desc.bg2;
-    ctx.qm        = job.desc.qm;
-    ctx.zc        = job.seg.zc;
-    ctx.kp        = job.seg.kp;
-    ctx.k         = job.seg.k;
-    ctx.f         = job.seg.f;
-    ctx.ncb       = job.seg.ncb;
-    ctx.e0        = job.seg.e0;
-    ctx.e1        = job.seg.e1;
-    ctx.n_e0      = job.seg.n_e0;
-    ctx.row_start = job.seg.row_start;
-    return ctx;
-  endfunction
-
-  function automatic wz_harq_ctx_t harq_fields(wz_job_t job);
-    wz_harq_ctx_t ctx;
-    ctx.page    = job.desc.harq_base[ADDR_W-1:12];
-    ctx.harq_id = job.desc.harq_id;
-    ctx.combine = job.desc.combine;
-    ctx.bg2     = job.desc.bg2;
-    ctx.zc      = job.seg.zc;
-    ctx.ncb     = job.seg.ncb;
-    ctx.kp      = job.seg.kp;
-    return ctx;
-  endfunction
-
-  function automatic wz_eng_ctx_t eng_fields(wz_job_t job);
-    wz_eng_ctx_t ctx;
-    ctx.bg2        = job.desc.bg2;
-    ctx.zc         = job.seg.zc;
-    ctx.ils        = job.seg.ils;
-    ctx.kp         = job.seg.kp;
-    ctx.k          = job.seg.k;
-    ctx.ncb        = job.seg.ncb;
-    ctx.max_iter   = job.desc.max_iter;
-    ctx.et_mode    = job.et_mode;
-    ctx.offset     = job.offset;
-    ctx.crc_en     = (job.desc.crc_type != CRC_TYPE_NONE);
-    ctx.cb_crc_sel = job.cb_crc_sel;
-    return ctx;
-  endfunction
-
-  function automatic wz_out_ctx_t out_fields(wz_job_t job);
-    wz_out_ctx_t ctx;
-    ctx.c        = job.seg.c;
-    ctx.crc_none = (job.desc.crc_type == CRC_TYPE_NONE);
-    ctx.kp       = job.seg.kp;
-    ctx.l_cb     = job.seg.l_cb;
-    ctx.zc       = job.seg.zc;
-    ctx.b_bits   = job.seg.b_bits;
-    ctx.out_addr = addr_t'(job.desc.out_addr);
-    ctx.rpt_addr = addr_t'(job.desc.rpt_addr);
-    return ctx;
-  endfunction
-
-  function automatic wz_cmpl_ctx_t cmpl_fields(wz_job_t job);
-    wz_cmpl_ctx_t ctx;
-    ctx.idx           = job.idx;
-    ctx.status        = job.status;
-    ctx.ing_truncated = job.ing_truncated;
-    ctx.ing_overrun   = job.ing_overrun;
-    ctx.ing_timeout   = job.ing_timeout;
-    ctx.c             = job.seg.c;
-    ctx.tag           = job.desc.tag;
-    ctx.cookie        = job.desc.cookie;
-    return ctx;
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
-  // The completion read also takes a stream flag written in the same cycle, so a record
-  // formed in the next cycle holds a flag that arrived one cycle before it.
-  wz_cmpl_ctx_t cmpl_ctx;
-
-  always_comb begin
-    cmpl_ctx = cmpl_fields(table_q[cmpl_ctx_slot_i]);
-    if (flag_hit[cmpl_ctx_slot_i]) begin
-      cmpl_ctx.ing_truncated = cmpl_ctx.ing_truncated || ing_flags_i.truncated;
-      cmpl_ctx.ing_overrun   = cmpl_ctx.ing_overrun || ing_flags_i.overrun;
-      cmpl_ctx.ing_timeout   = cmpl_ctx.ing_timeout || ing_flags_i.timeout;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ing_ctx_o  <= '0;
-      pack_ctx_o <= '0;
-      rr_ctx_o   <= '0;
-      disp_ctx_o <= '0;
-      harq_ctx_o <= '0;
-      out_ctx_o  <= '0;
-      cmpl_ctx_o <= '0;
-    end else begin
-      ing_ctx_o  <= ing_fields(table_q[ing_ctx_slot_i]);
-      pack_ctx_o <= ing_fields(table_q[pack_ctx_slot_i]);
-      rr_ctx_o   <= rr_fields(table_q[rr_ctx_slot_i]);
-      disp_ctx_o <= '{c: table_q[disp_ctx_slot_i].seg.c};
-      harq_ctx_o <= harq_fields(table_q[harq_ctx_slot_i]);
-      out_ctx_o  <= out_fields(table_q[out_ctx_slot_i]);
-      cmpl_ctx_o <= cmpl_ctx;
-    end
-  end
-
-  for (genvar e = 0; e < CFG.engines; e++) begin : g_eng_ctx
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        eng_ctx_o[e] <= '0;
-      end else begin
-        eng_ctx_o[e] <= eng_fields(table_q[eng_ctx_slot_i[e]]);
-      end
-    end
   end
 
 `ifndef SYNTHESIS
@@ -668,10 +438,10 @@ module wz_jobq
       seg_req_o
   ))
   else $error("wz_jobq: segmentation request dropped or changed while stalled");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_done_valid_i |-> table_q[cmpl_done_i.slot].busy &&
-                   table_q[cmpl_done_i.slot].ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_done_valid_i |-> busy[cmpl_done_i.slot] &&
+                   ready[cmpl_done_i.slot])
   else $error("wz_jobq: completion for a slot without a validated job");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_start_valid_i |-> table_q[cmpl_start_slot_i].ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_start_valid_i |-> ready[cmpl_start_slot_i])
   else $error("wz_jobq: completion start for a slot without a validated job");
   // A flag may name a job that has completed, never one not yet fetched.
   logic [RING_IDX_W-1:0] flag_age;
@@ -681,7 +451,7 @@ module wz_jobq
   assert property (@(posedge clk_i) disable iff (!rst_ni) ing_flags_valid_i |->
                    (flag_age != '0) && !flag_age[RING_IDX_W-1])
   else $error("wz_jobq: stream flags for a job not yet fetched");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) val_state_q != V_IDLE |-> table_q[val_slot].busy && stored[val_slot])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) val_state_q != V_IDLE |-> busy[val_slot] && stored[val_slot])
   else $error("wz_jobq: validating a slot without a stored descriptor");
 `endif
 

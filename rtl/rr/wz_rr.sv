@@ -41,12 +41,10 @@ module wz_rr
 );
 
   localparam int unsigned QUEUE_DEPTH = 64;
-  localparam int unsigned QPTR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned QCNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned RUN_W = $clog2(BANK_LANES + 1);
   localparam int unsigned PUSH_W = $clog2(BEAT_LLRS + 1);
   localparam int unsigned ROW_IDX_W = $clog2(ROW_STREAMS);
-  localparam int unsigned LANE_IN_BANK_W = $clog2(BANK_LANES);
   localparam int unsigned SPREAD_W = 7;  // beat lane index before the row stride wraps
   localparam int unsigned WINDOW = QUEUE_DEPTH;  // furthest row distance that is checked
   localparam int unsigned DIST_W = $clog2(WINDOW + 1);
@@ -297,13 +295,7 @@ module wz_rr
     end
   end
 
-  // ROW STREAMS
-  logic [ROW_STREAMS-1:0][QUEUE_DEPTH-1:0][LLR_W-1:0] row_queue;
-  logic [ROW_STREAMS-1:0][QPTR_W-1:0] row_head;
-  logic [ROW_STREAMS-1:0][RUN_W-1:0] row_run;
-  logic [ROW_STREAMS-1:0] row_run_valid;
-  logic [ROW_STREAMS-1:0][COL_W-1:0] row_col;
-  logic [ROW_STREAMS-1:0][ZC_W-1:0] row_lane;
+  // ROW START POINTS
   logic row_load;
   logic [ROW_STREAMS-1:0][NCB_W-1:0] load_pos;
   logic [ROW_STREAMS-1:0][COL_W-1:0] load_col;
@@ -323,36 +315,6 @@ module wz_rr
         load_lane[row] = '0;
       end
     end
-  end
-
-  for (genvar row = 0; row < ROW_STREAMS; row++) begin : g_row
-    wz_rr_row #(
-        .QUEUE_DEPTH(QUEUE_DEPTH)
-    ) u_row (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .load_i        (row_load),
-        .start_pos_i   (load_pos[row]),
-        .start_col_i   (load_col[row]),
-        .start_lane_i  (load_lane[row]),
-        .zc_i          (zc_q),
-        .ncb_i         (ncb_q),
-        .fill_start_i  (fill_start_q),
-        .fill_end_i    (fill_end_q),
-        .fill_end_col_i(fill_end_col_q),
-        .push_i        (dist_valid_q),
-        .push_data_i   (dist_data_q[row]),
-        .push_count_i  (dist_count_q[row]),
-        .pop_i         (row_pop[row]),
-        .pop_count_i   (pop_count),
-        .queue_o       (row_queue[row]),
-        .head_o        (row_head[row]),
-        .count_o       (row_count[row]),
-        .run_o         (row_run[row]),
-        .run_valid_o   (row_run_valid[row]),
-        .col_o         (row_col[row]),
-        .lane_o        (row_lane[row])
-    );
   end
 
   // REPETITION ORDER
@@ -488,77 +450,43 @@ module wz_rr
     end
   end
 
-  // WORD SELECTION
-  // Rows are served round robin, each once its queue holds a whole run (or
-  // at the end of the block), limited by its allowance.
+  // ROW STREAMS AND WORD SELECTION
   logic flush;
-  logic [ROW_STREAMS-1:0] eligible;
-  logic [ROW_STREAMS-1:0][RUN_W-1:0] take;
-  logic [ROW_IDX_W-1:0] rr_ptr_q;
-  logic [ROW_IDX_W-1:0] pick;
-  logic pick_valid;
-
-  assign flush = (state_q == StDrain) && !dist_valid_q;
-
-  always_comb begin
-    for (int unsigned row = 0; row < ROW_STREAMS; row++) begin
-      logic [RUN_W-1:0] want;
-      want = (allow_q[row] < row_run[row]) ? allow_q[row] : row_run[row];
-      take[row] = (row_count[row] < QCNT_W'(want)) ? RUN_W'(row_count[row]) : want;
-      eligible[row] = row_run_valid[row] && allow_q[row] != '0 &&
-                      (row_count[row] >= QCNT_W'(row_run[row]) ||
-                       row_count[row] >= QCNT_W'(allow_q[row]) ||
-                       (flush && row_count[row] != '0));
-    end
-    pick = rr_ptr_q;
-    pick_valid = 1'b0;
-    for (int unsigned step = 0; step < ROW_STREAMS; step++) begin
-      logic [ROW_IDX_W-1:0] candidate;
-      candidate = rr_ptr_q + ROW_IDX_W'(step);
-      if (!pick_valid && eligible[candidate]) begin
-        pick = candidate;
-        pick_valid = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    pop_count = take[pick];
-    row_pop = '0;
-    row_pop[pick] = pick_valid && (state_q inside {StStream, StDrain});
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rr_ptr_q <= '0;
-    end else if (state_q == StStart) begin
-      rr_ptr_q <= '0;
-    end else if (row_pop != '0) begin
-      rr_ptr_q <= pick + 1'b1;
-    end
-  end
-
-  // Word lane L of the picked row takes queue entry head + L - offset, for the
-  // lanes its run covers.
-  logic [LANE_IN_BANK_W-1:0] word_offset;
+  logic rows_active;
   logic [BANK_LANES-1:0][LLR_W-1:0] word_llr;
   logic [BANK_LANES-1:0] word_mask;
   wz_sb_addr_t word_addr;
 
-  assign word_offset = row_lane[pick][LANE_IN_BANK_W-1:0];
-  assign word_addr.col = row_col[pick];
-  assign word_addr.bank = BANK_IDX_W'(row_lane[pick] >> LANE_IN_BANK_W);
+  assign flush = (state_q == StDrain) && !dist_valid_q;
+  assign rows_active = state_q inside {StStream, StDrain};
 
-  always_comb begin
-    for (int unsigned lane = 0; lane < BANK_LANES; lane++) begin
-      logic [QPTR_W-1:0] entry;
-      logic [LANE_IN_BANK_W:0] rel;
-      entry = row_head[pick] + QPTR_W'(lane) - QPTR_W'(word_offset);
-      rel = (LANE_IN_BANK_W + 1)'(lane) - (LANE_IN_BANK_W + 1)'(word_offset);
-      word_llr[lane] = row_queue[pick][entry];
-      word_mask[lane] = (QPTR_W'(lane) >= QPTR_W'(word_offset)) && (rel < (LANE_IN_BANK_W + 1)'(pop_count));
-    end
-  end
+  wz_rr_rows #(
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_rows (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .load_i        (row_load),
+      .start_pos_i   (load_pos),
+      .start_col_i   (load_col),
+      .start_lane_i  (load_lane),
+      .zc_i          (zc_q),
+      .ncb_i         (ncb_q),
+      .fill_start_i  (fill_start_q),
+      .fill_end_i    (fill_end_q),
+      .fill_end_col_i(fill_end_col_q),
+      .push_i        (dist_valid_q),
+      .push_data_i   (dist_data_q),
+      .push_count_i  (dist_count_q),
+      .active_i      (rows_active),
+      .flush_i       (flush),
+      .allow_i       (allow_q),
+      .count_o       (row_count),
+      .pop_o         (row_pop),
+      .pop_count_o   (pop_count),
+      .word_addr_o   (word_addr),
+      .word_llr_o    (word_llr),
+      .word_mask_o   (word_mask)
+  );
 
   // READ-ADD-WRITE
   logic rmw_busy;
@@ -633,9 +561,6 @@ module wz_rr
   // The allowance of a row uses its own counter of the previous cycle.
   assert property (@(posedge clk_i) disable iff (!rst_ni) (row_pop & $past(row_pop)) == '0)
   else $error("wz_rr: row served in two consecutive cycles");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   row_pop != '0 |-> QCNT_W'(pop_count) <= QCNT_W'(allow_q[pick]))
-  else $error("wz_rr: row popped beyond its allowance");
   // Pairs further apart than the window rely on this bound without a check.
   for (genvar y = 0; y < ROW_STREAMS; y++) begin : g_window
     for (genvar x = 0; x < ROW_STREAMS; x++) begin : g_other

@@ -186,7 +186,7 @@ module tb_wz_jobq;
       .rsp_ready_i(seg_rsp_ready)
   );
 
-  assign job_table = dut.table_q;
+  assign job_table = dut.u_table.entries;
 
   always #1ns clk = ~clk;
 
