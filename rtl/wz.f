@@ -9,4 +9,5 @@
 -f rtl/engine/engine.f
 -f rtl/out/out.f
 -f rtl/dl/dl.f
+-f rtl/uci/uci.f
 rtl/top/wz_top.sv

@@ -2,7 +2,7 @@
 # Runs every unit testbench and sums their results.
 set -u
 cd "$(dirname "$0")/.."
-units=(seg jobq crc ingress rr harq engine out dlq enc rm sys_arb dl_bfm pol_cons pol_src pol_out ucq pol_dec)
+units=(seg jobq crc ingress rr harq engine out dlq enc rm sys_arb dl_bfm uci_bfm pol_cons pol_src pol_out ucq pol_dec uci)
 # Each bench builds with up to two compile jobs, so half the cores run benches.
 jobs=${UNIT_JOBS:-$(((${JOBS:-$(nproc)} + 1) / 2))}
 # WZ_COVERAGE=1 runs instrumented builds where dv/cov/run.sh --reuse finds them.

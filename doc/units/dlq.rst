@@ -18,8 +18,8 @@ registers), and the APB page split sits beside it.
   DL_CNT_BLOCKS and the downlink causes.
 * ``wz_ring_cmpl`` writes the 32-byte record of the oldest job with ID
   SYS_ID_DLQ and reports the write response.
-* ``wz_apb_page`` splits the APB port on PADDR bit 11 between the uplink page
-  (wz_jobq) and the downlink page.
+* ``wz_apb_page`` splits the APB port on PADDR[11:10] between the uplink page
+  (wz_jobq, 0 and 1), the downlink page (2) and the UCI page (wz_ucq, 3).
 
 Registers, descriptor and record layouts follow the interface specification,
 section "Downlink encoder", and ``include/wz_regs.h``.
@@ -153,8 +153,8 @@ every AXI valid and ready, the segmentation handshakes, ``job_valid_o``,
 second cycle after release because it comes from a register that is set on the
 first clock edge.
 
-wz_apb_page steers the response mux from a register that loads PADDR bit 11
-whenever PSEL is high. PADDR is stable across the setup and access phases, so
+wz_apb_page steers the response mux from a register that loads the page
+decoded from PADDR[11:10] whenever PSEL is high. PADDR is stable across the setup and access phases, so
 the register always holds the page of the transfer being answered, and no APB
 input reaches PREADY or PRDATA in the same cycle. An access whose setup fell
 in reset gets the wait state of the selected page.

@@ -72,6 +72,20 @@ The mask sets are one 64 by 64-bit RAM behind ``wz_ram_1r1w`` (buffer bit and
 word as address). Its write port belongs to the fill and its read port to the
 decoder.
 
+Synthesis
+---------
+
+``make synth`` (Yosys and OpenSTA, ASAP7 RVT slow corner, 2,604 ps, before
+placement, RAM wrappers as black boxes) gives 11,033 cells
+(1,331 square micrometres) and 120 port bits. The worst setup slack is
++996.0 ps, from the code length of the request through the puncturing limit
+to its register. No input reaches an output in the same cycle. The flow's
+synthesis for layout gives 34,141 cells, within the 40,000-cell layout
+budget, so the unit is laid out whole. The reliability sequence and the rank
+table are constant arrays of 10,240 bits each, which the flow reads as
+read-only memories, so ``syn/run_pnr.sh`` raises the flow's memory size check
+to 10,240 bits for this unit.
+
 Verification
 ------------
 

@@ -6,7 +6,7 @@ path, list size 8. It decodes one segment at a time from a channel buffer of
 wz_pol_src, with the bit kinds of that buffer from wz_pol_cons, and sends the
 chosen path's K information bits to wz_pol_out. The arithmetic is that of the
 interface specification, section "Polar decoding", bit for bit. The unit has a
-bench of its own and is not yet wired into wz_top.
+bench of its own and sits in wz_top inside wz_uci.
 
 The unit has these files:
 
@@ -191,11 +191,79 @@ operation, chunks plus three per RAM operation and K/4 cycles of traceback.
 Synthesis
 ---------
 
-The unit alone, through the flow's Yosys script with the RAM wrappers boxed,
-gives 143,971 cells (7,827 of them flops, 15,866 square micrometres) besides
-the ten RAMs. Its worst setup slack at the slow corner before layout is
-1,151 ps of the 2,604 ps clock, on the path from the stage-1 pointers through
-the leaf LLR into a path metric. ``make synth`` does not include the unit yet.
+``make synth`` (Yosys and OpenSTA, ASAP7 RVT slow corner, 2,604 ps, before
+placement, RAM wrappers as black boxes) gives 143,971 cells (15,866 square
+micrometres) and 595 port bits besides the ten RAMs. The worst setup slack is
++1,150.9 ps, on the path from a stage-1 LLR pointer in wz_pol_ctl through the
+leaf LLR into a path metric. No input reaches an output in the same cycle.
+
+The unit is far past the 40,000-cell layout budget, so it is laid out by
+sub-unit (``syn/pnr_split.txt``). The flow's synthesis turns RAMs of 4,096
+bits and less into flops, the two channel banks and the partial-sum RAMs among
+them, so its counts exceed the share of each sub-unit in the figure above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sub-unit
+     - Size
+     - Instances
+     - Cells
+     - Port bits
+   * - ``wz_pol_llr``, RAM wrappers cut out
+     - list size 2
+     - 1
+     - 16,654
+     - 1,900
+   * - Channel bank (``wz_ram_1r1w``, 32 x 128)
+     - full
+     - 2
+     - 22,752
+     - 269
+   * - Stage bank (``wz_ram_1r1w``, 31 x 1,024)
+     - full
+     - 2
+     - 25 (23 of them register-file macros)
+     - 2,061
+   * - ``wz_pol_ctl``
+     - full
+     - 1
+     - 5,578
+     - 477
+   * - ``wz_pol_psum``
+     - full
+     - 1
+     - 35,061
+     - 449
+   * - ``wz_pol_path``
+     - full
+     - 1
+     - 6,143
+     - 627
+   * - ``wz_pol_sel``
+     - full
+     - 1
+     - 9,645
+     - 348
+   * - ``wz_pol_trace``
+     - full
+     - 1
+     - 8,117
+     - 260
+   * - Remaining top (``wz_pol_mask`` and the sequencer)
+     - full
+     - 1
+     - 14,565
+     - 3,492
+
+Most of the unit is in wz_pol_llr, whose pointer select and f and g units
+grow with the list size. Alone at list size 8 it has 153,903 cells, and with
+its RAM wrappers cut out it still has 40,051 at list size 4, so its layout
+runs at list size 2 and its banks are laid out on their own. A layout of it
+at list size 8 needs its datapath split, for example into groups of lanes.
+The leaf LLR of wz_pol_llr is formed from its pointer inputs in the same
+cycle, so its own layout has an input-to-output path, timed against both port
+budgets.
 
 Bench
 -----

@@ -9,7 +9,7 @@ the job's last write response, hands the job's end to wz_ucq as a
 ``wz_uci_done_t``. A DTX segment is written as zeros, and a segment that ends
 the job early (LLR read error, abort) writes nothing. The payload rules are
 those of the interface specification, section "UCI payload". The unit has a
-bench of its own and is not yet wired into wz_top.
+bench of its own and sits in wz_top inside wz_uci.
 
 The unit has four files:
 
@@ -105,6 +105,17 @@ Each module ends with concurrent assertions:
   segments with odd A,
 * a job never takes more than A bits, a job that ends normally takes exactly
   A, and a decoded block is never shorter than its payload.
+
+Synthesis
+---------
+
+``make synth`` (Yosys and OpenSTA, ASAP7 RVT slow corner, 2,604 ps, before
+placement, RAM wrappers as black boxes) gives 13,613 cells
+(1,879 square micrometres) and 778 port bits. The worst setup slack is
++1,237.4 ps, from the read pointer of the done queue to the done record
+output. No input reaches an output in the same cycle. The flow's synthesis
+for layout gives 13,552 cells, within the 40,000-cell layout budget, so
+the unit is laid out whole.
 
 Verification
 ------------

@@ -83,13 +83,16 @@ Block flow
 ----------
 
 Every job gives one block per segment. The sequencer starts a block when a
-buffer is free and no construction request is waiting. It allocates the buffer
-(its written flags are cleared in that cycle), sends the construction request,
-samples the DTX threshold and starts the walker. When the walker has taken all
-the block's beats and the last accumulation is written, the block goes to the
-output queue. A block with a buffer leaves the queue once its masks are built.
-A decoded block's buffer stays with the decoder until it is released. The
-buffer of a block that is not decoded (DTX, read error, abort) is freed as the
+buffer is free, no construction request is waiting and the reader has started
+the block's reads. It allocates the buffer (its written flags are cleared in
+that cycle), sends the construction request, samples the DTX threshold and
+starts the walker. When the walker has taken all the block's beats and the
+last accumulation is written, the block goes to the output queue. A block with a buffer leaves the queue once its masks are built,
+one cycle after wz_pol_cons reports them, because the done flags are
+registered on the way in. The cycle after a construction request is taken is
+excluded as well, since the registered flag still shows the buffer's last
+block then. A decoded block's buffer stays with the decoder until it is released. The
+buffer of a block that is not decoded (DTX, read error) is freed as the
 block is handed over, so the decoder releases only what it decodes.
 
 The next block starts filling a few cycles after the previous one has gone to
@@ -117,11 +120,16 @@ block and discards the rest of its beats. The block passes as a marker with
 ``llr_err`` and ``last`` set, and a later block of the job is discarded
 without a marker.
 
-An abort is sampled twice. The reader requests nothing for a block whose job's
-abort bit is set as the block's reads would start, and the sequencer turns a
-block into a marker with ``aborted`` and ``last`` set when the bit is set as
-the block starts. A block already filling is finished and decoded, so the job
-ends at the next block boundary.
+An abort is taken at one point only, the reader's block start. The reader
+requests nothing for a block whose job's abort bit is set as the block's reads
+would start, and its record of that block says so. A block whose reads have
+started is recovered, decoded and written in full whatever the abort bit does
+later. The sequencer therefore starts a block only once the reader has decided
+on it (its record is there, or its reads are under way). A skipped block
+becomes a marker with ``aborted`` and ``last`` set and takes no buffer and no
+construction request, so the job ends at the next block boundary. The
+sequencer sees the reader's decision through registers and never the abort
+bits themselves.
 
 Rate recovery
 -------------
@@ -205,12 +213,54 @@ its last accumulation.
 The block with 110 cycles beyond E_r / 2 is the first job of the run, which
 waits for the read latency. All blocks together ran at 1.987 LLRs per cycle.
 
+These figures predate the bench's two jobs with an abort on a first read,
+which shifted the random draws of the jobs after them. On the current seed-1
+vectors, every block common to both fills in the same number of cycles before
+and after the abort decision moved to the reader, except the first job's
+block, which is one cycle shorter, and all blocks together run at 1.983 LLRs
+per cycle.
+
 The ``serial`` run offers each job to an idle path. The largest case
 (A = 1,706, E_UCI = 16,384, two segments of E_r = 8,192, N = 1,024) takes
 15,547 cycles from the job to the release of its second buffer: 4,206 cycles to
 fill segment 0 (read latency included), segment 1 filling during the first
 decode, then the second decode. The descriptor read, the payload writes and
 the completion are outside this figure.
+
+Synthesis
+---------
+
+Each unit is synthesized on its own by ``make synth`` (Yosys and OpenSTA,
+ASAP7 RVT slow corner, 2,604 ps, before placement, RAM wrappers as black
+boxes).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Port bits
+     - Worst setup slack
+     - Worst path
+   * - wz_pol_src
+     - 12,008
+     - 886
+     - +841.9 ps
+     - DTX threshold port to the product of threshold and E_r
+   * - wz_pol_chbuf
+     - 7,775
+     - 183
+     - +900.5 ps
+     - Buffer select of the accumulate port to the write data of a bank RAM
+
+Neither has a path from an input to an output in the same cycle, which is
+why wz_pol_src registers the construction done flags and takes the abort bits
+only into the reader, where they reach registers alone. The
+flow's synthesis for layout gives 11,887 cells for wz_pol_src and 9,210 for
+wz_pol_chbuf, both within the 40,000-cell layout budget, so each is laid out
+whole. These synthesis figures were taken while the sequencer still registered
+the abort bits itself, and wz_pol_src has not been synthesized again since the
+abort decision moved to the reader.
 
 Verification
 ------------
@@ -230,7 +280,8 @@ lints wz_pol_src and wz_pol_chbuf with Verilator ``-Wall`` and slang and prints
   one-segment job. It adds jobs from the model's library: two segments (the
   largest case among them), an SLVERR in segment 0, in segment 1 only, in the
   beat both segments share and in a block's last beat, aborts before the job,
-  while segment 0 fills, and once segment 1 is being read, and a magnitude sum
+  while segment 0 fills, once memory accepts the first read of segment 0 and
+  once it accepts the first read of segment 1, and a magnitude sum
   exactly at and just below the threshold times E_r. Expected LLRs, sums, DTX
   flags and masks all come from the model.
 * The bench checks the AR fields, 4 KB boundaries, RREADY, that no more than

@@ -1,10 +1,15 @@
 System port arbiter
 ===================
 
-wz_sys_arb shares ``m_axi_sys`` among the five requesters of the system port.
+wz_sys_arb shares ``m_axi_sys`` among the eight requesters of the system port.
 The requester index equals its AXI ID (0 wz_jobq, 1 wz_out, 2 wz_dlq,
-3 wz_enc_src, 4 wz_rm), and the arbiter drives the ID of every address from
-the index, so read data and write responses can be routed back by ID alone.
+3 wz_enc_src, 4 wz_rm, 5 wz_ucq, 6 wz_pol_src, 7 wz_pol_out), and the arbiter
+drives the ID of every address from the index, so read data and write
+responses can be routed back by ID alone. Nothing in the arbiter depends on
+which unit sits at an index. The round robin, the grant-order FIFO, the
+per-requester counts of the assertions and the response routing are all sized
+by ``REQUESTERS``, and with eight requesters the index fills the low three bits
+of the 4-bit ID, so IDs 8 to 15 name no requester.
 The same folder of the testbench also covers wz_seg_arb, the arbiter in front
 of the segmentation engine (see the last section).
 
@@ -25,7 +30,7 @@ Ports
      - The system port
 
 Type parameters give the request and response structs and the AR/AW, W, R and
-B channel structs. ``REQUESTERS`` (5), ``ID_W`` (4) and ``W_ORDER_DEPTH`` (8)
+B channel structs. ``REQUESTERS`` (8), ``ID_W`` (4) and ``W_ORDER_DEPTH`` (8)
 are parameters.
 
 Channels
@@ -71,7 +76,9 @@ Formal proof
 ------------
 
 ``dv/formal/sys_arb`` proves the same properties with SymbiYosys on a harness
-with three requesters, a grant-order FIFO of two, 2-bit IDs and payloads, and
+with three requesters (``sys_arb.sby``) and with the eight of wz_top
+(``sys_arb_full.sby``), a grant-order FIFO of two, IDs one bit wider than the
+requester index needs (2 bits for three, 4 bits for eight) and 2-bit payloads, and
 W beats that carry the index of their requester. Requesters and slave are
 registers that change only after a handshake, so every channel is stable by
 construction, and any burst length and any ID in the responses are allowed.
@@ -85,7 +92,8 @@ Each property is a clocked ``assert property`` of one expression under
 * R and B at requester k carry ID k,
 * stability of AR, AW and W at the master and of R and B at the requesters.
 
-The proof uses ``abc pdr`` and is unbounded. It passes in about 10 seconds.
+Both proofs use ``abc pdr`` and are unbounded. The three-requester proof
+passes in about 25 seconds and the eight-requester proof in about 80 seconds.
 Mutants that take W from the AW winner instead of the head of the order, or
 that drop one B response, fail it within five steps.
 
@@ -99,18 +107,21 @@ Verification
 * a port path check that synthesizes the arbiter with Yosys to generic gates
   and fails when any path from ``m_rsp_i`` to ``m_req_o`` has no flop (a
   mutant with RREADY driven from AWREADY fails it),
-* the formal harness in a 200,000-cycle random simulation with its properties
-  as concurrent assertions,
+* the formal harness with three and with eight requesters, each in a
+  200,000-cycle random simulation with its properties as concurrent assertions,
 * the wz_seg_arb bench,
 * the arbiter bench in four runs.
 
-In the arbiter bench five requesters issue reads and writes of 1 to 16 beats
+In the arbiter bench eight requesters, the three UCI ones among them, issue
+reads and writes of 1 to 16 beats
 with unique addresses, and every beat carries its address and index. The
 slave returns reads and write responses after random delays, in order per ID
 and interleaved at random across IDs. The bench checks at the master that
 every W beat belongs to the oldest open AW, and at each requester that its
 read beats arrive once, in order and with its own ID, that its write responses
-arrive in order after its data, and that the totals match.
+arrive in order after its data, and that the totals match. It also checks the
+round-robin bound: a request held on AR or AW sees at most one grant of each
+other requester (seven) before its own.
 
 .. list-table::
    :header-rows: 1

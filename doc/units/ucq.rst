@@ -10,9 +10,9 @@ ring indices, counters, abort compare and interrupt causes live here too.
 
 The ring fetch, the register structure and the completion writer are the
 modules the uplink and downlink queues use (see Ring fetch and registers), not
-a third copy. The unit is not yet wired into wz_top. When it is, wz_apb_page
-gains the third page on PADDR[11:10] equal to 3 and wz_sys_arb a requester
-with ID SYS_ID_UCQ.
+a third copy. In wz_top it sits inside wz_uci, wz_apb_page gives it the third
+page (PADDR[11:10] equal to 3), and its system port is requester SYS_ID_UCQ
+of wz_sys_arb.
 
 * ``wz_ucq`` holds the descriptor field decode, the validation sequencer, the
   job table, the issue pointer, the done intake, the abort compare and the
@@ -182,6 +182,17 @@ Assertions
 
 The fetch, register and writer assertions are listed under Ring fetch and
 registers.
+
+Synthesis
+---------
+
+``make synth`` (Yosys and OpenSTA, ASAP7 RVT slow corner, 2,604 ps, before
+placement, RAM wrappers as black boxes) gives 14,736 cells
+(2,123 square micrometres) and 824 port bits. The worst setup slack is
++929.1 ps, from the write response valid of the AXI port to the done counter
+of the ring registers. No input reaches an output in the same cycle. The
+flow's synthesis for layout gives 14,878 cells, within the 40,000-cell layout
+budget, so the unit is laid out whole.
 
 Verification
 ------------

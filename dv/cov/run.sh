@@ -8,7 +8,7 @@ cd "$root"
 out=build/cov
 reuse=0
 [[ "${1:-}" == --reuse ]] && reuse=1
-units=(seg jobq crc ingress rr harq engine out dlq enc rm sys_arb pol_cons pol_src pol_out ucq pol_dec)
+units=(seg jobq crc ingress rr harq engine out dlq enc rm sys_arb pol_cons pol_src pol_out ucq pol_dec uci)
 passed=0
 failed=0
 

@@ -1,6 +1,7 @@
 // Cover points of the test plan, bound into wz_top in the coverage build only.
 module wz_cov_top
   import wz_pkg::*;
+  import wz_uci_pkg::*;
 #(
     parameter int unsigned ENGINES = 2
 ) (
@@ -53,7 +54,21 @@ module wz_cov_top
     input logic [CB_W-1:0] dl_block,
     input logic [CB_W-1:0] dl_last_block,
     input logic [3:0] dl_word_shift,  // byte offset of the words within the beats
-    input logic dl_word_high_err  // the later of the word's two beats failed
+    input logic dl_word_high_err,  // the later of the word's two beats failed
+    input logic uci_in_path,  // a UCI job between wz_pol_src and its done record
+    input wz_uci_job_t uci_job,
+    input logic uci_job_fire,
+    input wz_pol_blk_t uci_blk,  // block handed from wz_pol_src to wz_pol_dec
+    input logic uci_blk_fire,
+    input wz_pol_dout_t uci_dout,
+    input logic uci_dout_fire,
+    input wz_uci_done_t uci_done,
+    input logic uci_done_fire,
+    input wz_uci_slot_state_t uci_slots,
+    input logic uci_halted,
+    input logic uci_acc_read,  // channel words read from the accumulators this cycle
+    input logic [POL_WORD_LLRS-1:0][POL_ACC_W-1:0] uci_acc,
+    input logic [POL_WORD_LLRS-1:0] uci_written
 );
 
   // JOB AT COMPLETION
@@ -228,6 +243,93 @@ module wz_cov_top
   `WZ_COVER(cover_dl_ring_halted, $rose(dl_halted))
   `WZ_COVER(cover_dl_beside_ul, ul_beat && dl_in_flight)
 
+  // UCI EVENTS
+  // Per slot, the phase its job is in when an abort request finds it: taken
+  // by wz_pol_src until its last block is handed on, in the decoder, or with
+  // output words taken by wz_pol_out until its done record.
+  logic                  uci_blk_decoded;
+  logic [ UCI_SLOTS-1:0] uci_taken_q;
+  logic [ UCI_SLOTS-1:0] uci_reading_q;
+  logic [ UCI_SLOTS-1:0] uci_writing_q;
+  logic                  uci_decoding_q;
+  logic [UCI_SLOT_W-1:0] uci_dec_slot_q;
+  logic [ UCI_SLOTS-1:0] uci_abort_q;
+  logic [ UCI_SLOTS-1:0] uci_abort_new;
+  logic                  uci_acc_over;
+
+  assign uci_blk_decoded = uci_blk_fire && !uci_blk.dtx && !uci_blk.llr_err && !uci_blk.aborted;
+  assign uci_abort_new   = uci_slots.abort & ~uci_abort_q;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      uci_taken_q <= '0;
+      uci_reading_q <= '0;
+      uci_writing_q <= '0;
+      uci_decoding_q <= 1'b0;
+      uci_dec_slot_q <= '0;
+      uci_abort_q <= '0;
+    end else begin
+      uci_abort_q <= uci_slots.abort;
+      if (uci_job_fire) begin
+        uci_taken_q[uci_job.slot]   <= 1'b1;
+        uci_reading_q[uci_job.slot] <= 1'b1;
+      end
+      if (uci_blk_fire && uci_blk.tag.last) uci_reading_q[uci_blk.tag.slot] <= 1'b0;
+      if (uci_blk_decoded) begin
+        uci_decoding_q <= 1'b1;
+        uci_dec_slot_q <= uci_blk.tag.slot;
+      end else if (uci_dout_fire && uci_dout.last) begin
+        uci_decoding_q <= 1'b0;
+      end
+      if (uci_dout_fire) uci_writing_q[uci_dout.blk.tag.slot] <= 1'b1;
+      if (uci_done_fire) begin
+        uci_taken_q[uci_done.slot]   <= 1'b0;
+        uci_writing_q[uci_done.slot] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    uci_acc_over = 1'b0;
+    for (int unsigned p = 0; p < POL_WORD_LLRS; p++) begin
+      uci_acc_over |= uci_acc_read && uci_written[p] &&
+          $signed(uci_acc[p]) > $signed(POL_ACC_W'(POL_LLR_MAX));
+    end
+  end
+
+  // UCI CODE
+  `WZ_COVER(cover_uci_n_32, uci_blk_decoded && uci_blk.code.log_n == POL_LOG_N_W'(5))
+  `WZ_COVER(cover_uci_n_1024, uci_blk_decoded && uci_blk.code.log_n == POL_LOG_N_W'(10))
+  `WZ_COVER(cover_uci_repeat, uci_blk_decoded && uci_blk.code.rm == RM_REPEAT)
+  `WZ_COVER(cover_uci_puncture, uci_blk_decoded && uci_blk.code.rm == RM_PUNCTURE)
+  `WZ_COVER(cover_uci_shorten, uci_blk_decoded && uci_blk.code.rm == RM_SHORTEN)
+  `WZ_COVER(cover_uci_two_seg, uci_blk_decoded && uci_blk.two_seg && uci_blk.tag.seg)
+  `WZ_COVER(cover_uci_filler, uci_blk_decoded && uci_blk.filler && !uci_blk.tag.seg)
+  `WZ_COVER(cover_uci_pc, uci_blk_decoded && uci_blk.code.pc && !uci_blk.code.pc_wm)
+  `WZ_COVER(cover_uci_pc_wm, uci_blk_decoded && uci_blk.code.pc && uci_blk.code.pc_wm)
+  `WZ_COVER(cover_uci_crc6, uci_blk_decoded && !uci_blk.code.crc11)
+  `WZ_COVER(cover_uci_crc11, uci_blk_decoded && uci_blk.code.crc11)
+  `WZ_COVER(cover_uci_e_8192, uci_blk_decoded && uci_blk.code.e == UCI_E_W'(UCI_E_MAX))
+  `WZ_COVER(cover_uci_acc_over_127, uci_acc_over)
+
+  // UCI OUTCOMES AND ERRORS
+  `WZ_COVER(cover_uci_dtx_threshold, uci_blk_fire && uci_blk.dtx && uci_blk.mag_sum != '0)
+  `WZ_COVER(cover_uci_dtx_zero, uci_blk_fire && uci_blk.dtx && uci_blk.mag_sum == '0)
+  `WZ_COVER(cover_uci_crc_fail,
+            uci_dout_fire && uci_dout.last && uci_dout.res.decoded && !uci_dout.res.crc_ok)
+  `WZ_COVER(cover_uci_llr_err, uci_blk_fire && uci_blk.llr_err)
+  `WZ_COVER(cover_uci_out_err, uci_done_fire && uci_done.out_err)
+  `WZ_COVER(cover_uci_ring_halted, $rose(uci_halted))
+
+  // UCI ABORTS BY PHASE
+  `WZ_COVER(cover_uci_abort_queued, |(uci_abort_new & uci_slots.busy & ~uci_taken_q))
+  `WZ_COVER(cover_uci_abort_reading, |(uci_abort_new & uci_reading_q))
+  `WZ_COVER(cover_uci_abort_decoding, uci_decoding_q && uci_abort_new[uci_dec_slot_q])
+  `WZ_COVER(cover_uci_abort_writing, |(uci_abort_new & uci_writing_q))
+
+  // UCI BESIDE THE OTHER PATHS
+  `WZ_COVER(cover_uci_beside_ul_dl, uci_in_path && ul_beat && dl_in_flight)
+
   `undef WZ_COVER
 
 endmodule
@@ -236,7 +338,7 @@ bind wz_top wz_cov_top #(
     .ENGINES(CFG.engines)
 ) u_cov_top (
     .*,
-    .job_table(u_jobq.table_q),
+    .job_table(u_jobq.u_table.entries),
     .cmpl_status(u_out.u_cmpl.status),
     .rob_allocated(u_out.u_rob.allocated_q),
     .rob_tags(u_out.u_rob.tag_q),
@@ -258,5 +360,19 @@ bind wz_top wz_cov_top #(
     .dl_block(u_enc_src.blk_q),
     .dl_last_block(u_enc_src.last_blk_q),
     .dl_word_shift(u_enc_src.word_shift),
-    .dl_word_high_err(u_enc_src.hi_beat.err)
+    .dl_word_high_err(u_enc_src.hi_beat.err),
+    .uci_in_path(u_uci.order_count != '0),
+    .uci_job(u_uci.job),
+    .uci_job_fire(u_uci.job_valid && u_uci.job_ready),
+    .uci_blk(u_uci.blk),
+    .uci_blk_fire(u_uci.blk_valid && u_uci.blk_ready),
+    .uci_dout(u_uci.dout),
+    .uci_dout_fire(u_uci.dout_valid && u_uci.dout_ready),
+    .uci_done(u_uci.done),
+    .uci_done_fire(u_uci.done_valid && u_uci.done_ready),
+    .uci_slots(u_uci.slots),
+    .uci_halted(u_uci.u_ucq.halted),
+    .uci_acc_read(u_uci.u_chbuf.rd_pending_q),
+    .uci_acc(u_uci.u_chbuf.bank_acc),
+    .uci_written(u_uci.u_chbuf.bank_written)
 );

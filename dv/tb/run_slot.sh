@@ -1,5 +1,7 @@
 #!/usr/bin/env bash
-# Slot-time measurement at RV0 to RV3 and on the low-rate QPSK slot against the requirement's bound.
+# Slot-time measurement at RV0 to RV3, on the low-rate QPSK slot and with the UCI slot beside the
+# uplink RV2 and downlink slots against the requirement's bound, and the UCI latency cases against
+# theirs. SLOT_CASES selects cases by name.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
@@ -8,12 +10,30 @@ jobs=${SLOT_JOBS:-1}
 out=build/slot
 binary=build/top/obj/Vwz_tb
 # The downlink slot runs alone (dl) and beside the uplink RV2 case (dl_rv2).
-cases=(rv0 rv1 rv2 rv3 low_rate dl dl_rv2)
+all_cases=(rv0 rv1 rv2 rv3 low_rate dl dl_rv2 uci_ack uci_ack12 uci_max uci_slot)
+read -r -a cases <<< "${SLOT_CASES:-${all_cases[*]}}"
 slot_args=(--downlink)
+declare -A case_bound=([uci_ack]=4000 [uci_ack12]=4000 [uci_max]=24000)
+uplink_cases=()
+uci_cases=()
+for name in "${cases[@]}"; do
+  if [[ "$name" == uci_* ]]; then uci_cases+=("$name"); else uplink_cases+=("$name"); fi
+done
+printf '%s\n' "${uplink_cases[@]}" | grep -qx 'low_rate' || slot_args+=(--no-low-rate)
+rvs=()
+for name in "${uplink_cases[@]}"; do
+  [[ "$name" == rv* ]] && rvs+=("${name#rv}")
+done
 mkdir -p "$out"
 dv/tb/run_top.sh --build || exit 1
-(cd dv/model && python3 -m wz_model.slot --seed 1 --out "$root/$out" "${slot_args[@]}") > "$out/gen.log" 2>&1 || {
-  echo "slot vector generation failed"; tail -5 "$out/gen.log"; echo "0 passed, 1 failed"; exit 1; }
+if ((${#uplink_cases[@]})); then
+  (cd dv/model && python3 -m wz_model.slot --seed 1 --out "$root/$out" --rv "${rvs[@]}" "${slot_args[@]}") > "$out/gen.log" 2>&1 || {
+    echo "slot vector generation failed"; tail -5 "$out/gen.log"; echo "0 passed, 1 failed"; exit 1; }
+fi
+if ((${#uci_cases[@]})); then
+  (cd dv/model && python3 -m wz_model.uci_slot --seed 1 --out "$root/$out" --cases "${uci_cases[@]}") > "$out/gen_uci.log" 2>&1 || {
+    echo "UCI slot vector generation failed"; tail -5 "$out/gen_uci.log"; echo "0 passed, 1 failed"; exit 1; }
+fi
 
 # RUNS
 for name in "${cases[@]}"; do
@@ -37,24 +57,37 @@ for name in "${cases[@]}"; do
   cycles=$(sed -n 's/^slot time: .* \([0-9]*\) cycles$/\1/p' "$dir/run.log")
   # The downlink bound runs from the first downlink descriptor read.
   dl_cycles=$(sed -n 's/^dl slot time: .* \([0-9]*\) cycles$/\1/p' "$dir/run.log")
+  uci_cycles=$(sed -n 's/^uci slot time: .* \([0-9]*\) cycles$/\1/p' "$dir/run.log")
   if [[ "$name" == dl ]]; then
     cycles=$dl_cycles
   elif [[ "$name" == dl_rv2 && -n "$dl_cycles" ]] && ((dl_cycles > cycles)); then
     cycles=$dl_cycles
   fi
-  if ! grep -q '^PASS ' "$dir/run.log" || [[ -z "$cycles" ]] || [[ "$name" == dl* && -z "$dl_cycles" ]]; then
+  # The UCI slot is timed from the first UCI descriptor read, the uplink and downlink slots
+  # beside it as alone, and the longest of the three is the case's figure.
+  detail=""
+  if [[ "$name" == uci_slot && -n "$dl_cycles" && -n "$uci_cycles" && -n "$cycles" ]]; then
+    detail=" (uplink ${cycles}, downlink ${dl_cycles}, UCI ${uci_cycles})"
+    ((dl_cycles > cycles)) && cycles=$dl_cycles
+    ((uci_cycles > cycles)) && cycles=$uci_cycles
+  elif [[ "$name" == uci_* ]]; then
+    cycles=$uci_cycles
+  fi
+  if ! grep -q '^PASS ' "$dir/run.log" || [[ -z "$cycles" ]] || [[ "$name" == dl* && -z "$dl_cycles" ]] ||
+    [[ "$name" == uci_slot && -z "$detail" ]] || ((cycles < 0)); then
     echo "${name}: run failed (see $dir/run.log)" | tee -a "$out/result.txt"
     failed=$((failed + 1)); continue
   fi
+  limit=${case_bound[$name]:-$bound}
   verdict=met
-  if ((cycles > bound)); then
+  if ((cycles > limit)); then
     verdict="over the bound"
     failed=$((failed + 1))
   fi
-  echo "${name}: ${cycles} cycles, ${verdict}" | tee -a "$out/result.txt"
-  ((cycles > worst)) && worst=$cycles
+  echo "${name}: ${cycles} cycles${detail}, bound ${limit}, ${verdict}" | tee -a "$out/result.txt"
+  ((limit == bound && cycles > worst)) && worst=$cycles
 done
-echo "worst case: ${worst} cycles, bound ${bound}" | tee -a "$out/result.txt"
+((worst > 0)) && echo "worst slot case: ${worst} cycles, bound ${bound}" | tee -a "$out/result.txt"
 if ((failed == 0)); then
   echo "1 passed, 0 failed"
   exit 0

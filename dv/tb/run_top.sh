@@ -23,7 +23,7 @@ obj=$base/obj
 if [[ "$engines" != 2 ]]; then
   obj=$base/obj_engines$engines
 fi
-# The downlink side of the testbench is an include file.
+# The downlink and UCI sides of the testbench are include files.
 include_flags=(-Idv/tb)
 binary=$obj/Vwz_tb
 sim_timeout=${TOP_TIMEOUT:-3600}
@@ -35,6 +35,7 @@ sources=(
   dv/bfm/wz_axi_mem.sv
   dv/bfm/wz_cmpl_checker.sv
   dv/bfm/wz_dl_checker.sv
+  dv/bfm/wz_uci_checker.sv
   dv/tb/wz_sva_top.sv
   dv/tb/wz_tb.sv
 )
@@ -86,6 +87,10 @@ generator=gen_top
 if [[ "$test" == dl_* ]]; then
   generator=gen_dl
   [[ "$test" == dl_reset ]] && extra+=(+reset_mid_traffic)
+fi
+if [[ "$test" == uci_* ]]; then
+  generator=gen_uci
+  [[ "$test" == uci_reset ]] && extra+=(+reset_mid_traffic)
 fi
 if [[ "$test" == reset_mid_traffic ]]; then
   # The seed picks the job set under the reset, unless RESET_BASE_TEST names one.

@@ -18,6 +18,11 @@ module wz_sva_top
   localparam logic [2:0] SYS_SIZE = 3'($clog2(SYS_DATA_W / 8));
   localparam logic [2:0] HARQ_SIZE = 3'($clog2(HARQ_DATA_W / 8));
 
+  // UCI requesters of the system port (interface specification, UCI system port)
+  localparam logic [SYS_ID_W-1:0] ID_UCI_QUEUE = SYS_ID_W'(5);
+  localparam logic [SYS_ID_W-1:0] ID_UCI_LLR = SYS_ID_W'(6);
+  localparam logic [SYS_ID_W-1:0] ID_UCI_PAYLOAD = SYS_ID_W'(7);
+
   function automatic bit inside_4k(addr_t addr, logic [7:0] len, int unsigned bytes);
     return int'(addr[11:0]) + (int'(len) + 1) * bytes <= 4096;
   endfunction
@@ -57,7 +62,7 @@ module wz_sva_top
   else $error("sva: sys W dropped or changed before WREADY");
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_axi_sys_req_o.ar_valid |-> m_axi_sys_req_o.ar.id inside {
-                     SYS_ID_JOBQ, SYS_ID_DLQ, SYS_ID_ENC_SRC} &&
+                     SYS_ID_JOBQ, SYS_ID_DLQ, SYS_ID_ENC_SRC, ID_UCI_QUEUE, ID_UCI_LLR} &&
                    m_axi_sys_req_o.ar.burst == BURST_INCR &&
                    m_axi_sys_req_o.ar.size == SYS_SIZE &&
                    inside_4k(
@@ -66,7 +71,7 @@ module wz_sva_top
   else $error("sva: sys AR with a wrong ID, burst, size or 4 KB crossing");
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_axi_sys_req_o.aw_valid |-> m_axi_sys_req_o.aw.id inside {
-                     SYS_ID_OUT, SYS_ID_DLQ, SYS_ID_RM} &&
+                     SYS_ID_OUT, SYS_ID_DLQ, SYS_ID_RM, ID_UCI_QUEUE, ID_UCI_PAYLOAD} &&
                    m_axi_sys_req_o.aw.burst == BURST_INCR &&
                    m_axi_sys_req_o.aw.size == SYS_SIZE &&
                    inside_4k(

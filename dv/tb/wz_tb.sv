@@ -236,6 +236,63 @@ module wz_tb #(
 
   `include "wz_tb_dl.svh"
 
+  // UCI REGISTER OFFSETS
+  localparam logic [11:0] REG_UCI_ID = 12'hC00;
+  localparam logic [11:0] REG_UCI_CTRL = 12'hC04;
+  localparam logic [11:0] REG_UCI_STATUS = 12'hC08;
+  localparam logic [11:0] REG_UCI_RESTART = 12'hC0C;
+  localparam logic [11:0] REG_UCI_DESC_BASE_LO = 12'hC10;
+  localparam logic [11:0] REG_UCI_DESC_BASE_HI = 12'hC14;
+  localparam logic [11:0] REG_UCI_RING_LOG2 = 12'hC18;
+  localparam logic [11:0] REG_UCI_DESC_TAIL = 12'hC1C;
+  localparam logic [11:0] REG_UCI_DESC_HEAD = 12'hC20;
+  localparam logic [11:0] REG_UCI_CMPL_BASE_LO = 12'hC24;
+  localparam logic [11:0] REG_UCI_CMPL_BASE_HI = 12'hC28;
+  localparam logic [11:0] REG_UCI_CMPL_HEAD = 12'hC2C;
+  localparam logic [11:0] REG_UCI_CMPL_TAIL = 12'hC30;
+  localparam logic [11:0] REG_UCI_IRQ_STATUS = 12'hC40;
+  localparam logic [11:0] REG_UCI_IRQ_ENABLE = 12'hC44;
+  localparam logic [11:0] REG_UCI_FATAL_INDEX = 12'hC48;
+  localparam logic [11:0] REG_UCI_ABORT = 12'hC50;
+  localparam logic [11:0] REG_UCI_ABORT_STATUS = 12'hC54;
+  localparam logic [11:0] REG_UCI_DTX_THRESH = 12'hC60;
+  localparam logic [11:0] REG_UCI_CNT_DONE = 12'hC70;
+  localparam logic [11:0] REG_UCI_CNT_REJECTED = 12'hC74;
+  localparam logic [11:0] REG_UCI_CNT_BLOCKS = 12'hC78;
+  localparam logic [11:0] REG_UCI_CNT_CRC_FAIL = 12'hC7C;
+  localparam logic [11:0] REG_UCI_CNT_DTX = 12'hC80;
+  localparam logic [11:0] REG_UCI_UNMAPPED = 12'hCFC;
+
+  localparam logic [31:0] UCI_ID_VALUE = 32'h575A_C100;
+
+  // System port IDs of the UCI requesters (interface specification, UCI system port)
+  localparam logic [SYS_ID_W-1:0] UCI_ID_QUEUE = SYS_ID_W'(5);
+  localparam logic [SYS_ID_W-1:0] UCI_ID_LLR = SYS_ID_W'(6);
+  localparam logic [SYS_ID_W-1:0] UCI_ID_PAYLOAD = SYS_ID_W'(7);
+
+  // UCI SETTINGS
+  bit uci_active;  // the vectors hold UCI jobs
+  addr_t uci_desc_base;
+  addr_t uci_cmpl_base;
+  int unsigned uci_ring_log2 = 4;
+  int unsigned uci_job_count;
+  int unsigned uci_dtx_thresh;
+  longint uci_max_cycles;
+  int unsigned uci_rejected;
+  int unsigned uci_blocks;
+  int unsigned uci_crc_fail;
+  int unsigned uci_dtx;
+  logic [5:1] uci_causes;
+  int unsigned uci_restarts_expected;
+  longint uci_bound;  // cycles from the first descriptor read to the last completion response
+  int unsigned uci_restarts;
+  bit uci_finished;
+
+  wz_uci_checker u_uci_checker ();
+
+  `include "wz_tb_uci.svh"
+  `include "wz_tb_uci_stage.svh"
+
   // IRQ MONITOR
   bit irq_seen_since_start = 0;
 
@@ -462,6 +519,8 @@ module wz_tb #(
         default: ;
       endcase
       read_dl_config(key, value, line);
+      read_uci_config(key, value, line);
+      read_uci_stage_config(key, value, line);
     end
     $fclose(fd);
     foreach (required[i])
@@ -506,6 +565,7 @@ module wz_tb #(
       fail("cannot load expect_mask.txt");
     read_aborts({vector_dir, "/aborts.txt"});
     load_downlink();
+    load_uci();
   endtask
 
   // RESET
@@ -650,6 +710,7 @@ module wz_tb #(
 
     // Drain
     while (dl_active && !dl_finished && !aborting) @(posedge clk);
+    while (uci_active && !uci_finished && !aborting) @(posedge clk);
     idle_wait = 0;
     while (!(u_sys_mem.idle() && u_harq_mem.idle()) && idle_wait < DRAIN_CYCLES && !aborting) begin
       @(posedge clk);
@@ -701,6 +762,10 @@ module wz_tb #(
       while (!run_done && dl_coded_beats < dl_reset_writes) @(posedge clk);
       trigger = 0;
     end
+    if (uci_reset_completions > 0) begin
+      wait_uci_reset_trigger();
+      trigger = 0;
+    end
     while (!run_done && u_stream.accepted < trigger) @(posedge clk);
     repeat (delay) @(posedge clk);
     aborting = 1;
@@ -710,6 +775,7 @@ module wz_tb #(
     while (!run_done) @(posedge clk);
     aborting = 0;
     release_reset();
+    if (uci_reset_completions > 0) check_uci_after_reset();
   endtask
 
   // JOB ABORTS
@@ -1154,7 +1220,7 @@ module wz_tb #(
     end
 
     read_config({vector_dir, "/config.txt"});
-    max_cycles += dl_max_cycles;
+    max_cycles += dl_max_cycles + uci_max_cycles;
     load_vectors();
     if (errors > 0) finish_run(1);
     $display(
@@ -1171,6 +1237,7 @@ module wz_tb #(
           fork
             run_job_set();
             run_dl_job_set();
+            run_uci_job_set();
           join
           run_done = 1;
         end
@@ -1191,16 +1258,25 @@ module wz_tb #(
       run_dl_job_set();
       run_dl_aborts();
       run_dl_loopback();
+      run_uci_job_set();
+      run_uci_aborts();
+      run_uci_late_aborts();
+      run_uci_stage_aborts();
     join
     if (check_balance) check_engine_balance();
     check_harq_orders();
     errors += u_checker.check_completions(u_sys_mem.write_log, job_count);
     check_downlink();
+    check_uci();
     begin
       write_log_t uplink_reads;
-      foreach (u_sys_mem.read_log[i])
-      if (!dl_active || !u_dl_checker.is_dl_read(u_sys_mem.read_log[i].addr))
+      foreach (u_sys_mem.read_log[i]) begin
+        addr_t addr;
+        addr = u_sys_mem.read_log[i].addr;
+        if (dl_active && u_dl_checker.is_dl_read(addr)) continue;
+        if (uci_active && u_uci_checker.is_uci_read(addr)) continue;
         uplink_reads.push_back(u_sys_mem.read_log[i]);
+      end
       errors += u_checker.check_descriptor_reads(uplink_reads, desc_base, job_count);
     end
     errors += u_checker.check_write_order(u_sys_mem.mem, u_sys_mem.write_log, u_harq_mem.write_log);

@@ -668,7 +668,7 @@ package wz_pkg;
   localparam logic [SYS_ID_W-1:0] SYS_ID_DLQ = 4'd2;
   localparam logic [SYS_ID_W-1:0] SYS_ID_ENC_SRC = 4'd3;
   localparam logic [SYS_ID_W-1:0] SYS_ID_RM = 4'd4;
-  localparam int unsigned SYS_REQUESTERS = 5;
+  localparam int unsigned SYS_REQUESTERS = 8;  // three more for the UCI path, IDs in wz_uci_pkg
 
   // Per-slot state of the downlink job table
   typedef struct packed {

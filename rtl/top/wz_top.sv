@@ -1,4 +1,4 @@
-// Top level of the PUSCH decode and PDSCH encode subsystem.
+// Top level of the PUSCH decode, PUSCH UCI decode and PDSCH encode subsystem.
 module wz_top
   import wz_pkg::*;
 #(
@@ -42,6 +42,8 @@ module wz_top
   apb_rsp_t up_apb_rsp;
   apb_req_t dl_apb_req;
   apb_rsp_t dl_apb_rsp;
+  apb_req_t uci_apb_req;
+  apb_rsp_t uci_apb_rsp;
 
   wz_apb_page #(
       .apb_req_t(apb_req_t),
@@ -54,7 +56,9 @@ module wz_top
       .up_req_o (up_apb_req),
       .up_rsp_i (up_apb_rsp),
       .dl_req_o (dl_apb_req),
-      .dl_rsp_i (dl_apb_rsp)
+      .dl_rsp_i (dl_apb_rsp),
+      .uci_req_o(uci_apb_req),
+      .uci_rsp_i(uci_apb_rsp)
   );
 
   // SYSTEM PORT
@@ -615,7 +619,35 @@ module wz_top
       .done_ready_i   (dl_done_ready)
   );
 
-  assign irq_o = up_irq || dl_irq;
+  // UCI PATH
+  logic uci_irq;
+  // verilator lint_off UNUSEDSIGNAL
+  // The busy flag is for the coverage probes.
+  logic uci_busy;
+  // verilator lint_on UNUSEDSIGNAL
+
+  wz_uci #(
+      .CFG      (CFG),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t),
+      .axi_req_t(sys_req_t),
+      .axi_rsp_t(sys_rsp_t)
+  ) u_uci (
+      .clk_i        (clk),
+      .rst_ni       (rst_sync_n),
+      .apb_req_i    (uci_apb_req),
+      .apb_rsp_o    (uci_apb_rsp),
+      .ucq_axi_req_o(sys_req[wz_uci_pkg::SYS_ID_UCQ]),
+      .ucq_axi_rsp_i(sys_rsp[wz_uci_pkg::SYS_ID_UCQ]),
+      .src_axi_req_o(sys_req[wz_uci_pkg::SYS_ID_POL_SRC]),
+      .src_axi_rsp_i(sys_rsp[wz_uci_pkg::SYS_ID_POL_SRC]),
+      .out_axi_req_o(sys_req[wz_uci_pkg::SYS_ID_POL_OUT]),
+      .out_axi_rsp_i(sys_rsp[wz_uci_pkg::SYS_ID_POL_OUT]),
+      .busy_o       (uci_busy),
+      .irq_o        (uci_irq)
+  );
+
+  assign irq_o = up_irq || dl_irq || uci_irq;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -626,6 +658,9 @@ module wz_top
     else $fatal(1, "wz_top: lane count must be a multiple of 32 up to 384");
     assert (CFG.engines >= 1 && CFG.engines <= 2)
     else $fatal(1, "wz_top: one or two engines");
+    assert (SYS_REQUESTERS == 32'(wz_uci_pkg::SYS_ID_POL_OUT) + 1 &&
+            wz_uci_pkg::SYS_ID_UCQ == SYS_ID_RM + 1'b1)
+    else $fatal(1, "wz_top: the UCI requesters must follow the others on the system port");
   end
 
   assert property (@(posedge clk) !rst_sync_n |-> !s_llr_rsp_o.tready && !irq_o)

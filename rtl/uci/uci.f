@@ -25,3 +25,4 @@ rtl/uci/wz_pol_psum.sv
 rtl/uci/wz_pol_path.sv
 rtl/uci/wz_pol_trace.sv
 rtl/uci/wz_pol_dec.sv
+rtl/uci/wz_uci.sv

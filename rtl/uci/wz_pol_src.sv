@@ -45,7 +45,7 @@ module wz_pol_src
 
   typedef enum logic [1:0] {
     K_FILL,
-    K_ABORT,  // abort seen as the block starts, beats discarded
+    K_ABORT,  // the reader skipped the block for an abort
     K_DROP    // job already ended, beats discarded, no block
   } kind_e;
 
@@ -111,6 +111,7 @@ module wz_pol_src
   wz_pol_rd_rec_t rec;
   logic           rec_valid;
   logic           rec_pop;
+  logic           rd_reading;
   logic           rd_idle;
 
   wz_pol_src_rd #(
@@ -132,6 +133,7 @@ module wz_pol_src
       .rec_o       (rec),
       .rec_valid_o (rec_valid),
       .rec_ready_i (rec_pop),
+      .reading_o   (rd_reading),
       .idle_o      (rd_idle)
   );
 
@@ -154,8 +156,11 @@ module wz_pol_src
   logic                             over_q;  // the job ended at an earlier block
   logic             [    THR_W-1:0] thr_e_q;  // DTX_THRESHOLD * E_r
   logic                             cons_req_valid_q;
+  logic                             cons_req_taken_q;  // request taken in the last cycle
   wz_pol_cons_req_t                 cons_req_q;
-  logic                             abort_now;
+  logic             [ POL_BUFS-1:0] cons_done_q;
+  logic                             rd_decided;
+  logic                             rd_aborted;
   logic                             start;
   logic                             fill_start;
   logic                             walk_done;
@@ -168,9 +173,15 @@ module wz_pol_src
   out_t                             out_in;
   logic                             ends_job;
 
-  assign abort_now = slot_state_i.abort[held.slot];
-  assign start = held_valid && !run_q && (over_q || abort_now || (free_any && !cons_req_valid_q));
-  assign fill_start = start && !over_q && !abort_now;
+  // An abort is taken only where the reader starts a block. A block fills once
+  // the reader has started its reads and becomes an abort marker only when the
+  // reader's record shows it skipped the block. Both signals are registers, so
+  // the abort bits reach no output in the cycle they change.
+  assign rd_decided = rec_valid || rd_reading;
+  assign rd_aborted = rec_valid && rec.aborted;
+  assign start = held_valid && !run_q &&
+      (over_q || rd_aborted || (rd_decided && free_any && !cons_req_valid_q));
+  assign fill_start = start && !over_q && !rd_aborted;
 
   // BLOCK RESULT
   // A block that is not decoded still passes as a marker, except one of a
@@ -179,7 +190,7 @@ module wz_pol_src
   logic llr_err;
 
   always_comb begin
-    aborted = (kind_q == K_ABORT) || (rec.aborted && !walk_complete);
+    aborted = (kind_q == K_ABORT);
     llr_err = !aborted && walk_err;
     out_in = '0;
     out_in.has_buf = (kind_q == K_FILL);
@@ -216,11 +227,15 @@ module wz_pol_src
       thr_e_q          <= '0;
       fill_buf_q       <= 1'b0;
       cons_req_valid_q <= 1'b0;
+      cons_req_taken_q <= 1'b0;
       cons_req_q       <= '0;
+      cons_done_q      <= '0;
     end else begin
+      cons_done_q      <= cons_done_i;
+      cons_req_taken_q <= cons_req_valid_q && cons_req_ready_i;
       if (start) begin
         run_q   <= 1'b1;
-        kind_q  <= over_q ? K_DROP : (abort_now ? K_ABORT : K_FILL);
+        kind_q  <= over_q ? K_DROP : (rd_aborted ? K_ABORT : K_FILL);
         thr_e_q <= THR_W'(dtx_thresh_i) * THR_W'(held.code.e);
       end else if (finish) begin
         run_q <= 1'b0;
@@ -302,8 +317,10 @@ module wz_pol_src
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign out_go = !out.has_buf || (cons_done_i[out.blk.buf_idx] &&
-      !(cons_req_valid_q && cons_req_q.buf_idx == out.blk.buf_idx));
+  // The registered flag of a buffer still shows its last block's masks in the
+  // cycle after the request is taken, so that cycle is excluded as well.
+  assign out_go = !out.has_buf || (cons_done_q[out.blk.buf_idx] &&
+      !((cons_req_valid_q || cons_req_taken_q) && cons_req_q.buf_idx == out.blk.buf_idx));
   assign blk_valid_o = out_valid && out_go;
   assign blk_o = out.blk;
   assign out_take = blk_valid_o && blk_ready_i;
@@ -362,8 +379,15 @@ module wz_pol_src
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_done && run_q |-> rec_valid)
   else $error("wz_pol_src: block ended without its read record");
   assert property (@(posedge clk_i) disable iff (!rst_ni) finish && kind_q == K_FILL && !walk_complete |->
-                   walk_err || rec.aborted)
-  else $error("wz_pol_src: block short of LLRs without an error or abort");
+                   walk_err)
+  else $error("wz_pol_src: block short of LLRs without an error");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_push && rec.started |-> !out_in.blk.aborted)
+  else $error("wz_pol_src: block marked aborted after the reader started its reads");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_start && rec_valid |-> rec.started)
+  else $error("wz_pol_src: buffer allocated for a block the reader skipped");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start && rec_valid && !rec.started |->
+                   over_q || rec.aborted)
+  else $error("wz_pol_src: skipped block of a job that has not ended");
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_i |->
                    job_i.code.e != '0 && 32'(job_i.code.e) <= UCI_E_MAX)
   else $error("wz_pol_src: job with E_r out of range");

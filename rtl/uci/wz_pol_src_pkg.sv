@@ -25,6 +25,7 @@ package wz_pol_src_pkg;
   // Beats the reader requested for one block, written when its requests end
   typedef struct packed {
     logic [POL_BEATS_W-1:0] beats;
+    logic                   started;  // reads started, recovered whatever the abort bit does
     logic                   aborted;  // not read, the job's abort bit was set
   } wz_pol_rd_rec_t;
 

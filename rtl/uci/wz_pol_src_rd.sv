@@ -26,6 +26,7 @@ module wz_pol_src_rd
     output wz_pol_rd_rec_t                 rec_o,
     output logic                           rec_valid_o,
     input  logic                           rec_ready_i,
+    output logic                           reading_o,
     output logic                           idle_o
 );
 
@@ -118,7 +119,11 @@ module wz_pol_src_rd
   assign r_take = axi_rsp_i.r_valid;
 
   assign rec_push = (start && skip) || finish;
-  assign rec_in = '{beats: start ? '0 : issued_q, aborted: start && abort_i[job.slot]};
+  assign rec_in = '{
+          beats: start ? '0 : issued_q,
+          started: !start,
+          aborted: start && abort_i[job.slot]
+      };
   assign job_pop = rec_push && (seg_q == job.two_seg);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -261,6 +266,7 @@ module wz_pol_src_rd
   );
 
   assign pop = beat_valid_o && beat_ready_i;
+  assign reading_o = active_q;
   assign idle_o = !job_valid && !active_q && (held_q == '0) && (rec_count == '0);
 
 `ifndef SYNTHESIS
@@ -292,6 +298,8 @@ module wz_pol_src_rd
   else $error("wz_pol_src_rd: job changed while stalled");
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_push |-> rec_room)
   else $error("wz_pol_src_rd: block record FIFO overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_push && rec_in.started |-> !rec_in.aborted)
+  else $error("wz_pol_src_rd: record of a block both read and aborted");
 `endif
 
 endmodule

@@ -1,7 +1,9 @@
 // Random simulation of the wz_sys_arb formal harness, with its properties as concurrent assertions.
-module tb_formal_sys_arb;
+module tb_formal_sys_arb #(
+    parameter int unsigned N = 3
+);
 
-  localparam int unsigned N = 3;
+  localparam int unsigned ID_W = $clog2(N + 1);
   localparam int unsigned CYCLES = 200000;
 
   logic clk = 1'b0;
@@ -9,24 +11,24 @@ module tb_formal_sys_arb;
 
   always #1 clk = !clk;
 
-  logic [N-1:0]      ar_valid;
-  logic [N-1:0][1:0] ar_tag;
-  logic [N-1:0]      aw_valid;
-  logic [N-1:0][1:0] aw_tag;
-  logic [N-1:0]      w_valid;
-  logic [N-1:0]      w_last;
-  logic [N-1:0]      r_ready;
-  logic [N-1:0]      b_ready;
-  logic              ar_ready;
-  logic              aw_ready;
-  logic              w_ready;
-  logic              r_valid;
-  logic [  1:0]      r_id;
-  logic [  1:0]      r_data;
-  logic              r_last;
-  logic              b_valid;
-  logic [  1:0]      b_id;
-  logic [  1:0]      b_resp;
+  logic [   N-1:0]      ar_valid;
+  logic [   N-1:0][1:0] ar_tag;
+  logic [   N-1:0]      aw_valid;
+  logic [   N-1:0][1:0] aw_tag;
+  logic [   N-1:0]      w_valid;
+  logic [   N-1:0]      w_last;
+  logic [   N-1:0]      r_ready;
+  logic [   N-1:0]      b_ready;
+  logic                 ar_ready;
+  logic                 aw_ready;
+  logic                 w_ready;
+  logic                 r_valid;
+  logic [ID_W-1:0]      r_id;
+  logic [     1:0]      r_data;
+  logic                 r_last;
+  logic                 b_valid;
+  logic [ID_W-1:0]      b_id;
+  logic [     1:0]      b_resp;
 
   wz_formal_sys_arb #(
       .N(N)
@@ -73,11 +75,11 @@ module tb_formal_sys_arb;
     aw_ready = ($urandom_range(99) < ready_pct);
     w_ready  = ($urandom_range(99) < ready_pct);
     r_valid  = ($urandom_range(99) < valid_pct);
-    r_id     = 2'($urandom());
+    r_id     = ID_W'($urandom());
     r_data   = 2'($urandom());
     r_last   = 1'($urandom());
     b_valid  = ($urandom_range(99) < valid_pct);
-    b_id     = 2'($urandom());
+    b_id     = ID_W'($urandom());
     b_resp   = 2'($urandom());
   end
 

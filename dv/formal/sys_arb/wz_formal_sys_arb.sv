@@ -1,8 +1,8 @@
-// Harness around wz_sys_arb with three requesters and narrow channels.
+// Harness around wz_sys_arb with a chosen requester count and narrow channels.
 module wz_formal_sys_arb #(
     parameter  int unsigned N        = 3,
     parameter  int unsigned ORDER    = 2,                  // W_ORDER_DEPTH of the arbiter
-    localparam int unsigned ID_W     = 2,
+    localparam int unsigned ID_W     = $clog2(N + 1),      // one ID or more names no requester
     localparam int unsigned HELD_W   = 3,
     localparam int unsigned SHADOW   = ORDER + 2,
     localparam int unsigned SHADOW_W = $clog2(SHADOW + 1)

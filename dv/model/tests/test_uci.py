@@ -157,6 +157,11 @@ def test_payload_two_segments_and_early_end():
     result = uci.decode_job(c, clean, 1, end_before=0, end_reason="abort")
     assert result.status == uci.ST_ABORTED and result.bits_written == 0 and result.payload_bytes == b""
 
+    # abort after the last segment started: every segment written, still ABORTED
+    result = uci.decode_job(c, clean, 1, end_before=c.c, end_reason="abort")
+    assert result.status == uci.ST_ABORTED and result.aborted and result.bits_written == c.a
+    assert np.array_equal(result.payload, payload)
+
 
 def test_crc_polynomials():
     # x^6 + x^5 + 1 and x^11 + x^10 + x^9 + x^5 + 1 by long division over GF(2)

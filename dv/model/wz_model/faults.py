@@ -8,7 +8,7 @@ import sys
 
 import numpy as np
 
-from . import gen_top, harq, seg, top
+from . import gen_top, harq, seg, top, uci_faults
 
 KINDS = (
     "early_tlast",
@@ -58,6 +58,8 @@ BAD_FIELDS = (
 )
 
 JOBS_PER_BATCH = 20
+UCI_JOBS = 4  # the last jobs of a batch are UCI jobs
+UPLINK_JOBS = JOBS_PER_BATCH - UCI_JOBS
 RING_LOG2 = 5
 DTX_THRESH = 8
 TIMEOUT = 4000
@@ -70,7 +72,7 @@ DRAIN_CYCLES = top.FIXED_DRAIN
 # JOB SPECIFICATIONS
 
 
-def draw_batch(seed, jobs=JOBS_PER_BATCH):
+def draw_batch(seed, jobs=UPLINK_JOBS):
     rng = np.random.default_rng([seed, 0xFA])
     kinds = []
     for index in range(jobs):
@@ -308,7 +310,8 @@ def generate_batch(arguments):
             differences.append((parity, neighbour))
 
     faulted.labels = [(spec["kind"], spec["variant"] or "-") for spec in specs]
-    faulted.write(out, bound=True)
+    uci_specs = uci_faults.draw(seed, UCI_JOBS)
+    uci_faults.write(uci_faults.attach(faulted, seed, uci_specs, True), uci_specs, len(specs), out)
     with open(os.path.join(out, "neighbours.txt"), "w", encoding="ascii") as handle:
         handle.write("# faulted_parity job_with_different_output\n")
         handle.write("".join(f"{a} {b}\n" for a, b in differences))
@@ -333,10 +336,10 @@ def read_timing(path):
     beats, completions = {}, {}
     with open(path, encoding="ascii") as handle:
         for line in handle:
-            kind, index, cycle = line.split()
+            kind, index, cycle = line.split()[:3]
             if kind == "beat":
                 beats[int(index)] = int(cycle)
-            elif int(index) not in completions:
+            elif kind == "cmpl" and int(index) not in completions:
                 completions[int(index)] = int(cycle)
     return beats, completions
 
@@ -360,7 +363,7 @@ def job_regions(directory):
     """Address ranges of each job, from the descriptors of the batch."""
     regions = []
     with open(os.path.join(directory, "config.txt"), encoding="ascii") as handle:
-        config = dict(line.split() for line in handle if not line.startswith("#"))
+        config = dict(line.split()[:2] for line in handle if not line.startswith("#"))
     cmpl_base = int(config["cmpl_base"], 16)
     for index in range(int(config["jobs"])):
         regions.append(
@@ -382,6 +385,7 @@ def check_batch(directory):
     batch_reason = None
     blamed = collections.defaultdict(list)
     log = open(log_path, encoding="ascii", errors="replace").read() if os.path.exists(log_path) else ""
+    uci_blamed, uci_other, uci_general = uci_faults.blamed_jobs(log)
     if not log:
         batch_reason = "no simulation log"
     elif not re.search(r"^PASS ", log, re.M):
@@ -396,12 +400,17 @@ def check_batch(directory):
             if not owners:
                 batch_reason = f"unattributed mismatch at 0x{addr:x}"
         errors = re.findall(r"^(?:ERROR|%Error).*$", log, re.M)
+        errors = [line for line in errors if not line.startswith("ERROR uci") and line[:100] not in uci_general]
+        # The testbench's own end of a failing run
+        if re.search(r"^FAIL .*\n.*%Fatal: wz_tb\.sv:\d+: Assertion failed in wz_tb\.finish_run: test failed$", log, re.M):
+            errors = [line for line in errors if not re.match(r"%Error: .*wz_tb\.sv:\d+: Verilog \$stop$", line)]
+        errors += uci_other
         for error in errors:
             counted = re.match(r"ERROR checker: (\d+) of \d+ expected bytes", error)
             if counted and int(counted.group(1)) <= shown:
                 continue
             batch_reason = batch_reason or error[:100]
-        if not errors and not blamed:
+        if not errors and not blamed and not uci_blamed:
             batch_reason = "simulation ended without PASS or FAIL"
     beats, completions = read_timing(timing_path) if os.path.exists(timing_path) else ({}, {})
     last_beat = max(beats.values()) if beats else 0
@@ -429,6 +438,7 @@ def check_batch(directory):
         elif not reason:
             reason = "no completion write logged"
         outcomes.append((index, job["kind"], job["variant"], not reason, reason, latency, bound))
+    outcomes.extend(uci_faults.check(directory, batch_reason, uci_blamed))
     return outcomes
 
 

@@ -230,7 +230,9 @@ def decode_job(code, llr_bytes, dtx_threshold, end_before=None, end_reason=None,
     """Decode a job from its memory bytes.
 
     end_before: first segment not decoded, with end_reason "llr_err" or
-    "abort"; out_err marks a failed payload write.
+    "abort"; out_err marks a failed payload write. An abort found the job
+    whatever end_before is, so with end_before C or more every segment is
+    decoded and the status is still ABORTED.
     """
     kinds = polar.construct(code)
     llr_bytes = np.asarray(llr_bytes, dtype=np.int64)
@@ -248,7 +250,7 @@ def decode_job(code, llr_bytes, dtx_threshold, end_before=None, end_reason=None,
     full = np.zeros(code.a, dtype=np.uint8)
     full[:bits_written] = payload
     llr_err = end_before is not None and end_before < code.c and end_reason == "llr_err"
-    aborted = end_before is not None and end_before < code.c and end_reason == "abort"
+    aborted = end_before is not None and end_reason == "abort"
     if aborted:
         status = ST_ABORTED
     elif llr_err:

@@ -140,7 +140,10 @@ module tb_dlq;
       .up_req_o (up_apb_req),
       .up_rsp_i (up_apb_rsp),
       .dl_req_o (dl_apb_req),
-      .dl_rsp_i (dl_apb_rsp)
+      .dl_rsp_i (dl_apb_rsp),
+      // The bench never addresses the UCI page.
+      .uci_req_o(),
+      .uci_rsp_i('0)
   );
 
   // Uplink page, its register file alone with idle job inputs

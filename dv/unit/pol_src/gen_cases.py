@@ -12,8 +12,9 @@ Files written to --out beside the model's vectors:
 jobs.txt: per job a line
     slot two_seg filler a e log_n k crc11 pc pc_wm rm t llr_addr payload_addr thresh err_addr abort nblk
   (addresses in hex, err_addr 0 for none, abort 0 none, 1 set before the job,
-  2 set once its first block fills, 3 set once the reads of its second segment
-  start while the first still fills), then nblk lines of expected blocks
+  2 set once its first block fills, 3 set once memory accepts the first read
+  of its second segment while the first still fills, 4 set once memory accepts
+  its first read), then nblk lines of expected blocks
     seg last dtx llr_err aborted mag_sum decoded
 mem.txt: per job a line "addr beats", then the beats as 32 hex digits, byte 0
   at the right-hand end. Bytes past the job's LLRs are random.
@@ -34,7 +35,10 @@ sys.path.insert(0, MODEL)
 from wz_model import polar, uci_vectors, vecio  # noqa: E402
 
 BEAT = 16
-ABORT_NONE, ABORT_BEFORE, ABORT_FILLING, ABORT_READING = 0, 1, 2, 3
+ABORT_NONE, ABORT_BEFORE, ABORT_FILLING, ABORT_READING, ABORT_FIRST_READ = 0, 1, 2, 3, 4
+
+# Segments whose reads have started when the abort bit is set, by abort mode
+ABORT_STARTED = {ABORT_BEFORE: 0, ABORT_FILLING: 1, ABORT_READING: 2, ABORT_FIRST_READ: 1}
 
 
 class Job:
@@ -126,6 +130,12 @@ def extra_jobs(rng):
     job = library_job(rng, 400, 4096, ("uniform", "uniform"), 0, "400 4096 abort once segment 1 is read")
     job.abort = ABORT_READING
     jobs.append(job)
+    job = library_job(rng, 1013, 2200, ("uniform", "uniform"), 0, "1013 2200 abort once segment 0 is read")
+    job.abort = ABORT_FIRST_READ
+    jobs.append(job)
+    job = library_job(rng, 64, 2048, ("uniform",), 0, "64 2048 abort once segment 0 is read")
+    job.abort = ABORT_FIRST_READ
+    jobs.append(job)
     # a magnitude sum equal to the threshold times E_r is not DTX
     code = uci_vectors.code(64, 2048)
     data = rng.choice([-1, 1], code.e_r) * 40
@@ -139,12 +149,17 @@ def extra_jobs(rng):
 
 
 def expected_blocks(job):
+    """The abort is taken as the reader starts a segment. A segment whose reads
+    had started is recovered in full, and the first one not started becomes
+    the aborted marker that ends the job."""
     blocks = []
-    if job.abort == ABORT_BEFORE:
-        return [(0, 1, 0, 0, 1, 0, 0)]
     count = len(job.segments)
+    started = ABORT_STARTED.get(job.abort, count)
     e = job.code.e_r
     for r, (_, _, mag_sum, dtx) in enumerate(job.segments):
+        if r >= started:
+            blocks.append((r, 1, 0, 0, 1, 0, 0))
+            return blocks
         if job.err_offset is not None:
             first = (r * e // BEAT) * BEAT
             last = ((r + 1) * e - 1) // BEAT * BEAT
@@ -152,9 +167,6 @@ def expected_blocks(job):
                 blocks.append((r, 1, 0, 1, 0, 0, 0))
                 return blocks
         blocks.append((r, int(r == count - 1), int(dtx), 0, 0, mag_sum, int(not dtx)))
-        if job.abort in (ABORT_FILLING, ABORT_READING) and r == 0 and count == 2:
-            blocks.append((1, 1, 0, 0, 1, 0, 0))
-            return blocks
     return blocks
 
 

@@ -74,7 +74,7 @@ simulate() {
   timeout 1800 "$build/obj/tb_pol_src" +dir="$vectors" +verilator+seed+"$seed" \
     ${WZ_COVERAGE:+"+verilator+coverage+file+$data"} "$@" >"$log" 2>&1
   local rc=$?
-  grep "^FAIL\|^ERROR\|^measure: [0-9.]* LLRs\|^measure: at most\|^checked" "$log" | head -30
+  grep "^FAIL\|^ERROR\|^measure: [0-9.]* LLRs\|^measure: at most\|^checked\|^abort:" "$log" | head -30
   local line
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   if [ -z "$line" ] || [ $rc -ne 0 ]; then

@@ -415,21 +415,42 @@ module tb_pol_src;
     end
   end
 
-  // The reader knows a job by its slot, and the slot's job is the one whose
-  // abort mode applies.
-  int unsigned slot_job[UCI_SLOTS];
+  // Modes 3 and 4 set the abort bit once memory accepts the first read of
+  // segment 1 or of segment 0. The job of a read follows from its address,
+  // each job's LLRs lying in a megabyte of their own.
+  int unsigned ar_beats   [MAX_JOBS];
+  int unsigned read_aborts = 0;
+  int unsigned read_aborts_early = 0;  // before the block sequencer started that segment
 
   always @(posedge clk) begin
-    if (rst_n && u_src.u_rd.start && !u_src.u_rd.skip && u_src.u_rd.seg_q) begin
+    if (rst_n && axi_req.ar_valid && ar_ready) begin
       int unsigned j;
-      j = slot_job[u_src.u_rd.job.slot];
-      if (jobs[j].abort_mode == 3) begin
+      int unsigned seg0_beats;
+      bit seg;
+      bit first;
+      bit seq_started;
+      j = 32'(axi_req.ar.addr >> 20) - 1;
+      if (j >= num_jobs)
+        $fatal(1, "tb_pol_src: read at %h outside every job's LLRs", axi_req.ar.addr);
+      seg0_beats = (32'(jobs[j].code.e) + 15) / 16;
+      seg = (ar_beats[j] != 0);
+      first = !seg || (jobs[j].two_seg && ar_beats[j] == seg0_beats);
+      ar_beats[j] += 32'(axi_req.ar.len) + 1;
+      seq_started = u_src.run_q && u_src.held.idx == RING_IDX_W'(j) && u_src.seg_q == seg;
+      if (first && jobs[j].abort_mode == 3 && seg) begin
         if (u_src.run_q && u_src.held.idx == RING_IDX_W'(j) && !u_src.seg_q) begin
+          read_aborts++;
+          read_aborts_early++;
           @(negedge clk);
           abort_q[jobs[j].slot] = 1'b1;
         end else begin
-          fail(j, "segment 1 reads started after segment 0 filled, abort case not made");
+          fail(j, "segment 1 read after segment 0 filled, abort case not made");
         end
+      end else if (first && jobs[j].abort_mode == 4 && !seg) begin
+        read_aborts++;
+        if (!seq_started) read_aborts_early++;
+        @(negedge clk);
+        abort_q[jobs[j].slot] = 1'b1;
       end
     end
   end
@@ -447,7 +468,6 @@ module tb_pol_src;
       while (serial && (blk_seen != jobs[j].first_blk || decoder_busy || !src_idle)) @(negedge clk);
       @(negedge clk);
       abort_q[jobs[j].slot] = (jobs[j].abort_mode == 1);
-      slot_job[jobs[j].slot] = j;
       job = '0;
       job.slot = UCI_SLOT_W'(jobs[j].slot);
       job.idx = RING_IDX_W'(j);
@@ -715,6 +735,9 @@ module tb_pol_src;
     $display("measure: at most %0d beats outstanding", max_outstanding);
     $display("checked: %0d blocks, %0d buffers read back (%0d channel words), %0d markers",
              blk_seen, buffers_read, words_read, markers);
+    $display(
+        "abort: %0d set on a segment's first read, %0d of them before the block sequencer started it",
+        read_aborts, read_aborts_early);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -51,7 +51,8 @@ fi
 
 # BUILD
 if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
-  ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_sys_arb -Mdir "$build/obj" -o tb_sys_arb "${sources[@]}" dv/unit/sys_arb/tb_sys_arb.sv \
+  ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_sys_arb -Mdir "$build/obj" -o tb_sys_arb "${sources[@]}" rtl/uci/wz_uci_pkg.sv \
+  dv/unit/sys_arb/tb_sys_arb.sv \
   >"$build/build.log" 2>&1; then
   tally 1 "bench build (see $build/build.log)"
   echo "$passed passed, $failed failed"
@@ -59,20 +60,24 @@ if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j
 fi
 
 # FORMAL HARNESS IN SIMULATION
-# The properties of the SymbiYosys proof run as concurrent assertions here.
-if verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
-  --top-module tb_formal_sys_arb -Mdir "$build/obj_formal" -o tb_formal_sys_arb rtl/common/wz_pkg.sv \
-  rtl/common/wz_fifo.sv rtl/dl/wz_sys_arb.sv dv/formal/sys_arb/wz_formal_sys_arb.sv \
-  dv/formal/sys_arb/tb_formal_sys_arb.sv >"$build/build_formal.log" 2>&1; then
-  timeout 600 "$build/obj_formal/tb_formal_sys_arb" +verilator+seed+"$seed" >"$build/formal_sim.log" 2>&1
-  rc=$?
-  grep "^tb_formal_sys_arb" "$build/formal_sim.log"
-  ! grep -q "%Error\|Assertion failed" "$build/formal_sim.log" && [ $rc -eq 0 ] &&
-    grep -q "^tb_formal_sys_arb: done" "$build/formal_sim.log"
-  tally $? "formal harness in simulation (see $build/formal_sim.log)"
-else
-  tally 1 "formal harness build (see $build/build_formal.log)"
-fi
+# The properties of the SymbiYosys proofs run as concurrent assertions here,
+# with three requesters as in the small proof and with the eight of wz_top.
+for count in 3 8; do
+  if verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
+    --top-module tb_formal_sys_arb -GN=$count -Mdir "$build/obj_formal_$count" -o tb_formal_sys_arb \
+    rtl/common/wz_pkg.sv rtl/common/wz_fifo.sv rtl/dl/wz_sys_arb.sv dv/formal/sys_arb/wz_formal_sys_arb.sv \
+    dv/formal/sys_arb/tb_formal_sys_arb.sv >"$build/build_formal_$count.log" 2>&1; then
+    log=$build/formal_sim_$count.log
+    timeout 600 "$build/obj_formal_$count/tb_formal_sys_arb" +verilator+seed+"$seed" >"$log" 2>&1
+    rc=$?
+    grep "^tb_formal_sys_arb" "$log"
+    ! grep -q "%Error\|Assertion failed" "$log" && [ $rc -eq 0 ] &&
+      grep -q "^tb_formal_sys_arb: done" "$log"
+    tally $? "formal harness with $count requesters in simulation (see $log)"
+  else
+    tally 1 "formal harness build with $count requesters (see $build/build_formal_$count.log)"
+  fi
+done
 
 # RUN
 simulate() {

@@ -1,6 +1,7 @@
-// Unit testbench of wz_sys_arb: five random requesters and a reordering AXI slave.
+// Unit testbench of wz_sys_arb: eight random requesters, the UCI ones included, and a reordering AXI slave.
 module tb_sys_arb;
   import wz_pkg::*;
+  import wz_uci_pkg::*;
 
   localparam int unsigned N = SYS_REQUESTERS;
   localparam int unsigned MAX_BURSTS = 4096;
@@ -106,6 +107,33 @@ module tb_sys_arb;
           if (b_seq[k] >= w_seq[k]) fail($sformatf("B at requester %0d before its W finished", k));
           b_seq[k]++;
         end
+      end
+    end
+  end
+
+  // ROUND ROBIN BOUND
+  // A request held on AR or AW sees at most one grant of every other
+  // requester before its own.
+  int unsigned ar_wait[N];
+  int unsigned aw_wait[N];
+  int unsigned ar_wait_max[N];
+  int unsigned aw_wait_max[N];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int k = 0; k < N; k++) begin
+        for (int j = 0; j < N; j++) begin
+          if (j != k && req[k].ar_valid && req[j].ar_valid && rsp[j].ar_ready) ar_wait[k]++;
+          if (j != k && req[k].aw_valid && req[j].aw_valid && rsp[j].aw_ready) aw_wait[k]++;
+        end
+        if (ar_wait[k] > ar_wait_max[k]) ar_wait_max[k] = ar_wait[k];
+        if (aw_wait[k] > aw_wait_max[k]) aw_wait_max[k] = aw_wait[k];
+        if (ar_wait[k] > N - 1 || aw_wait[k] > N - 1) begin
+          fail($sformatf("requester %0d waited %0d AR or %0d AW grants of others", k, ar_wait[k],
+                         aw_wait[k]));
+        end
+        if (!req[k].ar_valid || rsp[k].ar_ready) ar_wait[k] = 0;
+        if (!req[k].aw_valid || rsp[k].aw_ready) aw_wait[k] = 0;
       end
     end
   end
@@ -362,6 +390,15 @@ module tb_sys_arb;
     end
     $display("transfers: %0d read beats and %0d write beats in %0d bursts each way",
              rd_beats_total, wr_beats_total, bursts * N);
+    $display("transfers: longest AR wait %0d and AW wait %0d grants of others at the UCI IDs %0d %0d %0d",
+             ar_wait_max[SYS_ID_UCQ] > ar_wait_max[SYS_ID_POL_SRC] ?
+                 ar_wait_max[SYS_ID_UCQ] : ar_wait_max[SYS_ID_POL_SRC],
+             aw_wait_max[SYS_ID_UCQ] > aw_wait_max[SYS_ID_POL_OUT] ?
+                 aw_wait_max[SYS_ID_UCQ] : aw_wait_max[SYS_ID_POL_OUT],
+             SYS_ID_UCQ, SYS_ID_POL_SRC, SYS_ID_POL_OUT);
+    if (N != 32'(SYS_ID_POL_OUT) + 1 || SYS_ID_UCQ != SYS_ID_RM + 1'b1 ||
+        SYS_ID_POL_SRC != SYS_ID_UCQ + 1'b1)
+      fail("the UCI requester IDs do not follow the others");
     if (full_rate) begin
       real w_rate;
       real r_rate;

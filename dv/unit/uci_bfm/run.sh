@@ -1,0 +1,36 @@
+#!/usr/bin/env bash
+# Usage: dv/unit/uci_bfm/run.sh   (BUILD_DIR selects the build folder)
+set -u
+cd "$(dirname "$0")/../../.."
+root=$PWD
+build=${BUILD_DIR:-$root/build/uci_bfm}
+mkdir -p "$build"
+
+# VECTORS
+rm -rf "$build/reuse" "$build/segments" "$build/errors"
+if ! (cd dv/model && python3 -m wz_model.gen_uci --test uci_buffer_reuse --seed 1 --out "$build/reuse" &&
+  python3 -m wz_model.gen_uci --test uci_segments --seed 1 --out "$build/segments" &&
+  python3 -m wz_model.gen_uci --test uci_errors --seed 1 --out "$build/errors") > "$build/gen.log" 2>&1; then
+  tail -5 "$build/gen.log"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# BUILD AND RUN
+if ! verilator --binary --timing --assert -Wno-SYMRSVDWORD -j 2 -Mdir "$build/obj" -o Vtb_uci_bfm \
+  rtl/common/wz_pkg.sv dv/tb/wz_tb_pkg.sv dv/bfm/wz_uci_checker.sv \
+  dv/unit/uci_bfm/tb_uci_bfm.sv --top-module tb_uci_bfm > "$build/build.log" 2>&1; then
+  grep -E '^%(Error|Warning)' "$build/build.log" | head -10
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+"$build/obj/Vtb_uci_bfm" +reuse_dir="$build/reuse" +segments_dir="$build/segments" \
+  +errors_dir="$build/errors" > "$build/run.log" 2>&1
+status=$?
+grep -E '^FAIL' "$build/run.log" | head -10
+line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$build/run.log" | tail -n 1)
+if [[ $status -ne 0 || -z "$line" ]]; then
+  echo "${line:-0 passed, 1 failed}"
+  exit 1
+fi
+echo "$line"
