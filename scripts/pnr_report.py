@@ -44,6 +44,29 @@ def signoff(path, corners):
     return found, unrouted
 
 
+def port_clock(path):
+    """Clock arrival at the sinks the port delays were moved to after clock-tree synthesis."""
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    lines = path.read_text().splitlines()
+    if lines == ["no clock sinks"]:
+        return "no sinks"
+    found = {}
+    for line in lines:
+        sinks = re.fullmatch(r"sinks (\d+)", line)
+        side = re.fullmatch(r"(inputs|outputs) \S+ (-?[0-9.]+)", line)
+        if sinks:
+            found["sinks"] = int(sinks.group(1))
+        elif side:
+            found[side.group(1)] = float(side.group(2))
+        else:
+            raise ReportError(f"unparsed line '{line}' in {path}")
+    for key in ("sinks", "inputs", "outputs"):
+        if key not in found:
+            raise ReportError(f"no {key} in {path}")
+    return f"{found['inputs']:.1f} / {found['outputs']:.1f}"
+
+
 def unit_row(work, unit, corners):
     logs = work / "logs" / "asap7" / unit / "base"
     finish_path = logs / "6_report.json"
@@ -61,6 +84,7 @@ def unit_row(work, unit, corners):
     }
     row["slack"], row["unrouted"] = signoff(work / "corner_slack.txt", corners)
     row["hold buffers"] = hold_buffers(logs)
+    row["port clock"] = port_clock(work / "port_clock.txt")
     runtime = work / "runtime_s.txt"
     row["minutes"] = round(int(runtime.read_text()) / 60) if runtime.is_file() else None
     if row["commit"] is None:
@@ -80,6 +104,34 @@ def hold_buffers(logs):
     return total
 
 
+def reached_hold_buffers(logs, last):
+    """Hold buffers of the repairs up to a stage that finished."""
+    total = 0
+    for stage, prefix in HOLD_REPAIRS:
+        path = logs / f"{stage}.json"
+        total += metric(read_json(path), f"{prefix}__design__instance__count__hold_buffer", path)
+        if stage == last:
+            break
+    return total
+
+
+def stopped_repair(logs):
+    """The repair step that ended in an error, which leaves its log but not its timing metrics."""
+    for stage, _ in HOLD_REPAIRS:
+        path = logs / f"{stage}.log"
+        if not path.is_file():
+            return None
+        text = path.read_text()
+        error = re.search(r"^\[ERROR (\S+)\] (.*)$", text, re.M)
+        if not error:
+            continue
+        inserted = sum(int(n) for n in re.findall(r"Inserted (\d+) hold buffers", text))
+        hold = re.findall(r"^\s*final \|\s*\d+ \|\s*\d+ \|\s*\d+ \|\s*[-+][0-9.]+% \|\s*(-?[0-9.]+) \|", text, re.M)
+        at_stop = f", hold WNS {float(hold[-1]):.1f} at the stop" if hold else ""
+        return f"stopped in {stage} on {error.group(1)} {error.group(2)}, {inserted} hold buffers inserted there{at_stop}"
+    return None
+
+
 STAGES = [
     ("5_1_grt", "globalroute"),
     ("4_1_cts", "cts"),
@@ -91,6 +143,12 @@ STAGES = [
 def last_stage(work, unit):
     """The furthest stage with timing, for a unit whose layout did not finish."""
     logs = work / "logs" / "asap7" / unit / "base"
+    stop = stopped_repair(logs)
+    reached = furthest_stage(work, unit, logs)
+    return f"{stop}; {reached}" if stop else reached
+
+
+def furthest_stage(work, unit, logs):
     for stage, prefix in STAGES:
         path = logs / f"{stage}.json"
         if not path.is_file():
@@ -101,9 +159,13 @@ def last_stage(work, unit):
         cells = data.get(f"{prefix}__design__instance__count__stdcell")
         if setup is None or hold is None:
             continue
-        buffers = data.get(f"{prefix}__design__instance__count__hold_buffer")
-        held = "" if buffers is None else f", {buffers} hold buffers"
-        return f"last stage {stage}, {cells} cells{held}, WC setup {setup:.1f} hold {hold:.1f}"
+        held = ""
+        if any(repair == stage for repair, _ in HOLD_REPAIRS):
+            try:
+                held = f", {reached_hold_buffers(logs, stage)} hold buffers"
+            except (ReportError, json.JSONDecodeError) as error:
+                held = f", hold buffers not read: {error}"
+        return f"last stage {stage}, {cells} cells{held}, worst of the corners setup {setup:.1f} hold {hold:.1f}"
     try:
         cells, pins = synth_size(work, unit)
         return f"synthesized only, {cells} cells, {pins} port bits"
@@ -147,12 +209,13 @@ def synth_size(work, layout):
     return int(cells.group(1)), int(pins.group(1))
 
 
-def plan(build, split, max_cells):
-    """Synthesized size of each sub-unit against the layout budget."""
+def plan(build, split, max_cells, names):
+    """Synthesized size of each layout against the layout budget."""
     print(" | ".join(["unit", "sub-unit", "top", "parameters", "instances", "children cut out", "cells", "port bits", "budget"]))
     failed = 0
-    for unit, rows in split.items():
-        for row in rows:
+    for unit in groups(names, split):
+        whole = {"layout": unit, "top": unit, "count": 1, "params": "", "cut": ""}
+        for row in split.get(unit, [whole]):
             try:
                 cells, pins = synth_size(build / row["layout"], row["layout"])
                 fits = "fits" if cells <= max_cells else f"over {max_cells}"
@@ -192,7 +255,9 @@ def main():
         print(f"FAIL: {error}")
         return 1
     if args.plan:
-        return plan(build, split, args.max_cells)
+        # Every split unit, and the whole units synthesized under the build folder
+        names = args.units or [*split, *sorted(p.name for p in build.glob("*/") if p.is_dir())]
+        return plan(build, split, args.max_cells, names)
     units = args.units
     if not units and build.is_dir():
         units = sorted(p.name for p in build.iterdir() if p.is_dir())
@@ -201,7 +266,8 @@ def main():
         return 1
 
     slack_heads = [f"{c} {kind}" for c in corners for kind in ("setup", "hold")]
-    heads = ["unit", "commit", "cells", "macros", "area um2", *slack_heads, "DRC", "unrouted", "wire um", "hold buffers", "minutes"]
+    heads = ["unit", "commit", "cells", "macros", "area um2", *slack_heads, "DRC", "unrouted", "wire um", "hold buffers",
+             "port clock ps", "minutes"]
     print(" | ".join(heads))
     failed = 0
 
@@ -214,7 +280,7 @@ def main():
         slacks = [f"{row['slack'][c][i]:.1f}" for c in corners for i in (0, 1)]
         print(" | ".join(str(v) for v in [label, row["commit"], row["cells"], row["macros"], f"{row['area']:.1f}",
                                           *slacks, row["drc"], row["unrouted"], row["wire"],
-                                          row["hold buffers"], row["minutes"]]))
+                                          row["hold buffers"], row["port clock"], row["minutes"]]))
         bad = row["drc"] != 0 or row["unrouted"] != 0 or min(min(s) for s in row["slack"].values()) < 0
         return 1 if bad else 0
 

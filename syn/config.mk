@@ -26,8 +26,13 @@ export IO_PLACER_H            = M4 M6
 export IO_PLACER_V            = M5 M7
 
 export POST_FLOORPLAN_TCL     = $(WZ_ROOT)/syn/time_reset.tcl
+export PRE_CTS_TCL            = $(WZ_ROOT)/syn/port_clock.tcl
 
-# Hold is repaired with margin because only the slow corner drives repair.
+# Hold is repaired at the worst corner, the fast one, on estimated
+# parasitics. Routing took 3 to 4 ps of fast-corner hold slack from that
+# estimate on the sub-units laid out with these port delays, which the margin
+# covers. At 40 ps the repair ran out of buffers in wz_rr_rmw, on paths whose
+# hold was already met.
 export HOLD_SLACK_MARGIN      = 20
 
 # Register-file and one-port SRAM macros used by the RAM wrappers

@@ -12,29 +12,30 @@ create_clock -name core_clock -period $clk_period $clk_port
 set_clock_uncertainty -setup 50 [get_clocks core_clock]
 set_clock_uncertainty -hold 10 [get_clocks core_clock]
 
-# The ports face flops of neighbouring units on the same clock tree, so their
-# delays are given against a virtual clock that carries the expected insertion
-# delay. Without it every input that reaches a flop directly, the unit's reset
-# included, looks early once the clock is propagated, and hold repair buffers
-# thousands of endpoints. The latency is a source latency because the flow
-# propagates every clock after clock-tree synthesis, which drops an ideal one.
-# 350 ps is the slow-corner insertion delay measured on the wider units.
-set io_latency 350
-if {[info exists ::env(WZ_IO_LATENCY)]} {
-  set io_latency $::env(WZ_IO_LATENCY)
+# The ports face flops of neighbouring units on the same clock tree. Their
+# delays are taken from the clock pin of one of the unit's own flops, which
+# stands for the neighbour's flop: the port clock then carries the insertion
+# delay of the unit's own tree at each corner, none while the clock is ideal
+# and the propagated one after clock-tree synthesis. A fixed latency would
+# fit one tree only, and on a unit with a shorter tree every output would
+# look early at hold. Once the tree is built, syn/port_clock.tcl moves the
+# inputs to the earliest sink and the outputs to the latest.
+set port_reference [lindex [all_registers -clock_pins] 0]
+if {$port_reference ne ""} {
+  set port_clock [list -clock [get_clocks core_clock] -reference_pin $port_reference]
+} else {
+  # A unit without flops has port-to-port paths only
+  create_clock -name io_clock -period $clk_period
+  set_clock_uncertainty -setup 50 [get_clocks io_clock]
+  set_clock_uncertainty -hold 10 [get_clocks io_clock]
+  set port_clock [list -clock [get_clocks io_clock]]
 }
-create_clock -name io_clock -period $clk_period
-set_clock_latency -source $io_latency [get_clocks io_clock]
-# Stands for the tree until clock-tree synthesis propagates the real one
-set_clock_latency $io_latency [get_clocks core_clock]
-set_clock_uncertainty -setup 50 [get_clocks io_clock]
-set_clock_uncertainty -hold 10 [get_clocks io_clock]
 
 set data_inputs [delete_from_list [all_inputs -no_clocks] $rst_port]
-set_input_delay -max [expr {$clk_period * 0.30}] -clock io_clock $data_inputs
-set_input_delay -min [expr {$clk_period * 0.05}] -clock io_clock $data_inputs
-set_output_delay -max [expr {$clk_period * 0.30}] -clock io_clock [all_outputs]
-set_output_delay -min [expr {$clk_period * 0.05}] -clock io_clock [all_outputs]
+set_input_delay -max [expr {$clk_period * 0.30}] {*}$port_clock $data_inputs
+set_input_delay -min [expr {$clk_period * 0.05}] {*}$port_clock $data_inputs
+set_output_delay -max [expr {$clk_period * 0.30}] {*}$port_clock [all_outputs]
+set_output_delay -min [expr {$clk_period * 0.05}] {*}$port_clock [all_outputs]
 
 # The reset is left untimed until placement has buffered it, so synthesis and
 # the floorplan repair see data paths only. syn/time_reset.tcl then times a

@@ -2,7 +2,8 @@
 # Places and routes each unit listed below with the stock OpenROAD flow.
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
-units=(${PNR_UNITS:-wz_crc wz_ingress wz_out wz_dispatch wz_engine wz_rr wz_harq wz_seg wz_jobq wz_dlq wz_enc_src wz_enc wz_rm wz_sys_arb})
+units=(${PNR_UNITS:-wz_crc wz_ingress wz_out wz_dispatch wz_engine wz_rr wz_harq wz_seg wz_jobq wz_dlq wz_enc_src wz_enc wz_rm wz_sys_arb
+  wz_ucq wz_pol_cons wz_pol_src wz_pol_chbuf wz_pol_dec wz_pol_out})
 cores=${NUM_CORES:-4}
 # Detailed routing takes about 180 MB per thousand placed cells, and
 # placement adds a quarter to a half to the synthesized count, so 40,000
@@ -48,6 +49,7 @@ unit_files() {
       lists+=("$root/rtl/crc/crc.f" "$root/rtl/seg/seg.f" "$root/rtl/engine/engine.f")
       dir=dl
       ;;
+    wz_ucq | wz_pol_*) dir=uci ;;
   esac
   [[ -f "$root/rtl/$dir/$dir.f" ]] || { echo "no file list for $unit" >&2; return 1; }
   lists+=("$root/rtl/$dir/$dir.f")
@@ -75,11 +77,13 @@ PY
 # memory size check is raised for the engine and the encoder, which read the
 # same tables; their RAMs are macros. The rate matcher's write beat FIFO
 # (32 beats of 144 bits) is in flops, just past the check, which is raised to
-# its size.
+# its size. The polar construction reads the reliability sequence and its
+# rank table, 10,240 bits each, in the same way.
 unit_args() {
   case "$1" in
     wz_engine | wz_enc) echo "SYNTH_MEMORY_MAX_BITS=131072" ;;
     wz_rm) echo "SYNTH_MEMORY_MAX_BITS=4608" ;;
+    wz_pol_cons) echo "SYNTH_MEMORY_MAX_BITS=10240" ;;
   esac
 }
 
@@ -102,7 +106,7 @@ run_flow() {
   mapfile -t args < <(unit_args "$unit"; layout_args "$layout")
   (cd "$work" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
     DESIGN_NAME="$top" DESIGN_NICKNAME="$layout" VERILOG_FILES="$files" WORK_HOME="$work" \
-    WZ_ROOT="$root" NUM_CORES="$cores" "${args[@]}" "$@" ${PNR_FLOW_ARGS:-} >> "$work/flow.log" 2>&1)
+    WZ_ROOT="$root" WZ_PORT_CLOCK_FILE="$work/port_clock.txt" NUM_CORES="$cores" "${args[@]}" "$@" ${PNR_FLOW_ARGS:-} >> "$work/flow.log" 2>&1)
 }
 
 status=0

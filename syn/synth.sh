@@ -3,7 +3,8 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
 build=${BUILD:-build}/synth
-units=(${SYNTH_UNITS:-wz_engine wz_top wz_jobq wz_seg wz_ingress wz_rr wz_harq wz_dispatch wz_out wz_dlq wz_enc_src wz_enc wz_rm wz_sys_arb})
+units=(${SYNTH_UNITS:-wz_engine wz_top wz_jobq wz_seg wz_ingress wz_rr wz_harq wz_dispatch wz_out wz_dlq wz_enc_src wz_enc wz_rm wz_sys_arb
+  wz_ucq wz_pol_cons wz_pol_src wz_pol_chbuf wz_pol_dec wz_pol_out})
 platform=$FLOW_HOME/platforms/asap7
 mkdir -p "$build/lib"
 
@@ -14,6 +15,16 @@ for group in AO INVBUF OA SIMPLE; do
   [[ -s $target ]] || zcat "$platform"/lib/NLDM/asap7sc7p5t_${group}_RVT_SS_nldm_2*.lib.gz > "$target" || exit 1
 done
 cp "$platform/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" "$build/lib/asap7sc7p5t_SEQ_RVT_SS.lib" || exit 1
+
+# FILE LISTS
+# The UCI units are read from their own list, because rtl/wz.f does not hold
+# them yet.
+file_lists() {
+  case "$1" in
+    wz_ucq | wz_pol_*) echo "rtl/common/common.f rtl/uci/uci.f" ;;
+    *) echo "rtl/wz.f" ;;
+  esac
+}
 
 status=0
 for unit in "${units[@]}"; do
@@ -38,7 +49,7 @@ for unit in "${units[@]}"; do
     cp syn/constraints.sdc "$out/constraints.sdc"
   fi
 
-  WZ_UNIT=$unit WZ_OUT=$out WZ_LIB_DIR=$build/lib WZ_DFF_LIB=$build/lib/asap7sc7p5t_SEQ_RVT_SS.lib \
+  WZ_UNIT=$unit WZ_OUT=$out WZ_FILE_LISTS=$(file_lists "$unit") WZ_LIB_DIR=$build/lib WZ_DFF_LIB=$build/lib/asap7sc7p5t_SEQ_RVT_SS.lib \
     /usr/bin/time -v -o "$out/yosys_time.txt" yosys -q -l "$out/yosys.log" -c syn/synth.tcl > /dev/null ||
     { echo "$unit: yosys failed, see $out/yosys.log"; status=1; continue; }
 

@@ -47,7 +47,11 @@ foreach box $boxes {
 }
 # Shapes are named before any hierarchy pass, because one would resize every
 # boxed instance to the ports of the first.
-read_slang -D SYNTHESIS --ignore-assertions -f rtl/wz.f --top $unit {*}$box_args
+set list_args {}
+foreach list $::env(WZ_FILE_LISTS) {
+  lappend list_args -f $list
+}
+read_slang -D SYNTHESIS --ignore-assertions {*}$list_args --top $unit {*}$box_args
 
 # RAM SHAPES
 set shapes {}

@@ -4,8 +4,11 @@ import re
 import sys
 
 # The engine is boxed at the top, so a path through it would be missed there.
-# It must show no port-to-port path of its own, exactly like the top.
-NO_PORT_PATHS = {"wz_top", "wz_engine"}
+# It must show no port-to-port path of its own, exactly like the top. The
+# UCI units sit behind one wrapper and register their inputs, so they are held
+# to the same rule.
+NO_PORT_PATHS = {"wz_top", "wz_engine", "wz_ucq", "wz_pol_cons", "wz_pol_src",
+                 "wz_pol_chbuf", "wz_pol_dec", "wz_pol_out"}
 
 LINE_FORMS = [
     ("unit", re.compile(r"unit (\S+)$")),
