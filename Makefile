@@ -11,7 +11,7 @@ TOP         := wz_top
 PYTHON      ?= python3
 export PYTHONDONTWRITEBYTECODE := 1
 
-.PHONY: ci all lint elab test test-unit test-model test-top slot fxp fxp-uci faults mutants formal coverage synth pnr pnr-report gl clean
+.PHONY: ci all lint elab test test-unit test-model test-top slot fxp fxp-uci faults mutants formal coverage synth pnr pnr-report gl clean uci-latency
 
 all: lint elab test
 
@@ -30,13 +30,13 @@ elab:
 test: test-model test-unit test-top
 
 test-model:
-	$(PYTHON) dv/model/tests/run_all.py
+	scripts/timed.sh test-model $(PYTHON) dv/model/tests/run_all.py
 
 test-unit:
-	scripts/run_units.sh
+	scripts/timed.sh test-unit scripts/run_units.sh
 
 test-top:
-	dv/tb/run_suite.sh
+	scripts/timed.sh test-top dv/tb/run_suite.sh
 
 # TARGET MEASUREMENTS
 slot:
@@ -44,6 +44,9 @@ slot:
 
 faults:
 	dv/tb/run_faults.sh
+
+uci-latency:
+	SLOT_CASES="uci_ack uci_ack12 uci_max" dv/tb/run_slot.sh
 
 # One BLAS thread per worker, because the scripts run their own processes
 fxp:
@@ -59,9 +62,18 @@ formal:
 coverage:
 	dv/cov/run.sh
 
+# The proofs of the rows listed equivalent run side by side.
+EQUIVALENT_MUTANTS = M42 M51 M55
+
 mutants:
 	$(PYTHON) scripts/run_mutants.py --jobs $(JOBS)
-	$(PYTHON) dv/mutants/eqy/run.py M42
+	@mkdir -p $(BUILD); pids=; \
+	for id in $(EQUIVALENT_MUTANTS); do \
+	  $(PYTHON) dv/mutants/eqy/run.py $$id > $(BUILD)/eqy_$$id.log 2>&1 & pids="$$pids $$!"; \
+	done; \
+	status=0; for pid in $$pids; do wait $$pid || status=1; done; \
+	for id in $(EQUIVALENT_MUTANTS); do cat $(BUILD)/eqy_$$id.log; done; \
+	exit $$status
 
 synth:
 	BUILD=$(BUILD) syn/synth.sh
@@ -83,8 +95,10 @@ clean:
 
 # Continuous integration: the README's test command. The tests run once with
 # coverage instrumentation, and the coverage check merges their data.
-ci: lint elab
-	WZ_COVERAGE=1 $(MAKE) test
-	$(MAKE) formal
-	dv/cov/run.sh --reuse
-	$(MAKE) mutants
+ci:
+	scripts/timed.sh lint $(MAKE) lint
+	scripts/timed.sh elab $(MAKE) elab
+	WZ_COVERAGE=1 scripts/timed.sh test $(MAKE) test
+	scripts/timed.sh formal $(MAKE) formal
+	scripts/timed.sh coverage dv/cov/run.sh --reuse
+	scripts/timed.sh mutants $(MAKE) mutants

@@ -44,6 +44,7 @@ UNIT_TEST = {
     "dispatch": "unit:rr",
     "out": "unit:out",
     "dl": "unit:dlq",
+    "uci": "unit:pol_dec",
 }
 
 # Files whose own bench is not the one of their folder
@@ -61,39 +62,63 @@ FILE_TEST = {
     "rtl/dl/wz_rm_wr.sv": "unit:rm",
 }
 
+# UCI benches by file name, first match wins
+PREFIX_TEST = [
+    ("rtl/uci/wz_ucq", "unit:ucq"),
+    ("rtl/uci/wz_pol_cons", "unit:pol_cons"),
+    ("rtl/uci/wz_pol_src", "unit:pol_src"),
+    ("rtl/uci/wz_pol_chbuf", "unit:pol_src"),
+    ("rtl/uci/wz_pol_out", "unit:pol_out"),
+]
 
-def candidates(tests):
+
+def test_of(rel):
+    if rel in FILE_TEST:
+        return FILE_TEST[rel]
+    for prefix, test in PREFIX_TEST:
+        if rel.startswith(prefix):
+            return test
+    return UNIT_TEST.get(pathlib.Path(rel).parent.name)
+
+
+def source_files(patterns):
+    if not patterns:
+        return [p for unit in UNIT_TEST for p in sorted((ROOT / "rtl" / unit).glob("*.sv"))]
+    paths = {p for pattern in patterns for p in ROOT.glob(pattern) if p.suffix == ".sv"}
+    return sorted(paths)
+
+
+def candidates(tests, patterns):
     rows = []
-    for unit in UNIT_TEST:
-        for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
-            text = path.read_text().splitlines()
-            if text and "generated" in text[0].lower():
+    for path in source_files(patterns):
+        text = path.read_text().splitlines()
+        if text and "generated" in text[0].lower():
+            continue
+        rel = str(path.relative_to(ROOT))
+        test = test_of(rel)
+        if test is None or (tests and test not in tests):
+            continue
+        in_checks = False
+        for number, line in enumerate(text, start=1):
+            if "ifndef SYNTHESIS" in line:
+                in_checks = True
+            if in_checks:
+                if "endif" in line:
+                    in_checks = False
                 continue
-            rel = str(path.relative_to(ROOT))
-            test = FILE_TEST.get(rel, UNIT_TEST[unit])
-            if tests and test not in tests:
+            if SKIP.search(line):
                 continue
-            in_checks = False
-            for number, line in enumerate(text, start=1):
-                if "ifndef SYNTHESIS" in line:
-                    in_checks = True
-                if in_checks:
-                    if "endif" in line:
-                        in_checks = False
-                    continue
-                if SKIP.search(line):
-                    continue
-                code = line.split("//")[0]
-                for old, new in OPERATORS:
-                    if old in code:
-                        above, below = neighbours(text, number - 1)
-                        row = [rel, str(number), "", line.strip(), "", "", *above, *below]
-                        # A line that its runner could not tell from a twin is never drawn.
-                        if locate(text, ["", *row]) != (number - 1, ""):
-                            break
-                        kind = "control" if CONTROL.search(code) else "data"
-                        rows.append((rel, number, kind, old, new, test, above, below))
+            code = line.split("//")[0]
+            for old, new in OPERATORS:
+                if old in code:
+                    above, below = neighbours(text, number - 1)
+                    row = [rel, str(number), "", line.strip(), "", "", *above, *below]
+                    # A line that its runner could not tell from a twin is never drawn.
+                    if locate(text, ["", *row]) != (number - 1, ""):
                         break
+                    kind = "control" if CONTROL.search(code) else "data"
+                    rows.append((rel, number, kind, old, new, test, above, below))
+                    break
     return rows
 
 
@@ -125,13 +150,15 @@ def main():
     parser.add_argument("--seed", type=int, required=True, help="new for every draw, given in the commit message")
     parser.add_argument("--count", type=int, default=6, help="rows to add, half of them control")
     parser.add_argument("--tests", default="", help="draw only lines whose test is listed, e.g. unit:enc,unit:rm")
+    parser.add_argument("--files", default="", help="draw only from these files, comma list of globs, e.g. rtl/uci/*.sv")
     args = parser.parse_args()
 
     if not TABLE.exists():
         TABLE.write_text(HEADER)
     taken, next_id = drawn_lines()
     tests = set(filter(None, args.tests.split(",")))
-    rows = [r for r in candidates(tests) if (r[0], r[1]) not in taken]
+    patterns = list(filter(None, args.files.split(",")))
+    rows = [r for r in candidates(tests, patterns) if (r[0], r[1]) not in taken]
     control = [r for r in rows if r[2] == "control"]
     data = [r for r in rows if r[2] == "data"]
     half = args.count // 2

@@ -6,6 +6,7 @@ import pathlib
 import re
 import shutil
 import subprocess
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants/mutants.tsv"
@@ -80,6 +81,12 @@ def command_for(test):
 
 
 def run_one(row, timeout):
+    start = time.monotonic()
+    ident, outcome, detail = run_row(row, timeout)
+    return ident, outcome, detail, round(time.monotonic() - start)
+
+
+def run_row(row, timeout):
     ident, file, _line, _kind, _old, new, test = row[:7]
     dest = WORK / ident
     shutil.rmtree(dest, ignore_errors=True)
@@ -163,14 +170,14 @@ def main():
     WORK.mkdir(parents=True, exist_ok=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for ident, outcome, detail in pool.map(lambda r: run_one(r, args.timeout), rows):
+        for ident, outcome, detail, seconds in pool.map(lambda r: run_one(r, args.timeout), rows):
             if outcome == "survived" and ident in waived:
                 outcome = "waived"
             elif outcome == "survived" and ident in equivalent:
                 outcome = "equivalent"
             elif outcome == "killed" and ident in equivalent:
                 outcome = "killed but listed equivalent"
-            print(f"{ident} {outcome} {detail}".rstrip(), flush=True)
+            print(f"{ident} {outcome} {detail} ({seconds} s)".replace("  ", " "), flush=True)
             results.append(outcome)
 
     # SUMMARY

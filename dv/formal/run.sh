@@ -6,23 +6,42 @@ root=$(pwd)
 out="${root}/build/formal"
 mkdir -p "${out}"
 
-proofs=(fifo/fifo bitpack/bitpack seg_div/seg_div dispatch/dispatch dispatch/dispatch_cover dispatch/dispatch_one hmask/hmask sys_arb/sys_arb pol_sel/pol_sel pol_ptr/pol_ptr pol_ptr/pol_ptr_walk)
+proofs=(fifo/fifo bitpack/bitpack seg_div/seg_div dispatch/dispatch dispatch/dispatch_cover dispatch/dispatch_one hmask/hmask sys_arb/sys_arb sys_arb/sys_arb_full pol_sel/pol_sel pol_ptr/pol_ptr pol_ptr/pol_ptr_walk)
 passed=0
 failed=0
 
 # PROOFS
+# The proofs run side by side, FORMAL_JOBS at a time, and report in list order.
+run_proof() {
+  local entry=$1
+  local dir="dv/formal/${entry%/*}"
+  local proof="${entry#*/}"
+  local work="${out}/${proof}"
+  rm -rf "${work}"
+  (cd "${dir}" && timeout "${FORMAL_TIMEOUT:-1800}" sby -f -d "${work}" "${proof}.sby") \
+    > "${out}/${proof}.log" 2>&1
+}
+formal_jobs=${FORMAL_JOBS:-$(( $(nproc) > 1 ? $(nproc) / 2 : 1 ))}
+if command -v sby > /dev/null; then
+  running=0
+  for entry in "${proofs[@]}"; do
+    if ((running >= formal_jobs)); then
+      wait -n
+      running=$((running - 1))
+    fi
+    run_proof "${entry}" &
+    running=$((running + 1))
+  done
+  wait
+fi
 for entry in "${proofs[@]}"; do
-  dir="dv/formal/${entry%/*}"
   proof="${entry#*/}"
   work="${out}/${proof}"
-  rm -rf "${work}"
   if ! command -v sby > /dev/null; then
     echo "FAIL ${proof}: sby not found"
     failed=$((failed + 1))
     continue
   fi
-  (cd "${dir}" && timeout "${FORMAL_TIMEOUT:-900}" sby -f -d "${work}" "${proof}.sby") \
-    > "${out}/${proof}.log" 2>&1
   status=$(cat "${work}/status" 2>/dev/null | awk '{print $1}')
   if [[ "${status}" == PASS ]]; then
     echo "PASS ${proof}"

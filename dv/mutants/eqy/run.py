@@ -15,15 +15,20 @@ sys.path.insert(0, str(ROOT / "scripts"))
 from run_mutants import locate, read_table  # noqa: E402
 
 # CHECKS
-# Each sby check proves on the design that the state in which the mutated line
-# acts is unreachable for the jobs that matter, which makes the mutant
-# equivalent for them.
+# A check with a patch proves on the design that the state in which the
+# mutated line acts is unreachable for the jobs that matter, which makes the
+# mutant equivalent for them. A check with a mutant runs a miter of the design
+# and a renamed copy of its module with the row applied.
 CHECKS = {
     "M20": dict(config="m20.sby", patch=("rtl/seg/wz_seg.sv", "m20_check.sv"),
                 extra=("wz_formal_seg_m20.sv", "wz_seg_div_abstract.sv"), tasks=("bmc", "reach"),
                 unbounded=("prove",)),
     "M42": dict(config="m42.sby", patch=("rtl/dl/wz_dlq.sv", "m42_check.sv"),
                 extra=("wz_formal_dlq_m42.sv",), tasks=("prove", "reach")),
+    "M51": dict(config="cons_miter.sby", mutant=("rtl/uci/wz_pol_cons.sv", "wz_pol_cons"),
+                extra=("wz_formal_cons_miter.sv", "wz_ram_1r1w_tied.sv"), tasks=("prove", "reach")),
+    "M55": dict(config="cons_miter.sby", mutant=("rtl/uci/wz_pol_cons.sv", "wz_pol_cons"),
+                extra=("wz_formal_cons_miter.sv", "wz_ram_1r1w_tied.sv"), tasks=("prove", "reach")),
 }
 
 
@@ -48,17 +53,33 @@ def copy_rtl(dest):
     shutil.copytree(ROOT / "rtl", dest / "rtl")
 
 
+def write_mutant(work, file, module, row, index):
+    """Copy of a design file with the row applied and its module renamed."""
+    lines = (work / "gold" / file).read_text().split("\n")
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row[5]
+    text = "\n".join(lines)
+    declaration = f"module {module}\n"
+    if text.count(declaration) != 1:
+        raise SystemExit(f"{file}: module {module} not found once")
+    (work / "mutant.sv").write_text(text.replace(declaration, f"module {module}_mutant\n"))
+
+
 def run_sby(ident, check, row, work, timeout, unbounded):
     copy_rtl(work / "gold")
-    path = work / "gold" / check["patch"][0]
+    file = check["patch"][0] if "patch" in check else check["mutant"][0]
+    path = work / "gold" / file
     lines = path.read_text().split("\n")
     index, reason = locate(lines, row)
     if index is None:
         return "FAIL", reason
-    where = f"{check['patch'][0]}:{index + 1}"
-    text = "\n".join(lines)
-    end = text.rindex("endmodule")
-    path.write_text(text[:end] + (HERE / check["patch"][1]).read_text() + "\n" + text[end:])
+    where = f"{file}:{index + 1}"
+    if "patch" in check:
+        text = "\n".join(lines)
+        end = text.rindex("endmodule")
+        path.write_text(text[:end] + (HERE / check["patch"][1]).read_text() + "\n" + text[end:])
+    else:
+        write_mutant(work, file, check["mutant"][1], row, index)
     shutil.copy2(HERE / check["config"], work / check["config"])
     for name in check.get("extra", ()):
         shutil.copy2(HERE / name, work / name)
