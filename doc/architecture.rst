@@ -104,7 +104,7 @@ Units
      - Bit selection from k0, bit interleaving, concatenation and coded-bit
        writes
    * - wz_sys_arb
-     - Sharing of m_axi_sys by ID among the five requesters
+     - Sharing of m_axi_sys by ID among the eight requesters
 
 Ordering
 --------

@@ -12,8 +12,8 @@ campaign. Rows DR-14 to DR-18 come from the review of the per-unit job
 context ports and the downlink encode path, and R4-1 to R4-6 from a reading
 of the context port RTL and the model's policing. R4-7 to R4-9 are the
 weaknesses found while those were fixed. Rows DR-19 to DR-22 come
-from the review of the polar UCI decode plan, whose units are not yet in
-wz_top. Each row gives the failing case, its severity, the
+from the review of the polar UCI decode plan, whose units sit in wz_top
+inside wz_uci. Each row gives the failing case, its severity, the
 fix now in the design, and the test or run that covers it. "Not yet written"
 means the covering test does not exist yet.
 
@@ -195,9 +195,10 @@ means the covering test does not exist yet.
      - Top test ``dr19_uci_demux`` (data decoded with DESCR_OFF 1, the same
        LLRs and the scrambled ones with DESCR_OFF 0 as the model predicts),
        ingress unit case ``descr_off``, the job queue bench (field decode,
-       default 0, no rejection), model test of the demultiplexer. The
-       HARQ-ACK output of the demultiplexer is checked in that model test
-       only, because the block has no UCI decoder yet.
+       default 0, no rejection), model test of the demultiplexer, and top
+       test ``uci_pusch_demux`` (three PUSCHs, the UL-SCH on the stream with
+       DESCR_OFF 1 and the HARQ-ACK LLRs in memory for a UCI job, both
+       decoded to the transmitted bits).
    * - DR-20
      - HARQ-ACK with A = 20, E = 1,024 and N = 256. LLRs arrive in triangle
        column order, so position 38 receives e_294, e_806, e_550 and e_38 in
@@ -210,10 +211,10 @@ means the covering test does not exist yet.
        saturated once as the decoder reads them. Each position has a written
        bit cleared when the buffer is taken for a segment, and unwritten
        positions read 0, or +127 for shortening.
-     - Planned, not yet written: top tests ``uci_rep_saturating`` (repetition
-       with saturating values, compared with the model) and
-       ``uci_buffer_reuse`` (back-to-back segments of different N through one
-       channel buffer), and the wz_pol_src unit bench
+     - Top tests ``uci_rep_saturating`` (repetition with sums past +127 and
+       -127, compared with the model) and ``uci_buffer_reuse`` (back-to-back
+       segments of different N and mode through one channel buffer), the
+       wz_pol_src unit bench, cover point of a repetition sum past +127
    * - DR-21
      - The UE sends no HARQ-ACK, A = 16 (CRC6 with parity-check bits), with
        noise at normal scale, so the magnitude test does not fire. Accepting
@@ -224,10 +225,10 @@ means the covering test does not exist yet.
      - With CRC6 only the rank-0 path's CRC is checked. A segment whose LLRs
        are all zero is DTX whatever the threshold. The completion reports
        each segment's metric without normalization and its magnitude sum.
-     - Planned, not yet written: ``make fxp`` DTX runs of noise-only blocks
-       with CRC6 and CRC11, at least 2,000 blocks each, false success rate
-       against the CRC's, and top test ``uci_all_zero`` (all-zero segment
-       reports DTX)
+     - ``make fxp-uci`` DTX runs of noise-only blocks with CRC6 and CRC11,
+       2,000 blocks each, false successes inside the binomial band at the
+       CRC's rate; top tests ``uci_all_zero`` (all-zero segment reports DTX)
+       and ``uci_dtx_thresh`` (the threshold on and off)
    * - DR-22
      - At an information bit where the 8th and 9th candidates tie, an RTL
        that keeps paths in place and a model that compacts them in rank
@@ -239,9 +240,11 @@ means the covering test does not exist yet.
        slots 0 to 7, ties to the smaller candidate index), normalization
        (subtract the rank-0 survivor's metric), the 12-bit saturating metric,
        8-bit LLRs at every stage and zero as bit 0.
-     - Planned, not yet written: wz_pol_dec unit bench compared bit-exactly
-       with the model over many random noisy blocks, low-SNR blocks where
-       ties are common included, and a directed tie case ``uci_list_tie``
+     - wz_pol_dec unit bench compared bit-exactly with the model over random
+       noisy blocks, low-SNR blocks included; top tests ``uci_list_tie``
+       (directed tie at a selection) and ``uci_low_snr`` (many CRC failures,
+       the best-path rule); proofs of the 16-to-8 selection and the path
+       pointers
    * - R2-1
      - RV2 combine with every prior absent. Systematic columns stay at zero,
        the all-zero hard bits pass CRC24B and CRC24A, and software gets a false

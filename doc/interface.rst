@@ -1408,8 +1408,9 @@ holds zeros after the job's last written bit.
 Downlink system port
 ~~~~~~~~~~~~~~~~~~~~
 
-``m_axi_sys`` is shared by five requesters, each with its own AXI ID, so read
-data and write responses return by ID:
+``m_axi_sys`` is shared by eight requesters, each with its own AXI ID, so read
+data and write responses return by ID. The uplink and downlink use the five
+below, and the UCI path the three of UCI system port:
 
 .. list-table::
    :header-rows: 1
@@ -1467,9 +1468,8 @@ rings. They share only ``m_axi_sys`` (see UCI system port). Every fetched UCI
 descriptor, accepted or rejected, gets exactly one completion, in UCI ring
 order.
 
-The path is specified here ahead of its integration. wz_top does not yet
-contain the UCI units, so the UCI page reads as unmapped and no UCI requester
-appears on ``m_axi_sys``.
+The UCI units sit in wz_top as one subsystem, wz_uci, behind the third APB
+page and the three UCI requesters of ``m_axi_sys``.
 
 UCI registers
 ~~~~~~~~~~~~~
@@ -2134,7 +2134,7 @@ overlaps the decoding of segment r.
 
 The targets below assume memory that returns read data and write responses
 after 100 cycles, and are measured from the job's first descriptor read to
-its completion's write response. They have not been measured yet.
+its completion's write response.
 
 * HARQ-ACK, A = 20 and E_UCI = 1,024 (K = 31, N = 256), path idle: within
   4,000 cycles.
@@ -2147,6 +2147,24 @@ its completion's write response. They have not been measured yet.
   within 172,800 cycles of the first UCI descriptor read, with the uplink RV2
   slot and the downlink slot running beside it, and those two still finish
   within 172,800 cycles.
+
+UCI completion time
+~~~~~~~~~~~~~~~~~~~
+
+Every UCI job is bounded in time as well. Its first completion write has its
+address accepted within T_uci cycles of the later of two events: the job's
+descriptor read, and the first OKAY completion write of the UCI job before it.
+The bound holds under the memory conditions of the uplink's completion time.
+
+.. code-block:: text
+
+   T_uci = C (E_r + 3 N + 4 (K + n_PC)) + 1000
+
+For a DESC_ERR or rejected UCI job T_uci is 1,000 cycles. Each segment is
+charged its LLRs at one per cycle, three cycles per decoder input position
+and four per information or parity-check bit. The 1,000 cycles cover the
+payload writes, the completion issue and the memory latency of the last
+exchanges.
 
 UCI requests that meet
 ~~~~~~~~~~~~~~~~~~~~~~

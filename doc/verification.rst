@@ -34,6 +34,10 @@ configuration with ``CFG.engines`` = 1. Runs with ``+engines=1`` use it.
      - ``dv/tb/wz_tb_dl.svh``
      - Downlink side of ``wz_tb``: ring programming, polling, aborts,
        loopback, monitors and register checks
+   * - (include)
+     - ``dv/tb/wz_tb_uci.svh``
+     - UCI side of ``wz_tb``: ring programming, polling, memory map and
+       register checks
    * - ``wz_apb_master``
      - ``dv/bfm/wz_apb_master.sv``
      - ``apb_read`` and ``apb_write`` tasks
@@ -51,6 +55,10 @@ configuration with ``CFG.engines`` = 1. Runs with ``+engines=1`` use it.
      - ``dv/bfm/wz_dl_checker.sv``
      - Downlink descriptor, payload and completion reads and writes, coded
        bits of stopped jobs, loopback beats
+   * - ``wz_uci_checker``
+     - ``dv/bfm/wz_uci_checker.sv``
+     - UCI descriptor and LLR reads, completion order, completion words and
+       payload bytes
    * - ``wz_sva_top``
      - ``dv/tb/wz_sva_top.sv``
      - Concurrent assertions on the ``wz_top`` ports, bound into the design
@@ -397,13 +405,123 @@ with a flipped bit, an extra byte or a BLOCKS_WRITTEN outside the window, the
 completion order check, and the loopback beats against the model's uplink
 stream.
 
+UCI
+---
+
+A ``uci_`` test takes its vectors from ``python3 -m wz_model.gen_uci``. The
+generator draws each job's payload and LLR bytes from the seed, runs them
+through the UCI job model (``uci_job.run``) and adds to the usual files the
+UCI lines of ``config.txt`` (ring bases and size, UCI_DTX_THRESH, job count,
+expected counters and interrupt causes) and of ``mem_init.txt`` (descriptors
+and LLRs), ``uci_jobs.txt`` (one line per job with its status, segments read,
+E_r and buffers) and ``uci_expect.txt`` (every completion record and payload
+byte). A test may also hold uplink and downlink jobs, built by the ``gen_top``
+and ``gen_dl`` classes. LLR and payload buffers start at a random beat of
+their 4 KB page.
+
+The testbench programs the UCI page with the UCI interrupt disabled, rings the
+doorbell once with the job count and polls UCI_CMPL_HEAD until it reaches the
+count, restarting the rings when they halt. For an abort, the system memory
+holds the LLR beats of one job after a given count inside its segment 0, so
+that no segment starts. The testbench waits for the hold and for the aborted
+job's fetch plus the longest latency and 64 cycles, writes UCI_ABORT, and
+releases the hold after the last abort. A later abort waits for the job's last
+LLR beat, or holds the system writes from the job's first payload address
+until UCI_ABORT_STATUS has been read. The run passes only after every expected completion has arrived and
+matched. The watchdog allows each segment twice E_r plus 16 N plus 4,000
+cycles on top of the uplink and downlink allowances.
+
+Two more ``config.txt`` lines change when UCI descriptors are rung and when a
+UCI job is aborted. Both count memory-model cycles and beats of the system
+port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Effect
+   * - ``uci_submit JOB AFTER DELAY``
+     - The first doorbell stops before descriptor JOB. Descriptor JOB is rung
+       DELAY cycles after the OKAY write response of completion AFTER. The
+       lines are in ring order and their descriptors follow each other.
+   * - ``uci_abort JOB BEATS``
+     - UCI_ABORT with the go bit and the job's tag is written once BEATS LLR
+       beats of job JOB have been requested (counted per accepted burst)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Where
+   * - UCI_ID, an unmapped UCI offset and UCI_STATUS after reset,
+       UCI_RING_LOG2, UCI_DTX_THRESH and RUNNING after programming
+     - ``wz_tb_uci.svh``
+   * - UCI_CMPL_HEAD never decreases and never passes the UCI completions
+       written with OKAY or the job count. UCI_DESC_HEAD equals the job count
+       at the end.
+     - ``wz_tb_uci.svh``
+   * - Descriptor reads with ID 5, LLR reads with ID 6, payload writes with
+       ID 7, completion writes with ID 5
+     - ``wz_axi_mem`` ID map
+   * - Every UCI descriptor up to the job count read once, none beyond.
+       Every LLR beat of a segment read once per segment that holds it (twice
+       for a beat shared by the two segments), no other beat of the buffer
+       read, nothing read for a rejected job. The segment that meets an LLR
+       read error may be read in part, and the segments after it not at all.
+     - ``wz_uci_checker``
+   * - Completion entries filled once each with OKAY, in ring order, none
+       beyond the job count. The one completion whose first write is made to
+       fail has exactly one failed write before it.
+     - ``wz_uci_checker``
+   * - UCI HALTED with FATAL and UCI_FATAL_INDEX equal to UCI_CMPL_HEAD,
+       cleared by UCI_RESTART, as many restarts as failed completions
+     - ``wz_tb_uci.svh``
+   * - Every word of every completion record and every payload byte equal to
+       the model's (written with OKAY, or written at all in a job with a
+       failed payload write). No byte of the payload buffer past ceil(W/8)
+       written.
+     - ``wz_uci_checker``
+   * - The completion address of a job after the response of every payload
+       write of that job
+     - ``wz_uci_checker``
+   * - No system write outside the expected uplink and downlink records, the
+       UCI completion ring and the UCI payload buffers
+     - ``wz_cmpl_checker``
+   * - UCI_CNT_DONE, _REJECTED, _BLOCKS, _CRC_FAIL and _DTX, and
+       UCI_IRQ_STATUS, against the model's counts and causes. UCI_STATUS
+       RUNNING and IDLE at the end.
+     - ``wz_tb_uci.svh``
+   * - UCI_ABORT_STATUS 0 before the first abort and 1 after each
+     - ``wz_tb_uci.svh``
+   * - ``irq_o`` high with UCI_CTRL.CMPL_IE set, low after UCI_CMPL_TAIL
+       catches up, equal to the OR of the set causes with UCI_IRQ_ENABLE at
+       0x3E, and low after write-one-to-clear
+     - ``wz_tb_uci.svh``
+
+Each run prints ``uci slot time``, the cycles from the first UCI descriptor
+read to the last UCI completion response, in memory-model cycles. The
+``uci_bound`` key of ``config.txt`` turns it into a check.
+
+``dv/unit/uci_bfm`` runs the UCI checker on the vectors of ``uci_buffer_reuse``
+and ``uci_segments`` with the traffic of a correct design, which must pass,
+and with single faults, each of which must be reported: a payload, metric or
+cookie bit flipped, a byte past ceil(W/8) written, a completion byte
+missing, two completions swapped, one written twice, one beyond the job
+count, one missing or answered with SLVERR, a payload response after the
+completion address, a descriptor beat read twice, an LLR beat missed or read
+again, an LLR read of a rejected job, and the beat shared by two segments
+read once. With ``uci_errors`` it also checks the relaxed reads of a job
+stopped by an LLR error and the failed write of a halted completion.
+
 Tests
 -----
 
 Every test of ``python3 -m wz_model.gen_top --list`` runs at seed 1, and
 ``dv/tests/cases/top_suite.txt`` adds further seeds, back-pressure settings,
-the reset test and the downlink tests. ``run_top.sh`` takes the vectors of a
-test whose name starts with ``dl_`` from ``python3 -m wz_model.gen_dl``.
+the reset test, the downlink tests and the UCI tests. ``run_top.sh`` takes the
+vectors of a test whose name starts with ``dl_`` from ``python3 -m
+wz_model.gen_dl`` and of one that starts with ``uci_`` from ``python3 -m
+wz_model.gen_uci``.
 
 .. list-table::
    :header-rows: 1
@@ -637,6 +755,129 @@ at the page boundary.
    * - ``dl_loopback``
      - The coded bits of two downlink jobs decoded as uplink jobs
 
+The UCI tests run at seed 1, and the suite adds seed 2 of some of them. Normal cases run at an
+Eb/N0 of 4 dB over the K bits, with the Es/N0 of an LLR kept at -8 dB or
+above, and decode. Every case, decoded or not, is compared bit for bit with
+the model. The rules are those of the interface specification, section UCI
+decoder, and of the design review rows named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+     - Rule
+   * - ``uci_pc``
+     - A = 12, 16 and 19 with parity-check bits, E_r - K + 3 on both sides of
+       192 (193 and 192 at A = 19), and K + n_PC close to E_r
+     - Code parameters (n_PC, n_PC^wm), code construction
+   * - ``uci_segments``
+     - A = 20, 359 (one segment at E_UCI 1,100), 360 at E_UCI 1,087 and
+       1,088, 1,013, 1,705 and 1,706, odd A with two segments (filler bit),
+       odd E_UCI with two segments (last LLR unread), and A = 1,706 at
+       E_UCI 1,750 (shortening near rate 1)
+     - Code parameters (C, A', K), UCI payload, LLR reads
+   * - ``uci_repeat``
+     - E much larger than N, up to 32 repetitions
+     - Rate recovery (repetition, accumulation)
+   * - ``uci_puncture``
+     - Puncturing with 16 K <= 7 E_r, E_r above and below 3N/4 (the extra low
+       indices), N up to 1,024, and shortening
+     - Code construction (Q_F,tmp), rate recovery
+   * - ``uci_n32``
+     - N = 32 with shortening, E_r = N and repetition, K + n_PC = E_r
+     - Code parameters (n_min)
+   * - ``uci_e_max``
+     - E_r = 8,192, with two segments, one segment at Es/N0 -10 dB, and odd
+       E_UCI 16,385
+     - Validation limit, rate recovery
+   * - ``uci_buffer_reuse``
+     - Thirteen jobs back to back of N 32 to 1,024 and every mode, with four
+       rejected descriptors (UCI_SMALL_A, UCI_BAD_E, UCI_K_GT_E, BAD_ALIGN)
+       between them
+     - DR-20 (written bits cleared per segment), UCI validation
+   * - ``uci_rep_saturating``
+     - Repetition with inputs of magnitude 90 to 128, -128 included, whose
+       sums pass 127 in both signs
+     - DR-20
+   * - ``uci_list_tie``
+     - E_r = N with decoder inputs of magnitude 1, drawn until the 8th and
+       9th candidates of some selection have equal metrics
+     - DR-22
+   * - ``uci_low_snr``
+     - Eb/N0 from -2 to 1 dB: CRC6 and CRC11 failures, and CRC11 segments
+       whose output is a passing path that is not the rank-0 path (drawn
+       until one occurs)
+     - DR-22, choice of the output path
+   * - ``uci_all_zero``
+     - UCI_DTX_THRESH 0: all-zero segments (DTX), noise-only segments
+       (decoded, CRC fail or a false pass), a two-segment all-zero job
+     - DR-21
+   * - ``uci_dtx_thresh``
+     - UCI_DTX_THRESH 8: MAG_SUM one below and equal to 8 E_r, noise above
+       and below the threshold, an all-zero segment, a DTX second segment
+       after a decoded first
+     - DR-21, DTX rule
+   * - ``uci_mixed``
+     - Five UCI jobs beside two uplink and two downlink jobs on the shared
+       system port
+     - UCI system port
+   * - ``uci_errors``
+     - SLVERR on an LLR beat of segment 1, on the beat shared by the two
+       segments and on the first beat of a job (UCI_LLR_ERR with W of A/2, 0
+       and 0), on the first and the last payload beat (OUTPUT_ERR), on a
+       descriptor read (DESC_ERR), and on the first write of completion 1
+       (HALTED, FATAL, UCI_FATAL_INDEX, UCI_RESTART and the record written
+       again)
+     - UCI errors, UCI rings
+   * - ``uci_abort``
+     - The LLR reads of a two-segment job held inside its segment 0. UCI_ABORT
+       of that job (segment 0 written, W = A/2) and of a fetched job behind it
+       (nothing read or written, W = 0), both ABORTED with ABORT_SEEN and
+       UCI_ABORT_STATUS 1, then the hold released and the other jobs decoded.
+       A job aborted after its last LLR beat (while it decodes) and one
+       aborted at its first payload address with the system writes held
+       (while it writes) write every segment and still report ABORTED.
+     - UCI errors (abort at a segment boundary, ABORTED whenever an abort
+       finds the job)
+   * - ``uci_target_harq_ack``, ``uci_target_largest``
+     - One job on an idle path (A = 20 with E_UCI 1,024, and A = 1,706 with
+       16,384), system memory answering after 100 cycles and always ready.
+       The run fails when the completion response comes more than 4,000
+       (24,000) cycles after the first descriptor read.
+     - UCI throughput
+   * - ``uci_validation``
+     - One descriptor for each validation rule (A of 0, 11, 1,707 and 2,047,
+       E_UCI of 0, E_r of 8,193 with one and two segments, E_UCI of
+       2^32 - 1, K + n_PC one above E_r with and without parity-check bits
+       and with two segments, LLR_ADDR and PAYLOAD_ADDR off by 1 to 15
+       bytes), four that break two rules, and accepted jobs at the bounds
+       (A of 12 and 1,706, E_r of 8,192, K + n_PC = E_r) between them
+     - UCI validation, its precedence
+   * - ``uci_abort_stages``
+     - UCI_ABORT once every LLR beat of a one-segment job and of a
+       two-segment job is requested (the last segment in recovery or
+       decode), and with the system writes held after the first payload
+       burst of two jobs, each writing every segment and reporting ABORTED
+       with ABORT_SEEN. UCI_ABORT of a finished job's tag and of a tag no job
+       holds, both ignored (UCI_ABORT_STATUS 2)
+     - UCI errors (abort), UCI_ABORT_STATUS
+   * - ``uci_reset``
+     - Runs with ``+reset_mid_traffic``. The block is reset once 2 to 4 of
+       seven UCI completions are written (the seed picks the number). The
+       system port must stay quiet and the UCI registers read their reset
+       values for 4 sys_lat_max + 2,000 cycles, then the rings are
+       programmed again and every job decodes
+     - Reset, UCI rings
+   * - ``uci_pusch_demux``
+     - Three PUSCHs carrying a UL-SCH transport block and HARQ-ACK (A of 20,
+       400 in two segments, and 12), multiplexed as TS 38.212 section 6.2.7
+       places it and scrambled whole. The demultiplexer model descrambles,
+       the UL-SCH LLRs go on the stream with DESCR_OFF 1 and the HARQ-ACK
+       LLRs to memory for a UCI job, and both parts must decode to the
+       transmitted bits
+     - DR-19
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -764,7 +1005,95 @@ RV0, C = 141) timed from the first downlink descriptor read to the last
 downlink completion response. ``dl_rv2`` runs the same job beside the uplink
 RV2 case and reports the longer of the two times. The script writes
 ``build/slot/result.txt`` and fails when a case is over the bound or its run
-fails.
+fails. ``SLOT_CASES`` selects cases by name.
+
+``uci_slot`` runs the uplink RV2 case, the downlink case and a UCI slot of 24
+jobs together, all rung at the start of the run. Eight UEs each have a
+HARQ-ACK job (A = 20, E_UCI = 1,024), a CSI part 1 job (A = 64, E_UCI = 2,048)
+and a CSI part 2 job (A = 400, E_UCI = 4,096, two segments). The HARQ-ACK and
+CSI part 1 jobs of every UE are descriptors 0 to 15 and are rung at once. The
+CSI part 2 job of UE u is descriptor 16 + u, rung 500 cycles after the write
+response of the UE's CSI part 1 completion (``uci_submit``). The UCI time runs
+from the first UCI descriptor read to the last UCI completion response. The
+case's figure is the longest of the uplink, downlink and UCI times, and each
+must be within 172,800 cycles.
+
+UCI latency
+-----------
+
+``make uci-latency`` runs ``run_slot.sh`` with the cases ``uci_ack``,
+``uci_ack12`` and ``uci_max`` from ``python3 -m wz_model.uci_slot``. Each is a
+single UCI job on an idle block, with both memories answering after exactly
+100 cycles. It is timed from the job's descriptor read (AR handshake) to its
+completion's write response and must also pass every check of a UCI test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - A
+     - E_UCI
+     - Code
+     - Bound
+   * - ``uci_ack``
+     - 20
+     - 1,024
+     - C = 1, K = 31, N = 256, repetition
+     - 4,000
+   * - ``uci_ack12``
+     - 12
+     - 256
+     - C = 1, K = 18 and three parity-check bits (one by row weight), N = 256,
+       E_r = N
+     - 4,000
+   * - ``uci_max``
+     - 1,706
+     - 16,384
+     - C = 2, K = 864, E_r = 8,192, N = 1,024, repetition
+     - 24,000
+
+The HARQ-ACK target of the interface specification is the A = 20 case.
+``uci_ack12`` is the smallest valid UCI payload and is held to the same bound.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cycles
+     - Bound
+   * - ``uci_ack``
+     - 1,731
+     - 4,000
+   * - ``uci_ack12``
+     - 1,306
+     - 4,000
+   * - ``uci_max``
+     - 15,765
+     - 24,000
+   * - ``uci_slot``, UCI slot of 24 jobs
+     - 86,802
+     - 172,800
+   * - ``uci_slot``, uplink RV2 slot beside it
+     - 155,358
+     - 172,800
+   * - ``uci_slot``, downlink slot beside it
+     - 79,886
+     - 172,800
+
+Every case passed its checks. The figures are from one ``make slot`` run with
+``SLOT_JOBS=2`` (559 seconds of wall time), which also ran the cases
+``uci_ack``, ``uci_ack12`` and ``uci_max`` with the figures of
+``make uci-latency``. The other slot cases of that run gave RV0 83,559,
+RV1 149,950, RV2 155,003, RV3 105,446, ``low_rate`` 23,711, ``dl`` 79,884 and
+``dl_rv2`` 155,363 (uplink; downlink 79,881), all within 172,800.
+
+The UCI path decodes one segment at a time, so the UCI time is about the sum
+of the decode times. The sixteen HARQ-ACK and CSI part 1 jobs had completed
+about 31,700 cycles into the run, and the sixteen segments of the eight CSI
+part 2 jobs (N = 1,024 each) took the rest.
 
 Status
 ------
@@ -783,8 +1112,17 @@ touch overrun, timeout, foreign tags, aborts, rejection, late beats, tags or
 reset, plus ``smoke``, ``random``, ``vanished_eighth``, ``trunc`` and
 ``lost_streams`` at seed 1, 51 runs passed on their branch, one of them on the
 one-engine build. The rest of the suite was not run on that change.
-Runs that are expected to fail are listed in
-``dv/tests/cases/known_failures.txt``, which is empty.
+The 21 UCI runs of the suite (17 tests at seed 1, four at seed 2) were
+added after that and passed on their own branch on the merged UCI path, with
+about 200 seconds of simulation in all (33 for ``uci_segments``, the longest)
+and about a minute of vector generation. Their instrumented runs alone hit
+all 24 ``cover_uci_*`` points. The non-UCI runs ``smoke``, ``random``
+seed 2, ``dl_basic``, ``dl_mixed``, ``dl_abort``, ``dl_reset``,
+``dl_cmpl_err``, ``reset_mid_traffic``, ``abort_mid_block`` seed 2,
+``back_to_back`` seeds 3 (``+cmpl_fault=2``) and 4 (``+incremental``) and
+``dr19_uci_demux`` passed with the changed testbench. The rest of the suite
+and the instrumented run were not repeated. Runs that are expected to fail
+are listed in ``dv/tests/cases/known_failures.txt``, which is empty.
 
 ``wz_dispatch`` indexes its buffer arrays at their own width, so the
 one-engine build uses the default warnings. Assertions in that build check
@@ -806,10 +1144,12 @@ Unit benches
 ``make test-unit`` runs ``scripts/run_units.sh``, which runs the bench of each
 unit in turn and sums their ``N passed, N failed`` lines. The benches are seg,
 jobq, crc, ingress, rr, harq, engine and out on the uplink, dlq, enc, rm and
-sys_arb on the downlink, and pol_cons, pol_src, pol_dec, pol_out and ucq on the UCI path. The sys_arb bench also runs the wz_seg_arb bench
+sys_arb on the downlink, pol_cons, pol_src, pol_dec, pol_out and ucq on the UCI
+path, and uci, the bench of the whole UCI subsystem. The sys_arb bench also runs the wz_seg_arb bench
 and the sys_arb formal harness in simulation. Each unit note describes its
-own bench. The last entry, dl_bfm, tests no RTL. It is the self-test of the
-downlink testbench parts described under Downlink reset and loopback.
+own bench. Two entries test no RTL. dl_bfm is the self-test of the downlink
+testbench parts described under Downlink reset and loopback, and uci_bfm that
+of the UCI checker (see below).
 
 The rm bench checks that only the last burst of a job stops short of both 16
 beats and the 4 KB boundary. This check kills mutant M35 (see Mutants).
@@ -931,7 +1271,8 @@ The hmask harness keeps an abstract ring of eight slots. Fetch and validation
 run in ring order and completions come in any order, and each slot carries the
 lap bit of its job, from which the harness derives which job is older. The
 same-base flags are free inputs in every cycle. The sys_arb harness drives
-three requesters and the slave from registers that change only after a
+three requesters (``sys_arb``), or the eight of wz_top (``sys_arb_full``), and
+the slave from registers that change only after a
 handshake, so every channel is stable by construction. Any burst length and
 any response ID is allowed, and IDs that name no requester are folded onto
 requester 0. W beats carry the index of their requester, and a shadow queue
@@ -988,17 +1329,20 @@ tokens leaving, tracked bits leaving, divisions with more than two quotient
 bits, buffer allocations, buffer releases, hmask validations in a cycle in
 which some slot waits and polar selections that fill all eight slots. It also
 needs 30 partial-sum reads with eight active paths and 20 finished polar
-blocks. The sys_arb harness is not in this testbench. Its own random run
-of 200,000 cycles is part of the sys_arb unit bench.
+blocks. The sys_arb harness is not in this testbench. Its own random runs
+of 200,000 cycles, with three and with eight requesters, are part of the
+sys_arb unit bench.
 
 Running
 ~~~~~~~
 
-``dv/formal/run.sh`` runs the eleven proof files (``fifo``, ``bitpack``,
+``dv/formal/run.sh`` runs the twelve proof files (``fifo``, ``bitpack``,
 ``seg_div``, ``dispatch``, ``dispatch_cover``, ``dispatch_one``, ``hmask``,
-``sys_arb``, ``pol_sel``, ``pol_ptr`` and ``pol_ptr_walk``) with ``sby -f``
-into ``build/formal/<proof>``, then builds the testbench and runs it at seeds
-1 to 3. It ends with the line ``N passed, N failed`` over 14 entries. A proof that fails, errors
+``sys_arb``, ``sys_arb_full``, ``pol_sel``, ``pol_ptr`` and ``pol_ptr_walk``)
+with ``sby -f`` into ``build/formal/<proof>``, ``FORMAL_JOBS`` at a time (half
+the cores by default), then builds the testbench and runs it at seeds 1 to 3.
+It ends with the line ``N passed, N failed`` over 15 entries. A proof that
+fails, errors
 or times out counts as failed.
 
 .. list-table::
@@ -1008,8 +1352,11 @@ or times out counts as failed.
      - Default
      - Effect
    * - ``FORMAL_TIMEOUT``
-     - 900
+     - 1800
      - Wall-clock limit of one proof in seconds
+   * - ``FORMAL_JOBS``
+     - half the cores
+     - Proofs run side by side
    * - ``FORMAL_SEEDS``
      - ``1 2 3``
      - Seeds of the random simulation
@@ -1018,6 +1365,10 @@ The current result is ``11 passed, 0 failed`` in
 about two and a half minutes of proof time (the run of ``.ci/run`` on commit 2b79b25, with other jobs on the machine).
 With the three polar proofs the script gave ``14 passed, 0 failed`` in 11
 minutes on the commit that added them, with other jobs on the machine.
+The selection proof (``pol_sel``) is the longest: its induction step took
+7 minutes 14 seconds of processor time, and 21 minutes of wall time on a
+machine with twice as many jobs as cores, which is why the limit is 30
+minutes.
 
 Coverage
 --------
@@ -1031,8 +1382,8 @@ and ``BUILD_DIR`` moves a unit bench out of its usual folder. Without the
 variable the scripts behave as before.
 
 ``make coverage`` runs ``dv/cov/run.sh``, which runs the top suite and then
-thirteen unit benches side by side (seg, jobq, crc, ingress, rr, harq, engine,
-out, dlq, enc, rm, sys_arb and pol_out). It merges the data with ``verilator_coverage``
+eighteen unit benches side by side (seg, jobq, crc, ingress, rr, harq, engine,
+out, dlq, enc, rm, sys_arb, pol_cons, pol_src, pol_out, ucq, pol_dec and uci). It merges the data with ``verilator_coverage``
 and writes ``build/cov/summary.txt`` (per-file table, cover point counts,
 exclusions), ``build/cov/uncovered.txt`` and an annotated source tree in
 ``build/cov/annotated``.
@@ -1182,6 +1533,34 @@ every point named in the file must be hit.
        start of the next, an abort that stops a job after at least one block
        and before its last, the downlink ring halted by a completion write
        error, an uplink beat taken while an accepted downlink job is open
+   * - UCI code
+     - N = 32 and N = 1,024, repetition, puncturing and shortening, segment 1
+       of a two-segment job, the filler bit of an odd A, parity-check bits
+       without and with n_PC^wm, CRC6, CRC11, E_r = 8,192, a channel read of
+       a repetition sum above +127 before saturation
+   * - UCI outcomes and errors
+     - DTX by the threshold and by all-zero LLRs, a CRC failure, an LLR read
+       error, a payload write error, the UCI rings halted by a completion
+       write error
+   * - UCI aborts and traffic
+     - An abort found while the job is queued, while its LLRs are read, while
+       it is decoded and while its payload is written, an uplink beat taken
+       while a downlink job is open and a UCI job is in the path
+
+The UCI points are sampled inside wz_uci: the code points at the hand-off of
+a decoded block to wz_pol_dec, DTX and read errors at the same hand-off, the
+CRC failure at a block's last output word, the write error at the done
+record. An abort point is hit when the abort flag of a slot rises while that
+job is in the phase named: queued (in the table, not yet taken by
+wz_pol_src), reading (taken, last block not yet handed on), decoding (one of
+its blocks in wz_pol_dec) or writing (output words taken by wz_pol_out, done
+record not yet sent). Only the top-level UCI tests can hit these points, so
+the coverage check fails on them until those tests are in the suite. The
+subsystem bench of wz_uci reaches the code points, DTX by the threshold and
+the CRC failure, the all-zero DTX, an LLR read error, a payload write error
+and an abort while queued on its own, and checks that it does (see the wz_uci
+unit note), but not the ring halt, the other abort phases or the traffic
+beside the uplink and downlink.
 
 The shared beat is taken from ``wz_enc_src``. The point is hit when the last
 word of a block that is not the job's last takes its upper bits from a second
@@ -1301,8 +1680,9 @@ Batches
 ~~~~~~~
 
 ``python3 -m wz_model.faults generate`` writes 100 vector directories of 20
-jobs each, and batch *b* uses seed 1000 + *b*. Job parameters and faults are
-drawn from the batch seed. Every job is one code block with CRC16 (TBS 64 to
+jobs each, 16 uplink jobs and 4 UCI jobs, and batch *b* uses seed 1000 + *b*.
+Job parameters and faults are drawn from the batch seed. Every uplink job is
+one code block with CRC16 (TBS 64 to
 1,512 bits) of either base graph, with QM 2, 4 or 6, one or two layers,
 MAX_ITER 2 to 10 and any ET mode, at an LLR amplitude of 24. The first job of a
 batch is longer (TBS 800 to 1,432 at rate 0.3 to 0.4), so the descriptors
@@ -1353,8 +1733,40 @@ A lost stream or a foreign-tag tail leaves the job open until the first beat
 of a later job closes it by policing rule 2. The model assumes that the later
 job is already in the job table, which holds only among the first eight
 descriptors of a batch. These faults are therefore placed on jobs 3 to 6,
-followed by a job with its own beats, or on the last job, which the timeout
-closes after the stream has ended.
+followed by a job with its own beats, or on the last uplink job, which the
+timeout closes after the stream has ended.
+
+The UCI jobs are jobs 16 to 19 of the batch and UCI ring entries 0 to 3. They
+are rung at the start of the run beside the uplink jobs, with UCI_DTX_THRESH 0
+and memory latencies as above. Their code sizes are drawn from three groups:
+A = 12 to 19 with E_UCI = 40 to 1,500, A = 20 to 300 with one segment and
+E_UCI up to 3,000, and A = 360 to 800 with two segments and E_UCI up to 4,096.
+``wz_model.uci_faults`` draws them and writes ``uci_fault_jobs.txt``. Each
+job's data come from its own generator, and the UCI model has no state from
+one job to the next, so a UCI fault cannot change another job's expectation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Injection
+   * - ``uci_llr_slverr``
+     - SLVERR on one LLR beat of the job, in either segment
+   * - ``uci_payload_slverr``
+     - SLVERR on the payload write burst that holds a random payload beat
+   * - ``uci_cmpl_slverr``
+     - SLVERR on the first write of the job's completion. The UCI rings halt
+       and the testbench restarts them.
+   * - ``uci_dtx``
+     - Every LLR of the job is 0 (``zero``), or every LLR of segment 1
+       (``segment1``, two-segment jobs)
+   * - ``uci_abort``
+     - UCI_ABORT for the job's tag once its first LLR burst has been requested
+       (``first_read``), or once 48 of its LLR beats have been requested
+       (``filling``, E_r at least 1,600). The reads of segment 0 have started
+       in both, so the model writes segment 0 and ends the job at segment 1.
+   * - ``uci_desc_slverr``
+     - SLVERR on the descriptor read
 
 Checks
 ~~~~~~
@@ -1364,7 +1776,9 @@ other test, so the status, flags, reports, hard bits and HARQ writes of every
 job are compared byte for byte, and so are the counters. In a failing batch a
 ``MISMATCH`` line is charged to the job whose completion entry, output, report
 or HARQ region holds the address. Any other error (a design assertion, the
-watchdog, a crash or the wall-clock limit) fails every job of the batch.
+watchdog, a crash or the wall-clock limit) fails every job of the batch. The
+``$fatal`` with which the testbench ends every failing run is not such an
+error.
 
 For the completion time the testbench runs with ``+timing_log``. The
 generator replays the model's policing on prefixes of the stream to find the
@@ -1378,12 +1792,29 @@ bound is taken from the later of that beat and the previous completion:
    T_cmpl(j) - max(T_close(j), T_cmpl(j - 1)) <= T_job(j)
 
 T_job is the completion-time bound of the interface specification (section
-*Completion time*). The generator computes it per job with
+*Completion time*) for the uplink jobs. The generator computes it per job with
 ``top.job_allowance``, which takes the active rows of every block from the
 model, and writes the allowance without the fixed drain of 1,000 cycles to
 ``jobs.txt``. The testbench memories stay inside the conditions of the bound,
 with latencies of 10 to 40 cycles on the system port and 20 to 100 on the
 HARQ port and READY or RVALID in 80 % of cycles.
+
+UCI jobs are held to the bound of the interface specification (UCI
+completion time), which charges every segment its LLRs at one per cycle, three
+cycles per decoder input and four per information or parity-check bit, plus a
+drain of 1,000 cycles:
+
+.. code-block:: text
+
+   T_uci(j) = C (E_r + 3 N + 4 (K + n_PC)) + 1000   (1000 for DESC_ERR)
+
+It is taken from the later of the job's descriptor read and the first OKAY
+completion write of the UCI job before it, to the address handshake of the
+job's first completion write (the failed one for ``uci_cmpl_slverr``). The
+testbench writes these cycles to the timing log as ``uci`` lines. A UCI
+mismatch is charged to the UCI job it names, and a UCI counter or cause error
+that names no job to every UCI job of the batch when no UCI job has a mismatch
+of its own.
 
 The neighbour property is checked in the model. Each batch is built once
 without faults and twice with faults on the even or on the odd jobs only.
@@ -1427,8 +1858,33 @@ BATCHES x 20 jobs are checked.
 Result
 ~~~~~~
 
-The figures below are from ``make faults`` (``dv/tb/run_faults.sh``) at the
-defaults, which ``make ci`` does not run. It ends with
+``make faults`` at the defaults with ``JOBS=2``, which ``make ci`` does not
+run, took 597 seconds of wall time (generation and simulation on two cores)
+and ends with ``1975 passed, 25 failed`` (98.75 %). The target of 99 % is
+missed. The model shows no neighbour difference.
+
+* 24 misses are UCI jobs of the ``uci_abort`` fault in the ``first_read``
+  variant (24 of 37). UCI_ABORT arrives after the job's first LLR burst was
+  requested, and the design ends the job before segment 0 (W = 0, METRIC_0 and
+  MAG_SUM_0 zero, no payload), where the interface specification writes the
+  segments whose reads had started. The unit notes of ``wz_pol_src`` explain
+  the difference: the reader requests a block's beats ahead of the sequencer,
+  which turns the block into an aborted marker when the abort bit is set as
+  the block starts. The 13 other ``first_read`` jobs and all 22 ``filling``
+  jobs pass. The first miss is batch 0 (seed 1000), job 18.
+* One miss is the ``foreign_tag`` job of batch 43 (seed 1043) described
+  below, 2,193 cycles after its input against a bound of 1,789.
+
+Every other UCI fault passed: 84 ``uci_payload_slverr``, 67
+``uci_llr_slverr``, 66 ``uci_dtx``, 65 ``uci_cmpl_slverr`` and 59
+``uci_desc_slverr`` jobs. The UCI job closest to its bound used 69 % of it (a
+``uci_payload_slverr`` job of batch 45, 4,418 of 6,377 cycles), and the
+longest UCI tail beyond the allowance was 53 cycles, on a DESC_ERR job. The
+uplink jobs passed as before apart from the ``foreign_tag`` miss.
+
+Before the UCI jobs were added, the campaign had 20 uplink jobs per batch.
+The figures below are from that campaign at the
+defaults. It ended with
 ``1999 passed, 1 failed`` (99.95 %), measured with ``JOBS=3`` on a tree whose RTL, testbench and model equal commit 53defc2. The latency column is
 the largest completion time minus the allowance, that is the part of the fixed
 drain of 1,000 cycles that a job used, so a negative value means the job
@@ -1518,11 +1974,16 @@ Mutants
 applies each row of ``dv/mutants/mutants.tsv`` (one-line RTL faults) to a copy
 of the tree and runs the test named in the row, and the table, its columns and
 the drawing rules are described in the *Mutants* note. The
-table holds 39 rows, since M31 left it with the ingress discard state whose
+table holds 55 rows, since M31 left it with the ingress discard state whose
 line it changed. M35 to M44 were drawn with seed 59 from the downlink
 units only, five from control lines and five from the rest, and each runs
 against the bench of its own unit (``unit:rm``, ``unit:enc`` or
-``unit:dlq``).
+``unit:dlq``). M45 to M60 were drawn with seed 67 from ``rtl/uci`` only,
+eight from control lines and eight from the rest, and run against the UCI
+unit benches (seven ``unit:pol_cons``, four ``unit:pol_src``, four
+``unit:pol_dec`` and one ``unit:pol_out``). The generated sequence table
+``wz_pol_seq_pkg.sv`` is not drawn from. Fourteen of them are killed by the
+benches as they were, and M51 and M55 are proved equivalent.
 
 The runner reports one outcome per row. A row passes when it is ``killed``,
 ``equivalent`` (survived and listed in ``equivalent.tsv`` with a proof) or
@@ -1540,10 +2001,26 @@ stops the runner.
   proves with ``abc pdr`` on the whole of ``wz_dlq`` that every V_STATUS
   cycle is preceded by a V_SUM since reset or since the last status, and a
   cover reaches V_STATUS. ``make mutants`` runs this proof after the runner.
+- M51 and M55 change reset values in ``wz_pol_cons`` (``s2_valid_q`` and
+  ``buf_q``) that are never read before the first request rewrites the state
+  they reach. ``dv/mutants/eqy/run.py M51`` and ``M55`` run a miter of
+  ``wz_pol_cons`` and the mutant with shared inputs and equal power-up values
+  in the registers without reset. The mask RAM is cut out, so both read the
+  same free data, and its writes are compared instead. A 2-induction with
+  bitwuzla proves every output and every RAM write equal, helped by
+  invariants that relate the state of the two copies, and a cover reaches a
+  request while the mutant's state differs from the design's. On M50, which
+  the bench kills, a bounded run of the miter without its invariants finds
+  a RAM write that differs. ``make mutants`` runs both proofs.
 - M20 stays waived with its written reason. M31 was waived as well until its
   line went with the discard state (design review row R4-7).
 
 The last run gave ``37 killed, 2 waived, 1 equivalent`` and ``40 passed, 0 failed`` with six jobs on commit 9394388, then ``M42 PASS`` from the equivalence run. The whole runner has not been run since M31 left the table, and M07, whose context lines changed with it, was run alone.
+
+M45 to M60 were run on their own, given to ``--ids`` with ``--jobs 2``, and
+gave ``14 killed, 2 equivalent`` and ``16 passed, 0 failed`` in 10 min 46 s
+on a loaded machine, then ``M51 PASS`` and ``M55 PASS`` in 5 min 42 s. The
+whole ``make mutants`` has not been run with them.
 
 Fixed-point loss
 ----------------

@@ -6,6 +6,8 @@ transport blocks. In between it descrambles, rate-recovers, combines with the
 HARQ soft buffer and decodes on two 384-lane layered offset min-sum engines.
 On the downlink it reads transport blocks from memory and writes their coded
 bits back after CRC attachment, segmentation, LDPC encoding and rate matching.
+Beside both it decodes polar-coded UCI (HARQ-ACK and CSI on the PUSCH) from
+LLRs in memory with a CA-SCL list decoder of list size 8.
 There is one clock (384 MHz in the ASAP7 reference flow), two AXI4 masters and
 APB4 registers.
 
@@ -33,6 +35,13 @@ APB4 registers.
  page 1 | rings,    |    | TB, CB CRC |    | parity, |    | select,|
         | validation|    | filler     |    | 2 bufs  |    | leave  |
         +-----------+    +------------+    +---------+    +--------+
+        +-----------+    +------------+    +------------+    +------------+
+ APB -->| wz_ucq    |--->| wz_pol_src |--->| wz_pol_dec |--->| wz_pol_out |--> m_axi_sys
+ page 3 | rings,    |    | LLR reads, |    | CA-SCL,    |    | payload    |
+        | code      |    | DTX, rate  |    | list 8     |    | writes     |
+        | parameters|    | recovery   |    +-----^------+    +------------+
+        +-----------+    +-----+------+          | frozen and parity masks
+                               +--------> wz_pol_cons (construction)
 ```
 
 ## Features
@@ -68,20 +77,20 @@ APB4 registers.
   tables, rate matching with limited buffer and bit interleaving at 16 coded
   bits per cycle, concatenation at bit granularity, and the specified outcome
   for every payload, write and completion error and for aborts.
-- The system port is shared by five requesters, each with its own AXI ID,
-  with AR and AW by round robin per burst and W in AW order.
+- The system port is shared by eight requesters (five for the uplink and
+  downlink, three for UCI), each with its own AXI ID, with AR and AW by round
+  robin per burst and W in AW order.
+- Polar UCI decoding (`wz_uci`, APB page 3, system port requesters 5 to 7)
+  with its own rings, four job slots and completions: code parameters and
+  validation per TS 38.212 (N by section 5.3.1), one or two segments,
+  CRC6 or CRC11, parity-check bits, code construction from the reliability
+  sequence, LLR reads with a per-segment DTX test, rate recovery at about two
+  LLRs per cycle (repetition, puncturing, shortening) into two ping-pong
+  channel buffers, CA-SCL decoding with list 8 and bit-exact arithmetic, the
+  best-path rule of the CRC, and byte-packed payload writes.
 
 The interface is specified in `doc/interface.rst`, the register header is
 `include/wz_regs.h`.
-
-The polar UCI decode path is specified at the ports (interface
-specification, section "UCI decoder") and its five units are written with
-unit benches against the model: `wz_ucq` (rings, validation and code
-parameters on the shared ring modules), `wz_pol_cons` (construction),
-`wz_pol_src` with `wz_pol_chbuf` (LLR reads, DTX and rate recovery),
-`wz_pol_dec` (CA-SCL, list 8) and `wz_pol_out` (payload writes). They are not
-yet connected in `wz_top` (`rtl/uci/uci.f` is not in `rtl/wz.f`), so the block
-does not decode UCI yet.
 
 ## Layout
 
@@ -112,7 +121,7 @@ those tests (`dv/cov/run.sh --reuse`) and `make mutants`. It needs
 Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy, SciPy and
 py3gpp 0.6.0 (`.ci/run` installs the Python packages). `make elab` reads the
 whole design at full size. Other targets: `make test`, `make coverage` (runs the
-suites again instrumented), `make slot`, `make faults`, `make fxp`, `make synth`
+suites again instrumented), `make slot`, `make uci-latency`, `make faults`, `make fxp`, `make fxp-uci`, `make synth`
 (more than an hour), `make pnr` and `make gl`, which need the OpenROAD flow
 in `$FLOW_HOME` and OpenSTA.
 
@@ -121,26 +130,30 @@ in `$FLOW_HOME` and OpenSTA.
 Each figure names the commit it was measured on where that is not the
 tree's own, and the command that measured it. Targets are the requirements'
 figures. The tree is not yet a release, because `make pnr` does not pass on
-every unit. Commit f51e2c8 is the last one with a change to the RTL of
-`wz_top` (`rtl/wz.f`); the commits after it add the polar list decoder, which
-is not in `wz_top`, and documents.
+every unit. Commit 347de83 is the last one with a change to the RTL, the
+testbench, the model or the scripts; the commits after it change documents
+only.
 
 | Result | Target | Measured | Command |
 |---|---|---|---|
-| Slot time, worst of RV0 to RV3 (BG1 Zc 384, C = 141, 8 iterations, ET off, 100-cycle latency) | 172,800 cycles | 155,003 at RV2 (RV0 83,554, RV1 149,958, RV3 105,440), on commit 1e12835, before the engine's context slot register | `make slot` |
-| Low-rate slot (BG1 Zc 384, QPSK, rate 0.1, C = 4, E about 3.2 times the buffer, flush) | 172,800 cycles | 23,700, same run | `make slot` |
+| Slot time, worst of RV0 to RV3 (BG1 Zc 384, C = 141, 8 iterations, ET off, 100-cycle latency) | 172,800 cycles | 155,003 at RV2 (RV0 83,559, RV1 149,950, RV3 105,446), on commit d887572 (the UCI target branch, before the RTL splits and the abort change of `wz_pol_src`) | `make slot` |
+| Low-rate slot (BG1 Zc 384, QPSK, rate 0.1, C = 4, E about 3.2 times the buffer, flush) | 172,800 cycles | 23,711, same run | `make slot` |
 | Downlink slot (BG1 MCS 27, TBS 1,179,864, C = 141, G = 1,257,984, RV0, 100-cycle latency), from the first downlink descriptor read to the last downlink completion | 172,800 cycles | 79,884, same run | `make slot` |
-| Downlink slot beside the uplink RV2 slot, each measured as above | both within 172,800 cycles | uplink 155,350, downlink 79,883, same run | `make slot` |
-| Fault handling, 2,000 jobs with one injected fault each | 99 % with the model's status within the specified completion bound | on commit 53defc2, whose RTL, testbench and model equal 2b79b25: 1,999 of 2,000 (99.95 %), no neighbour difference; the miss is listed below | `make faults` |
+| Downlink slot beside the uplink RV2 slot, each measured as above | both within 172,800 cycles | uplink 155,363, downlink 79,881, same run | `make slot` |
+| UCI slot of 24 jobs (eight UEs, each HARQ-ACK A = 20 with E_UCI 1,024, CSI part 1 A = 64 with 2,048, CSI part 2 A = 400 with 4,096), beside the uplink RV2 slot and the downlink slot | all three within 172,800 cycles | UCI 86,802, uplink 155,358, downlink 79,886, same run | `make slot` |
+| Fault handling, 2,000 jobs with one injected fault each (1,600 uplink, 400 UCI) | 99 % with the model's status within the specified completion bound | 1,998 of 2,000 (99.90 %), every UCI job within its bound, no neighbour difference; the two misses are listed below | `make faults` |
 | Fixed-point loss at 10 % BLER against the best py3gpp decoder option (normalized min-sum) | at most 0.3 dB worse | 0.08 dB (BG1 rate 1/3), 0.02 dB (BG2 rate 1/5), 0.08 dB (RV0 plus RV2), 2,000 blocks per point, not rerun on this tree, whose decoder model files are unchanged since that run | `make fxp` |
-| UCI fixed-point loss at 10 % BLER against the model's floating-point CA-SCL, list 8 (A = 12 with E = 256, A = 64 with 2,048, A = 400 with 4,096), input at 4 LSBs per LLR unit | at most 0.3 dB | not measured at 2,000 blocks per point (see known issues); the 200-block pilot estimates -0.02, 0.17 and 0.07 dB, on commit 9cfe328 | `make fxp-uci` |
+| UCI fixed-point loss at 10 % BLER against the model's floating-point CA-SCL, list 8 (A = 12 with E = 256, A = 64 with 2,048, A = 400 with 4,096), input at 4 LSBs per LLR unit | at most 0.3 dB | 0.03, 0.09 and 0.08 dB, 2,000 blocks per sweep point after a 200-block pilot, on commit 369df3e, resuming 180 finished chunks (the DTX cases and part of the pilot) of a run on commit 9cfe328 whose decoding model is the same, 2 h 40 min on three processes beside other work; the decoder model files are unchanged since | `make fxp-uci` |
 | UCI DTX false successes on noise-only blocks, 2,000 per case, magnitude test off | near the CRC's rate (1 in 64 for CRC6, about 1 in 256 for CRC11 over eight paths) | CRC6 35 and 37 of 2,000 (A = 12, 16), CRC11 8 and 12 of 2,000 (A = 20, 400), each inside the binomial band at the CRC's rate, on commit 9cfe328 | `make fxp-uci FXP_UCI_FLAGS="--configs= --resume"` |
-| Top-level suite (uplink and downlink, random initial state, back-pressure, errors, resets, aborts, one-engine build) | all pass | 116 of 116 runs pass (18 downlink, 4 on the one-engine build), instrumented, in `.ci/run` on a clean clone of f51e2c8 | `make test-top` |
-| Unit testbenches (18 benches) | all pass | all pass in `.ci/run` on f51e2c8 (seg 400, jobq 888, crc 603, ingress 26, rr 615, harq 26, engine 112, out 35, dlq 10,702, enc 111, rm 74, sys_arb 11, dl_bfm 24, pol_cons 405, pol_src 332, pol_out 9,614, ucq 399,607 checks), one listed HARQ rate case; pol_dec 4,371 checks on the final tree, run on its own | `make test-unit` |
-| Reference model and its py3gpp cross-checks, uplink, downlink and UCI | all pass | 97 of 97, in `.ci/run` on f51e2c8 | `make test-model` |
-| Line and branch coverage of `rtl/` (Verilator coverage points), cover points of the test plan | 90 %, every cover point hit | 99.0 % of line points (2,811 of 2,838), 97.7 % of branch points (2,073 of 2,121), 91 of 91 cover points, ten anchored exclusions with reasons, on the data of the `.ci/run` test run on f51e2c8 (the polar list decoder's bench came after it) | `make ci` (coverage on the data of its test run) |
-| Formal proofs (FIFO, bit packer, divider, buffer ownership, same-base mask, system port arbiter, polar 16-to-8 selection and path pointers) | all proved | 10 proofs hold (9 unbounded; buffer ownership with two engines bounded at depth 20, unbounded with one engine) and the harnesses pass 3 random simulations, 14 passed, on the final tree in 10 min 50 s; the run in `.ci/run` on f51e2c8, before the polar proofs, gave 11 passed | `make formal` |
-| Mutants (39 rows, deliberate test bugs; M31 left the table with its line) | 30 faults, each survivor killed by a new test or proved equivalent, at most two waived | 37 killed, 1 waived (M20 unreachable for accepted jobs), 1 proved equivalent by SymbiYosys (M42), in `.ci/run` on f51e2c8; no rows drawn from the UCI units yet | `make mutants` |
+| Top-level suite (uplink, downlink and UCI, random initial state, back-pressure, errors, resets, aborts, one-engine build) | all pass | 142 of 142 runs pass (18 downlink, 24 UCI, 4 on the one-engine build), instrumented, in `.ci/run` on a clean clone of 347de83 | `make test-top` |
+| Top-level UCI tests (every mode and N, segmentation, DTX, list ties, low SNR, validation, errors, aborts at each stage, reset, UCI on a PUSCH, beside uplink and downlink jobs) | all pass | 24 runs of 21 `uci_*` tests pass, part of the suite above | `dv/tb/run_top.sh uci_NAME SEED` |
+| UCI HARQ-ACK job alone, A = 20 and E_UCI = 1,024, 100-cycle memory, first descriptor read to completion response | within 4,000 cycles | 1,731 cycles (1,306 for A = 12 with E_UCI 256), on d887572; 1,730 in the top-level test on 429611f | `make uci-latency`, `dv/tb/run_top.sh uci_target_harq_ack 1` |
+| Largest UCI job alone, A = 1,706 and E_UCI = 16,384, measured as above | within 24,000 cycles | 15,765 cycles, same runs | `make uci-latency`, `dv/tb/run_top.sh uci_target_largest 1` |
+| Unit testbenches (21 benches) | all pass | 428,125 checks pass in `.ci/run` on 347de83 (seg 400, jobq 888, crc 603, ingress 26, rr 615, harq 26, engine 112, out 35, dlq 10,702, enc 111, rm 74, sys_arb 12, dl_bfm 24, uci_bfm 42, pol_cons 405, pol_src 340, pol_out 9,614, ucq 399,607, pol_dec 4,371, uci 118), one listed HARQ rate case | `make test-unit` |
+| Reference model and its py3gpp cross-checks, uplink, downlink and UCI | all pass | 110 of 110, in `.ci/run` on 347de83 | `make test-model` |
+| Line and branch coverage of `rtl/` (Verilator coverage points), cover points of the test plan | 90 %, every cover point hit | 98.9 % of line points (3,079 of 3,112), 97.8 % of branch points (2,280 of 2,331), 115 of 115 cover points (24 of them UCI), 12 anchored exclusions with reasons, on the data of the `.ci/run` test run on 347de83 | `make ci` (coverage on the data of its test run) |
+| Formal proofs (FIFO, bit packer, divider, buffer ownership, same-base mask, system port arbiter with three and with eight requesters, polar 16-to-8 selection and path pointers) | all proved | 11 proofs hold (buffer ownership with two engines bounded at depth 20, unbounded with one engine, the others unbounded), the cover run of the dispatch harness passes and the harnesses pass 3 random simulations, 15 passed, in `.ci/run` on 347de83 (492 s with the proofs side by side) | `make formal` |
+| Mutants (55 rows, deliberate test bugs, 16 of them from the UCI units; M31 left the table with its line) | 30 faults, each survivor killed by a new test or proved equivalent, at most two waived | 51 killed, 1 waived (M20 unreachable for accepted jobs), 3 proved equivalent by SymbiYosys (M42, M51, M55), in `.ci/run` on 347de83 | `make mutants` |
 | Decoder cycles per iteration, BG1 Zc 384, RV2 (28 active rows) and all columns | | 259 and 377, the same with CRC early termination | `dv/unit/engine/run.sh measure` |
 | Rate recovery, Zc 384, with and without repetition, Qm 1 to 8 | 16 LLRs per cycle | 15.98 to 16.00 LLRs per cycle | `dv/unit/rr/run.sh` |
 | Downlink rate matching, merge rate while a job runs | 16 coded bits per cycle at Zc 16 and above | 15.96 at Zc 384 Qm 8 (10 blocks), 15.09 to 15.61 at Zc 16, 7.72 at Zc 8 | `dv/unit/rm/run.sh` |
@@ -149,13 +162,14 @@ is not in `wz_top`, and documents.
 | UCI decoder cycles per block, hand-over to the last output word, no stalls (unit bench, not the end-to-end targets) | | 142 (N 32, K 18), 764 (N 256, K 31), 3,006 (N 1,024, K 75), 5,606 (N 1,024, K 864), 6,130 (N 1,024, K 1,023) | `dv/unit/pol_dec/run.sh` |
 | UCI code construction, request to masks | | at most 135 cycles | `dv/unit/pol_cons/run.sh` |
 | Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | all 14 units meet on commit 53defc2, worst +528.1 ps (`wz_top`), no input-to-output path at `wz_top` or `wz_engine`; per unit below | `make synth` |
-| Layout per unit, ASAP7, 2,604 ps, slow and fast corners | every unit routed, no DRC, no negative slack | `wz_crc`, `wz_seg` and `wz_sys_arb` routed with no DRC and positive slack at both corners; `wz_jobq` and `wz_enc_src` passed global routing and were killed in detailed routing for memory, `wz_dlq` still routing; the other units not laid out on this RTL; `wz_engine`, `wz_rr`, `wz_harq`, `wz_rm`, `wz_jobq` and `wz_out` split into sub-units and synthesized only, three sub-units past the 40,000-cell budget (below) | `make pnr` |
+| Layout per unit, ASAP7, 2,604 ps, slow and fast corners | every unit routed, no DRC, no negative slack | `wz_crc`, `wz_seg` and `wz_sys_arb` routed with no DRC and positive slack at both corners; `wz_jobq` and `wz_enc_src` passed global routing and were killed in detailed routing for memory, `wz_dlq` stopped in detailed routing; the other units not laid out whole on this RTL; `wz_engine`, `wz_rr`, `wz_harq`, `wz_rm`, `wz_jobq`, `wz_out` and `wz_pol_dec` split into sub-units, every one within the 40,000-cell budget, of which `wz_jobq_regs`, `wz_rm_row`, `wz_jobq_hmask`, `wz_out_cmpl` and `wz_rr_row` are routed with no DRC and positive slack at both corners and the others not laid out (below) | `make pnr` |
 | Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | on f51e2c8: cell models 192 of 192 match the PDK's, reset check 832 of 832 (13 control outputs in each of 64 cycles), `small_zc` and `dl_zc2` pass on the netlist, 1,026 passed in all, in 51 minutes beside CI | `make gl` |
 
-`.ci/run` on a clean clone of commit f51e2c8 passed in 49 minutes 21 seconds on eight cores, while `make gl`, a sub-unit layout and the UCI unit benches and proofs ran on the same machine. It was not timed on an idle machine.
+`.ci/run` on a clean clone of commit 347de83 passed in 77 minutes 19 seconds on eight cores, while a layout with four threads, `make faults` and two more layouts (at lower priority) ran on the same machine. `make ci` printed lint 28 s, elab 189 s, tests 2,601 s (model 153, unit benches 759, top-level suite 1,689), formal 492 s, coverage 20 s and mutants 1,302 s. It was not timed on an idle machine.
 
 Synthesis and timing per unit from `make synth` on commit 53defc2, whose RTL
-equals 2b79b25 (Yosys and OpenSTA, ASAP7 RVT slow corner, 2,604 ps, before
+equals 2b79b25, and for the six UCI units on commit 1a286f6, before the
+abort change of `wz_pol_src` (Yosys and OpenSTA, ASAP7 RVT slow corner, 2,604 ps, before
 placement, RAM wrappers as black boxes with the macro arcs). Each unit is synthesized on its own at full size. The top row has
 both engines boxed with the arcs of their own port slacks. Port bits count
 every port of the unit. Apart from the data buses (LLR beats, soft-buffer
@@ -179,6 +193,12 @@ sum of the context ports.
 | `wz_dlq` | 27,404 | 1,869 | +635.9 ps | done report to the block counter |
 | `wz_seg` | 9,791 | 577 | +1,086.6 ps | request to the B register |
 | `wz_sys_arb` | 6,909 | 2,702 | +539.8 ps | requester request to requester ready (port to port) |
+| `wz_pol_dec` | 143,971 | 595 | +1,150.9 ps | stage-1 LLR pointer to a path metric |
+| `wz_ucq` | 14,736 | 824 | +929.1 ps | write response valid to the ring done counter |
+| `wz_pol_out` | 13,613 | 778 | +1,237.4 ps | done queue read pointer to `done_o` |
+| `wz_pol_src` | 12,008 | 886 | +841.9 ps | DTX threshold port to its product with E_r |
+| `wz_pol_cons` | 11,033 | 120 | +996.0 ps | code length to the puncturing limit register |
+| `wz_pol_chbuf` | 7,775 | 183 | +900.5 ps | buffer select to the bank write data |
 
 The port bits include the data buses: the soft-buffer words and engine load
 data of `wz_dispatch` (two 3,072-bit engine ports), the engine's load and
@@ -188,11 +208,47 @@ beats of `wz_ingress` and `wz_rr`. `wz_jobq` also carries the sum of the
 context ports of every consumer.
 
 Layout per unit from `syn/run_pnr.sh` (the stock OpenROAD flow, ASAP7, slow
-corner WC and fast corner BC, minimum and maximum delays on every port, the
-port delays against a virtual clock with 350 ps of insertion delay). Units
+corner WC and fast corner BC, minimum and maximum delays on every port). Units
 were run several side by side, each from a worktree of the commit named in its
 row. The whole `wz_jobq` ran beside small unit benches and the small
 sub-units only.
+
+From commit 99950a9 on, the port delays are taken from the clock pins of the
+unit's own flops, which stand for the neighbouring flops on the same tree
+(`syn/constraints.sdc`). The port clock so carries the unit's own insertion
+delay at each corner. Right after clock-tree synthesis, before hold repair,
+`syn/port_clock.tcl` moves the inputs to the earliest sink and the outputs to
+the latest, the worse side for hold at each, and records both arrivals
+(`port_clock.txt` in the layout's build folder, shown by
+`scripts/pnr_report.py`). Port setup is then optimistic by at most the unit's
+own skew. The rows on earlier commits had the port delays against a virtual
+clock with a fixed 350 ps of insertion delay. The earliest sink at the fast
+corner and the latest at the slow corner were 43.9 and 92.8 ps in
+`wz_jobq_hmask`, 71.7 and 155.1 ps in `wz_out_cmpl`, 74.5 and 158.4 ps in
+`wz_rr_row`, and 105.9 and 205.2 ps in `wz_rr_rmw`.
+
+Hold is repaired to 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`). On
+99950a9 and 3281663, which differ only in the report script, it was 40 ps.
+With 40 ps, `wz_rr_rmw` stopped at the repair's buffer limit after
+1,672 buffers on 1,147 paths between its own flops whose hold was already met
+(worst +14.6 ps before repair, +39.6 ps at the stop). Commit 729ab48 sets
+20 ps again, and `wz_rr_rmw` ran with that value given on the command line
+(`PNR_FLOW_ARGS="HOLD_SLACK_MARGIN=20"`) on 924b563, whose layout scripts
+differ from 729ab48 in that value only. The other three rows on 99950a9 and
+3281663 have not been rerun at 20 ps.
+
+The flow's hold repair has no corner setting and works at the worst corner,
+the fast one. The fast-corner miss of `wz_out_cmpl` on 4ce9083 had two
+causes. The fixed 350 ps stood against a tree of about 65 ps at the fast
+corner, so the outputs had to be held back by up to about 130 ps there with
+chains of hold buffers, and the routed parasitics took 18 to 23 ps of
+fast-corner hold slack from the global-routing estimate on the three
+sub-units repaired to 20 ps. On 99950a9 the outputs of `wz_out_cmpl` have
++173.8 ps of fast-corner hold slack routed and its 155 hold buffers all went
+in after clock-tree synthesis. With the port delays from their own sinks,
+routing took 3.2 to 4.1 ps of hold slack from the global-routing estimate
+(`wz_jobq_hmask` +48.9 to +44.8 ps, `wz_out_cmpl` +41.0 to +37.8 ps,
+`wz_rr_row` +42.5 to +39.0 ps), which the 20 ps margin covers.
 
 | Unit | Size | Commit | Stage reached | Cells | WC setup / hold | BC setup / hold | DRC | Hold buffers |
 |---|---|---|---|---|---|---|---|---|
@@ -202,10 +258,18 @@ sub-units only.
 | `wz_jobq` | full | 57c8c2c | detailed route, stopped by hand in its second pass after 1 h 32 min with 18,132 violations, 21.6 GB peak | 68,961 | +463.8 / +24.3 ps after global route | | | 0 |
 | `wz_jobq_regs` (sub-unit) | full | 4ce9083 | routed | 5,074 | +676.7 / +72.3 ps | +850.9 / +2.6 ps | 0 | 219 |
 | `wz_out_cmpl` (sub-unit) | full | 4ce9083 | routed, fast-corner hold missed | 4,897 | +424.5 / +71.1 ps | +730.4 / -2.4 ps | 0 | 213 |
+| `wz_out_cmpl` (sub-unit) | full | 99950a9 | routed | 3,614 | +473.1 / +94.2 ps | +752.5 / +37.8 ps | 0 | 155 |
 | `wz_rm_row` (sub-unit, 8 instances) | full | 4ce9083 | routed | 5,918 | +551.5 / +73.1 ps | +1,022.8 / +3.6 ps | 0 | 313 |
 | `wz_jobq_hmask` (sub-unit) | full | 4ce9083 | clock-tree hold repair stopped at the buffer limit, -52.3 ps left on its outputs | 618 after placement | +803.5 / +35.4 ps after placement | | | 132 |
+| `wz_jobq_hmask` (sub-unit) | full | 99950a9 | routed | 642 | +804.7 / +106.3 ps | +905.8 / +44.8 ps | 0 | 8 |
 | `wz_rr_row` (sub-unit, 8 instances) | full | 4ce9083 | clock-tree hold repair stopped at the buffer limit, -19.4 ps left on its outputs | | | | | 1,099 |
-| `wz_dlq` | full | 82c719b | detailed route, first pass, still running | 36,939 | +366.7 / +19.4 ps after global route | | | 645 |
+| `wz_rr_row` (sub-unit, 8 instances) | full | 3281663 | routed | 5,484 | +508.0 / +93.9 ps | +1,194.7 / +39.0 ps | 0 | 8 |
+| `wz_rr_rmw` (sub-unit) | full | 3281663 | clock-tree hold repair to 40 ps stopped at the buffer limit, hold met (+39.6 ps) | 8,169 after placement | +1,097.6 / +24.8 ps after placement | | | 1,672 |
+| `wz_rr_rmw` (sub-unit) | full | 924b563, hold margin 20 ps | detailed route, stopped by hand for time at the start of its third pass with 122 violations | 8,382 | +1,074.5 / +20.6 ps after global route, worst of both corners | | | 24 |
+| `wz_ldpc_ctl` (sub-unit) | full, RO_DEPTH 24 | 369df3e, fixed 350 ps port latency | detailed route, stopped unfinished in its third pass (5,318 violations after the second) | 39,725 | +48.6 / +19.8 ps after global route, worst of both corners | | | 133 |
+| `wz_pol_src` | full | 347de83 | detailed route, first pass, stopped unfinished | 13,649 | +670.3 / +31.8 ps after global route, worst of both corners | | | 10 |
+| `wz_pol_chbuf` | full | 347de83 | macro placement failed (MPL-0065, the movable cells do not fit in the macro placement area) | 10,586 after floorplan | | | | |
+| `wz_dlq` | full | 82c719b | detailed route, first pass, stopped unfinished | 36,939 | +366.7 / +19.4 ps after global route | | | 645 |
 | `wz_enc_src` | full | d3aad6b | global route; detailed route killed for memory at 11.0 GB after an hour, with violations left | 39,457 | +511.3 / +20.9 ps after global route | | | 5 after global route |
 
 Detailed routing takes about 180 MB per thousand placed cells (`wz_jobq` held
@@ -228,51 +292,61 @@ others run at full size. The remaining top of a unit is the unit with the
 listed children cut out. `syn/cut_children.tcl` runs in the flow's
 canonicalize step and turns each instance of those children into ports of the
 top, so the children's ports take the same port delays as the unit's own
-(maximum 30 % of the period, against the virtual clock that carries the
-insertion delay). `PNR_UNITS` takes a unit, which runs all of its sub-units,
-or single sub-units. `scripts/pnr_report.py` prints the rows of the sub-units
+(maximum 30 % of the period, from the clock of the unit's own sinks).
+`PNR_UNITS` takes a unit, which runs all of its sub-units, or single
+sub-units. `scripts/pnr_report.py` prints the rows of the sub-units
 under their unit, which counts as laid out only when every sub-unit is.
 `PNR_SYNTH_ONLY=1` stops each layout after synthesis and the size check, and
-`scripts/pnr_report.py --plan` lists the synthesized size of every sub-unit
-against the budget.
+`scripts/pnr_report.py --plan` lists the synthesized size of every sub-unit,
+and of every whole unit synthesized in the build folder, against the budget.
 
 The sub-units below have been synthesized for layout with the flow's synthesis
 step (`PNR_SYNTH_ONLY=1`, one or two at a time, on the RTL of commit
-57c8c2c). Of them, `wz_jobq_regs`, `wz_out_cmpl`, `wz_rm_row`,
-`wz_jobq_hmask` and `wz_rr_row` have been laid out (layout table above), and
+57c8c2c). The rows of `wz_rr`, `wz_jobq` and the decoder datapath come from
+the split RTL of commits 56a11b6, 5a6ab58 and e7ac11c. Of them,
+`wz_jobq_regs`, `wz_out_cmpl`, `wz_rm_row`, `wz_jobq_hmask` and `wz_rr_row`
+have been laid out (layout table above), and
 the others have not been placed. Cells and port bits are those of the flow's
 synthesis report. The instances of a sub-unit in its unit share one layout.
 
 | Unit | Sub-unit | Size | Instances | Cells | Port bits | Budget |
 |---|---|---|---|---|---|---|
 | `wz_engine` | `wz_ldpc_ctl` | full | 1 | 36,612 | 772 | fits |
-| | `wz_ldpc_dp` | 32 lanes | 1 | 47,226 | 520 | over |
+| | `wz_ldpc_cnu` | 32 lanes | 1 | 23,317 | 1,559 | fits |
+| | `wz_ldpc_dp` without `wz_ldpc_cnu` (`wz_ldpc_dp_rest`) | 32 lanes | 1 | 25,624 | 2,077 | fits |
 | | `wz_crc` | full | 1 | 2,252 | 159 | fits |
 | | remaining top (`wz_engine_rest`) | 32 lanes | 1 | 10,882 | 2,675 | fits |
 | `wz_rr` | `wz_rr_row` | full | 8 | 4,479 | 784 | fits |
+| | `wz_rr_rows` without its rows (`wz_rr_rows_rest`) | full | 1 | 16,914 | 8,052 | fits |
 | | `wz_rr_rmw` | full | 1 | 7,092 | 839 | fits |
-| | remaining top (`wz_rr_rest`) | full | 1 | 51,528 | 8,531 | over |
+| | remaining top (`wz_rr_rest`) | full | 1 | 35,303 | 4,069 | fits |
 | `wz_harq` | `wz_harq_pf` | full | 1 | 17,723 | 943 | fits |
 | | `wz_harq_wb` | full | 1 | 33,925 | 1,127 | fits |
 | | remaining top (`wz_harq_rest`) | full | 1 | 8,629 | 3,842 | fits |
 | `wz_rm` | `wz_rm_row` | full | 8 | 3,714 | 304 | fits |
 | | `wz_rm_wr` | full | 1 | 28,481 | 552 | fits |
 | | remaining top (`wz_rm_rest`) | full | 1 | 14,604 | 4,288 | fits |
-| `wz_jobq` | `wz_jobq_regs` | full | 1 | 2,282 | 347 | fits |
-| | `wz_jobq_hmask` | full | 1 | 440 | 118 | fits |
-| | remaining top (`wz_jobq_rest`) | full | 1 | 60,485 | 3,123 | over |
+| `wz_jobq` | `wz_jobq_regs` | full | 1 | 2,081 | 347 | fits |
+| | `wz_jobq_hmask` | full | 1 | 440 | 126 | fits |
+| | `wz_jobq_entry` | full | 8 | 4,259 | 1,622 | fits |
+| | `wz_jobq_table` without its entries (`wz_jobq_table_rest`) | full | 1 | 34,165 | 15,547 | fits |
+| | remaining top (`wz_jobq_rest`) | full | 1 | 7,362 | 5,718 | fits |
 | `wz_out` | `wz_out_rob` | full | 1 | 10,812 | 1,652 | fits |
 | | `wz_out_wr` | full | 1 | 25,932 | 1,166 | fits |
 | | `wz_out_cmpl` | full | 1 | 2,592 | 667 | fits |
 | | remaining top (`wz_out_rest`) | full | 1 | 28,738 | 5,495 | fits |
 
 The engine's `wz_crc` is the same layout as the unit `wz_crc` in the table
-before. Three sub-units stay past the budget, and no size that the interface
-specification allows reduces them, since only the lane count and the engine
-count may differ from the defaults. `wz_ldpc_dp` is already at the smallest
-lane count, and the remaining tops of `wz_rr` and `wz_jobq` depend on neither.
-Each is logic of a single module with no child left to cut out, so fitting it
-needs a further split of the RTL (known issues).
+before. Three sub-units were past the budget before the RTL was split further
+(on commit 369df3e): `wz_ldpc_dp` at 32 lanes with 47,226 cells, the remaining
+top of `wz_rr` with 51,528 and that of `wz_jobq` with 60,483. The check-node
+unit of the datapath is now `wz_ldpc_cnu`, the row streams and word selection
+of rate recovery are `wz_rr_rows`, and the job table is `wz_jobq_table` with
+one `wz_jobq_entry` per slot. A child with children of its own is laid out
+like a unit, with those children cut out. Cutting out the table entries and
+the row queues turns their outputs into ports, so `wz_jobq_table_rest` and
+`wz_rr_rows_rest` have many port bits for their cells, and their dies will be
+sized by the pins.
 
 ## Known issues
 
@@ -295,46 +369,43 @@ reason.
   `wz_out`, `wz_dispatch`, `wz_rr`, `wz_engine`, `wz_enc` and `wz_rm` have not
   been laid out whole on the context-port RTL.
 - `wz_engine`, `wz_rr`, `wz_harq`, `wz_rm`, `wz_jobq` and `wz_out` are set up
-  for layout by sub-unit (`syn/pnr_split.txt`). On commit 4ce9083,
-  `wz_jobq_regs` (5,074 cells, WC +676.7 / +72.3 ps, BC +850.9 / +2.6 ps) is
-  routed clean, and `wz_out_cmpl` (4,897 cells, WC +424.5 / +71.1 ps, BC
-  +730.4 / -2.4 ps) is routed with no DRC but misses fast-corner hold by
-  2.4 ps, because hold is repaired at the slow corner only. `wz_jobq_hmask`
-  (618 placed cells) stopped in clock-tree hold repair at the flow's buffer
-  limit with -52.3 ps left on its outputs: its own clock tree is far shorter
-  than the 350 ps insertion delay that the port clock carries, so every
-  output path looks early. Small sub-units need a port latency that follows
-  their own tree, which the constraints do not yet give. The other sub-units
-  are synthesized only. Three stay past the 40,000-cell budget with no size
-  left to reduce: `wz_ldpc_dp` at 32 lanes (47,226 cells), the remaining top
-  of `wz_rr` (51,528) and the remaining top of `wz_jobq` (60,485, the job
-  table, validation and the context ports). Each needs a split of its RTL to
-  fit. For `wz_rr`, a synthesis of a scratch copy with the word selection from
-  the row queues tied off left 37,493 cells, so moving that selection into its
-  own module would be enough. `wz_ldpc_dp` and `wz_jobq` have not been tried.
+  for layout by sub-unit (`syn/pnr_split.txt`), and so is `wz_pol_dec`. With
+  the port delays from their own clock sinks, `wz_jobq_hmask`, `wz_out_cmpl`
+  and `wz_rr_row` are routed with no DRC and positive slack at both corners
+  (layout table), with hold repaired to 40 ps, which stopped `wz_rr_rmw` at
+  the buffer limit. The tree repairs to 20 ps, and those three have not been
+  rerun with it. `wz_rr_rmw` at 20 ps passed both hold repairs with 24 buffers
+  and was stopped by hand in detailed routing for time, so it is not laid out.
+  `wz_jobq_regs` (5,074 cells, WC +676.7 / +72.3 ps, BC +850.9 / +2.6 ps) and
+  `wz_rm_row` were routed clean on commit 4ce9083 with the fixed 350 ps port
+  latency and have not been rerun. Since the splits of `wz_rr`, `wz_jobq` and
+  the decoder datapath, every sub-unit is within the 40,000-cell budget, but
+  none of the new ones (`wz_ldpc_cnu`, `wz_ldpc_dp_rest`, `wz_rr_rows_rest`,
+  `wz_rr_rest`, `wz_jobq_entry`, `wz_jobq_table_rest`, `wz_jobq_rest`) has
+  been placed. `wz_jobq_table_rest` has 15,547 port bits for 34,165 cells, so
+  its die will be sized by its pins. `wz_ldpc_ctl` (first attempt, with the
+  fixed 350 ps port latency) reached detailed routing with WC setup +48.6 ps
+  after global route, a thin margin, and was stopped unfinished.
+  The other sub-units are synthesized only.
 - The rate matcher's write beat FIFO (32 beats of 144 bits, 4,608 bits) is in
   flops, past the 4,096 bits that the layout flow accepts for one array, so
   `syn/run_pnr.sh` raises the flow's check to 4,608 bits for `wz_rm`. Without
   that, the flow's synthesis of `wz_rm_wr` stopped at the check.
 - The runs of `wz_crc`, `wz_seg`, `wz_sys_arb` and `wz_enc_src` used the
   first form of the port latency, an ideal latency that the flow drops when it
-  propagates the clock. With the source latency of the constraints as they
-  are now, the whole `wz_jobq` needed no hold buffer (8,599 with the first
-  form). The `wz_sys_arb` run predates the gating of its response READY in
-  reset, and the `wz_enc_src` run the stop of payload reads after an error
-  beat.
+  propagates the clock. With the fixed 350 ps source latency that followed,
+  the whole `wz_jobq` needed no hold buffer (8,599 with the first form). No
+  unit has been laid out whole with the port delays from its own clock sinks,
+  which the sub-unit rows on 99950a9 and 3281663 use. The `wz_sys_arb` run
+  predates the gating of its response READY in reset, and the `wz_enc_src`
+  run the stop of payload reads after an error beat.
 - `make ci` should take about 30 minutes on eight cores. The one timed run
-  of this tree took 49 minutes 21 seconds with the gate-level run, a layout
-  and the UCI benches beside it, and it has not been timed on an idle
-  machine. The UCI benches (the code-parameter sweep of `wz_ucq` is the
-  longest) and the polar proofs (about 11 minutes of `make formal` in all)
-  added to it.
-- The UCI fixed-point loss has not been measured at 2,000 blocks per point.
-  `make fxp-uci` was stopped after its pilot (18 points of 200 blocks, 20
-  minutes on two processes beside a layout), because the sweep was estimated
-  at 50 to 75 minutes more on the shared machine. The script logs every
-  finished chunk, and `make fxp-uci FXP_UCI_FLAGS=--resume` continues a run
-  from the chunks in its build folder.
+  of this tree took 77 minutes on a machine shared with three layouts and
+  the fault campaign, and it has not been timed on an idle machine. The
+  formal proofs and the equivalence proofs of the mutant table now run side
+  by side, but the top-level suite (142 runs, 24 of them UCI) and the mutant
+  rows of the slower unit benches (up to 560 s each under that load) are
+  still most of it.
 - The gate-level top-level test runs at 32 lanes, the smallest configuration
   of the top, so only tests whose lifting sizes are at most 32 apply
   (`small_zc` on the uplink and `dl_zc2` on the downlink). Its cell models are written from the Liberty functions and
@@ -348,7 +419,12 @@ reason.
   validated, which the interface specification requires, so a `foreign_tag`
   job whose closing beat is already in the input buffer can miss its bound
   with the right status and bytes. `make faults` misses one job of 2,000 this
-  way (batch 43, seed 1043, job 4, 2,166 cycles against a bound of 1,789).
+  way (batch 43, seed 1043, job 4, 2,184 cycles against a bound of 1,789).
+- The uplink completion bound does not allow for UCI traffic on the shared
+  system port. With four UCI jobs in every batch of the campaign, one
+  `lost_stream` job finished 34 cycles past its bound with the right status
+  and bytes (batch 13, seed 1013, job 15, 2,777 cycles against 2,743), the
+  second miss of `make faults`.
 - The HARQ unit case `stream_zc64_24` keeps the R channel busy on 87.3 % of
   cycles, under 90 %. At Zc 64 each header holds one of the 32 read slots for
   a round trip, and with 15-column priors the four prefill contexts limit it
@@ -367,8 +443,8 @@ reason.
   matching when DL_ABORT is written, as specified, so its exact block count is
   timing-dependent. The tests check the window.
 - One mutant is waived: M20 is unreachable for accepted jobs (a bounded
-  check of 36 cycles, the unbounded proof did not finish in 40 minutes). M42
-  is proved equivalent by SymbiYosys. M31 (waived, argued equivalent by
+  check of 36 cycles, the unbounded proof did not finish in 40 minutes). M42,
+  M51 and M55 are proved equivalent by SymbiYosys. M31 (waived, argued equivalent by
   reading the code) left the table with its line, the ingress discard state.
 - `wz_seg` takes 361 cycles per job, validation is one job at a time, and the
   uplink and downlink queues share it by round robin, so a downlink validation
@@ -386,21 +462,29 @@ reason.
 - The arms of `row_of` and `elem_of` in `wz_rm` end in `return`, which
   Verilator 5.052 never counts as hit, so they stay open in the coverage
   report although they run. They carry no exclusion.
-- The UCI decode path is not connected in `wz_top`: the system port arbiter
-  has no UCI requesters, the APB page split does not decode the UCI page and
-  the interrupt does not take the UCI causes. There are no UCI top-level
-  tests, so none of the UCI targets (the HARQ-ACK case within 4,000 cycles,
-  the largest case within 24,000, the UCI slot beside the uplink and downlink
-  slots, `make faults` with UCI jobs) is measured. `wz_ucq`, `wz_pol_src`,
-  `wz_pol_dec` and `wz_pol_out` have been run together only through their
-  unit benches, each against stand-ins of its neighbours. The UCI side of the
-  multiplexed PUSCH test (`dr19_uci_demux`) is checked in the model only.
-- No mutant rows have been drawn from the UCI units, and `make synth` and
-  `make pnr` do not cover them. `wz_pol_dec` alone has 143,971 cells in the
-  flow's synthesis (RAM wrappers boxed, worst setup slack +1,151 ps before
-  placement), far past the 40,000-cell layout budget. `wz_ucq`'s code
-  parameter pipeline is kept to about one adder per stage by construction,
-  without a timing run.
+- An aborted UCI job writes n or n + 1 segments for n segments whose LLR
+  reads had started when UCI_ABORT is written, as specified, so its exact
+  segment count is timing-dependent. The tests check the window.
+- `uci_pusch_demux` places HARQ-ACK on the PUSCH only. The multiplexer model
+  does not place CSI part 1 or part 2.
+- The gate-level flow synthesizes the whole top, which now holds the UCI path
+  (`wz_pol_dec` alone is about 144,000 cells), and it has not been run since.
+- No UCI unit has been laid out. The first attempts, started late: `wz_pol_src`
+  passed global routing (WC and BC worst setup +670.3 ps, hold +31.8 ps, 10
+  hold buffers) and was stopped unfinished in detailed routing;
+  `wz_pol_chbuf` failed macro placement because its die, sized from its
+  cells and pins, leaves no room for the cells beside its two RAM macros, so
+  its floorplan needs a lower utilization or a macro-aware size.
+  `wz_pol_dec` (143,971 cells) is set up by
+  sub-unit, with its LLR unit `wz_pol_llr` at list size 2, because at list
+  size 8 it alone has 153,903 cells and at list size 4 still 40,051 without
+  its banks; its datapath would need a split by lanes to be laid out at list
+  size 8. The other five UCI units fit whole (largest `wz_pol_cons`, 34,141
+  cells in the flow's synthesis against 11,033 in `make synth`, probably from
+  a different mapping of its constant tables, not investigated).
+- `make synth` timed the UCI units before the change of the abort point in
+  `wz_pol_src` (reader's segment start only), which was not synthesized
+  again; that it adds no port-to-port path rests on reading the RTL.
 - `wz_pol_dec` elaborates only with 16 f and g units per path (`pol_pe`).
   List sizes 2 and 4 elaborate but have not been simulated. The selection
   property in its full form (at most eight survivors in rank order and every
@@ -408,14 +492,13 @@ reason.
   random simulation only; the proof covers the rank of each slot.
 - `wz_pol_cons` walks the whole reliability sequence for every block, so a
   block with N below 128 can wait up to about 130 cycles for its masks.
-- The UCI job model reports ABORTED only when the abort ended the job early,
-  while the interface specification and `wz_ucq` report it whenever an abort
-  found the job. No top-level test compares the two yet.
 - A descriptor-error job enters the ingress history of late tags with tag 0,
   and the model enters its descriptor's tag, so a late beat with either tag
   would be counted differently. No test drives this.
-- `make slot`, `make faults`, `make synth` and `make fxp` (LDPC) were not
-  rerun after this tree's changes to `wz_ingress` (the overrun discard and
-  the late-tag history), `wz_jobq` (the same-base mask and the completion
-  flags) and the ring modules now shared by `wz_jobq` and `wz_dlq`. Their rows
-  name the commits they were measured on.
+- `make synth` was not rerun for the uplink and downlink units after the
+  changes to `wz_ingress` (the overrun discard and the late-tag history),
+  `wz_jobq` (the same-base mask, the completion flags, the job table split
+  into `wz_jobq_table` and `wz_jobq_entry`), the shared ring modules, the
+  split of `wz_rr` and the decoder datapath, and the UCI requesters of
+  `wz_sys_arb`. `make slot` ran on d887572, after the first of these and
+  before the splits. The rows name the commits they were measured on.
