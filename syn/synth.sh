@@ -17,8 +17,8 @@ done
 cp "$platform/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib" "$build/lib/asap7sc7p5t_SEQ_RVT_SS.lib" || exit 1
 
 # FILE LISTS
-# The UCI units are read from their own list, because rtl/wz.f does not hold
-# them yet.
+# The UCI units use only the common modules and their own, so they are read
+# from those two lists rather than the whole of rtl/wz.f.
 file_lists() {
   case "$1" in
     wz_ucq | wz_pol_*) echo "rtl/common/common.f rtl/uci/uci.f" ;;

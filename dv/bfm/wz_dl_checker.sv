@@ -212,28 +212,9 @@ module wz_dl_checker
         continue;
       end
       if (log[i].resp != RESP_OKAY) continue;
-      for (addr_t addr = first; addr <= last; addr += addr_t'(SYS_STRB_W)) begin
-        int unsigned entry;
-        entry = int'(addr - cmpl_base) / CMPL_BYTES;
-        if (okay_bytes[entry] == 0) order.push_back(entry);
-        okay_bytes[entry] += SYS_STRB_W;
-      end
+      ring_tally(first, last, cmpl_base, CMPL_BYTES, okay_bytes, order);
     end
-    foreach (order[i]) begin
-      if (order[i] != i) begin
-        $display("ERROR dl checker: completion %0d written as the %0d-th completion", order[i], i);
-        errors++;
-        break;
-      end
-    end
-    for (int unsigned entry = 0; entry < ring_size; entry++) begin
-      int unsigned wanted = entry < jobs.size() ? CMPL_BYTES : 0;
-      if (okay_bytes[entry] != wanted) begin
-        $display("ERROR dl checker: completion entry %0d got %0d bytes with OKAY, expected %0d",
-                 entry, okay_bytes[entry], wanted);
-        errors++;
-      end
-    end
+    errors += ring_order_errors("dl checker", jobs.size(), CMPL_BYTES, okay_bytes, order);
     return errors;
   endfunction
 

@@ -246,27 +246,10 @@ module wz_uci_checker
         errors++;
         continue;
       end
-      for (addr_t addr = first; addr <= last; addr += addr_t'(SYS_STRB_W)) begin
-        int unsigned entry;
-        entry = int'(addr - cmpl_base) / UCI_CMPL_BYTES;
-        if (okay_bytes[entry] == 0) order.push_back(entry);
-        okay_bytes[entry] += SYS_STRB_W;
-      end
+      ring_tally(first, last, cmpl_base, UCI_CMPL_BYTES, okay_bytes, order);
     end
-    foreach (order[i]) begin
-      if (order[i] != i) begin
-        $display("ERROR uci checker: completion %0d written as the %0d-th completion", order[i], i);
-        errors++;
-        break;
-      end
-    end
+    errors += ring_order_errors("uci checker", jobs.size(), UCI_CMPL_BYTES, okay_bytes, order);
     for (int unsigned entry = 0; entry < ring_size; entry++) begin
-      int unsigned wanted = entry < jobs.size() ? UCI_CMPL_BYTES : 0;
-      if (okay_bytes[entry] != wanted) begin
-        $display("ERROR uci checker: completion entry %0d got %0d bytes with OKAY, expected %0d",
-                 entry, okay_bytes[entry], wanted);
-        errors++;
-      end
       if (entry < jobs.size() && jobs[entry].halted && failed[entry] == 0) begin
         $display("ERROR uci checker: completion entry %0d has no failed write", entry);
         errors++;

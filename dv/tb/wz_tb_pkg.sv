@@ -42,6 +42,45 @@ package wz_tb_pkg;
     logic [6:0]  causes_known;       // IRQ_STATUS bits whose value is implied
   } reg_summary_t;
 
+  // COMPLETION RING ORDER
+  // Shared by the downlink and UCI checkers. ring_tally counts the OKAY bytes of each
+  // completion entry that one write covers, and notes each entry when its first OKAY byte
+  // arrives. ring_order_errors then wants every entry up to the job count filled once
+  // with OKAY, in index order, and no other entry written.
+  function automatic void ring_tally(input addr_t first, input addr_t last, input addr_t base,
+                                     input int unsigned entry_bytes,
+                                     ref int unsigned okay_bytes[], ref int unsigned order[$]);
+    for (addr_t addr = first; addr <= last; addr += addr_t'(SYS_STRB_W)) begin
+      int unsigned entry;
+      entry = int'(addr - base) / entry_bytes;
+      if (okay_bytes[entry] == 0) order.push_back(entry);
+      okay_bytes[entry] += SYS_STRB_W;
+    end
+  endfunction
+
+  function automatic int ring_order_errors(input string who, input int unsigned jobs,
+                                           input int unsigned entry_bytes,
+                                           const ref int unsigned okay_bytes[],
+                                           const ref int unsigned order[$]);
+    int errors = 0;
+    foreach (order[i]) begin
+      if (order[i] != i) begin
+        $display("ERROR %s: completion %0d written as the %0d-th completion", who, order[i], i);
+        errors++;
+        break;
+      end
+    end
+    foreach (okay_bytes[entry]) begin
+      int unsigned wanted = entry < jobs ? entry_bytes : 0;
+      if (okay_bytes[entry] != wanted) begin
+        $display("ERROR %s: completion entry %0d got %0d bytes with OKAY, expected %0d", who,
+                 entry, okay_bytes[entry], wanted);
+        errors++;
+      end
+    end
+    return errors;
+  endfunction
+
   // FILE HELPERS
   function automatic bit skip_line(string line);
     if (line.len() == 0) return 1;
