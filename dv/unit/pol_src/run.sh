@@ -8,25 +8,8 @@ build=${BUILD_DIR:-$root/build/pol_src}
 vectors=$build/vectors_s$seed
 mkdir -p "$build"
 
-passed=0
-failed=0
-
-tally() {
-  if [ "$1" -eq 0 ]; then
-    passed=$((passed + 1))
-  else
-    failed=$((failed + 1))
-    echo "FAIL: $2"
-  fi
-}
-
-for tool in verilator slang python3; do
-  if ! command -v "$tool" >/dev/null; then
-    tally 1 "$tool not found"
-    echo "$passed passed, $failed failed"
-    exit 1
-  fi
-done
+source dv/unit/bench_lib.sh
+need_tools verilator slang python3
 
 common=(rtl/common/wz_pkg.sv rtl/uci/wz_uci_pkg.sv rtl/uci/wz_pol_seq_pkg.sv rtl/uci/wz_pol_src_pkg.sv
   rtl/common/wz_ram_1r1w.sv rtl/common/wz_fifo.sv rtl/common/wz_fifo_ram.sv)
@@ -39,16 +22,16 @@ for top in wz_pol_src wz_pol_chbuf; do
   if [ "$top" = wz_pol_src ]; then files=("${common[@]}" "${src[@]}"); else files=("${common[@]}" "${chbuf[@]}"); fi
   verilator --lint-only -Wall lint/waivers.vlt dv/unit/pol_src/unit.vlt "${files[@]}" --top-module "$top" \
     >"$build/lint_$top.log" 2>&1
-  tally $? "verilator lint of $top (see $build/lint_$top.log)"
+  count $? "verilator lint of $top (see $build/lint_$top.log)"
   slang -q "${files[@]}" --top "$top" -Werror >"$build/slang_$top.log" 2>&1
-  tally $? "slang of $top (see $build/slang_$top.log)"
+  count $? "slang of $top (see $build/slang_$top.log)"
 done
 
 # BUILD
 if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
   ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_pol_src -Mdir "$build/obj" -o tb_pol_src \
   "${common[@]}" "${src[@]}" "${chbuf[@]}" "${cons[@]}" dv/unit/pol_src/tb_pol_src.sv >"$build/build.log" 2>&1; then
-  tally 1 "bench build (see $build/build.log)"
+  count 1 "bench build (see $build/build.log)"
   echo "$passed passed, $failed failed"
   exit 1
 fi
@@ -56,7 +39,7 @@ fi
 # VECTORS
 rm -rf "$vectors"
 if ! python3 dv/unit/pol_src/gen_cases.py --out "$vectors" --seed "$seed" --cases 30 >"$build/gen.log" 2>&1; then
-  tally 1 "vector generation (see $build/gen.log)"
+  count 1 "vector generation (see $build/gen.log)"
   echo "$passed passed, $failed failed"
   exit 1
 fi
@@ -68,6 +51,7 @@ cat "$build/gen.log"
 # 100-cycle read latency, no stalls and a decoder that holds each buffer for
 # the 5,600 cycles of an N = 1,024 decode, and prints the rate of every block.
 simulate() {
+  local name=$1
   local log=$build/$1.log
   local data=$build/$1.dat
   shift
@@ -75,17 +59,7 @@ simulate() {
     ${WZ_COVERAGE:+"+verilator+coverage+file+$data"} "$@" >"$log" 2>&1
   local rc=$?
   grep "^FAIL\|^ERROR\|^measure: [0-9.]* LLRs\|^measure: at most\|^checked\|^abort:" "$log" | head -30
-  local line
-  line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
-  if [ -z "$line" ] || [ $rc -ne 0 ]; then
-    tally 1 "simulation ended without a result (rc $rc, see $log)"
-  else
-    passed=$((passed + $(echo "$line" | awk '{print $1}')))
-    failed=$((failed + $(echo "$line" | awk '{print $3}')))
-  fi
-  if grep -q "%Error\|Assertion failed" "$log"; then
-    tally 1 "assertion or runtime error in simulation (see $log)"
-  fi
+  tally_log "$log" "$name" "$rc"
 }
 
 simulate stall

@@ -5,45 +5,8 @@ cd "$(dirname "$0")/../../.."
 build=${BUILD_DIR:-build/uci}
 mkdir -p "$build"
 
-passed=0
-failed=0
-
-count() {
-  if [ "$1" -eq 0 ]; then
-    passed=$((passed + 1))
-  else
-    failed=$((failed + 1))
-    echo "FAIL: $2"
-  fi
-}
-
-# Reads the closing "N passed, M failed" line of a log into the totals.
-tally() {
-  local log=$1 what=$2 line
-  grep -E '^(FAIL|ERROR|%Error|watchdog)' "$log" | head -40
-  line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
-  if [[ -z "$line" ]]; then
-    count 1 "$what: no result (see $log)"
-    return
-  fi
-  echo "$what: $line"
-  local p f
-  p=$(echo "$line" | awk '{print $1}')
-  f=$(echo "$line" | awk '{print $3}')
-  if grep -q '^%Error\|^ERROR' "$log" && [[ "$f" == 0 ]]; then
-    f=1
-  fi
-  passed=$((passed + p))
-  failed=$((failed + f))
-}
-
-for tool in verilator slang python3; do
-  if ! command -v "$tool" >/dev/null; then
-    count 1 "$tool not found"
-    echo "$passed passed, $failed failed"
-    exit 1
-  fi
-done
+source dv/unit/bench_lib.sh
+need_tools verilator slang python3
 
 sources=(-f rtl/common/common.f -f rtl/uci/uci.f)
 
@@ -81,7 +44,8 @@ for run in ${RUNS:-plain:1 plain:2 errors:1}; do
   timeout 900 "$build/obj/Vtb_uci" +dir="$cases" +verilator+seed+"$seed" \
     ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage_${set_name}_$seed.dat"} > "$log" 2>&1
   grep -E '^(batch|jobs|bursts|cover|finished)' "$log"
-  tally "$log" "$set_name seed $seed"
+  grep -E '^(FAIL|ERROR|%Error|watchdog)' "$log" | head -40
+  tally_log "$log" "$set_name seed $seed"
 done
 
 echo "$passed passed, $failed failed"

@@ -5,37 +5,8 @@ cd "$(dirname "$0")/../../.."
 build=${BUILD_DIR:-build/ucq}
 mkdir -p "$build"
 
-passed=0
-failed=0
-
-count() {
-  if [ "$1" -eq 0 ]; then
-    passed=$((passed + 1))
-  else
-    failed=$((failed + 1))
-    echo "FAIL: $2"
-  fi
-}
-
-# Reads the closing "N passed, M failed" line of a log into the totals.
-tally() {
-  local log=$1 what=$2 line
-  grep -E '^(FAIL|ERROR|%Error|watchdog)' "$log" | head -40
-  line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
-  if [[ -z "$line" ]]; then
-    count 1 "$what: no result (see $log)"
-    return
-  fi
-  echo "$what: $line"
-  local p f
-  p=$(echo "$line" | awk '{print $1}')
-  f=$(echo "$line" | awk '{print $3}')
-  if grep -q '^%Error' "$log" && [[ "$f" == 0 ]]; then
-    f=1
-  fi
-  passed=$((passed + p))
-  failed=$((failed + f))
-}
+source dv/unit/bench_lib.sh
+need_tools verilator slang python3
 
 sources=(-f rtl/common/common.f rtl/uci/wz_uci_pkg.sv rtl/uci/wz_ucq_code.sv rtl/uci/wz_ucq_regs.sv
   rtl/uci/wz_ucq.sv)
@@ -59,7 +30,8 @@ else
   timeout 600 "$build/obj_code/Vtb_ucq_code" +cases="$build/code_cases.txt" \
     ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage_code.dat"} > "$build/sim_code.log" 2>&1
   grep -E '^[0-9]+ cases' "$build/sim_code.log"
-  tally "$build/sim_code.log" "code sweep"
+  grep -E '^(FAIL|ERROR|%Error|watchdog)' "$build/sim_code.log" | head -40
+  tally_log "$build/sim_code.log" "code sweep"
 fi
 
 # QUEUE BENCH
@@ -78,7 +50,8 @@ else
     cat "$build/gen_$seed.log"
     timeout 600 "$build/obj/Vtb_ucq" +cases="$cases" +verilator+seed+"$seed" \
       ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage_$seed.dat"} > "$build/sim_$seed.log" 2>&1
-    tally "$build/sim_$seed.log" "queue seed $seed"
+    grep -E '^(FAIL|ERROR|%Error|watchdog)' "$build/sim_$seed.log" | head -40
+    tally_log "$build/sim_$seed.log" "queue seed $seed"
   done
 fi
 
