@@ -55,7 +55,7 @@ Ports
        segment's ``wz_pol_res_t`` on the last word
 
 The configuration struct gives the list size (``pol_list``, 2, 4 or 8, of
-which the bench runs 8) and
+which the bench runs 8 and 4) and
 the f and g units per path (``pol_pe``, which must equal the 16 LLRs of a
 channel word). The block, read, word and output types are type parameters.
 
@@ -283,6 +283,9 @@ decoder does not hold.
   starts from random flop values.
 * The measure run has no stalls and no markers and prints the cycles per
   block, summed up by ``cycles.py``.
+* A second build at list size 4 (``-GPOL_LIST=4``) runs the default stalls
+  on the model's list-4 decoding of the directed cases and 10 random ones
+  (``--list-size 4``). List size 2 is not simulated.
 
 Verification
 ------------

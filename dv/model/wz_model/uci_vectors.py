@@ -262,7 +262,7 @@ def decoder_input(c, kind, value, rng, r):
     return polar.Recovery(data & 0xFF, c).llr, label
 
 
-def write_dec(out, rng, extra):
+def write_dec(out, rng, extra, list_size=scl.LIST_SIZE):
     cases = dec_cases(rng, extra)
     tie_blocks = saturated_blocks = 0
     with vecio.open_out(out, "dec_cases.txt") as case_file, vecio.open_out(
@@ -275,7 +275,7 @@ def write_dec(out, rng, extra):
             r = index % c.c
             llr, label = decoder_input(c, kind, value, rng, r)
             kinds = polar.construct(c)
-            result = scl.decode(llr, kinds, c.crc_name)
+            result = scl.decode(llr, kinds, c.crc_name, list_size)
             tie_blocks += result.boundary_ties > 0
             saturated_blocks += result.saturated_leaves > 0
             case_file.write(
@@ -299,6 +299,7 @@ def main():
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--cases", type=int, default=20, help="random cases per unit beside the directed ones")
     parser.add_argument("--units", default=",".join(UNITS))
+    parser.add_argument("--list-size", type=int, default=scl.LIST_SIZE, help="paths of the decoder vectors")
     args = parser.parse_args()
     units = args.units.split(",")
     for unit in units:
@@ -316,7 +317,7 @@ def main():
         elif unit == "src":
             print(f"src: {write_src(args.out, unit_rng, args.cases)} cases")
         else:
-            count, ties, saturated = write_dec(args.out, unit_rng, args.cases)
+            count, ties, saturated = write_dec(args.out, unit_rng, args.cases, args.list_size)
             print(
                 f"dec: {count} cases, {ties} with a tie at the survivor boundary, "
                 f"{saturated} with a saturated metric"

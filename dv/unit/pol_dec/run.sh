@@ -64,12 +64,13 @@ cat "$build/gen.log"
 # puts a marker block after every seventh block. The heavy run stalls harder,
 # puts a marker after every third block and starts from random flop values.
 # The measure run has no stalls and no markers, and prints the cycles from
-# each block's hand-over to its last output word.
+# each block's hand-over to its last output word. The bench and vector folder
+# are those of list size 8 unless bench and dir are given.
 simulate() {
   local log=$build/$1.log
   local data=$build/$1.dat
   shift
-  timeout 1800 "$build/obj/tb_pol_dec" +dir="$vectors" +verilator+seed+"$seed" \
+  timeout 1800 "${bench:-$build/obj/tb_pol_dec}" +dir="${dir:-$vectors}" +verilator+seed+"$seed" \
     ${WZ_COVERAGE:+"+verilator+coverage+file+$data"} "$@" >"$log" 2>&1
   local rc=$?
   grep "^FAIL\|%Error\|Assert" "$log" | head -30
@@ -88,6 +89,23 @@ simulate heavy +gap_pct=60 +ready_pct=30 +marker_every=3 +verilator+rand+reset+2
 simulate measure +gap_pct=0 +ready_pct=100 +marker_every=0
 python3 dv/unit/pol_dec/cycles.py "$vectors/dec_cases.txt" "$build/measure.log"
 tally $? "cycle summary (see $build/measure.log)"
+
+# LIST SIZE 4
+# The list size comes from wz_cfg_t. A second build decodes with four paths
+# against the model's list-4 decoding of fewer cases, with the default stalls.
+list4=$build/list4
+rm -rf "$list4"
+if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
+  ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_pol_dec -GPOL_LIST=4 -Mdir "$build/obj_list4" \
+  -o tb_pol_dec "${sources[@]}" dv/unit/pol_dec/tb_pol_dec.sv >"$build/build_list4.log" 2>&1; then
+  tally 1 "list-4 bench build (see $build/build_list4.log)"
+elif ! (cd dv/model && python3 -m wz_model.uci_vectors --out "$list4" --seed "$seed" --units dec --cases 10 \
+  --list-size 4) >"$build/gen_list4.log" 2>&1; then
+  tally 1 "list-4 vector generation (see $build/gen_list4.log)"
+else
+  cat "$build/gen_list4.log"
+  bench=$build/obj_list4/tb_pol_dec dir=$list4 simulate list4
+fi
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -1,7 +1,17 @@
 // Bench for wz_pol_dec against decoded blocks from the Python model.
-module tb_pol_dec;
+module tb_pol_dec
   import wz_pkg::*;
   import wz_uci_pkg::*;
+#(
+    parameter int unsigned POL_LIST = 8  // paths of the decoder under test
+);
+
+  function automatic wz_cfg_t list_cfg();
+    wz_cfg_t cfg = WZ_CFG_DEFAULT;
+    cfg.pol_list = POL_LIST;
+    return cfg;
+  endfunction
+  localparam wz_cfg_t CFG = list_cfg();
 
   localparam int unsigned MAX_WORDS = POL_N_MAX / POL_OUT_W;
 
@@ -154,7 +164,9 @@ module tb_pol_dec;
   logic              dout_valid;
   logic              dout_ready = 1'b0;
 
-  wz_pol_dec u_dut (
+  wz_pol_dec #(
+      .CFG(CFG)
+  ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .blk_i          (blk),
