@@ -11,6 +11,17 @@ TOP         := wz_top
 PYTHON      ?= python3
 export PYTHONDONTWRITEBYTECODE := 1
 
+# BUILD CACHES
+# Verilator's generated C++ is compiled through ccache where it is installed,
+# so the mutant copies and reruns recompile only the files that changed.
+# The engine bench keeps its model vectors under a hash of the model sources.
+# Both caches are keyed by content and live in the build folder.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE   ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
+export WZ_VECTOR_CACHE ?= $(abspath $(BUILD))/vector_cache
+
 .PHONY: ci all lint elab test test-unit test-model test-top slot fxp fxp-uci faults mutants formal coverage synth pnr pnr-report gl clean uci-latency
 
 all: lint elab test

@@ -70,12 +70,34 @@ if [ "$mode" = measure ]; then
 fi
 
 # VECTORS
+# VECTORS
+# The model's decoding of the blocks takes most of this bench's time. With
+# WZ_VECTOR_CACHE set (make ci and the mutant runner set it), the vectors are
+# kept there under a hash of the model's sources and the generator's
+# arguments, so a mutant of the RTL reuses the vectors of the unchanged model.
+gen_args=(--seed "$seed" --count "$count" --et-cases --overlap-cases)
 rm -rf "$vectors"
-if ! (cd dv/model && timeout 1800 python3 -m wz_model.gen_engine --seed "$seed" --count "$count" --et-cases --overlap-cases \
-  --out "$vectors") >"$build/gen.log" 2>&1; then
+cache_dir=
+if [[ -n "${WZ_VECTOR_CACHE:-}" ]]; then
+  # The base-graph tables come from the installed py3gpp, so its version is in the key.
+  key=$( (cat dv/model/wz_model/*.py; echo "${gen_args[*]}"
+    python3 -c 'import importlib.metadata as m; print(m.version("py3gpp"))') | sha256sum | cut -c1-16)
+  cache_dir=$WZ_VECTOR_CACHE/engine_$key
+fi
+if [[ -n "$cache_dir" && -f "$cache_dir/complete" ]]; then
+  cp -r "$cache_dir" "$vectors"
+  echo "vectors from $cache_dir" >"$build/gen.log"
+elif ! (cd dv/model && timeout 1800 python3 -m wz_model.gen_engine "${gen_args[@]}" --out "$vectors") \
+  >"$build/gen.log" 2>&1; then
   tally 1 "vector generation (see $build/gen.log)"
   echo "$passed passed, $failed failed"
   exit 1
+elif [[ -n "$cache_dir" ]]; then
+  # A whole copy is moved into place, so a reader never sees a partial one.
+  mkdir -p "$WZ_VECTOR_CACHE"
+  staging=$(mktemp -d "$WZ_VECTOR_CACHE/.engine_XXXXXX")
+  cp -r "$vectors"/. "$staging"/ && touch "$staging/complete" && mv -T "$staging" "$cache_dir" 2>/dev/null ||
+    rm -rf "$staging"
 fi
 
 # RUN
