@@ -1147,7 +1147,8 @@ jobq, crc, ingress, rr, harq, engine and out on the uplink, dlq, enc, rm and
 sys_arb on the downlink, pol_cons, pol_src, pol_dec, pol_out and ucq on the UCI
 path, and uci, the bench of the whole UCI subsystem. The sys_arb bench also runs the wz_seg_arb bench
 and the sys_arb formal harness in simulation. Each unit note describes its
-own bench. Two entries test no RTL. dl_bfm is the self-test of the downlink
+own bench, and the UCI benches share their result counting in
+``dv/unit/bench_lib.sh``. Two entries test no RTL. dl_bfm is the self-test of the downlink
 testbench parts described under Downlink reset and loopback, and uci_bfm that
 of the UCI checker (see below).
 
@@ -1984,6 +1985,14 @@ unit benches (seven ``unit:pol_cons``, four ``unit:pol_src``, four
 ``unit:pol_dec`` and one ``unit:pol_out``). The generated sequence table
 ``wz_pol_seq_pkg.sv`` is not drawn from. Fourteen of them are killed by the
 benches as they were, and M51 and M55 are proved equivalent.
+
+Under ``make`` the copies compile Verilator's C++ through ccache where it is
+installed, so a copy recompiles only the files its fault changed, and the
+engine bench takes the model's vectors from ``build/vector_cache`` when a
+copy with the same model sources and generator arguments has written them
+(the key is a hash of ``dv/model/wz_model``, the arguments and the py3gpp
+version). Both caches change no check: a changed source or argument misses
+the cache.
 
 The runner reports one outcome per row. A row passes when it is ``killed``,
 ``equivalent`` (survived and listed in ``equivalent.tsv`` with a proof) or
