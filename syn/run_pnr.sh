@@ -10,6 +10,10 @@ cores=${NUM_CORES:-4}
 # synthesized cells route in about 11 GB, beside other work on a 24 GB machine.
 max_cells=${PNR_MAX_CELLS:-40000}
 max_utilization=${PNR_MAX_UTILIZATION:-40}
+# Layouts that need more room than the default. wz_ldpc_ctl was stopped in
+# detailed routing at 40 % with thousands of violations left and routed
+# clean at 30 %. PNR_MAX_UTILIZATION, where given, sets every layout.
+declare -A layout_max_utilization=([wz_ldpc_ctl]=30)
 # PNR_SYNTH_ONLY=1 stops each layout after synthesis and the size check.
 synth_only=${PNR_SYNTH_ONLY:-0}
 
@@ -61,8 +65,9 @@ unit_files() {
 # die edge; the core side is set from the port bits at 0.07 um a pin and the
 # utilization lowered to match it where the ports, not the cells, need room.
 core_utilization() {
-  local stat=$1
-  python3 - "$stat" "$max_utilization" <<'PY'
+  local stat=$1 limit=$max_utilization
+  [[ -z ${PNR_MAX_UTILIZATION:-} && -n ${layout_max_utilization[$layout]:-} ]] && limit=${layout_max_utilization[$layout]}
+  python3 - "$stat" "$limit" <<'PY'
 import re, sys
 text = open(sys.argv[1]).read()
 area = float(re.search(r"Chip area for module '\\?[\w$]+': ([0-9.]+)", text).group(1))
