@@ -104,12 +104,6 @@ gl:
 clean:
 	rm -rf $(BUILD)
 
-# Continuous integration: the README's test command. The tests run once with
-# coverage instrumentation, and the coverage check merges their data.
+# Continuous integration: the README's test command (steps in scripts/ci.sh).
 ci:
-	scripts/timed.sh lint $(MAKE) lint
-	scripts/timed.sh elab $(MAKE) elab
-	WZ_COVERAGE=1 scripts/timed.sh test $(MAKE) test
-	scripts/timed.sh formal $(MAKE) formal
-	scripts/timed.sh coverage dv/cov/run.sh --reuse
-	scripts/timed.sh mutants $(MAKE) mutants
+	scripts/ci.sh
