@@ -44,11 +44,21 @@ if [[ -n "${WZ_COVERAGE:-}" ]]; then
 fi
 
 # BUILD
-# SYMRSVDWORD: wz_pkg has a job table field named abort, which Verilator renames in C++.
+# One build at a time per testbench variant. The lock is held only while the
+# binary is checked and built: the descriptor is closed again on return, so
+# the simulations of parallel runs do not inherit it and run side by side.
 build() {
   mkdir -p "$obj"
   exec 9> "$obj.lock"
   flock 9
+  build_locked
+  local status=$?
+  exec 9>&-
+  return $status
+}
+
+# SYMRSVDWORD: wz_pkg has a job table field named abort, which Verilator renames in C++.
+build_locked() {
   if [[ -x "$binary" ]] && [[ -z "$(find rtl dv/tb dv/bfm "${coverage_dirs[@]}" -newer "$binary" -name '*.s[v]*' -print -quit)" ]] \
     && [[ -z "$(find rtl -newer "$binary" -name '*.f' -print -quit)" ]]; then
     return 0
