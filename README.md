@@ -115,12 +115,17 @@ The test command used by CI is
 make ci
 ```
 
-which runs `make lint`, `make elab`, the tests of `make test` once with
-coverage instrumentation, `make formal`, the coverage check on the data of
-those tests (`dv/cov/run.sh --reuse`) and `make mutants`. It needs
+which runs `scripts/ci.sh`: `make lint`; the unit benches with coverage
+instrumentation, with `make elab` and `make test-model` beside them; the
+top-level suite with coverage instrumentation; the coverage check on the data
+of those tests (`dv/cov/run.sh --reuse`); and `make mutants` with
+`make formal` beside it. Every step runs to its end and prints its time. It needs
 Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy, SciPy and
-py3gpp 0.6.0 (`.ci/run` installs the Python packages). `make elab` reads the
-whole design at full size. Other targets: `make test`, `make coverage` (runs the
+py3gpp 0.6.0 (`.ci/run` installs the Python packages, and ccache where it
+can). Verilator's C++ is compiled through ccache where it is installed, and
+the engine bench keeps the model's vectors under a hash of the model
+sources, both in `build/`, so the mutant copies rebuild and regenerate only
+what changed. `make elab` reads the whole design at full size. Other targets: `make test`, `make coverage` (runs the
 suites again instrumented), `make slot`, `make uci-latency`, `make faults`, `make fxp`, `make fxp-uci`, `make synth`
 (more than an hour), `make pnr` and `make gl`, which need the OpenROAD flow
 in `$FLOW_HOME` and OpenSTA.
@@ -130,30 +135,30 @@ in `$FLOW_HOME` and OpenSTA.
 Each figure names the commit it was measured on where that is not the
 tree's own, and the command that measured it. Targets are the requirements'
 figures. The tree is not yet a release, because `make pnr` does not pass on
-every unit. Commit 347de83 is the last one with a change to the RTL, the
-testbench, the model or the scripts; the commits after it change documents
-only.
+every unit. Commit 2cb4036 is the last one with a change to the RTL, the
+testbench, the model or the test scripts; the commits after it change
+documents and the layout scripts only.
 
 | Result | Target | Measured | Command |
 |---|---|---|---|
-| Slot time, worst of RV0 to RV3 (BG1 Zc 384, C = 141, 8 iterations, ET off, 100-cycle latency) | 172,800 cycles | 155,003 at RV2 (RV0 83,559, RV1 149,950, RV3 105,446), on commit d887572 (the UCI target branch, before the RTL splits and the abort change of `wz_pol_src`) | `make slot` |
-| Low-rate slot (BG1 Zc 384, QPSK, rate 0.1, C = 4, E about 3.2 times the buffer, flush) | 172,800 cycles | 23,711, same run | `make slot` |
-| Downlink slot (BG1 MCS 27, TBS 1,179,864, C = 141, G = 1,257,984, RV0, 100-cycle latency), from the first downlink descriptor read to the last downlink completion | 172,800 cycles | 79,884, same run | `make slot` |
-| Downlink slot beside the uplink RV2 slot, each measured as above | both within 172,800 cycles | uplink 155,363, downlink 79,881, same run | `make slot` |
-| UCI slot of 24 jobs (eight UEs, each HARQ-ACK A = 20 with E_UCI 1,024, CSI part 1 A = 64 with 2,048, CSI part 2 A = 400 with 4,096), beside the uplink RV2 slot and the downlink slot | all three within 172,800 cycles | UCI 86,802, uplink 155,358, downlink 79,886, same run | `make slot` |
+| Slot time, worst of RV0 to RV3 (BG1 Zc 384, C = 141, 8 iterations, ET off, 100-cycle latency) | 172,800 cycles | 154,989 at RV2 (RV0 83,544, RV1 149,950, RV3 105,429), on commit 483f98e, whose RTL equals this tree's | `make slot` |
+| Low-rate slot (BG1 Zc 384, QPSK, rate 0.1, C = 4, E about 3.2 times the buffer, flush) | 172,800 cycles | 23,701, same run | `make slot` |
+| Downlink slot (BG1 MCS 27, TBS 1,179,864, C = 141, G = 1,257,984, RV0, 100-cycle latency), from the first downlink descriptor read to the last downlink completion | 172,800 cycles | 79,883, same run | `make slot` |
+| Downlink slot beside the uplink RV2 slot, each measured as above | both within 172,800 cycles | uplink 155,353, downlink 79,881, same run | `make slot` |
+| UCI slot of 24 jobs (eight UEs, each HARQ-ACK A = 20 with E_UCI 1,024, CSI part 1 A = 64 with 2,048, CSI part 2 A = 400 with 4,096), beside the uplink RV2 slot and the downlink slot | all three within 172,800 cycles | UCI 86,781, uplink 155,359, downlink 79,881, same run | `make slot` |
 | Fault handling, 2,000 jobs with one injected fault each (1,600 uplink, 400 UCI) | 99 % with the model's status within the specified completion bound | 1,998 of 2,000 (99.90 %), every UCI job within its bound, no neighbour difference; the two misses are listed below | `make faults` |
 | Fixed-point loss at 10 % BLER against the best py3gpp decoder option (normalized min-sum) | at most 0.3 dB worse | 0.08 dB (BG1 rate 1/3), 0.02 dB (BG2 rate 1/5), 0.08 dB (RV0 plus RV2), 2,000 blocks per point, not rerun on this tree, whose decoder model files are unchanged since that run | `make fxp` |
 | UCI fixed-point loss at 10 % BLER against the model's floating-point CA-SCL, list 8 (A = 12 with E = 256, A = 64 with 2,048, A = 400 with 4,096), input at 4 LSBs per LLR unit | at most 0.3 dB | 0.03, 0.09 and 0.08 dB, 2,000 blocks per sweep point after a 200-block pilot, on commit 369df3e, resuming 180 finished chunks (the DTX cases and part of the pilot) of a run on commit 9cfe328 whose decoding model is the same, 2 h 40 min on three processes beside other work; the decoder model files are unchanged since | `make fxp-uci` |
 | UCI DTX false successes on noise-only blocks, 2,000 per case, magnitude test off | near the CRC's rate (1 in 64 for CRC6, about 1 in 256 for CRC11 over eight paths) | CRC6 35 and 37 of 2,000 (A = 12, 16), CRC11 8 and 12 of 2,000 (A = 20, 400), each inside the binomial band at the CRC's rate, on commit 9cfe328 | `make fxp-uci FXP_UCI_FLAGS="--configs= --resume"` |
-| Top-level suite (uplink, downlink and UCI, random initial state, back-pressure, errors, resets, aborts, one-engine build) | all pass | 142 of 142 runs pass (18 downlink, 24 UCI, 4 on the one-engine build), instrumented, in `.ci/run` on a clean clone of 347de83 | `make test-top` |
+| Top-level suite (uplink, downlink and UCI, random initial state, back-pressure, errors, resets, aborts, one-engine build) | all pass | 142 of 142 runs pass (18 downlink, 24 UCI, 4 on the one-engine build), instrumented, in `.ci/run` on a clean clone of 2cb4036 (368 s) | `make test-top` |
 | Top-level UCI tests (every mode and N, segmentation, DTX, list ties, low SNR, validation, errors, aborts at each stage, reset, UCI on a PUSCH, beside uplink and downlink jobs) | all pass | 24 runs of 21 `uci_*` tests pass, part of the suite above | `dv/tb/run_top.sh uci_NAME SEED` |
-| UCI HARQ-ACK job alone, A = 20 and E_UCI = 1,024, 100-cycle memory, first descriptor read to completion response | within 4,000 cycles | 1,731 cycles (1,306 for A = 12 with E_UCI 256), on d887572; 1,730 in the top-level test on 429611f | `make uci-latency`, `dv/tb/run_top.sh uci_target_harq_ack 1` |
-| Largest UCI job alone, A = 1,706 and E_UCI = 16,384, measured as above | within 24,000 cycles | 15,765 cycles, same runs | `make uci-latency`, `dv/tb/run_top.sh uci_target_largest 1` |
-| Unit testbenches (21 benches) | all pass | 428,125 checks pass in `.ci/run` on 347de83 (seg 400, jobq 888, crc 603, ingress 26, rr 615, harq 26, engine 112, out 35, dlq 10,702, enc 111, rm 74, sys_arb 12, dl_bfm 24, uci_bfm 42, pol_cons 405, pol_src 340, pol_out 9,614, ucq 399,607, pol_dec 4,371, uci 118), one listed HARQ rate case | `make test-unit` |
-| Reference model and its py3gpp cross-checks, uplink, downlink and UCI | all pass | 110 of 110, in `.ci/run` on 347de83 | `make test-model` |
-| Line and branch coverage of `rtl/` (Verilator coverage points), cover points of the test plan | 90 %, every cover point hit | 98.9 % of line points (3,079 of 3,112), 97.8 % of branch points (2,280 of 2,331), 115 of 115 cover points (24 of them UCI), 12 anchored exclusions with reasons, on the data of the `.ci/run` test run on 347de83 | `make ci` (coverage on the data of its test run) |
-| Formal proofs (FIFO, bit packer, divider, buffer ownership, same-base mask, system port arbiter with three and with eight requesters, polar 16-to-8 selection and path pointers) | all proved | 11 proofs hold (buffer ownership with two engines bounded at depth 20, unbounded with one engine, the others unbounded), the cover run of the dispatch harness passes and the harnesses pass 3 random simulations, 15 passed, in `.ci/run` on 347de83 (492 s with the proofs side by side) | `make formal` |
-| Mutants (55 rows, deliberate test bugs, 16 of them from the UCI units; M31 left the table with its line) | 30 faults, each survivor killed by a new test or proved equivalent, at most two waived | 51 killed, 1 waived (M20 unreachable for accepted jobs), 3 proved equivalent by SymbiYosys (M42, M51, M55), in `.ci/run` on 347de83 | `make mutants` |
+| UCI HARQ-ACK job alone, A = 20 and E_UCI = 1,024, 100-cycle memory, first descriptor read to completion response | within 4,000 cycles | 1,731 cycles (1,307 for A = 12 with E_UCI 256), on commit 483f98e, in `make slot` and again in `make uci-latency` | `make uci-latency` |
+| Largest UCI job alone, A = 1,706 and E_UCI = 16,384, measured as above | within 24,000 cycles | 15,766 cycles, same runs | `make uci-latency` |
+| Unit testbenches (21 benches) | all pass | 429,160 checks pass in `.ci/run` on 2cb4036 (seg 400, jobq 888, crc 603, ingress 26, rr 615, harq 26, engine 112, out 35, dlq 10,702, enc 111, rm 74, sys_arb 12, dl_bfm 24, uci_bfm 42, pol_cons 405, pol_src 340, pol_out 9,614, ucq 399,607, pol_dec 5,406 with list sizes 8 and 4, uci 118), one listed HARQ rate case | `make test-unit` |
+| Reference model and its py3gpp cross-checks, uplink, downlink and UCI | all pass | 110 of 110, in `.ci/run` on 2cb4036 | `make test-model` |
+| Line and branch coverage of `rtl/` (Verilator coverage points), cover points of the test plan | 90 %, every cover point hit | 98.9 % of line points (3,079 of 3,112), 97.8 % of branch points (2,280 of 2,331), 115 of 115 cover points (24 of them UCI), 12 anchored exclusions with reasons, on the data of the `.ci/run` test run on 2cb4036 | `make ci` (coverage on the data of its test run) |
+| Formal proofs (FIFO, bit packer, divider, buffer ownership, same-base mask, system port arbiter with three and with eight requesters, polar 16-to-8 selection and path pointers) | all proved | 11 proofs hold (buffer ownership with two engines bounded at depth 20, unbounded with one engine, the others unbounded), the cover run of the dispatch harness passes and the harnesses pass 3 random simulations, 15 passed, in `.ci/run` on 2cb4036 (450 s with the proofs side by side, beside the mutants) | `make formal` |
+| Mutants (55 rows, deliberate test bugs, 16 of them from the UCI units; M31 left the table with its line) | 30 faults, each survivor killed by a new test or proved equivalent, at most two waived | 51 killed, 1 waived (M20 unreachable for accepted jobs), 3 proved equivalent by SymbiYosys (M42, M51, M55), in `.ci/run` on 2cb4036 (549 s) | `make mutants` |
 | Decoder cycles per iteration, BG1 Zc 384, RV2 (28 active rows) and all columns | | 259 and 377, the same with CRC early termination | `dv/unit/engine/run.sh measure` |
 | Rate recovery, Zc 384, with and without repetition, Qm 1 to 8 | 16 LLRs per cycle | 15.98 to 16.00 LLRs per cycle | `dv/unit/rr/run.sh` |
 | Downlink rate matching, merge rate while a job runs | 16 coded bits per cycle at Zc 16 and above | 15.96 at Zc 384 Qm 8 (10 blocks), 15.09 to 15.61 at Zc 16, 7.72 at Zc 8 | `dv/unit/rm/run.sh` |
@@ -161,15 +166,18 @@ only.
 | UCI rate recovery (`wz_pol_src`), one block after another, 100-cycle latency | at least 1 LLR per cycle | 1.976 to 1.997 LLRs per cycle on repetition blocks with E_r of 1,024 and more, 1.987 over all filled blocks, on the branch commit merged in 50f2bd5 | `dv/unit/pol_src/run.sh` |
 | UCI decoder cycles per block, hand-over to the last output word, no stalls (unit bench, not the end-to-end targets) | | 142 (N 32, K 18), 764 (N 256, K 31), 3,006 (N 1,024, K 75), 5,606 (N 1,024, K 864), 6,130 (N 1,024, K 1,023) | `dv/unit/pol_dec/run.sh` |
 | UCI code construction, request to masks | | at most 135 cycles | `dv/unit/pol_cons/run.sh` |
-| Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | all 14 units meet on commit 53defc2, worst +528.1 ps (`wz_top`), no input-to-output path at `wz_top` or `wz_engine`; per unit below | `make synth` |
-| Layout per unit, ASAP7, 2,604 ps, slow and fast corners | every unit routed, no DRC, no negative slack | `wz_crc`, `wz_seg` and `wz_sys_arb` routed with no DRC and positive slack at both corners; `wz_jobq` and `wz_enc_src` passed global routing and were killed in detailed routing for memory, `wz_dlq` stopped in detailed routing; the other units not laid out whole on this RTL; `wz_engine`, `wz_rr`, `wz_harq`, `wz_rm`, `wz_jobq`, `wz_out` and `wz_pol_dec` split into sub-units, every one within the 40,000-cell budget, of which `wz_jobq_regs`, `wz_rm_row`, `wz_jobq_hmask`, `wz_out_cmpl` and `wz_rr_row` are routed with no DRC and positive slack at both corners and the others not laid out (below) | `make pnr` |
+| Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | all 14 uplink and downlink units meet on commit 53defc2, worst +528.1 ps (`wz_top`), no input-to-output path at `wz_top` or `wz_engine`; the six UCI units meet on commit 483f98e, worst +769.2 ps (`wz_pol_src`), with no input-to-output path; per unit below | `make synth` |
+| Layout per unit, ASAP7, 2,604 ps, slow and fast corners | every unit routed, no DRC, no negative slack | `wz_crc`, `wz_seg` and `wz_sys_arb` routed with no DRC and positive slack at both corners; `wz_jobq` and `wz_enc_src` passed global routing and were killed in detailed routing for memory, `wz_dlq` stopped in detailed routing; the other units not laid out whole on this RTL; `wz_engine`, `wz_rr`, `wz_harq`, `wz_rm`, `wz_jobq`, `wz_out` and `wz_pol_dec` split into sub-units, every one within the 40,000-cell budget, of which `wz_ldpc_ctl`, `wz_jobq_regs`, `wz_rm_row`, `wz_jobq_hmask`, `wz_out_cmpl` and `wz_rr_row` are routed with no DRC and positive slack at both corners and the others not laid out (below) | `make pnr` |
 | Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | on f51e2c8: cell models 192 of 192 match the PDK's, reset check 832 of 832 (13 control outputs in each of 64 cycles), `small_zc` and `dl_zc2` pass on the netlist, 1,026 passed in all, in 51 minutes beside CI | `make gl` |
 
-`.ci/run` on a clean clone of commit 347de83 passed in 77 minutes 19 seconds on eight cores, while a layout with four threads, `make faults` and two more layouts (at lower priority) ran on the same machine. `make ci` printed lint 28 s, elab 189 s, tests 2,601 s (model 153, unit benches 759, top-level suite 1,689), formal 492 s, coverage 20 s and mutants 1,302 s. It was not timed on an idle machine.
+`.ci/run` on a clean clone of commit 2cb4036 passed in 22 minutes 0 seconds
+on eight cores, with one `make synth` process (one core) and no layout on the
+machine. `make ci` printed lint 19 s, unit benches 370 s (with elab 192 s and
+the model tests 126 s beside them), top-level suite 368 s, coverage 11 s,
+and mutants 549 s (with formal 450 s beside them).
 
 Synthesis and timing per unit from `make synth` on commit 53defc2, whose RTL
-equals 2b79b25, and for the six UCI units on commit 1a286f6, before the
-abort change of `wz_pol_src` (Yosys and OpenSTA, ASAP7 RVT slow corner, 2,604 ps, before
+equals 2b79b25, and for the six UCI units on commit 483f98e (Yosys and OpenSTA, ASAP7 RVT slow corner, 2,604 ps, before
 placement, RAM wrappers as black boxes with the macro arcs). Each unit is synthesized on its own at full size. The top row has
 both engines boxed with the arcs of their own port slacks. Port bits count
 every port of the unit. Apart from the data buses (LLR beats, soft-buffer
@@ -196,7 +204,7 @@ sum of the context ports.
 | `wz_pol_dec` | 143,971 | 595 | +1,150.9 ps | stage-1 LLR pointer to a path metric |
 | `wz_ucq` | 14,736 | 824 | +929.1 ps | write response valid to the ring done counter |
 | `wz_pol_out` | 13,613 | 778 | +1,237.4 ps | done queue read pointer to `done_o` |
-| `wz_pol_src` | 12,008 | 886 | +841.9 ps | DTX threshold port to its product with E_r |
+| `wz_pol_src` | 12,006 | 886 | +769.2 ps | DTX threshold port to its product with E_r |
 | `wz_pol_cons` | 11,033 | 120 | +996.0 ps | code length to the puncturing limit register |
 | `wz_pol_chbuf` | 7,775 | 183 | +900.5 ps | buffer select to the bank write data |
 
@@ -211,9 +219,10 @@ Layout per unit from `syn/run_pnr.sh` (the stock OpenROAD flow, ASAP7, slow
 corner WC and fast corner BC, minimum and maximum delays on every port). Units
 were run several side by side, each from a worktree of the commit named in its
 row. The whole `wz_jobq` ran beside small unit benches and the small
-sub-units only.
+sub-units only. A row whose commit reads *earlier* was run on a commit that
+is not kept in this history; the row and the text below give its settings.
 
-From commit 99950a9 on, the port delays are taken from the clock pins of the
+Since the rows marked *earlier*, the port delays are taken from the clock pins of the
 unit's own flops, which stand for the neighbouring flops on the same tree
 (`syn/constraints.sdc`). The port clock so carries the unit's own insertion
 delay at each corner. Right after clock-tree synthesis, before hold repair,
@@ -227,15 +236,14 @@ corner and the latest at the slow corner were 43.9 and 92.8 ps in
 `wz_jobq_hmask`, 71.7 and 155.1 ps in `wz_out_cmpl`, 74.5 and 158.4 ps in
 `wz_rr_row`, and 105.9 and 205.2 ps in `wz_rr_rmw`.
 
-Hold is repaired to 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`). On
-99950a9 and 3281663, which differ only in the report script, it was 40 ps.
-With 40 ps, `wz_rr_rmw` stopped at the repair's buffer limit after
+Hold is repaired to 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`). In the
+*earlier* rows of `wz_jobq_hmask`, `wz_out_cmpl`, `wz_rr_row` and the first
+of `wz_rr_rmw` it was 40 ps. With 40 ps, `wz_rr_rmw` stopped at the repair's buffer limit after
 1,672 buffers on 1,147 paths between its own flops whose hold was already met
-(worst +14.6 ps before repair, +39.6 ps at the stop). Commit 729ab48 sets
-20 ps again, and `wz_rr_rmw` ran with that value given on the command line
-(`PNR_FLOW_ARGS="HOLD_SLACK_MARGIN=20"`) on 924b563, whose layout scripts
-differ from 729ab48 in that value only. The other three rows on 99950a9 and
-3281663 have not been rerun at 20 ps.
+(worst +14.6 ps before repair, +39.6 ps at the stop). Its second row ran with
+20 ps given on the command line (`PNR_FLOW_ARGS="HOLD_SLACK_MARGIN=20"`),
+the value this tree sets. The other three *earlier* rows have not been rerun
+at 20 ps.
 
 The flow's hold repair has no corner setting and works at the worst corner,
 the fast one. The fast-corner miss of `wz_out_cmpl` on 4ce9083 had two
@@ -243,7 +251,7 @@ causes. The fixed 350 ps stood against a tree of about 65 ps at the fast
 corner, so the outputs had to be held back by up to about 130 ps there with
 chains of hold buffers, and the routed parasitics took 18 to 23 ps of
 fast-corner hold slack from the global-routing estimate on the three
-sub-units repaired to 20 ps. On 99950a9 the outputs of `wz_out_cmpl` have
+sub-units repaired to 20 ps. In the *earlier* row the outputs of `wz_out_cmpl` have
 +173.8 ps of fast-corner hold slack routed and its 155 hold buffers all went
 in after clock-tree synthesis. With the port delays from their own sinks,
 routing took 3.2 to 4.1 ps of hold slack from the global-routing estimate
@@ -258,17 +266,18 @@ routing took 3.2 to 4.1 ps of hold slack from the global-routing estimate
 | `wz_jobq` | full | 57c8c2c | detailed route, stopped by hand in its second pass after 1 h 32 min with 18,132 violations, 21.6 GB peak | 68,961 | +463.8 / +24.3 ps after global route | | | 0 |
 | `wz_jobq_regs` (sub-unit) | full | 4ce9083 | routed | 5,074 | +676.7 / +72.3 ps | +850.9 / +2.6 ps | 0 | 219 |
 | `wz_out_cmpl` (sub-unit) | full | 4ce9083 | routed, fast-corner hold missed | 4,897 | +424.5 / +71.1 ps | +730.4 / -2.4 ps | 0 | 213 |
-| `wz_out_cmpl` (sub-unit) | full | 99950a9 | routed | 3,614 | +473.1 / +94.2 ps | +752.5 / +37.8 ps | 0 | 155 |
+| `wz_out_cmpl` (sub-unit) | full | *earlier*, hold margin 40 ps | routed | 3,614 | +473.1 / +94.2 ps | +752.5 / +37.8 ps | 0 | 155 |
 | `wz_rm_row` (sub-unit, 8 instances) | full | 4ce9083 | routed | 5,918 | +551.5 / +73.1 ps | +1,022.8 / +3.6 ps | 0 | 313 |
 | `wz_jobq_hmask` (sub-unit) | full | 4ce9083 | clock-tree hold repair stopped at the buffer limit, -52.3 ps left on its outputs | 618 after placement | +803.5 / +35.4 ps after placement | | | 132 |
-| `wz_jobq_hmask` (sub-unit) | full | 99950a9 | routed | 642 | +804.7 / +106.3 ps | +905.8 / +44.8 ps | 0 | 8 |
+| `wz_jobq_hmask` (sub-unit) | full | *earlier*, hold margin 40 ps | routed | 642 | +804.7 / +106.3 ps | +905.8 / +44.8 ps | 0 | 8 |
 | `wz_rr_row` (sub-unit, 8 instances) | full | 4ce9083 | clock-tree hold repair stopped at the buffer limit, -19.4 ps left on its outputs | | | | | 1,099 |
-| `wz_rr_row` (sub-unit, 8 instances) | full | 3281663 | routed | 5,484 | +508.0 / +93.9 ps | +1,194.7 / +39.0 ps | 0 | 8 |
-| `wz_rr_rmw` (sub-unit) | full | 3281663 | clock-tree hold repair to 40 ps stopped at the buffer limit, hold met (+39.6 ps) | 8,169 after placement | +1,097.6 / +24.8 ps after placement | | | 1,672 |
-| `wz_rr_rmw` (sub-unit) | full | 924b563, hold margin 20 ps | detailed route, stopped by hand for time at the start of its third pass with 122 violations | 8,382 | +1,074.5 / +20.6 ps after global route, worst of both corners | | | 24 |
+| `wz_rr_row` (sub-unit, 8 instances) | full | *earlier*, hold margin 40 ps | routed | 5,484 | +508.0 / +93.9 ps | +1,194.7 / +39.0 ps | 0 | 8 |
+| `wz_rr_rmw` (sub-unit) | full | *earlier*, hold margin 40 ps | clock-tree hold repair to 40 ps stopped at the buffer limit, hold met (+39.6 ps) | 8,169 after placement | +1,097.6 / +24.8 ps after placement | | | 1,672 |
+| `wz_rr_rmw` (sub-unit) | full | *earlier*, hold margin 20 ps | detailed route, stopped by hand for time at the start of its third pass with 122 violations | 8,382 | +1,074.5 / +20.6 ps after global route, worst of both corners | | | 24 |
 | `wz_ldpc_ctl` (sub-unit) | full, RO_DEPTH 24 | 369df3e, fixed 350 ps port latency | detailed route, stopped unfinished in its third pass (5,318 violations after the second) | 39,725 | +48.6 / +19.8 ps after global route, worst of both corners | | | 133 |
-| `wz_pol_src` | full | 347de83 | detailed route, first pass, stopped unfinished | 13,649 | +670.3 / +31.8 ps after global route, worst of both corners | | | 10 |
-| `wz_pol_chbuf` | full | 347de83 | macro placement failed (MPL-0065, the movable cells do not fit in the macro placement area) | 10,586 after floorplan | | | | |
+| `wz_ldpc_ctl` (sub-unit) | full, RO_DEPTH 24 | 483f98e, 30 % utilization | routed | 39,029 | +119.5 / +61.0 ps | +1,408.4 / +23.1 ps | 0 | 4 |
+| `wz_pol_src` | full | *earlier* | detailed route, first pass, stopped unfinished | 13,649 | +670.3 / +31.8 ps after global route, worst of both corners | | | 10 |
+| `wz_pol_chbuf` | full | *earlier* | macro placement failed (MPL-0065, the movable cells do not fit in the macro placement area) | 10,586 after floorplan | | | | |
 | `wz_dlq` | full | 82c719b | detailed route, first pass, stopped unfinished | 36,939 | +366.7 / +19.4 ps after global route | | | 645 |
 | `wz_enc_src` | full | d3aad6b | global route; detailed route killed for memory at 11.0 GB after an hour, with violations left | 39,457 | +511.3 / +20.9 ps after global route | | | 5 after global route |
 
@@ -302,10 +311,11 @@ and of every whole unit synthesized in the build folder, against the budget.
 
 The sub-units below have been synthesized for layout with the flow's synthesis
 step (`PNR_SYNTH_ONLY=1`, one or two at a time, on the RTL of commit
-57c8c2c). The rows of `wz_rr`, `wz_jobq` and the decoder datapath come from
-the split RTL of commits 56a11b6, 5a6ab58 and e7ac11c. Of them,
-`wz_jobq_regs`, `wz_out_cmpl`, `wz_rm_row`, `wz_jobq_hmask` and `wz_rr_row`
-have been laid out (layout table above), and
+57c8c2c). The rows of `wz_ldpc_cnu`, `wz_ldpc_dp_rest`, `wz_rr_rows_rest`,
+`wz_rr_rest`, `wz_jobq_entry`, `wz_jobq_table_rest` and `wz_jobq_rest` come
+from the split RTL, synthesized one at a time on commit 483f98e. Of them,
+`wz_ldpc_ctl`, `wz_jobq_regs`, `wz_out_cmpl`, `wz_rm_row`, `wz_jobq_hmask` and
+`wz_rr_row` have been laid out (layout table above), and
 the others have not been placed. Cells and port bits are those of the flow's
 synthesis report. The instances of a sub-unit in its unit share one layout.
 
@@ -383,10 +393,12 @@ reason.
   none of the new ones (`wz_ldpc_cnu`, `wz_ldpc_dp_rest`, `wz_rr_rows_rest`,
   `wz_rr_rest`, `wz_jobq_entry`, `wz_jobq_table_rest`, `wz_jobq_rest`) has
   been placed. `wz_jobq_table_rest` has 15,547 port bits for 34,165 cells, so
-  its die will be sized by its pins. `wz_ldpc_ctl` (first attempt, with the
-  fixed 350 ps port latency) reached detailed routing with WC setup +48.6 ps
-  after global route, a thin margin, and was stopped unfinished.
-  The other sub-units are synthesized only.
+  its die will be sized by its pins. `wz_ldpc_ctl` was stopped unfinished in
+  detailed routing at its first attempt (fixed 350 ps port latency, 40 % core
+  utilization, WC setup +48.6 ps after global route); the second, with the
+  port delays from its own sinks and 30 % utilization (now the script's
+  setting for it), routed with no DRC and positive slack at both corners
+  (layout table). The other sub-units are synthesized only.
 - The rate matcher's write beat FIFO (32 beats of 144 bits, 4,608 bits) is in
   flops, past the 4,096 bits that the layout flow accepts for one array, so
   `syn/run_pnr.sh` raises the flow's check to 4,608 bits for `wz_rm`. Without
@@ -396,16 +408,18 @@ reason.
   propagates the clock. With the fixed 350 ps source latency that followed,
   the whole `wz_jobq` needed no hold buffer (8,599 with the first form). No
   unit has been laid out whole with the port delays from its own clock sinks,
-  which the sub-unit rows on 99950a9 and 3281663 use. The `wz_sys_arb` run
+  which the *earlier* sub-unit rows use. The `wz_sys_arb` run
   predates the gating of its response READY in reset, and the `wz_enc_src`
   run the stop of payload reads after an error beat.
-- `make ci` should take about 30 minutes on eight cores. The one timed run
-  of this tree took 77 minutes on a machine shared with three layouts and
-  the fault campaign, and it has not been timed on an idle machine. The
-  formal proofs and the equivalence proofs of the mutant table now run side
-  by side, but the top-level suite (142 runs, 24 of them UCI) and the mutant
-  rows of the slower unit benches (up to 560 s each under that load) are
-  still most of it.
+- `make ci` took 22 minutes on eight cores in the `.ci/run` above, against
+  about 30 wanted. It had taken 77 minutes on a loaded machine before three
+  changes: the top-level runs held their build lock through their whole
+  simulation, so the suite's simulations ran one at a time (1,295 s for the
+  suite in a clean-clone run of f85eeca, stopped after its coverage step, and
+  368 s with the lock released); the one-core steps now run beside the
+  busy ones; and the mutant copies compile through ccache and reuse the
+  engine bench's model vectors. On a machine with two cores it will take
+  several times as long; that was not measured.
 - The gate-level top-level test runs at 32 lanes, the smallest configuration
   of the top, so only tests whose lifting sizes are at most 32 apply
   (`small_zc` on the uplink and `dl_zc2` on the downlink). Its cell models are written from the Liberty functions and
@@ -482,11 +496,9 @@ reason.
   size 8. The other five UCI units fit whole (largest `wz_pol_cons`, 34,141
   cells in the flow's synthesis against 11,033 in `make synth`, probably from
   a different mapping of its constant tables, not investigated).
-- `make synth` timed the UCI units before the change of the abort point in
-  `wz_pol_src` (reader's segment start only), which was not synthesized
-  again; that it adds no port-to-port path rests on reading the RTL.
 - `wz_pol_dec` elaborates only with 16 f and g units per path (`pol_pe`).
-  List sizes 2 and 4 elaborate but have not been simulated. The selection
+  The unit bench runs list sizes 8 and 4 against the model; list size 2
+  elaborates but has not been simulated, and the top runs list size 8 only. The selection
   property in its full form (at most eight survivors in rank order and every
   dropped candidate behind the last) is checked in the formal harness's
   random simulation only; the proof covers the rank of each slot.
