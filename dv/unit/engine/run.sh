@@ -70,9 +70,8 @@ if [ "$mode" = measure ]; then
 fi
 
 # VECTORS
-# VECTORS
 # The model's decoding of the blocks takes most of this bench's time. With
-# WZ_VECTOR_CACHE set (make ci and the mutant runner set it), the vectors are
+# WZ_VECTOR_CACHE set (the Makefile sets it for every target), the vectors are
 # kept there under a hash of the model's sources and the generator's
 # arguments, so a mutant of the RTL reuses the vectors of the unchanged model.
 gen_args=(--seed "$seed" --count "$count" --et-cases --overlap-cases)
