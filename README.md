@@ -137,7 +137,7 @@ tree's own, and the command that measured it. Targets are the requirements'
 figures. The tree is not yet a release, because `make pnr` does not pass on
 every unit. Commit 2cb4036 is the last one with a change to the RTL, the
 testbench, the model or the test scripts; the commits after it change
-documents and the layout scripts only.
+documents, script comments and the layout scripts only.
 
 | Result | Target | Measured | Command |
 |---|---|---|---|
