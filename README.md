@@ -167,7 +167,7 @@ documents, script comments and the layout scripts only.
 | UCI decoder cycles per block, hand-over to the last output word, no stalls (unit bench, not the end-to-end targets) | | 142 (N 32, K 18), 764 (N 256, K 31), 3,006 (N 1,024, K 75), 5,606 (N 1,024, K 864), 6,130 (N 1,024, K 1,023) | `dv/unit/pol_dec/run.sh` |
 | UCI code construction, request to masks | | at most 135 cycles | `dv/unit/pol_cons/run.sh` |
 | Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | all 14 uplink and downlink units meet on commit 53defc2, worst +528.1 ps (`wz_top`), no input-to-output path at `wz_top` or `wz_engine`; the six UCI units meet on commit 483f98e, worst +769.2 ps (`wz_pol_src`), with no input-to-output path; per unit below | `make synth` |
-| Layout per unit, ASAP7, 2,604 ps, slow and fast corners | every unit routed, no DRC, no negative slack | `wz_crc`, `wz_seg` and `wz_sys_arb` routed with no DRC and positive slack at both corners; `wz_jobq` and `wz_enc_src` passed global routing and were killed in detailed routing for memory, `wz_dlq` stopped in detailed routing; the other units not laid out whole on this RTL; `wz_engine`, `wz_rr`, `wz_harq`, `wz_rm`, `wz_jobq`, `wz_out` and `wz_pol_dec` split into sub-units, every one within the 40,000-cell budget, of which `wz_ldpc_ctl`, `wz_jobq_regs`, `wz_rm_row`, `wz_jobq_hmask`, `wz_out_cmpl` and `wz_rr_row` are routed with no DRC and positive slack at both corners and the others not laid out (below) | `make pnr` |
+| Layout per unit, ASAP7, 2,604 ps, slow and fast corners | every unit routed, no DRC, no negative slack | `wz_crc`, `wz_seg`, `wz_sys_arb` and `wz_pol_src` routed with no DRC and positive slack at both corners; `wz_jobq` and `wz_enc_src` passed global routing and were killed in detailed routing for memory, `wz_dlq` stopped in detailed routing; the other units not laid out whole on this RTL; `wz_engine`, `wz_rr`, `wz_harq`, `wz_rm`, `wz_jobq`, `wz_out` and `wz_pol_dec` split into sub-units, every one within the 40,000-cell budget, of which `wz_ldpc_ctl`, `wz_jobq_regs`, `wz_rm_row`, `wz_jobq_hmask`, `wz_out_cmpl` and `wz_rr_row` are routed with no DRC and positive slack at both corners and the others not laid out (below) | `make pnr` |
 | Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | on f51e2c8: cell models 192 of 192 match the PDK's, reset check 832 of 832 (13 control outputs in each of 64 cycles), `small_zc` and `dl_zc2` pass on the netlist, 1,026 passed in all, in 51 minutes beside CI | `make gl` |
 
 `.ci/run` on a clean clone of commit 2cb4036 passed in 22 minutes 0 seconds
@@ -277,6 +277,7 @@ routing took 3.2 to 4.1 ps of hold slack from the global-routing estimate
 | `wz_ldpc_ctl` (sub-unit) | full, RO_DEPTH 24 | 369df3e, fixed 350 ps port latency | detailed route, stopped unfinished in its third pass (5,318 violations after the second) | 39,725 | +48.6 / +19.8 ps after global route, worst of both corners | | | 133 |
 | `wz_ldpc_ctl` (sub-unit) | full, RO_DEPTH 24 | 483f98e, 30 % utilization | routed | 39,029 | +119.5 / +61.0 ps | +1,408.4 / +23.1 ps | 0 | 4 |
 | `wz_pol_src` | full | *earlier* | detailed route, first pass, stopped unfinished | 13,649 | +670.3 / +31.8 ps after global route, worst of both corners | | | 10 |
+| `wz_pol_src` | full | 2cb4036 | routed | 13,649 | +707.2 / +73.9 ps | +1,290.1 / +22.4 ps | 0 | 10 |
 | `wz_pol_chbuf` | full | *earlier* | macro placement failed (MPL-0065, the movable cells do not fit in the macro placement area) | 10,586 after floorplan | | | | |
 | `wz_dlq` | full | 82c719b | detailed route, first pass, stopped unfinished | 36,939 | +366.7 / +19.4 ps after global route | | | 645 |
 | `wz_enc_src` | full | d3aad6b | global route; detailed route killed for memory at 11.0 GB after an hour, with violations left | 39,457 | +511.3 / +20.9 ps after global route | | | 5 after global route |
@@ -363,7 +364,7 @@ sized by the pins.
 Each line is a missed target, a check not run or a weakness found, with its
 reason.
 
-- Layout is complete for `wz_crc`, `wz_seg` and `wz_sys_arb` only, so this
+- Layout is complete for `wz_crc`, `wz_seg`, `wz_sys_arb` and `wz_pol_src` only, so this
   tree is not a release. `wz_jobq` was laid out whole a second time on the
   context-port RTL (commit 57c8c2c), alone apart from small unit benches and
   two small sub-unit layouts: 68,961 cells after clock-tree synthesis with no
@@ -483,10 +484,10 @@ reason.
   does not place CSI part 1 or part 2.
 - The gate-level flow synthesizes the whole top, which now holds the UCI path
   (`wz_pol_dec` alone is about 144,000 cells), and it has not been run since.
-- No UCI unit has been laid out. The first attempts, started late: `wz_pol_src`
-  passed global routing (WC and BC worst setup +670.3 ps, hold +31.8 ps, 10
-  hold buffers) and was stopped unfinished in detailed routing;
-  `wz_pol_chbuf` failed macro placement because its die, sized from its
+- Of the UCI units only `wz_pol_src` is laid out: its second attempt routed
+  with no DRC and positive slack at both corners (layout table), after the
+  first was stopped unfinished in detailed routing. `wz_pol_chbuf` failed
+  macro placement at its first attempt because its die, sized from its
   cells and pins, leaves no room for the cells beside its two RAM macros, so
   its floorplan needs a lower utilization or a macro-aware size.
   `wz_pol_dec` (143,971 cells) is set up by
