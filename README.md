@@ -166,7 +166,7 @@ documents, script comments and the layout scripts only.
 | UCI rate recovery (`wz_pol_src`), one block after another, 100-cycle latency | at least 1 LLR per cycle | 1.976 to 1.997 LLRs per cycle on repetition blocks with E_r of 1,024 and more, 1.987 over all filled blocks, on the branch commit merged in 50f2bd5 | `dv/unit/pol_src/run.sh` |
 | UCI decoder cycles per block, hand-over to the last output word, no stalls (unit bench, not the end-to-end targets) | | 142 (N 32, K 18), 764 (N 256, K 31), 3,006 (N 1,024, K 75), 5,606 (N 1,024, K 864), 6,130 (N 1,024, K 1,023) | `dv/unit/pol_dec/run.sh` |
 | UCI code construction, request to masks | | at most 135 cycles | `dv/unit/pol_cons/run.sh` |
-| Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | all 14 uplink and downlink units meet on commit 53defc2, worst +528.1 ps (`wz_top`), no input-to-output path at `wz_top` or `wz_engine`; the six UCI units meet on commit 483f98e, worst +769.2 ps (`wz_pol_src`), with no input-to-output path; per unit below | `make synth` |
+| Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | every unit meets on commit 483f98e, worst +468.6 ps (`wz_sys_arb`), no input-to-output path at `wz_engine`; `wz_top` met on commit 53defc2 at +528.1 ps with no input-to-output path, before the UCI path and the splits, and its run on 483f98e had not finished; per unit below | `make synth` |
 | Layout per unit, ASAP7, 2,604 ps, slow and fast corners | every unit routed, no DRC, no negative slack | `wz_crc`, `wz_seg`, `wz_sys_arb` and `wz_pol_src` routed with no DRC and positive slack at both corners; `wz_jobq` and `wz_enc_src` passed global routing and were killed in detailed routing for memory, `wz_dlq` stopped in detailed routing; the other units not laid out whole on this RTL; `wz_engine`, `wz_rr`, `wz_harq`, `wz_rm`, `wz_jobq`, `wz_out` and `wz_pol_dec` split into sub-units, every one within the 40,000-cell budget, of which `wz_ldpc_ctl`, `wz_jobq_regs`, `wz_rm_row`, `wz_jobq_hmask`, `wz_out_cmpl` and `wz_rr_row` are routed with no DRC and positive slack at both corners and the others not laid out (below) | `make pnr` |
 | Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | on f51e2c8: cell models 192 of 192 match the PDK's, reset check 832 of 832 (13 control outputs in each of 64 cycles), `small_zc` and `dl_zc2` pass on the netlist, 1,026 passed in all, in 51 minutes beside CI | `make gl` |
 
@@ -176,8 +176,8 @@ machine. `make ci` printed lint 19 s, unit benches 370 s (with elab 192 s and
 the model tests 126 s beside them), top-level suite 368 s, coverage 11 s,
 and mutants 549 s (with formal 450 s beside them).
 
-Synthesis and timing per unit from `make synth` on commit 53defc2, whose RTL
-equals 2b79b25, and for the six UCI units on commit 483f98e (Yosys and OpenSTA, ASAP7 RVT slow corner, 2,604 ps, before
+Synthesis and timing per unit from `make synth` on commit 483f98e, whose RTL
+equals this tree's, except the `wz_top` row, which is from commit 53defc2 (Yosys and OpenSTA, ASAP7 RVT slow corner, 2,604 ps, before
 placement, RAM wrappers as black boxes with the macro arcs). Each unit is synthesized on its own at full size. The top row has
 both engines boxed with the arcs of their own port slacks. Port bits count
 every port of the unit. Apart from the data buses (LLR beats, soft-buffer
@@ -187,20 +187,20 @@ sum of the context ports.
 
 | Unit | Cells | Port bits | Worst setup slack | Worst path |
 |---|---|---|---|---|
-| `wz_engine` (384 lanes) | 602,468 | 4,046 | +549.8 ps | `wr_bank_q` to the column rotation register |
+| `wz_engine` (384 lanes) | 602,634 | 4,046 | +593.2 ps | `wr_bank_q` to the column rotation register |
 | `wz_top` (engines boxed) | 590,625 | 1,410 | +528.1 ps | rate matcher context register to a row queue |
 | `wz_dispatch` | 134,072 | 8,417 | +556.4 ps | context port to the context slot (port to port) |
-| `wz_rr` | 87,046 | 1,438 | +715.8 ps | row queue count to a row pointer |
-| `wz_jobq` | 64,550 | 2,662 | +635.4 ps | completion done to the done counter |
+| `wz_rr` | 88,174 | 1,438 | +530.5 ps | context port to the repetition flag |
+| `wz_jobq` | 58,140 | 2,664 | +674.1 ps | completion done to the done counter |
 | `wz_rm` | 62,035 | 1,322 | +590.6 ps | row phase to a row queue |
 | `wz_out` | 61,592 | 2,016 | +682.3 ps | registers to completion start (port to port) |
 | `wz_harq` | 59,082 | 1,776 | +970.2 ps | prefill request to the context slot (port to port) |
 | `wz_enc` | 36,570 | 950 | +1,092.8 ps | context port to the parity span register |
-| `wz_enc_src` | 33,026 | 1,025 | +830.1 ps | column ready to the read credit count |
-| `wz_ingress` | 29,251 | 1,038 | +816.9 ps | DTX threshold register to its product |
-| `wz_dlq` | 27,404 | 1,869 | +635.9 ps | done report to the block counter |
+| `wz_enc_src` | 33,026 | 1,025 | +830.1 ps | system port ready to the held read count |
+| `wz_ingress` | 29,793 | 1,040 | +733.2 ps | slot state port to the held tag |
+| `wz_dlq` | 26,106 | 1,869 | +596.4 ps | write response to the ring done counter |
 | `wz_seg` | 9,791 | 577 | +1,086.6 ps | request to the B register |
-| `wz_sys_arb` | 6,909 | 2,702 | +539.8 ps | requester request to requester ready (port to port) |
+| `wz_sys_arb` (eight requesters) | 9,511 | 4,052 | +468.6 ps | requester request to requester response (port to port) |
 | `wz_pol_dec` | 143,971 | 595 | +1,150.9 ps | stage-1 LLR pointer to a path metric |
 | `wz_ucq` | 14,736 | 824 | +929.1 ps | write response valid to the ring done counter |
 | `wz_pol_out` | 13,613 | 778 | +1,237.4 ps | done queue read pointer to `done_o` |
@@ -508,10 +508,7 @@ reason.
 - A descriptor-error job enters the ingress history of late tags with tag 0,
   and the model enters its descriptor's tag, so a late beat with either tag
   would be counted differently. No test drives this.
-- `make synth` was not rerun for the uplink and downlink units after the
-  changes to `wz_ingress` (the overrun discard and the late-tag history),
-  `wz_jobq` (the same-base mask, the completion flags, the job table split
-  into `wz_jobq_table` and `wz_jobq_entry`), the shared ring modules, the
-  split of `wz_rr` and the decoder datapath, and the UCI requesters of
-  `wz_sys_arb`. `make slot` ran on d887572, after the first of these and
-  before the splits. The rows name the commits they were measured on.
+- `make synth` ran on commit 483f98e for every unit except `wz_top`, whose
+  synthesis (both engines boxed, now with the UCI path) had not finished when
+  these figures were recorded; its row is from commit 53defc2, before the
+  UCI path, the splits and the later uplink changes.
