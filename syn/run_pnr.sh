@@ -12,8 +12,10 @@ max_cells=${PNR_MAX_CELLS:-40000}
 max_utilization=${PNR_MAX_UTILIZATION:-40}
 # Layouts that need more room than the default. wz_ldpc_ctl was stopped in
 # detailed routing at 40 % with thousands of violations left and routed
-# clean at 30 %. PNR_MAX_UTILIZATION, where given, sets every layout.
-declare -A layout_max_utilization=([wz_ldpc_ctl]=30)
+# clean at 30 %. At 40 % the macro placer of wz_pol_chbuf found no room for
+# its cells beside its RAM macros and their halos (MPL-0065); it routed clean
+# at 20 %. PNR_MAX_UTILIZATION, where given, sets every layout.
+declare -A layout_max_utilization=([wz_ldpc_ctl]=30 [wz_pol_chbuf]=20)
 # PNR_SYNTH_ONLY=1 stops each layout after synthesis and the size check.
 synth_only=${PNR_SYNTH_ONLY:-0}
 

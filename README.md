@@ -167,7 +167,7 @@ documents, script comments and the layout scripts only.
 | UCI decoder cycles per block, hand-over to the last output word, no stalls (unit bench, not the end-to-end targets) | | 142 (N 32, K 18), 764 (N 256, K 31), 3,006 (N 1,024, K 75), 5,606 (N 1,024, K 864), 6,130 (N 1,024, K 1,023) | `dv/unit/pol_dec/run.sh` |
 | UCI code construction, request to masks | | at most 135 cycles | `dv/unit/pol_cons/run.sh` |
 | Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | every unit meets on commit 483f98e, worst +468.6 ps (`wz_sys_arb`), no input-to-output path at `wz_engine`; `wz_top` met on commit 53defc2 at +528.1 ps with no input-to-output path, before the UCI path and the splits, and its run on 483f98e had not finished; per unit below | `make synth` |
-| Layout per unit, ASAP7, 2,604 ps, slow and fast corners | every unit routed, no DRC, no negative slack | `wz_crc`, `wz_seg`, `wz_sys_arb` and `wz_pol_src` routed with no DRC and positive slack at both corners; `wz_jobq` and `wz_enc_src` passed global routing and were killed in detailed routing for memory, `wz_dlq` stopped in detailed routing; the other units not laid out whole on this RTL; `wz_engine`, `wz_rr`, `wz_harq`, `wz_rm`, `wz_jobq`, `wz_out` and `wz_pol_dec` split into sub-units, every one within the 40,000-cell budget, of which `wz_ldpc_ctl`, `wz_jobq_regs`, `wz_rm_row`, `wz_jobq_hmask`, `wz_out_cmpl` and `wz_rr_row` are routed with no DRC and positive slack at both corners and the others not laid out (below) | `make pnr` |
+| Layout per unit, ASAP7, 2,604 ps, slow and fast corners | every unit routed, no DRC, no negative slack | `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_pol_src` and `wz_pol_chbuf` routed with no DRC and positive slack at both corners; `wz_jobq` and `wz_enc_src` passed global routing and were killed in detailed routing for memory, `wz_dlq` stopped in detailed routing; the other units not laid out whole on this RTL; `wz_engine`, `wz_rr`, `wz_harq`, `wz_rm`, `wz_jobq`, `wz_out` and `wz_pol_dec` split into sub-units, every one within the 40,000-cell budget, of which `wz_ldpc_ctl`, `wz_jobq_regs`, `wz_rm_row`, `wz_jobq_hmask`, `wz_out_cmpl` and `wz_rr_row` are routed with no DRC and positive slack at both corners and the others not laid out (below) | `make pnr` |
 | Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | on f51e2c8: cell models 192 of 192 match the PDK's, reset check 832 of 832 (13 control outputs in each of 64 cycles), `small_zc` and `dl_zc2` pass on the netlist, 1,026 passed in all, in 51 minutes beside CI | `make gl` |
 
 `.ci/run` on a clean clone of commit 2cb4036 passed in 22 minutes 0 seconds
@@ -279,6 +279,7 @@ routing took 3.2 to 4.1 ps of hold slack from the global-routing estimate
 | `wz_pol_src` | full | *earlier* | detailed route, first pass, stopped unfinished | 13,649 | +670.3 / +31.8 ps after global route, worst of both corners | | | 10 |
 | `wz_pol_src` | full | 2cb4036 | routed | 13,649 | +707.2 / +73.9 ps | +1,290.1 / +22.4 ps | 0 | 10 |
 | `wz_pol_chbuf` | full | *earlier* | macro placement failed (MPL-0065, the movable cells do not fit in the macro placement area) | 10,586 after floorplan | | | | |
+| `wz_pol_chbuf` | full | 2cb4036, 20 % utilization | routed | 16,877 | +227.1 / +91.8 ps | +987.0 / +37.5 ps | 0 | 691 |
 | `wz_dlq` | full | 82c719b | detailed route, first pass, stopped unfinished | 36,939 | +366.7 / +19.4 ps after global route | | | 645 |
 | `wz_enc_src` | full | d3aad6b | global route; detailed route killed for memory at 11.0 GB after an hour, with violations left | 39,457 | +511.3 / +20.9 ps after global route | | | 5 after global route |
 
@@ -364,7 +365,7 @@ sized by the pins.
 Each line is a missed target, a check not run or a weakness found, with its
 reason.
 
-- Layout is complete for `wz_crc`, `wz_seg`, `wz_sys_arb` and `wz_pol_src` only, so this
+- Layout is complete for `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_pol_src` and `wz_pol_chbuf` only, so this
   tree is not a release. `wz_jobq` was laid out whole a second time on the
   context-port RTL (commit 57c8c2c), alone apart from small unit benches and
   two small sub-unit layouts: 68,961 cells after clock-tree synthesis with no
@@ -484,12 +485,14 @@ reason.
   does not place CSI part 1 or part 2.
 - The gate-level flow synthesizes the whole top, which now holds the UCI path
   (`wz_pol_dec` alone is about 144,000 cells), and it has not been run since.
-- Of the UCI units only `wz_pol_src` is laid out: its second attempt routed
-  with no DRC and positive slack at both corners (layout table), after the
-  first was stopped unfinished in detailed routing. `wz_pol_chbuf` failed
-  macro placement at its first attempt because its die, sized from its
-  cells and pins, leaves no room for the cells beside its two RAM macros, so
-  its floorplan needs a lower utilization or a macro-aware size.
+- Of the UCI units `wz_pol_src` and `wz_pol_chbuf` are laid out, each
+  routed with no DRC and positive slack at both corners at its second
+  attempt (layout table). The first of `wz_pol_src` was stopped unfinished in
+  detailed routing; the first of `wz_pol_chbuf` failed macro placement,
+  because at 40 % its die left no room for its cells beside the RAM macros,
+  and it routed at 20 % (now the script's setting for it), with 691 hold
+  buffers. `wz_ucq`, `wz_pol_out` and `wz_pol_cons` have not been laid out
+  on this RTL.
   `wz_pol_dec` (143,971 cells) is set up by
   sub-unit, with its LLR unit `wz_pol_llr` at list size 2, because at list
   size 8 it alone has 153,903 cells and at list size 4 still 40,051 without
