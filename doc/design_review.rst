@@ -11,7 +11,8 @@ the engine, HARQ and CRC code after those changes and from the fault
 campaign. Rows DR-14 to DR-18 come from the review of the per-unit job
 context ports and the downlink encode path, and R4-1 to R4-6 from a reading
 of the context port RTL and the model's policing. R4-7 to R4-9 are the
-weaknesses found while those were fixed. Rows DR-19 to DR-22 come
+weaknesses found while those were fixed, and R4-10 one found later by
+reading the ingress history against the model. Rows DR-19 to DR-22 come
 from the review of the polar UCI decode plan, whose units sit in wz_top
 inside wz_uci. Each row gives the failing case, its severity, the
 fix now in the design, and the test or run that covers it. "Not yet written"
@@ -542,3 +543,22 @@ means the covering test does not exist yet.
        when a job leaves the table. The model's vectors of every other
        generator test are unchanged at seed 1.
      - Top test ``dup_tag_departed``
+   * - R4-10
+     - Job 1 is a descriptor error, and after job 0's stream come one beat
+       with tag 0 and one with job 1's descriptor tag. The job queue reads a
+       DESC_ERR job's tag as 0, and ingress entered that 0 in the late-beat
+       history, so the tag-0 beat was dropped silently; the model entered the
+       descriptor's tag, which the block never holds, and dropped the other.
+       Both counted one stray beat, each a different one
+       (``desc_err_late_tags`` seed 1, CNT_DROPPED 1 where the rule gives 2).
+       The model also let a later DUP_TAG or DESC_ERR job claim a beat by
+       rule 2, which ingress never did.
+     - minor
+     - A job that takes no beats takes its place among the last eight jobs
+       closed at the stream but enters no tag, in ingress (its history entry
+       is pushed with the valid bit clear, and the per-slot copy used when a
+       departed job is skipped keeps the takes-beats bit beside the tag) and
+       in the model, which also leaves such jobs out of rule 2. The interface
+       specification now says so.
+     - Top test ``desc_err_late_tags``, ingress unit cases ``rejected`` and
+       ``silent_departed``, model test ``test_policing_silent_jobs_hold_no_tag``

@@ -605,7 +605,8 @@ Policing rules, applied per beat in this order:
    is dropped silently. It is neither counted nor sets STRAY, because late
    beats of a truncated job are expected. A job that left the job table
    before the stream reached it closes at the stream when the stream passes
-   it.
+   it. A job that takes no beats (DUP_TAG, DESC_ERR) counts among the last 8
+   but matches no beat here, and no beat by rule 2 either.
 #. Any other beat is dropped, counted in CNT_DROPPED and sets IRQ_STATUS.STRAY.
 
 Within the current accepted job:

@@ -669,6 +669,12 @@ wz_model.gen_uci``.
        descriptor beat is held until 20 cycles after job 1's completion
        response (config ``meet``, negative offset), so job 1 has left the
        table and job 8 must be accepted (design review row R4-9).
+   * - ``desc_err_late_tags``
+     - Job 1 is a descriptor error (SLVERR on its second descriptor beat)
+       with no stream. After job 0's stream come one beat with tag 0 and one
+       with job 1's descriptor tag, before job 2's stream. Job 1 closes at
+       the stream with no tag, so both beats must be stray: CNT_DROPPED 2 and
+       STRAY set (design review row R4-10).
    * - ``engine_balance``
      - Two-block job split over both engines, completion time bound
    * - ``harq_wr_err_line``, ``harq_wr_err_header``

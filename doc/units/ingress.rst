@@ -189,11 +189,15 @@ Policing state machine
      - History tags dropped, others wait
 
 DUP_TAG and DESC_ERR jobs close in ``JOB_LOAD`` without taking a beat. Every
-job that closes pushes its tag into the 8-entry history, these two included,
-because they also close at the stream. A job skipped because it has left the
-table is pushed as well. Its slot may by then hold the job eight later, so
-each slot keeps a copy of its tag, written while the slot holds job *seq* + k
-(the fetch index lies 1 + k to 8 + k past *seq*).
+job that closes takes a place in the 8-entry history, these two included,
+because they also close at the stream, but a job that takes no beats enters
+no tag: its entry is pushed with its valid bit clear. A DESC_ERR job's tag
+reads as 0 from the job queue and is no tag of the job, and a DUP_TAG job's
+tag is that of an older job, whose own entry covers its late beats. A job
+skipped because it has left the table is pushed as well. Its slot may by then
+hold the job eight later, so each slot keeps a copy of its tag and of its
+takes-beats bit, written while the slot holds job *seq* + k (the fetch index
+lies 1 + k to 8 + k past *seq*).
 
 An accepted job that takes its G LLRs without TLAST closes at once and opens
 the overrun discard, which holds its tag, slot and ring index. The next job

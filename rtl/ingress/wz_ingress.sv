@@ -73,6 +73,7 @@ module wz_ingress
   logic                 vanished_q;  // job seq was fetched
   logic                 present_q;  // the slot of seq holds job seq
   tag_t [NUM_SLOTS-1:0] held_tag_q;  // per slot, last tag seen while it held job seq + k
+  logic [NUM_SLOTS-1:0] held_tagged_q;  // the same job takes beats, so its tag is entered
 
   logic [NUM_SLOTS-1:0] ready_d;  // job seq + k is in the table and validated
   logic [NUM_SLOTS-1:0] later_d;
@@ -408,6 +409,7 @@ module wz_ingress
       vanished_q     <= 1'b0;
       present_q      <= 1'b0;
       held_tag_q     <= '0;
+      held_tagged_q  <= '0;
       cur_tag_q      <= '0;
       rem_q          <= '0;
       rem_short_q    <= 1'b0;
@@ -434,7 +436,8 @@ module wz_ingress
       present_q     <= cur_present;
       for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
         if (held_d[s]) begin
-          held_tag_q[s] <= tags_i[s];
+          held_tag_q[s]    <= tags_i[s];
+          held_tagged_q[s] <= slots_i.takes_beats[s];
         end
       end
       abort_q      <= cur_abort && !load;
@@ -443,13 +446,17 @@ module wz_ingress
 
       // JOB SEQUENCE AND HISTORY
       // A skipped job closes here too. Its slot may already hold the job eight later, so its
-      // tag comes from the copy taken while the slot held it.
+      // tag comes from the copy taken while the slot held it. A job that takes no beats
+      // (DESC_ERR, whose tag reads as 0, and DUP_TAG) takes its place in the history but enters
+      // no tag. A job closed in any state after JOB_LOAD takes beats.
       if (close || skip) begin
         seq_q <= seq_q + 1'b1;
         hist_tag_q <= history_t'({
           hist_tag_q[HISTORY-2:0], skip ? held_tag_q[cur_slot] : (load ? cur_tag : cur_tag_q)
         });
-        hist_valid_q <= {hist_valid_q[HISTORY-2:0], 1'b1};
+        hist_valid_q <= {
+          hist_valid_q[HISTORY-2:0], skip ? held_tagged_q[cur_slot] : (!load || cur_takes_beats)
+        };
       end
 
       // POSITION IN THE JOB
@@ -659,6 +666,10 @@ module wz_ingress
   else $error("wz_ingress: empty beat that is not an abort marker");
   assert property (@(posedge clk_i) disable iff (!rst_ni) ing_flags_valid_o |-> |{ing_flags_o.truncated, ing_flags_o.overrun, ing_flags_o.timeout})
   else $error("wz_ingress: flag pulse without a flag");
+  // A job that takes no beats is never accepted, so the history entry it leaves without a tag
+  // is never that of a job whose late beats are expected.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load && !cur_takes_beats |-> !cur_accepted)
+  else $error("wz_ingress: accepted job that takes no beats");
 `endif
 
 endmodule

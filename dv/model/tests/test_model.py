@@ -201,6 +201,24 @@ def test_policing_rules():
     assert dropped == {"recent": 1, "stray": 1}
 
 
+def test_policing_silent_jobs_hold_no_tag():
+    run = gen_top.TopRun(1)
+    # Job 1 is a DUP_TAG job with job 0's tag, job 2 a descriptor error whose tag reads as 0.
+    jobs = [(1, "accepted", 32), (1, "silent", 0), (0, "silent", 0), (3, "accepted", 32), (4, "accepted", 32)]
+    beats = _beats(run, 1, 2)
+    beats += _beats(run, 0, 1)  # no job holds tag 0: stray
+    beats += _beats(run, 3, 2)
+    states, dropped = top.police(jobs, beats + _beats(run, 4, 2), timeout=0)
+    assert states[3].count == 32 and states[4].count == 32
+    assert dropped == {"recent": 0, "stray": 1}
+    # A beat with a silent job's tag claims nothing from the current job by rule 2.
+    jobs = [(7, "accepted", 32), (8, "silent", 0), (9, "accepted", 32)]
+    states, dropped = top.police(jobs, _beats(run, 7, 1, tlast=False) + _beats(run, 8, 1) + _beats(run, 7, 1)
+                                 + _beats(run, 9, 2), timeout=0)
+    assert states[0].count == 32 and not states[0].truncated
+    assert dropped == {"recent": 0, "stray": 1}
+
+
 def test_policing_lost_streams_and_timeout():
     run = gen_top.TopRun(1)
     jobs = [(1, "accepted", 32), (2, "accepted", 32), (3, "accepted", 32)]

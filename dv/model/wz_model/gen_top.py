@@ -607,6 +607,21 @@ def t_desc_err(run):
     run.add_job(1000, bg2=1, rate=0.5)
 
 
+def t_desc_err_late_tags(run):
+    run.add_job(2000, bg2=1, rate=0.5)
+    bad, _, _ = run.add_job(4000, rate=0.6)
+    run.streams[-1] = []
+    run.faults.append(("slverr_sys", run.cfg.desc_base + 64 * 1 + 16))
+    run.add_job(1000, bg2=1, rate=0.5)
+    run.streams[-1][0:0] = run.beats(0, run.rng.integers(-128, 128, 16)) + run.beats(
+        bad.tag, run.rng.integers(-128, 128, 16)
+    )
+    run.notes.append(
+        "job 1 is a descriptor error, which closes at the stream with no tag, so the beats with tag 0 "
+        "and with its descriptor's tag, sent after job 0's stream, are both stray"
+    )
+
+
 def t_random(run):
     choices = (
         dict(tbs=8192, rate=0.8),
@@ -1040,6 +1055,7 @@ TESTS = {
     "slverr_out": t_slverr_out,
     "timeout": t_timeout,
     "desc_err": t_desc_err,
+    "desc_err_late_tags": t_desc_err_late_tags,
     "random": t_random,
     "abort_before_stream": t_abort_before_stream,
     "abort_mid_block": t_abort_mid_block,

@@ -154,12 +154,14 @@ def police(jobs, beats, timeout, cuts=None):
     dropped = {"recent": 0, "stray": 0}
     taken = [0] * len(jobs)  # beats consumed per job
 
+    # A job that takes no beats (DUP_TAG, DESC_ERR) takes its place among the recent jobs but
+    # enters no tag, and no later beat is claimed by it.
     def close(index, truncated):
         st = states[index]
         st.closed = True
         if truncated and jobs[index][1] == "accepted" and st.count < len(st.llrs):
             st.truncated = True
-        recent.append(jobs[index][0])
+        recent.append(None if jobs[index][1] == "silent" else jobs[index][0])
 
     # Rule 2 looks at every later job in the job table. The oldest job that cannot yet have
     # left the table is the first accepted job at or after the current one, since a rejected
@@ -217,7 +219,11 @@ def police(jobs, beats, timeout, cuts=None):
             consume(current, beat)
             advance()
             continue
-        later = [j for j in range(current + 1, table_end(current)) if jobs[j][0] == beat.tuser]
+        later = [
+            j
+            for j in range(current + 1, table_end(current))
+            if jobs[j][1] != "silent" and jobs[j][0] == beat.tuser
+        ]
         if later:
             for j in range(current, later[0]):
                 close(j, True)

@@ -174,8 +174,9 @@ class Model:
             return job
 
     def close(self, job):
+        # A job that takes no beats takes its place in the history but enters no tag.
         job.state = "closed"
-        self.hist.append(job.tag)
+        self.hist.append(job.tag if job.takes_beats else None)
         self.cur += 1
 
     def later_match(self, tag):
@@ -626,6 +627,25 @@ def case_rejected_departed(seed):
     return sc
 
 
+def case_silent_departed(seed):
+    # A DESC_ERR job (its tag reads as 0) and a DUP_TAG job leave the table while an earlier
+    # job streams, so ingress skips them. Their places in the history hold no tag: a beat with
+    # tag 0 or with the duplicated tag after the earlier job's tag has left the history is stray.
+    sc = Scenario("silent_departed", seed)
+    a = sc.job(e0=40, c=2)
+    desc_err = sc.job(e0=30, c=1, tag=0, status=ST_DESC_ERR)
+    dup = sc.job(e0=30, c=1, tag=a.tag, status=ST_DUP_TAG)
+    b = sc.job(e0=36, c=2)
+    sc.stream(a, beats=2, tlast=False)
+    sc.free(desc_err)
+    sc.free(dup)
+    sc.stream(a, start=2)
+    sc.stream(b, beats=1, tlast=False)
+    sc.beat(desc_err.tag)
+    sc.stream(b, start=1)
+    return sc
+
+
 def case_dtx(seed):
     sc = Scenario("dtx", seed, dtx=20)
     a = sc.job(e0=40, c=4)
@@ -706,7 +726,7 @@ CASES = [case_back_to_back, case_g_not_multiple, case_saturation, case_descr_off
          case_foreign_tag, case_late_beats, case_lost_streams, case_timeout, case_rejected_silent,
          case_rejected_then_silent,
          case_backpressure, case_abort, case_overrun_abort_refill, case_overrun_abort_own,
-         case_overrun_stop, case_rejected_departed, case_dtx,
+         case_overrun_stop, case_rejected_departed, case_silent_departed, case_dtx,
          case_rejected, case_wait_validation, case_recycle, case_throughput]
 
 

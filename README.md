@@ -508,9 +508,6 @@ reason.
   random simulation only; the proof covers the rank of each slot.
 - `wz_pol_cons` walks the whole reliability sequence for every block, so a
   block with N below 128 can wait up to about 130 cycles for its masks.
-- A descriptor-error job enters the ingress history of late tags with tag 0,
-  and the model enters its descriptor's tag, so a late beat with either tag
-  would be counted differently. No test drives this.
 - `make synth` ran on commit 483f98e for every unit except `wz_top`, whose
   synthesis (both engines boxed, now with the UCI path) had not finished when
   these figures were recorded; its row is from commit 53defc2, before the
