@@ -283,9 +283,10 @@ decoder does not hold.
   starts from random flop values.
 * The measure run has no stalls and no markers and prints the cycles per
   block, summed up by ``cycles.py``.
-* A second build at list size 4 (``-GPOL_LIST=4``) runs the default stalls
-  on the model's list-4 decoding of the directed cases and 10 random ones
-  (``--list-size 4``). List size 2 is not simulated.
+* Two more builds, at list sizes 4 and 2 (``-GPOL_LIST=4``, ``-GPOL_LIST=2``),
+  run the default stalls on the model's decoding at the same list size of
+  the directed cases and 10 random ones (``--list-size``). The three builds
+  and their vector sets are made side by side.
 
 Verification
 ------------

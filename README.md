@@ -501,8 +501,8 @@ reason.
   cells in the flow's synthesis against 11,033 in `make synth`, probably from
   a different mapping of its constant tables, not investigated).
 - `wz_pol_dec` elaborates only with 16 f and g units per path (`pol_pe`).
-  The unit bench runs list sizes 8 and 4 against the model; list size 2
-  elaborates but has not been simulated, and the top runs list size 8 only. The selection
+  The unit bench runs list sizes 8, 4 and 2 against the model, and the top
+  runs list size 8 only. The selection
   property in its full form (at most eight survivors in rank order and every
   dropped candidate behind the last) is checked in the formal harness's
   random simulation only; the proof covers the rank of each slot.
