@@ -11,8 +11,9 @@ the engine, HARQ and CRC code after those changes and from the fault
 campaign. Rows DR-14 to DR-18 come from the review of the per-unit job
 context ports and the downlink encode path, and R4-1 to R4-6 from a reading
 of the context port RTL and the model's policing. R4-7 to R4-9 are the
-weaknesses found while those were fixed, and R4-10 one found later by
-reading the ingress history against the model. Rows DR-19 to DR-22 come
+weaknesses found while those were fixed, and R4-10 to R4-12 were found later by
+reading the ingress history against the model and the context port RTL
+against the interface specification. Rows DR-19 to DR-22 come
 from the review of the polar UCI decode plan, whose units sit in wz_top
 inside wz_uci. Each row gives the failing case, its severity, the
 fix now in the design, and the test or run that covers it. "Not yet written"
@@ -562,3 +563,35 @@ means the covering test does not exist yet.
        specification now says so.
      - Top test ``desc_err_late_tags``, ingress unit cases ``rejected`` and
        ``silent_departed``, model test ``test_policing_silent_jobs_hold_no_tag``
+   * - R4-11
+     - Job 0 closes at the stream and leaves the table, and job 1 reuses its
+       tag, which the specification allows. Job 1's beats arrive while it
+       waits for validation (about 370 cycles). They matched job 0's tag in
+       the late-beat history, and rule 3 dropped them silently in
+       ``JOB_IDLE``, because only a stray beat waited for a validation, and
+       job 1 lost its stream or its first beats, which shifts its LLRs (a
+       combine job writes them into its HARQ image). The same drop hit a
+       beat for a later unvalidated job while the current job streamed
+       (``tag_reuse_unvalidated`` seed 1, TIMEOUT 3,000: CNT_BLK_FAIL 1
+       where the model has 0, and the run did not finish within the cycle
+       watchdog of 100,462 cycles).
+     - critical
+     - Rule 3 waits, as rule 4 did, while a job in the table has been
+       fetched but not validated, in every state of ingress. The interface
+       specification now says that a beat not matched by rules 1 and 2
+       waits for the validation.
+     - Top test ``tag_reuse_unvalidated``, ingress unit case
+       ``reuse_unvalidated``
+   * - R4-12
+     - A block decodes all its iterations with ET off and its job's abort
+       arrives after the last row boundary, in the check-only pass or while
+       the final readout is in the sink. The abort cleared the result
+       (NOT_DECODED, SYN_OK and CRC_OK 0), but the report had no ABORTED
+       flag, where the specification reports NOT_DECODED and ABORTED for a
+       block whose decoding the abort stopped.
+     - minor
+     - The decoder control sets ABORTED whenever the live abort clears the
+       result, and the result stage sets it when the abort lands during
+       the readout.
+     - Engine unit bench cases 1004 (abort in the check-only pass) and 1005
+       (abort during the final readout)

@@ -633,9 +633,10 @@ Within the current accepted job:
   cannot fire it. Because the counter sees the stream through the input
   buffer, a beat presented at the port reaches it one cycle later.
 
-A beat that rules 1 to 3 do not match waits with TREADY low while a job in the
-job table has been fetched but not yet validated, and is judged once that job
-is validated.
+A beat that rules 1 and 2 do not match waits with TREADY low while a job in
+the job table has been fetched but not yet validated, and is judged once that
+job is validated, rule 3 included: the job may reuse the tag of a recently
+closed job and then claims the beat by rule 1 or 2.
 
 A rejected job consumes beats with its tag until one with TLAST, or until a
 beat with another tag or the timeout closes it. A job rejected with DUP_TAG or

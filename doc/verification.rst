@@ -675,6 +675,12 @@ wz_model.gen_uci``.
        with job 1's descriptor tag, before job 2's stream. Job 1 closes at
        the stream with no tag, so both beats must be stray: CNT_DROPPED 2 and
        STRAY set (design review row R4-10).
+   * - ``tag_reuse_unvalidated``
+     - TIMEOUT 3,000. Job 1 reuses job 0's tag, and its last descriptor beat
+       is held until 20 cycles after job 0's completion response, so its
+       beats, which match job 0's tag in the late-beat history, arrive while
+       it waits for validation. They must wait and be taken by job 1, which
+       decodes cleanly (design review row R4-11).
    * - ``engine_balance``
      - Two-block job split over both engines, completion time bound
    * - ``harq_wr_err_line``, ``harq_wr_err_header``

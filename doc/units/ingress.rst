@@ -170,8 +170,9 @@ Policing state machine
      - Beats
    * - ``JOB_IDLE``
      - None current, or the snapshot is stale
-     - Beats of history tags are dropped once the snapshot is fresh and job
-       *seq* has not left the table, others wait
+     - Beats of history tags are dropped once the snapshot is fresh, job
+       *seq* has not left the table and no fetched job is unvalidated,
+       others wait
    * - ``JOB_LOAD``
      - Job *seq* becomes current, sequence and counters load
      - Wait
@@ -187,6 +188,11 @@ Policing state machine
    * - ``JOB_ABORT``
      - Closing by abort, one abort chunk
      - History tags dropped, others wait
+
+In every state a beat of a history tag waits, like a stray one, while a
+job in the table has been fetched but not validated: that job may reuse the
+tag (tags need be unique only among the jobs in the table) and then claims
+the beat by rule 1 or 2 once it is validated.
 
 DUP_TAG and DESC_ERR jobs close in ``JOB_LOAD`` without taking a beat. Every
 job that closes takes a place in the 8-entry history, these two included,

@@ -721,7 +721,8 @@ module wz_ldpc_ctl
     res_now.info       = info_q;
     res_now.iterations = iter_q;
     res_now.decoded    = decoded;
-    if (aborted_q) begin
+    // An abort seen after the last row boundary still clears the result, so it sets the flag too.
+    if (aborted_q || job_abort) begin
       res_now.info.flags[BF_ABORTED] = 1'b1;
     end
     if (decoded) begin

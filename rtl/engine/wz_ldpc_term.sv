@@ -214,11 +214,12 @@ module wz_ldpc_term
         res_no_data_q   <= no_data_i;
         res_slot_q      <= slot_i;
       end else if (res_wait_q && ro_done_i) begin
-        // A job aborted during the readout reports the block as not decoded.
+        // A job aborted during the readout reports the block as not decoded and aborted.
         if (res_abort) begin
-          res_q.decoded <= 1'b0;
-          res_q.syn_ok  <= 1'b0;
-          res_q.no_data <= 1'b0;
+          res_q.decoded                <= 1'b0;
+          res_q.syn_ok                 <= 1'b0;
+          res_q.no_data                <= 1'b0;
+          res_q.info.flags[BF_ABORTED] <= 1'b1;
         end else begin
           res_q.crc_ok <= res_crc_en_q && ro_crc_zero_i && (!ro_all_zero_i || res_converged_q) &&
               !res_no_data_q;

@@ -245,8 +245,10 @@ module wz_ingress
         // Rule 3 waits for a fresh snapshot of a job seq that is in the table or not yet
         // fetched. Seen from a departed job seq, the table reaches past the seven later jobs
         // compared, and a beat of the last one that reuses a recent tag would be dropped.
+        // Rule 3 also waits while a fetched job is not yet validated, since that job may
+        // reuse the recent tag and claim the beat by rule 1 or 2 (in every state below).
         if (tvalid && !disc_hit && match_hist && !match_later && !match_next && !snap_stale_q &&
-            (present_q || !vanished_q)) begin
+            !unvalidated_q && (present_q || !vanished_q)) begin
           tready = 1'b1;
           drop   = 1'b1;
         end
@@ -305,7 +307,7 @@ module wz_ingress
           flag_valid     = 1'b1;
           flag.truncated = 1'b1;
           state_d        = JOB_FILL;
-        end else if (match_hist) begin
+        end else if (!unvalidated_q && match_hist) begin
           tready = 1'b1;
           drop   = 1'b1;
         end else if (!unvalidated_q) begin
@@ -335,7 +337,7 @@ module wz_ingress
           close   = tlast;
         end else if (match_later) begin
           close = 1'b1;
-        end else if (match_hist) begin
+        end else if (!unvalidated_q && match_hist) begin
           tready = 1'b1;
           drop   = 1'b1;
         end else if (!unvalidated_q) begin
@@ -350,7 +352,7 @@ module wz_ingress
       end
 
       JOB_FILL: begin
-        if (tvalid && !disc_hit && match_hist && !match_later && !match_next) begin
+        if (tvalid && !disc_hit && match_hist && !match_later && !match_next && !unvalidated_q) begin
           tready = 1'b1;
           drop   = 1'b1;
         end
@@ -364,7 +366,7 @@ module wz_ingress
       end
 
       JOB_ABORT: begin
-        if (tvalid && !disc_hit && match_hist && !match_later && !match_next) begin
+        if (tvalid && !disc_hit && match_hist && !match_later && !match_next && !unvalidated_q) begin
           tready = 1'b1;
           drop   = 1'b1;
         end

@@ -622,6 +622,18 @@ def t_desc_err_late_tags(run):
     )
 
 
+def t_tag_reuse_unvalidated(run):
+    run.cfg.timeout = 3000
+    first, _, _ = run.add_job(2000, bg2=1, rate=0.5)
+    run.add_job(2000, bg2=1, rate=0.5, tag=first.tag)
+    run.validate_after(0, 1)
+    run.add_job(1000, bg2=1, rate=0.5)
+    run.notes.append(
+        "job 1 reuses job 0's tag and is validated only after job 0 has left the table, while its "
+        "beats, which match job 0's tag in the late-beat history, wait at the stream"
+    )
+
+
 def t_random(run):
     choices = (
         dict(tbs=8192, rate=0.8),
@@ -1056,6 +1068,7 @@ TESTS = {
     "timeout": t_timeout,
     "desc_err": t_desc_err,
     "desc_err_late_tags": t_desc_err_late_tags,
+    "tag_reuse_unvalidated": t_tag_reuse_unvalidated,
     "random": t_random,
     "abort_before_stream": t_abort_before_stream,
     "abort_mid_block": t_abort_mid_block,

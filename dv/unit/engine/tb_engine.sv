@@ -135,6 +135,8 @@ module tb_engine;
   longint unsigned iter_start_cycle[$];  // first read of row 0 in each iteration
   int et_stops = 0;  // blocks stopped by a passing overlapped CRC check
   bit abort_at_hold = 1'b0;  // raise the abort while a row start waits for a CRC check
+  bit abort_at_check = 1'b0;  // raise the abort in the check-only pass after the last iteration
+  bit abort_at_readout = 1'b0;  // raise the abort while the final readout is in the sink
   bit hold_seen;
   int et_late_stops = 0;  // of those, verdicts that came after the last row was read
 
@@ -391,6 +393,14 @@ module tb_engine;
       #1;
       wait_cycles++;
       if (abort_at_hold && u_dut.u_ctl.iter_hold && !hold_seen) begin
+        hold_seen = 1'b1;
+        job_abort[slot] = 1'b1;
+      end
+      if (abort_at_check && u_dut.u_ctl.check_pass_q && !hold_seen) begin
+        hold_seen = 1'b1;
+        job_abort[slot] = 1'b1;
+      end
+      if (abort_at_readout && u_dut.u_ctl.u_term.res_wait_q && !hold_seen) begin
         hold_seen = 1'b1;
         job_abort[slot] = 1'b1;
       end
@@ -762,11 +772,13 @@ module tb_engine;
     case_t tc;
     bit timed_out;
     bit ok;
-    string skip_names[4] = '{
+    string skip_names[6] = '{
         "DTX",
         "aborted job",
         "abort while decoding",
-        "abort at the CRC check interlock"
+        "abort at the CRC check interlock",
+        "abort in the check-only pass",
+        "abort during the final readout"
     };
     tc = '{
         bg2: 0,
@@ -788,7 +800,11 @@ module tb_engine;
 
     // Kind 3 decodes the RV0 columns with ET CRC, where a check can outlast
     // an iteration, and raises the abort while a row start waits for it.
-    for (int kind = 0; kind < 4; kind++) begin
+    // Kinds 4 and 5 decode noise with ET off for all eight iterations and
+    // raise the abort after the last row boundary: in the check-only pass and
+    // while the final readout is in the sink. Their readout words may already
+    // have left, so only the result is checked.
+    for (int kind = 0; kind < 6; kind++) begin
       logic [BLK_FLAGS_W-1:0] flags;
       flags = '0;
       if (kind == 0) flags[BF_DTX] = 1'b1;
@@ -799,13 +815,24 @@ module tb_engine;
           sb_mem[col] = '0;
         end
       end
+      if (kind == 4) begin
+        tc.et_mode  = 0;
+        tc.has_data = '1;
+        for (int col = 0; col < SB_COLS; col++) begin
+          sb_mem[col] = noise();
+        end
+      end
       abort_at_hold = (kind == 3);
+      abort_at_check = (kind == 4);
+      abort_at_readout = (kind == 5);
       hold_seen = 1'b0;
       run_block(tc, flags, kind == 1, (kind == 2) ? 700 : 0, timed_out);
       abort_at_hold = 1'b0;
+      abort_at_check = 1'b0;
+      abort_at_readout = 1'b0;
       ok = check(!timed_out, "watchdog expired", 1000 + kind);
       ok &= check(
-          !res_got.decoded && !res_got.syn_ok && !res_got.crc_ok && hd_count == 0,
+          !res_got.decoded && !res_got.syn_ok && !res_got.crc_ok && (kind >= 4 || hd_count == 0),
           "block was decoded",
           1000 + kind
       );
@@ -814,14 +841,16 @@ module tb_engine;
       );
       if (kind < 2) begin
         ok &= check(res_got.iterations == 0 && rd_count == 0, "reads or iterations", 1000 + kind);
-      end else begin
+      end else if (kind < 4) begin
         ok &= check(res_got.iterations < 8, "abort did not stop the block", 1000 + kind);
+      end else begin
+        ok &= check(res_got.iterations == 8, "iterations completed before the abort", 1000 + kind);
       end
       if (kind > 0) begin
         ok &= check(res_got.info.flags[BF_ABORTED], "ABORTED flag missing", 1000 + kind);
       end
-      if (kind == 3) begin
-        ok &= check(hold_seen, "no row start waited for a CRC check", 1000 + kind);
+      if (kind >= 3) begin
+        ok &= check(hold_seen, "the abort point was not reached", 1000 + kind);
       end
       $display("case %0d not decoded (%s): %s", 1000 + kind, skip_names[kind],
                ok ? "PASS" : "FAIL");

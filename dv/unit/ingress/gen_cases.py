@@ -222,7 +222,8 @@ class Model:
         while True:
             job = self.current()
             if job is None:
-                if tag in self.hist and not self.later_match(tag):
+                # Rule 3 waits while a fetched job is unvalidated, since it may reuse the tag.
+                if tag in self.hist and not self.later_match(tag) and not self.unvalidated():
                     return
                 raise ScenarioError("beat waits with no job to take it")
             if tag == job.tag:
@@ -238,10 +239,10 @@ class Model:
                     self.emit(job, "fill")
                 self.close(job)
                 continue
-            if tag in self.hist:
-                return
             if self.unvalidated():
                 raise ScenarioError("beat would wait for a validation that comes later")
+            if tag in self.hist:
+                return
             self.stray += 1
             return
 
@@ -685,6 +686,21 @@ def case_wait_validation(seed):
     return sc
 
 
+def case_reuse_unvalidated(seed):
+    # Job b reuses the tag of job a, which has closed at the stream and left the table, and
+    # its beats arrive while it waits 60 cycles for validation. They match the history but
+    # must wait for b rather than be dropped by rule 3.
+    sc = Scenario("reuse_unvalidated", seed)
+    a = sc.job(e0=40, c=2)
+    sc.stream(a)
+    sc.wait_done(a)
+    sc.free(a)
+    b = sc.job(e0=36, c=2, tag=a.tag, ready=False)
+    sc.validate(b, 60)
+    sc.stream(b)
+    return sc
+
+
 def case_recycle(seed):
     sc = Scenario("recycle", seed)
     jobs = []
@@ -727,7 +743,7 @@ CASES = [case_back_to_back, case_g_not_multiple, case_saturation, case_descr_off
          case_rejected_then_silent,
          case_backpressure, case_abort, case_overrun_abort_refill, case_overrun_abort_own,
          case_overrun_stop, case_rejected_departed, case_silent_departed, case_dtx,
-         case_rejected, case_wait_validation, case_recycle, case_throughput]
+         case_rejected, case_wait_validation, case_reuse_unvalidated, case_recycle, case_throughput]
 
 
 def main():
