@@ -189,6 +189,11 @@ Policing state machine
      - Closing by abort, one abort chunk
      - History tags dropped, others wait
 
+A rejected job that completes between the snapshot and ``JOB_LOAD`` has
+left its slot by then, and ``JOB_LOAD`` skips it like a departed job, with
+the tag and takes-beats bit of the slot's copy, rather than reading the
+slot's live state.
+
 In every state a beat of a history tag waits, like a stray one, while a
 job in the table has been fetched but not validated: that job may reuse the
 tag (tags need be unique only among the jobs in the table) and then claims

@@ -263,7 +263,11 @@ module wz_ingress
 
       JOB_LOAD: begin
         load = 1'b1;
-        if (!cur_takes_beats) begin
+        // A rejected job may complete and leave its slot between the snapshot and this cycle.
+        // It is then skipped, and its tag and takes-beats bit come from the slot's copy.
+        if (!cur_present) begin
+          skip = 1'b1;
+        end else if (!cur_takes_beats) begin
           close = 1'b1;
         end else if (cur_abort) begin
           if (cur_accepted) begin
