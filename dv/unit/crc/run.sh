@@ -7,17 +7,8 @@ build=${BUILD_DIR:-$root/build/crc}
 seed=${SEED:-1}
 mkdir -p "$build"
 
-passed=0
-failed=0
-
-count() {
-  if [ "$1" -eq 0 ]; then
-    passed=$((passed + 1))
-  else
-    failed=$((failed + 1))
-    echo "FAIL: $2"
-  fi
-}
+# shellcheck source=dv/unit/bench_lib.sh
+source dv/unit/bench_lib.sh
 
 # LINT
 verilator --lint-only -Wall lint/waivers.vlt rtl/common/wz_pkg.sv rtl/crc/wz_crc.sv \
@@ -50,15 +41,7 @@ for in_w in 384 48; do
     ${WZ_COVERAGE:+"+verilator+coverage+file+$dir/coverage.dat"} >"$dir/sim.log" 2>&1
   rc=$?
   grep "FAIL\|Error\|Assert" "$dir/sim.log" | head -20
-  line=$(grep -E "^[0-9]+ passed, [0-9]+ failed$" "$dir/sim.log" | tail -n 1)
-  if [[ $rc -eq 0 && $line =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]] &&
-    ! grep -q "%Error" "$dir/sim.log"; then
-    passed=$((passed + BASH_REMATCH[1]))
-    failed=$((failed + BASH_REMATCH[2]))
-    echo "IN_W=$in_w: $line"
-  else
-    count 1 "simulation for IN_W=$in_w (exit $rc)"
-  fi
+  tally_log "$dir/sim.log" "IN_W=$in_w" "$rc"
 done
 
 echo "$passed passed, $failed failed"

@@ -4,15 +4,15 @@ cd "$(dirname "$0")/../../.."
 build=${BUILD_DIR:-build/dlq}
 mkdir -p "$build"
 
-passed=0
-failed=0
+# shellcheck source=dv/unit/bench_lib.sh
+source dv/unit/bench_lib.sh
+
 for lanes in 384 256; do
   obj="$build/obj_$lanes"
   log="$build/sim_$lanes.log"
   cases="$build/cases_$lanes.txt"
   if ! python3 dv/unit/dlq/gen_cases.py --lanes "$lanes" --out "$cases" > "$build/gen_$lanes.log" 2>&1; then
-    echo "lanes $lanes: case generation failed (see $build/gen_$lanes.log)"
-    failed=$((failed + 1))
+    count 1 "lanes $lanes: case generation (see $build/gen_$lanes.log)"
     continue
   fi
   if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style ${WZ_COVERAGE:+--coverage-line --coverage-user} \
@@ -21,26 +21,12 @@ for lanes in 384 256; do
       rtl/dl/wz_dlq_regs.sv rtl/dl/wz_dlq.sv rtl/dl/wz_apb_page.sv \
       dv/tb/wz_tb_pkg.sv dv/bfm/wz_apb_master.sv dv/bfm/wz_axi_mem.sv dv/unit/dlq/tb_dlq.sv \
       > "$build/build_$lanes.log" 2>&1; then
-    echo "lanes $lanes: build failed (see $build/build_$lanes.log)"
-    failed=$((failed + 1))
+    count 1 "lanes $lanes: build (see $build/build_$lanes.log)"
     continue
   fi
   timeout 600 "$obj/Vtb_dlq" +cases="$cases" ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage_$lanes.dat"} > "$log" 2>&1
   grep -E '^(FAIL|ERROR|%Error|watchdog)' "$log" | head -40
-  line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
-  if [[ -z "$line" ]]; then
-    echo "lanes $lanes: no result (see $log)"
-    failed=$((failed + 1))
-    continue
-  fi
-  echo "lanes $lanes: $line"
-  p=$(echo "$line" | awk '{print $1}')
-  f=$(echo "$line" | awk '{print $3}')
-  if grep -q '^%Error' "$log" && [[ "$f" == 0 ]]; then
-    f=1
-  fi
-  passed=$((passed + p))
-  failed=$((failed + f))
+  tally_log "$log" "lanes $lanes"
 done
 echo "$passed passed, $failed failed"
 [[ "$failed" == 0 ]]

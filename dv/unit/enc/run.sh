@@ -7,25 +7,9 @@ build=${BUILD_DIR:-$root/build/enc}
 seed=${SEED:-1}
 mkdir -p "$build"
 
-passed=0
-failed=0
-
-tally() {
-  if [ "$1" -eq 0 ]; then
-    passed=$((passed + 1))
-  else
-    failed=$((failed + 1))
-    echo "FAIL: $2"
-  fi
-}
-
-for tool in verilator slang python3; do
-  if ! command -v "$tool" >/dev/null; then
-    tally 1 "$tool not found"
-    echo "$passed passed, $failed failed"
-    exit 1
-  fi
-done
+# shellcheck source=dv/unit/bench_lib.sh
+source dv/unit/bench_lib.sh
+need_tools verilator slang python3
 
 # The encoder's own files, not the whole downlink list, so lint sees no unused unit.
 sources=(-f rtl/common/common.f rtl/crc/wz_crc.sv rtl/engine/wz_ldpc_rom_pkg.sv
@@ -36,14 +20,14 @@ sources=(-f rtl/common/common.f rtl/crc/wz_crc.sv rtl/engine/wz_ldpc_rom_pkg.sv
 # LINT
 verilator --lint-only -Wall lint/waivers.vlt dv/unit/enc/lint.vlt "${sources[@]}" \
   dv/unit/enc/wz_enc_lint_top.sv --top-module wz_enc_lint_top >"$build/lint.log" 2>&1
-tally $? "verilator lint (see $build/lint.log)"
+count $? "verilator lint (see $build/lint.log)"
 slang -q -Werror "${sources[@]}" dv/unit/enc/wz_enc_lint_top.sv --top wz_enc_lint_top \
   >"$build/slang.log" 2>&1
-tally $? "slang (see $build/slang.log)"
+count $? "slang (see $build/slang.log)"
 
 # VECTORS
 if ! python3 dv/unit/enc/gen_cases.py --seed "$seed" --out "$build/cases.txt" >"$build/gen.log" 2>&1; then
-  tally 1 "case generation (see $build/gen.log)"
+  count 1 "case generation (see $build/gen.log)"
   echo "$passed passed, $failed failed"
   exit 1
 fi
@@ -52,7 +36,7 @@ fi
 if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
   ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_enc -Mdir "$build/obj" -o tb_enc \
   "${sources[@]}" dv/unit/enc/tb_enc.sv >"$build/build.log" 2>&1; then
-  tally 1 "bench build (see $build/build.log)"
+  count 1 "bench build (see $build/build.log)"
   echo "$passed passed, $failed failed"
   exit 1
 fi
@@ -60,13 +44,7 @@ timeout 600 "$build/obj/tb_enc" +cases="$build/cases.txt" +verilator+seed+"$seed
   ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage.dat"} >"$build/sim.log" 2>&1
 rc=$?
 grep "^FAIL\|^measure\|%Error\|Assert" "$build/sim.log" | head -40
-line=$(grep -E "^[0-9]+ passed, [0-9]+ failed$" "$build/sim.log" | tail -n 1)
-if [[ $rc -eq 0 && $line =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]] && ! grep -q "%Error" "$build/sim.log"; then
-  passed=$((passed + BASH_REMATCH[1]))
-  failed=$((failed + BASH_REMATCH[2]))
-else
-  tally 1 "simulation ended without a result (exit $rc, see $build/sim.log)"
-fi
+tally_log "$build/sim.log" "simulation" "$rc"
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -5,15 +5,14 @@ cd "$(dirname "$0")/../../.."
 out=${BUILD_DIR:-build/harq}
 mkdir -p "$out"
 
-finish() {
-  echo "$1 passed, $2 failed"
-  [[ "$2" == 0 ]]
-  exit $?
-}
+# shellcheck source=dv/unit/bench_lib.sh
+source dv/unit/bench_lib.sh
 
 if ! python3 dv/unit/harq/gen_cases.py "$out/cases.txt" "${SEED:-1}" > "$out/gen.log" 2>&1; then
   cat "$out/gen.log"
-  finish 0 1
+  count 1 "case generation (see $out/gen.log)"
+  echo "$passed passed, $failed failed"
+  exit 1
 fi
 
 if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style ${WZ_COVERAGE:+--coverage-line --coverage-user} \
@@ -21,27 +20,28 @@ if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style ${WZ_C
   -f rtl/common/common.f -f rtl/harq/harq.f dv/unit/harq/tb_harq.sv \
   > "$out/build.log" 2>&1; then
   tail -n 30 "$out/build.log"
-  finish 0 1
+  count 1 "bench build (see $out/build.log)"
+  echo "$passed passed, $failed failed"
+  exit 1
 fi
 
 timeout 600 "$out/obj/Vtb_harq" +cases="$out/cases.txt" \
   ${WZ_COVERAGE:+"+verilator+coverage+file+$out/coverage.dat"} > "$out/sim.log" 2>&1
 status=$?
 cat "$out/sim.log"
-line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$out/sim.log" | tail -n 1)
-if [[ -z "$line" ]]; then
-  echo "simulation ended without a result (exit ${status})"
-  finish 0 1
+# A log without a result stops here, before the known failures below could
+# take a case's FAIL line off a run that gave no result.
+if ! grep -qE '^[0-9]+ passed, [0-9]+ failed$' "$out/sim.log"; then
+  count 1 "simulation ended without a result (exit ${status})"
+  echo "$passed passed, $failed failed"
+  exit 1
 fi
-passed=${line%% *}
-failed=$(echo "$line" | awk '{print $3}')
-if [[ $status -ne 0 && $failed == 0 ]]; then
-  failed=1
-fi
+tally_log "$out/sim.log" "simulation" "$status"
 
 # KNOWN FAILURES
 # Listed cases still run and are reported, but do not fail the bench. One that
-# passes is reported so the list can be shortened.
+# passes is reported so the list can be shortened. This part is the bench's
+# own: it takes the listed failures off the failed count after tally_log.
 known=dv/unit/harq/known_failures.txt
 expected=0
 if [[ -f "$known" ]]; then
@@ -58,4 +58,5 @@ echo "${expected} known failures (${known})"
 if [[ $failed -ge $expected ]]; then
   failed=$((failed - expected))
 fi
-finish "$passed" "$failed"
+echo "$passed passed, $failed failed"
+[[ "$failed" == 0 ]]

@@ -8,13 +8,14 @@ seed="${SEED:-1}"
 mkdir -p "${out}"
 cd "${root}"
 
-fail_all() {
-  echo "$1"
-  echo "0 passed, 1 failed"
-  exit 1
-}
+# shellcheck source=dv/unit/bench_lib.sh
+source dv/unit/bench_lib.sh
 
-python3 dv/unit/ingress/gen_cases.py "${cases}" --seed "${seed}" || fail_all "case generation failed"
+if ! python3 dv/unit/ingress/gen_cases.py "${cases}" --seed "${seed}"; then
+  count 1 "case generation"
+  echo "${passed} passed, ${failed} failed"
+  exit 1
+fi
 
 sources=(rtl/common/wz_pkg.sv rtl/common/wz_fifo.sv)
 while read -r file; do
@@ -22,12 +23,16 @@ while read -r file; do
 done < rtl/ingress/ingress.f
 sources+=(dv/unit/ingress/tb_ingress.sv)
 
-verilator --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-style ${WZ_COVERAGE:+--coverage-line --coverage-user} \
+if ! verilator --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-style ${WZ_COVERAGE:+--coverage-line --coverage-user} \
   --top-module tb_ingress -Mdir "${out}/obj" -o tb_ingress "${sources[@]}" \
-  > "${out}/build.log" 2>&1 || fail_all "build failed (see ${out}/build.log)"
+  > "${out}/build.log" 2>&1; then
+  count 1 "bench build (see ${out}/build.log)"
+  echo "${passed} passed, ${failed} failed"
+  exit 1
+fi
 
-passed=0
-failed=0
+# Each case is a run of its own that ends with "CASE name PASS" instead of an
+# "N passed, M failed" line, so a case counts as one check, not by tally_log.
 while read -r name; do
   [[ -z "${name}" ]] && continue
   log="${out}/${name}.log"
@@ -36,10 +41,9 @@ while read -r name; do
   status=$?
   if [[ ${status} -eq 0 ]] && grep -q "^CASE ${name} PASS" "${log}"; then
     echo "PASS ${name}"
-    passed=$((passed + 1))
+    count 0
   else
-    echo "FAIL ${name} (see ${log})"
-    failed=$((failed + 1))
+    count 1 "${name} (see ${log})"
   fi
 done < "${cases}/cases.txt"
 

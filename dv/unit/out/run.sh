@@ -7,17 +7,8 @@ build=${BUILD_DIR:-$root/build/out}
 seed=${SEED:-1}
 mkdir -p "$build"
 
-passed=0
-failed=0
-
-count() {
-  if [ "$1" -eq 0 ]; then
-    passed=$((passed + 1))
-  else
-    failed=$((failed + 1))
-    echo "FAIL: $2"
-  fi
-}
+# shellcheck source=dv/unit/bench_lib.sh
+source dv/unit/bench_lib.sh
 
 sources=(rtl/common/wz_pkg.sv rtl/common/wz_fifo.sv rtl/common/wz_ram_1r1w.sv
   $(cat rtl/crc/crc.f rtl/out/out.f))
@@ -62,15 +53,7 @@ for run in random:0 random:1 random:2 fast:0; do
     >"$dir/sim.log" 2>&1
   rc=$?
   grep "FAIL\|Error\|ERROR" "$dir/sim.log" | head -20
-  line=$(grep -E "^[0-9]+ passed, [0-9]+ failed$" "$dir/sim.log" | tail -n 1)
-  if [[ $rc -eq 0 && $line =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed$ ]] &&
-    ! grep -q "%Error\|ERROR" "$dir/sim.log"; then
-    passed=$((passed + BASH_REMATCH[1]))
-    failed=$((failed + BASH_REMATCH[2]))
-    echo "$mode, seed $run_seed: $line"
-  else
-    count 1 "simulation ($mode, seed $run_seed, exit $rc)"
-  fi
+  tally_log "$dir/sim.log" "$mode, seed $run_seed" "$rc"
 done
 
 echo "$passed passed, $failed failed"

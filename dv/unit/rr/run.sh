@@ -4,31 +4,15 @@ cd "$(dirname "$0")/../../.."
 root=$PWD
 build=${BUILD_DIR:-$root/build/rr}
 seed=${SEED:-1}
-passed=0
-failed=0
 mkdir -p "$build"
 
-tally() {
-  local log=$1
-  local line
-  line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
-  if [[ -z "$line" ]]; then
-    echo "no result line in $log"
-    failed=$((failed + 1))
-    return
-  fi
-  passed=$((passed + $(echo "$line" | awk '{print $1}')))
-  failed=$((failed + $(echo "$line" | awk '{print $3}')))
-  if [[ $2 -ne 0 && $(echo "$line" | awk '{print $3}') == 0 ]]; then
-    failed=$((failed + 1))
-  fi
-}
+# shellcheck source=dv/unit/bench_lib.sh
+source dv/unit/bench_lib.sh
 
 # VECTORS
 mkdir -p "$build/vec"
 if ! python3 dv/unit/rr/gen_rr_cases.py --seed "$seed" --out "$build/vec"; then
-  echo "case generator failed"
-  failed=$((failed + 1))
+  count 1 "case generator"
 fi
 
 # BUILD
@@ -36,8 +20,8 @@ sed "s|^|$root/|" rtl/common/common.f rtl/rr/rr.f > "$build/files.f"
 if ! verilator --binary --assert --timing -O2 -j 2 -Wno-fatal ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_rr \
     -Mdir "$build/obj" -f "$build/files.f" "$root/dv/unit/rr/tb_rr.sv" \
     -o tb_rr > "$build/build.log" 2>&1; then
-  echo "testbench build failed (see $build/build.log)"
-  echo "0 passed, $((failed + 1)) failed"
+  count 1 "testbench build (see $build/build.log)"
+  echo "$passed passed, $failed failed"
   exit 1
 fi
 
@@ -45,8 +29,8 @@ sed "s|^|$root/|" rtl/common/common.f rtl/dispatch/dispatch.f > "$build/dispatch
 if ! verilator --binary --assert --timing -O2 -j 2 -Wno-fatal ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_dispatch \
     -Mdir "$build/obj_dispatch" -f "$build/dispatch_files.f" "$root/dv/unit/rr/tb_dispatch.sv" \
     -o tb_dispatch > "$build/build_dispatch.log" 2>&1; then
-  echo "dispatch testbench build failed (see $build/build_dispatch.log)"
-  echo "0 passed, $((failed + 1)) failed"
+  count 1 "dispatch testbench build (see $build/build_dispatch.log)"
+  echo "$passed passed, $failed failed"
   exit 1
 fi
 
@@ -56,16 +40,14 @@ run() {
   shift
   "$build/obj/tb_rr" "$@" ${WZ_COVERAGE:+"+verilator+coverage+file+$build/$name.dat"} > "$build/$name.log" 2>&1
   local status=$?
-  echo "$name: $(grep -E '^[0-9]+ passed' "$build/$name.log" | tail -n 1)"
   grep -E '^FAIL' "$build/$name.log" | head -n 20
-  tally "$build/$name.log" $status
+  tally_log "$build/$name.log" "$name" "$status"
 }
 
 "$build/obj_dispatch/tb_dispatch" ${WZ_COVERAGE:+"+verilator+coverage+file+$build/dispatch.dat"} > "$build/dispatch.log" 2>&1
 status=$?
-echo "dispatch: $(grep -E '^[0-9]+ passed' "$build/dispatch.log" | tail -n 1)"
 grep -E '^FAIL' "$build/dispatch.log" | head -n 20
-tally "$build/dispatch.log" $status
+tally_log "$build/dispatch.log" dispatch "$status"
 
 run gaps +vec="$build/vec" +gap=30 +ready=70 +seed="$seed"
 run full_rate +vec="$build/vec" +gap=0 +ready=100 +min_rate=15.5 +min_repeat_rate=15 \
@@ -78,8 +60,7 @@ if [[ -f dv/model/wz_model/gen_rr.py ]]; then
     run model +vec="$build/model" +gap=20 +ready=80 +seed="$seed"
     run model_long +vec="$build/model_long" +gap=0 +ready=90 +seed="$((seed + 1))"
   else
-    echo "model generator failed"
-    failed=$((failed + 1))
+    count 1 "model generator"
   fi
 else
   echo "model vectors: dv/model/wz_model/gen_rr.py not present, not run"

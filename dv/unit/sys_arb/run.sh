@@ -7,25 +7,9 @@ seed=${1:-${SEED:-1}}
 build=${BUILD_DIR:-$root/build/sys_arb}
 mkdir -p "$build"
 
-passed=0
-failed=0
-
-tally() {
-  if [ "$1" -eq 0 ]; then
-    passed=$((passed + 1))
-  else
-    failed=$((failed + 1))
-    echo "FAIL: $2"
-  fi
-}
-
-for tool in verilator slang yosys python3; do
-  if ! command -v "$tool" >/dev/null; then
-    tally 1 "$tool not found"
-    echo "$passed passed, $failed failed"
-    exit 1
-  fi
-done
+# shellcheck source=dv/unit/bench_lib.sh
+source dv/unit/bench_lib.sh
+need_tools verilator slang yosys python3
 
 sources=(rtl/common/wz_pkg.sv rtl/common/wz_fifo.sv rtl/dl/wz_sys_arb.sv rtl/seg/wz_seg_arb.sv)
 
@@ -33,9 +17,9 @@ sources=(rtl/common/wz_pkg.sv rtl/common/wz_fifo.sv rtl/dl/wz_sys_arb.sv rtl/seg
 for top in wz_sys_arb wz_seg_arb; do
   verilator --lint-only -Wall lint/waivers.vlt dv/unit/rm/unit.vlt "${sources[@]}" --top-module $top \
     >"$build/lint_$top.log" 2>&1
-  tally $? "verilator lint of $top (see $build/lint_$top.log)"
+  count $? "verilator lint of $top (see $build/lint_$top.log)"
   slang -q "${sources[@]}" --top $top -Werror >"$build/slang_$top.log" 2>&1
-  tally $? "slang of $top (see $build/slang_$top.log)"
+  count $? "slang of $top (see $build/slang_$top.log)"
 done
 
 # PORT PATHS
@@ -44,9 +28,9 @@ if yosys -q -l "$build/yosys.log" -p "read_slang -D SYNTHESIS rtl/common/wz_pkg.
   rtl/dl/wz_sys_arb.sv --top wz_sys_arb; synth -flatten -top wz_sys_arb; write_json $build/sys_arb.json" \
   >/dev/null 2>&1; then
   python3 dv/unit/sys_arb/port_paths.py "$build/sys_arb.json"
-  tally $? "combinational path from m_rsp_i to m_req_o"
+  count $? "combinational path from m_rsp_i to m_req_o"
 else
-  tally 1 "synthesis for the port path check (see $build/yosys.log)"
+  count 1 "synthesis for the port path check (see $build/yosys.log)"
 fi
 
 # BUILD
@@ -54,7 +38,7 @@ if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j
   ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_sys_arb -Mdir "$build/obj" -o tb_sys_arb "${sources[@]}" rtl/uci/wz_uci_pkg.sv \
   dv/unit/sys_arb/tb_sys_arb.sv \
   >"$build/build.log" 2>&1; then
-  tally 1 "bench build (see $build/build.log)"
+  count 1 "bench build (see $build/build.log)"
   echo "$passed passed, $failed failed"
   exit 1
 fi
@@ -71,16 +55,18 @@ for count in 3 8; do
     timeout 600 "$build/obj_formal_$count/tb_formal_sys_arb" +verilator+seed+"$seed" >"$log" 2>&1
     rc=$?
     grep "^tb_formal_sys_arb" "$log"
+    # The harness prints no result line, only its end, so it is one check.
     ! grep -q "%Error\|Assertion failed" "$log" && [ $rc -eq 0 ] &&
       grep -q "^tb_formal_sys_arb: done" "$log"
-    tally $? "formal harness with $count requesters in simulation (see $log)"
+    count $? "formal harness with $count requesters in simulation (see $log)"
   else
-    tally 1 "formal harness build with $count requesters (see $build/build_formal_$count.log)"
+    count 1 "formal harness build with $count requesters (see $build/build_formal_$count.log)"
   fi
 done
 
 # RUN
 simulate() {
+  local name=$1
   local log=$build/$1.log
   local data=$build/$1.dat
   shift
@@ -88,17 +74,7 @@ simulate() {
     ${WZ_COVERAGE:+"+verilator+coverage+file+$data"} "$@" >"$log" 2>&1
   local rc=$?
   grep "^ERROR\|^transfers\|^measure" "$log"
-  local line
-  line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
-  if [ -z "$line" ] || [ $rc -ne 0 ]; then
-    tally 1 "simulation ended without a result (rc $rc, see $log)"
-  else
-    passed=$((passed + $(echo "$line" | awk '{print $1}')))
-    failed=$((failed + $(echo "$line" | awk '{print $3}')))
-  fi
-  if grep -q "%Error\|Assertion failed" "$log"; then
-    tally 1 "assertion or runtime error in simulation (see $log)"
-  fi
+  tally_log "$log" "$name" "$rc"
 }
 
 # SEGMENTATION ARBITER
@@ -109,11 +85,12 @@ if verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 2
     ${WZ_COVERAGE:+"+verilator+coverage+file+$build/seg_arb.dat"} >"$build/seg_arb.log" 2>&1
   rc=$?
   grep "^seg_arb\|^ERROR" "$build/seg_arb.log"
+  # One check: the bench runs a single test and must end with its one pass.
   ! grep -q "%Error\|Assertion failed" "$build/seg_arb.log" && [ $rc -eq 0 ] &&
     grep -q "^1 passed, 0 failed" "$build/seg_arb.log"
-  tally $? "wz_seg_arb bench (see $build/seg_arb.log)"
+  count $? "wz_seg_arb bench (see $build/seg_arb.log)"
 else
-  tally 1 "wz_seg_arb bench build (see $build/build_seg.log)"
+  count 1 "wz_seg_arb bench build (see $build/build_seg.log)"
 fi
 
 simulate random

@@ -6,13 +6,17 @@ root=$PWD
 build=${BUILD_DIR:-$root/build/uci_bfm}
 mkdir -p "$build"
 
+# shellcheck source=dv/unit/bench_lib.sh
+source dv/unit/bench_lib.sh
+
 # VECTORS
 rm -rf "$build/reuse" "$build/segments" "$build/errors"
 if ! (cd dv/model && python3 -m wz_model.gen_uci --test uci_buffer_reuse --seed 1 --out "$build/reuse" &&
   python3 -m wz_model.gen_uci --test uci_segments --seed 1 --out "$build/segments" &&
   python3 -m wz_model.gen_uci --test uci_errors --seed 1 --out "$build/errors") > "$build/gen.log" 2>&1; then
   tail -5 "$build/gen.log"
-  echo "0 passed, 1 failed"
+  count 1 "vector generation (see $build/gen.log)"
+  echo "$passed passed, $failed failed"
   exit 1
 fi
 
@@ -21,13 +25,16 @@ if ! verilator --binary --timing --assert -Wno-SYMRSVDWORD -j 2 -Mdir "$build/ob
   rtl/common/wz_pkg.sv dv/tb/wz_tb_pkg.sv dv/bfm/wz_uci_checker.sv \
   dv/unit/uci_bfm/tb_uci_bfm.sv --top-module tb_uci_bfm > "$build/build.log" 2>&1; then
   grep -E '^%(Error|Warning)' "$build/build.log" | head -10
-  echo "0 passed, 1 failed"
+  count 1 "bench build (see $build/build.log)"
+  echo "$passed passed, $failed failed"
   exit 1
 fi
 "$build/obj/Vtb_uci_bfm" +reuse_dir="$build/reuse" +segments_dir="$build/segments" \
   +errors_dir="$build/errors" > "$build/run.log" 2>&1
 status=$?
 grep -E '^FAIL' "$build/run.log" | head -10
+# The error cases provoke the checker's ERROR lines on purpose, so the error
+# line check of tally_log does not apply: the bench's own line is the result.
 line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$build/run.log" | tail -n 1)
 if [[ $status -ne 0 || -z "$line" ]]; then
   echo "${line:-0 passed, 1 failed}"
