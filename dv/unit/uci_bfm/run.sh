@@ -41,3 +41,5 @@ if [[ $status -ne 0 || -z "$line" ]]; then
   exit 1
 fi
 echo "$line"
+# A self-test that reports failures fails the bench too.
+[[ $line =~ ^[0-9]+\ passed,\ 0\ failed ]]
