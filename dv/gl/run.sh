@@ -4,8 +4,9 @@ set -u
 cd "$(dirname "$0")/../.."
 build=${GL_BUILD:-build/gl}
 # small_zc is an uplink test and dl_zc2 a downlink one, both at lifting sizes
-# that the 32-lane netlist accepts.
-tests=${GL_TESTS:-small_zc dl_zc2}
+# that the 32-lane netlist accepts. uci_n32 decodes polar codes of N = 32,
+# which the lane count does not limit.
+tests=${GL_TESTS:-small_zc dl_zc2 uci_n32}
 seed=${SEED:-1}
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 nldm=$FLOW_HOME/platforms/asap7/lib/NLDM
@@ -115,6 +116,7 @@ for test in $tests; do
   out=$PWD/$top/${test}_$seed
   generator=gen_top
   [[ $test == dl_* ]] && generator=gen_dl
+  [[ $test == uci_* ]] && generator=gen_uci
   rm -rf "$out"
   mkdir -p "$out"
   if [[ $test == engine_balance ]]; then

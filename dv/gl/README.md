@@ -10,7 +10,7 @@ is rebuilt only when the RTL or the synthesis script is newer.
 |---|---|---|---|
 | Cell models | Icarus | PDK models and the Liberty models side by side | every cell matches the PDK's model on random stimulus |
 | Reset release from X | Icarus | PDK models | every control output is known after reset |
-| Top-level tests (`GL_TESTS`, default `small_zc dl_zc2`, seed `SEED`) | Verilator | Liberty models, written out per cell | the testbench reports `PASS` against the model's vectors |
+| Top-level tests (`GL_TESTS`, default `small_zc dl_zc2 uci_n32`, seed `SEED`) | Verilator | Liberty models, written out per cell | the testbench reports `PASS` against the model's vectors |
 
 ## Cell models
 
@@ -35,7 +35,8 @@ without optimization, because the short test does not need the speed.
 
 - The test runs at 32 lanes, the smallest configuration the top accepts, so
   only tests whose lifting sizes are at most 32 apply. `small_zc` (uplink) and
-  `dl_zc2` (downlink, Zc 2) are two. One testbench build serves every test.
+  `dl_zc2` (downlink, Zc 2) are two. The UCI path does not depend on the
+  lane count, and `uci_n32` decodes its smallest codes (N = 32). One testbench build serves every test.
   `smoke` (Zc 384) is rejected by a 32-lane design and is not run.
 - `engine_balance` reads engine nets that synthesis does not keep, and
   `run.sh` refuses it.
