@@ -141,18 +141,18 @@ documents, script comments and the layout scripts only.
 
 | Result | Target | Measured | Command |
 |---|---|---|---|
-| Slot time, worst of RV0 to RV3 (BG1 Zc 384, C = 141, 8 iterations, ET off, 100-cycle latency) | 172,800 cycles | 154,989 at RV2 (RV0 83,544, RV1 149,950, RV3 105,429), on commit 483f98e, whose RTL equals this tree's | `make slot` |
+| Slot time, worst of RV0 to RV3 (BG1 Zc 384, C = 141, 8 iterations, ET off, 100-cycle latency) | 172,800 cycles | 154,989 at RV2 (RV0 83,544, RV1 149,950, RV3 105,429), on commit ef3bc3e, whose RTL equals this tree's | `make slot` |
 | Low-rate slot (BG1 Zc 384, QPSK, rate 0.1, C = 4, E about 3.2 times the buffer, flush) | 172,800 cycles | 23,701, same run | `make slot` |
 | Downlink slot (BG1 MCS 27, TBS 1,179,864, C = 141, G = 1,257,984, RV0, 100-cycle latency), from the first downlink descriptor read to the last downlink completion | 172,800 cycles | 79,883, same run | `make slot` |
 | Downlink slot beside the uplink RV2 slot, each measured as above | both within 172,800 cycles | uplink 155,353, downlink 79,881, same run | `make slot` |
 | UCI slot of 24 jobs (eight UEs, each HARQ-ACK A = 20 with E_UCI 1,024, CSI part 1 A = 64 with 2,048, CSI part 2 A = 400 with 4,096), beside the uplink RV2 slot and the downlink slot | all three within 172,800 cycles | UCI 86,781, uplink 155,359, downlink 79,881, same run | `make slot` |
-| Fault handling, 2,000 jobs with one injected fault each (1,600 uplink, 400 UCI) | 99 % with the model's status within the specified completion bound | 1,998 of 2,000 (99.90 %), every UCI job within its bound, no neighbour difference; the two misses are listed below | `make faults` |
+| Fault handling, 2,000 jobs with one injected fault each (1,600 uplink, 400 UCI) | 99 % with the model's status within the specified completion bound | 1,998 of 2,000 (99.90 %), every UCI job within its bound, no neighbour difference, on commit 9e98eed, whose RTL and model equal this tree's; the two misses are listed below | `make faults` |
 | Fixed-point loss at 10 % BLER against the best py3gpp decoder option (normalized min-sum) | at most 0.3 dB worse | 0.08 dB (BG1 rate 1/3), 0.02 dB (BG2 rate 1/5), 0.08 dB (RV0 plus RV2), 2,000 blocks per point, not rerun on this tree, whose decoder model files are unchanged since that run | `make fxp` |
 | UCI fixed-point loss at 10 % BLER against the model's floating-point CA-SCL, list 8 (A = 12 with E = 256, A = 64 with 2,048, A = 400 with 4,096), input at 4 LSBs per LLR unit | at most 0.3 dB | 0.03, 0.09 and 0.08 dB, 2,000 blocks per sweep point after a 200-block pilot, on commit 369df3e, resuming 180 finished chunks (the DTX cases and part of the pilot) of a run on commit 9cfe328 whose decoding model is the same, 2 h 40 min on three processes beside other work; the decoder model files are unchanged since | `make fxp-uci` |
 | UCI DTX false successes on noise-only blocks, 2,000 per case, magnitude test off | near the CRC's rate (1 in 64 for CRC6, about 1 in 256 for CRC11 over eight paths) | CRC6 35 and 37 of 2,000 (A = 12, 16), CRC11 8 and 12 of 2,000 (A = 20, 400), each inside the binomial band at the CRC's rate, on commit 9cfe328 | `make fxp-uci FXP_UCI_FLAGS="--configs= --resume"` |
 | Top-level suite (uplink, downlink and UCI, random initial state, back-pressure, errors, resets, aborts, one-engine build) | all pass | 142 of 142 runs pass (18 downlink, 24 UCI, 4 on the one-engine build), instrumented, in `.ci/run` on a clean clone of 2cb4036 (368 s) | `make test-top` |
 | Top-level UCI tests (every mode and N, segmentation, DTX, list ties, low SNR, validation, errors, aborts at each stage, reset, UCI on a PUSCH, beside uplink and downlink jobs) | all pass | 24 runs of 21 `uci_*` tests pass, part of the suite above | `dv/tb/run_top.sh uci_NAME SEED` |
-| UCI HARQ-ACK job alone, A = 20 and E_UCI = 1,024, 100-cycle memory, first descriptor read to completion response | within 4,000 cycles | 1,731 cycles (1,307 for A = 12 with E_UCI 256), on commit 483f98e, in `make slot` and again in `make uci-latency` | `make uci-latency` |
+| UCI HARQ-ACK job alone, A = 20 and E_UCI = 1,024, 100-cycle memory, first descriptor read to completion response | within 4,000 cycles | 1,731 cycles (1,307 for A = 12 with E_UCI 256), in `make slot` on commit ef3bc3e, and the same on 483f98e in `make slot` and `make uci-latency` | `make uci-latency` |
 | Largest UCI job alone, A = 1,706 and E_UCI = 16,384, measured as above | within 24,000 cycles | 15,766 cycles, same runs | `make uci-latency` |
 | Unit testbenches (21 benches) | all pass | 429,160 checks pass in `.ci/run` on 2cb4036 (seg 400, jobq 888, crc 603, ingress 26, rr 615, harq 26, engine 112, out 35, dlq 10,702, enc 111, rm 74, sys_arb 12, dl_bfm 24, uci_bfm 42, pol_cons 405, pol_src 340, pol_out 9,614, ucq 399,607, pol_dec 5,406 with list sizes 8 and 4, uci 118), one listed HARQ rate case | `make test-unit` |
 | Reference model and its py3gpp cross-checks, uplink, downlink and UCI | all pass | 110 of 110, in `.ci/run` on 2cb4036 | `make test-model` |
@@ -166,7 +166,7 @@ documents, script comments and the layout scripts only.
 | UCI rate recovery (`wz_pol_src`), one block after another, 100-cycle latency | at least 1 LLR per cycle | 1.976 to 1.997 LLRs per cycle on repetition blocks with E_r of 1,024 and more, 1.987 over all filled blocks, on the branch commit merged in 50f2bd5 | `dv/unit/pol_src/run.sh` |
 | UCI decoder cycles per block, hand-over to the last output word, no stalls (unit bench, not the end-to-end targets) | | 142 (N 32, K 18), 764 (N 256, K 31), 3,006 (N 1,024, K 75), 5,606 (N 1,024, K 864), 6,130 (N 1,024, K 1,023) | `dv/unit/pol_dec/run.sh` |
 | UCI code construction, request to masks | | at most 135 cycles | `dv/unit/pol_cons/run.sh` |
-| Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | every unit meets on commit 483f98e, worst +468.6 ps (`wz_sys_arb`), no input-to-output path at `wz_engine`; `wz_top` met on commit 53defc2 at +528.1 ps with no input-to-output path, before the UCI path and the splits, and its run on 483f98e had not finished; per unit below | `make synth` |
+| Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | every unit meets on commit 483f98e, worst +468.6 ps (`wz_sys_arb`), no input-to-output path at `wz_engine`, and `wz_top` with the UCI path at +472.8 ps with no input-to-output path; `wz_ingress` again on ef3bc3e at +840.3 ps; per unit below | `make synth` |
 | Layout per unit, ASAP7, 2,604 ps, slow and fast corners | every unit routed, no DRC, no negative slack | `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_pol_src` and `wz_pol_chbuf` routed with no DRC and positive slack at both corners; `wz_jobq` and `wz_enc_src` passed global routing and were killed in detailed routing for memory, `wz_dlq` stopped in detailed routing; the other units not laid out whole on this RTL; `wz_engine`, `wz_rr`, `wz_harq`, `wz_rm`, `wz_jobq`, `wz_out` and `wz_pol_dec` split into sub-units, every one within the 40,000-cell budget, of which `wz_ldpc_ctl`, `wz_jobq_regs`, `wz_rm_row`, `wz_jobq_hmask`, `wz_out_cmpl` and `wz_rr_row` are routed with no DRC and positive slack at both corners and the others not laid out (below) | `make pnr` |
 | Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | on f51e2c8: cell models 192 of 192 match the PDK's, reset check 832 of 832 (13 control outputs in each of 64 cycles), `small_zc` and `dl_zc2` pass on the netlist, 1,026 passed in all, in 51 minutes beside CI | `make gl` |
 
@@ -176,9 +176,13 @@ machine. `make ci` printed lint 19 s, unit benches 370 s (with elab 192 s and
 the model tests 126 s beside them), top-level suite 368 s, coverage 11 s,
 and mutants 549 s (with formal 450 s beside them).
 
-Synthesis and timing per unit from `make synth` on commit 483f98e, whose RTL
-equals this tree's, except the `wz_top` row, which is from commit 53defc2 (Yosys and OpenSTA, ASAP7 RVT slow corner, 2,604 ps, before
-placement, RAM wrappers as black boxes with the macro arcs). Each unit is synthesized on its own at full size. The top row has
+Synthesis and timing per unit from `make synth` on commit 483f98e (Yosys and
+OpenSTA, ASAP7 RVT slow corner, 2,604 ps, before placement, RAM wrappers as
+black boxes with the macro arcs), except `wz_ingress`, synthesized again on
+ef3bc3e, whose RTL equals this tree's. Since 483f98e the RTL changed in
+`wz_ingress` (stream policing) and in the decoder control (`wz_ldpc_ctl` and
+`wz_ldpc_term`, one term of the ABORTED flag each); `wz_engine` and `wz_top`
+were not synthesized again after that change. Each unit is synthesized on its own at full size. The top row has
 both engines boxed with the arcs of their own port slacks. Port bits count
 every port of the unit. Apart from the data buses (LLR beats, soft-buffer
 words, engine load and readout, the AXI and APB structs), no consumer of the
@@ -188,7 +192,7 @@ sum of the context ports.
 | Unit | Cells | Port bits | Worst setup slack | Worst path |
 |---|---|---|---|---|
 | `wz_engine` (384 lanes) | 602,634 | 4,046 | +593.2 ps | `wr_bank_q` to the column rotation register |
-| `wz_top` (engines boxed) | 590,625 | 1,410 | +528.1 ps | rate matcher context register to a row queue |
+| `wz_top` (engines boxed) | 773,132 | 1,410 | +472.8 ps | rate matcher context register to a row queue |
 | `wz_dispatch` | 134,072 | 8,417 | +556.4 ps | context port to the context slot (port to port) |
 | `wz_rr` | 88,174 | 1,438 | +530.5 ps | context port to the repetition flag |
 | `wz_jobq` | 58,140 | 2,664 | +674.1 ps | completion done to the done counter |
@@ -197,7 +201,7 @@ sum of the context ports.
 | `wz_harq` | 59,082 | 1,776 | +970.2 ps | prefill request to the context slot (port to port) |
 | `wz_enc` | 36,570 | 950 | +1,092.8 ps | context port to the parity span register |
 | `wz_enc_src` | 33,026 | 1,025 | +830.1 ps | system port ready to the held read count |
-| `wz_ingress` | 29,793 | 1,040 | +733.2 ps | slot state port to the held tag |
+| `wz_ingress` | 29,732 | 1,040 | +840.3 ps | register port to the DTX threshold product |
 | `wz_dlq` | 26,106 | 1,869 | +596.4 ps | write response to the ring done counter |
 | `wz_seg` | 9,791 | 577 | +1,086.6 ps | request to the B register |
 | `wz_sys_arb` (eight requesters) | 9,511 | 4,052 | +468.6 ps | requester request to requester response (port to port) |
@@ -400,7 +404,9 @@ reason.
   utilization, WC setup +48.6 ps after global route); the second, with the
   port delays from its own sinks and 30 % utilization (now the script's
   setting for it), routed with no DRC and positive slack at both corners
-  (layout table). The other sub-units are synthesized only.
+  (layout table). That layout is of commit 483f98e. The decoder control has
+  changed since in one term of its result's ABORTED flag, and was not laid
+  out again. The other sub-units are synthesized only.
 - The rate matcher's write beat FIFO (32 beats of 144 bits, 4,608 bits) is in
   flops, past the 4,096 bits that the layout flow accepts for one array, so
   `syn/run_pnr.sh` raises the flow's check to 4,608 bits for `wz_rm`. Without
@@ -508,7 +514,6 @@ reason.
   random simulation only; the proof covers the rank of each slot.
 - `wz_pol_cons` walks the whole reliability sequence for every block, so a
   block with N below 128 can wait up to about 130 cycles for its masks.
-- `make synth` ran on commit 483f98e for every unit except `wz_top`, whose
-  synthesis (both engines boxed, now with the UCI path) had not finished when
-  these figures were recorded; its row is from commit 53defc2, before the
-  UCI path, the splits and the later uplink changes.
+- `make synth` ran on commit 483f98e for every unit, `wz_top` with the UCI
+  path in 58 minutes. The later change to the ABORTED flag in the decoder
+  control has not been synthesized in `wz_engine` or `wz_top`.
