@@ -11,9 +11,9 @@ the engine, HARQ and CRC code after those changes and from the fault
 campaign. Rows DR-14 to DR-18 come from the review of the per-unit job
 context ports and the downlink encode path, and R4-1 to R4-6 from a reading
 of the context port RTL and the model's policing. R4-7 to R4-9 are the
-weaknesses found while those were fixed, and R4-10 to R4-12 were found later by
-reading the ingress history against the model and the context port RTL
-against the interface specification. Rows DR-19 to DR-22 come
+weaknesses found while those were fixed, and R4-10 to R4-14 were found later by
+reading the ingress history against the model and the context port RTL and
+the downlink and UCI queues against the interface specification. Rows DR-19 to DR-22 come
 from the review of the polar UCI decode plan, whose units sit in wz_top
 inside wz_uci. Each row gives the failing case, its severity, the
 fix now in the design, and the test or run that covers it. "Not yet written"
@@ -595,3 +595,19 @@ means the covering test does not exist yet.
        the readout.
      - Engine unit bench cases 1004 (abort in the check-only pass) and 1005
        (abort during the final readout)
+   * - R4-13
+     - A downlink or UCI completion write fails because DL_CMPL_BASE (or
+       UCI_CMPL_BASE) points at unmapped memory. Software writes a valid base
+       and RESTART. The shared completion writer kept the address latched
+       for the first attempt, so the record was written again at the old
+       base, failed again and halted again, and only ``rst_n`` got the ring
+       out. The uplink forms the address again on every attempt.
+     - major
+     - The writer takes the address again from the completion base and the
+       unmoved completion head when it leaves the halt. The interface
+       specification now says that the record written again goes to the
+       current base.
+     - Downlink queue unit bench: every second halt moves the completion
+       ring and keeps the failed position at the old base failing (the bench
+       failed with the record written again at the old base); the UCI queue
+       uses the same writer

@@ -301,7 +301,9 @@ A completion write that returns SLVERR or DECERR does not advance CMPL_HEAD.
 It sets HALTED and IRQ_STATUS.FATAL and records the index in FATAL_INDEX.
 While HALTED, no descriptor is fetched and no completion is written, while
 decoding, hard-bit and report writes continue. Writing RESTART clears HALTED and
-the same completion is written again. CMPL_HEAD advances by one for each
+the same completion is written again, at the address formed from CMPL_BASE
+when it is written again, so software may move the completion ring while
+HALTED. CMPL_HEAD advances by one for each
 completion written with OKAY, in index order.
 
 Descriptor

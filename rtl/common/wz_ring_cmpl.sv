@@ -100,8 +100,11 @@ module wz_ring_cmpl
           end
         end
         C_HALT: begin
-          // The failed record is written again once software clears HALTED.
+          // The failed record is written again once software clears HALTED, at the address
+          // formed again from the completion base, which software may have corrected. The
+          // completion head did not move, so the address names the same ring position.
           if (!halted_i) begin
+            addr_q  <= addr_i;
             state_q <= C_AW;
           end
         end

@@ -50,6 +50,10 @@ module tb_dlq;
 
   localparam addr_t DESC_BASE = 48'h0012_3456_7000;
   localparam addr_t CMPL_BASE = 48'h0000_8800_0F60;  // only 32-byte aligned
+  // Every second halt moves the completion ring here before the restart, and
+  // the failed position at the old base keeps failing, so the record written
+  // again must go to the new base.
+  localparam addr_t CMPL_BASE_MOVED = 48'h0000_8804_2FA0;
 
   localparam int unsigned ABORT_FOUND = 1;
   localparam int unsigned ABORT_CLOSING = 2;
@@ -403,6 +407,8 @@ module tb_dlq;
   bit cmpl_failed[int unsigned];
   bit halt_seen = 0;
   int unsigned halt_index = 0;
+  addr_t cmpl_base = CMPL_BASE;  // completion ring base programmed now
+  bit move_base = 0;  // the next halt moves the completion ring
   int unsigned aw_count = 0;
   addr_t aw_addr_q[$];
   int unsigned issued[$];
@@ -473,7 +479,7 @@ module tb_dlq;
           fail($sformatf("completion at 0x%012h with no job %0d", addr, index));
         end else begin
           check($sformatf("job %0d completion address", index), 64'(addr),
-                64'(CMPL_BASE + addr_t'(32 * (index % ring_size))));
+                64'(cmpl_base + addr_t'(32 * (index % ring_size))));
           for (int unsigned i = 0; i < 32; i++) begin
             logic [7:0] got;
             got = u_mem.peek(addr + addr_t'(i));
@@ -654,7 +660,7 @@ module tb_dlq;
     for (int unsigned i = 0; i < 64; i++) u_mem.mem[addr+addr_t'(i)] = run_jobs[index].desc[i];
     if (run_jobs[index].desc_err) u_mem.faults.push_back(addr + addr_t'(16 * $urandom_range(0, 3)));
     if (run_jobs[index].cmpl_fail)
-      u_mem.faults.push_back(CMPL_BASE + addr_t'(32 * (index % ring_size)));
+      u_mem.faults.push_back(cmpl_base + addr_t'(32 * (index % ring_size)));
   endtask
 
   task automatic program_rings();
@@ -662,6 +668,7 @@ module tb_dlq;
     u_apb.apb_write(R_DESC_BASE_HI, 32'(DESC_BASE[47:32]) | 32'hABCD_0000);
     u_apb.apb_write(R_CMPL_BASE_LO, CMPL_BASE[31:0] | 32'h1F);
     u_apb.apb_write(R_CMPL_BASE_HI, 32'(CMPL_BASE[47:32]));
+    cmpl_base = CMPL_BASE;
     u_apb.apb_write(R_CTRL, 32'h1);
     expect_reg(R_DESC_BASE_LO, DESC_BASE[31:0]);
     expect_reg(R_DESC_BASE_HI, 32'(DESC_BASE[47:32]));
@@ -672,6 +679,7 @@ module tb_dlq;
   task automatic handle_halt();
     logic [31:0] head_before;
     int unsigned aw_before;
+    addr_t stale;
     halt_seen = 0;
     u_apb.apb_read(R_DESC_HEAD, head_before);
     aw_before = aw_count;
@@ -683,7 +691,36 @@ module tb_dlq;
     check("FATAL cause", 64'(value[2]), 64'd1);
     expect_reg(R_DESC_HEAD, head_before, "no fetch while halted");
     check("no completion while halted", 64'(aw_count), 64'(aw_before));
+    stale = '0;
+    if (move_base) begin
+      addr_t old_base;
+      addr_t new_base;
+      old_base = cmpl_base;
+      new_base = (old_base == CMPL_BASE) ? CMPL_BASE_MOVED : CMPL_BASE;
+      // planned failures of later completions follow the ring
+      foreach (u_mem.faults[i]) begin
+        if (u_mem.faults[i] >= old_base && u_mem.faults[i] < old_base + addr_t'(32 * ring_size))
+          u_mem.faults[i] = u_mem.faults[i] - old_base + new_base;
+      end
+      stale = old_base + addr_t'(32 * (halt_index % ring_size));
+      u_mem.faults.push_back(stale);
+      u_apb.apb_write(R_CMPL_BASE_LO, new_base[31:0]);
+      u_apb.apb_write(R_CMPL_BASE_HI, 32'(new_base[47:32]));
+      cmpl_base = new_base;
+    end
+    move_base = !move_base;
     u_apb.apb_write(R_RESTART, 32'h1);
+    // Once the record is written again (or fails again, which the monitor
+    // reports), the failing position at the old base is taken away.
+    if (stale != '0) begin
+      int found[$];
+      for (int unsigned waited = 0; waited < 5000; waited++) begin
+        if (cmpl_count > halt_index || halt_seen) break;
+        @(negedge clk);
+      end
+      found = u_mem.faults.find_first_index(a) with (a == stale);
+      if (found.size() != 0) u_mem.faults.delete(found[0]);
+    end
   endtask
 
   task automatic post_and_retire(int unsigned first, int unsigned count, int reset_after);
