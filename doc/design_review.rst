@@ -611,3 +611,18 @@ means the covering test does not exist yet.
        ring and keeps the failed position at the old base failing (the bench
        failed with the record written again at the old base); the UCI queue
        uses the same writer
+   * - R4-14
+     - A downlink job stops early (payload error or abort) after blocks
+       whose coded bits fill whole bursts, for example one block of E =
+       8,192 from a 256-byte aligned OUT_ADDR. The rate matcher's end marker
+       carries no bits, and the write stage had already issued every burst,
+       so no burst was left to mark as the job's last. The job never reached
+       its completion, and the write stage refused the next job's first
+       item, so the downlink path hung (``dl_payload_err_burst_edge`` seed 1
+       ran into the cycle watchdog).
+     - critical
+     - The write stage closes a job whose end it has seen with no beat left
+       to issue, with the bursts already issued, and an assertion states
+       that a job's end is seen only while the job is open.
+     - Top test ``dl_payload_err_burst_edge``, rate matcher unit case
+       ``bg1_z384_qm4_abort_burst_edge``

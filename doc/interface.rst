@@ -205,6 +205,8 @@ same map.
      - WO
      -
      - [15:0] tag, [31] go. Requests an abort of the job holding the tag.
+       A job holds its tag once its whole descriptor has been read, so an
+       abort written while the descriptor read is outstanding is ignored.
    * - 0x054
      - ABORT_STATUS
      - RO
@@ -1401,8 +1403,9 @@ Downlink errors
        n + 1 blocks (at most C) are written. The completion carries ABORTED
        (unless a rejection, DESC_ERR or PAYLOAD_ERR takes precedence) with
        ABORT_SEEN set and BLOCKS_WRITTEN as written.
-   * - DL_ABORT naming a tag not in the downlink table, or a job whose
-       completion is being written
+   * - DL_ABORT naming a tag not in the downlink table, a job whose
+       descriptor read is still outstanding, or a job whose completion is
+       being written
      - Ignored. DL_ABORT_STATUS bit 1 set, bit 0 cleared.
 
 When a job stops early, its output is the first BLOCKS_WRITTEN blocks' coded
@@ -2088,7 +2091,8 @@ UCI errors
        (unless DESC_ERR or a validation code takes precedence) with
        ABORT_SEEN set and W as written.
    * - UCI_ABORT naming a tag not in the UCI table, or only jobs whose
-       completion is being written
+       descriptor read is still outstanding or whose completion is being
+       written
      - Ignored. UCI_ABORT_STATUS bit 1 set, bit 0 cleared.
 
 UCI system port
@@ -2222,8 +2226,8 @@ Requests that meet
    * - DESC_TAIL written in the cycle the fetch logic compares it
      - The fetch sees the old value and the new descriptors are fetched in later
        cycles. No descriptor is lost or fetched twice.
-   * - ABORT naming a job whose completion is being written, or a tag not in the
-       job table
+   * - ABORT naming a job whose completion is being written, a job whose
+       descriptor read is still outstanding, or a tag not in the job table
      - Ignored. ABORT_STATUS bit 1 is set, bit 0 cleared.
    * - ABORT naming a job that is in the job table
      - The job completes with ABORTED unless its status is already a rejection

@@ -752,6 +752,12 @@ at the page boundary.
    * - ``dl_payload_straddle``
      - SLVERR on the payload beat shared by blocks 1 and 2, so only block 0
        is written and the job ends with PAYLOAD_ERR
+   * - ``dl_payload_err_burst_edge``
+     - Two blocks of E = 8,192 from a 256-byte aligned OUT_ADDR, SLVERR on
+       the last payload beat, so only block 0 is written, in four whole
+       bursts, and the job's end comes with no burst left to issue. The job
+       must end with PAYLOAD_ERR and BLOCKS_WRITTEN 1, and the next job must
+       run (design review row R4-14)
    * - ``dl_out_err``
      - SLVERR on a coded-bit write of job 0 (OUTPUT_ERR, every block still
        written), then SLVERR on the descriptor read of job 1 (DESC_ERR)

@@ -164,6 +164,7 @@ module wz_rm_wr
   logic                      aw_fire;
   logic                      w_job_ready;
   logic                      issue;
+  logic                      close_empty;  // the job ended with every burst already issued
   logic                      done_push;
   job_end_t                  done_in;
 
@@ -177,6 +178,9 @@ module wz_rm_wr
   assign issue = job_active_q && (!aw_valid_q || aw_fire) && w_job_ready &&
                  (!final_burst || done_ready) && unissued_q != '0 &&
                  unissued_q >= BEAT_CNT_W'(burst_len);
+  // An end marker (count 0) taken when the written bits end on a burst boundary leaves no
+  // burst to mark as the last, so the job closes with the bursts already issued.
+  assign close_empty = job_active_q && end_seen_q && unissued_q == '0 && done_ready;
 
   always_comb begin
     done_push = 1'b0;
@@ -184,6 +188,9 @@ module wz_rm_wr
     if (issue && final_burst) begin
       done_push      = 1'b1;
       done_in.bursts = bursts_q + 1'b1;
+    end else if (close_empty) begin
+      done_push      = 1'b1;
+      done_in.bursts = bursts_q;
     end else if (item_fire && empty_job) begin
       done_push      = 1'b1;
       done_in.slot   = item_i.slot;
@@ -233,6 +240,10 @@ module wz_rm_wr
           job_active_q <= 1'b0;
           end_seen_q   <= 1'b0;
         end
+      end
+      if (close_empty) begin
+        job_active_q <= 1'b0;
+        end_seen_q   <= 1'b0;
       end
     end
   end
@@ -392,6 +403,9 @@ module wz_rm_wr
       DONE_DEPTH + 1
   ))'(DONE_DEPTH))
   else $error("wz_rm_wr: data issue out of step");
+  // A job's end is seen only while it is open.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) end_seen_q |-> job_active_q)
+  else $error("wz_rm_wr: job end seen with no open job");
 `endif
 
 endmodule

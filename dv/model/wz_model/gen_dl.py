@@ -324,6 +324,20 @@ def t_dl_payload_straddle(run):
     run.notes.append("the payload beat shared by blocks 1 and 2 of job 0 fails, so only block 0 is written")
 
 
+def t_dl_payload_err_burst_edge(run):
+    desc = run.add_job(8456, qm=4, g=16384, override={"out_addr": CODED_BASE})
+    _, sg, _ = dl.validate(desc)
+    assert sg.c == 2 and set(sg.e) == {8192}
+    last = dl.block_beats(sg, desc.tbs, 1)[1]
+    assert dl.block_beats(sg, desc.tbs, 0)[1] < last
+    run.fail_payload_beat(0, last)
+    run.add_job(2000, bg2=1, qm=2)
+    run.notes.append(
+        "the last payload beat of job 0 fails, so only block 0 is written: 8,192 bits, four whole bursts "
+        "from a 256-byte aligned OUT_ADDR, the last of which ends where the job stops"
+    )
+
+
 def t_dl_out_err(run):
     desc = run.add_job(20496, qm=4, rate=0.6)
     run.fail_coded_write(0, (desc.g // 8) // 2 // 16 * 16)
@@ -379,6 +393,7 @@ TESTS = {
     "dl_e_odd": t_dl_e_odd,
     "dl_mixed": t_dl_mixed,
     "dl_payload_straddle": t_dl_payload_straddle,
+    "dl_payload_err_burst_edge": t_dl_payload_err_burst_edge,
     "dl_out_err": t_dl_out_err,
     "dl_cmpl_err": t_dl_cmpl_err,
     "dl_abort": t_dl_abort,

@@ -51,6 +51,10 @@ CASES = [
     ("bg2_z28_qm6_write_err_first", dict(tbs=200, crc_type=1, bg2=1, qm=6, layers=1, rv=3, g=3606), None, 0, 0, 0),
     ("bg1_z384_qm8_abort_one", dict(tbs=24000, crc_type=0, bg2=0, qm=8, layers=1, rv=0, g=26784), 1, END_ABORT,
      None, 0x0FF0),
+    # The block before the end marker fills 64 beats, four whole bursts, so the
+    # marker arrives with every burst already issued.
+    ("bg1_z384_qm4_abort_burst_edge", dict(tbs=8456, crc_type=0, bg2=0, qm=4, layers=1, rv=0, g=16384), 1,
+     END_ABORT, None, 0),
 ]
 
 
