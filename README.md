@@ -487,6 +487,16 @@ reason.
 - An aborted UCI job writes n or n + 1 segments for n segments whose LLR
   reads had started when UCI_ABORT is written, as specified, so its exact
   segment count is timing-dependent. The tests check the window.
+- A downlink job aborted while one block is read, whose payload reader has
+  already had an error response for a beat of a later block (it reads up to
+  128 beats ahead), ends with ABORTED, and DL_IRQ_STATUS.PAYLOAD_ERR is not
+  set, because the failed beat is dropped with the rest of the read. The
+  model gives PAYLOAD_ERR when the abort stops at the failed block. Found by
+  reading the RTL; no test combines an abort with a payload error.
+- A downlink job aborted before its payload read starts may still issue one
+  payload read burst (the read starts one cycle before the abort is looked
+  at). The specification does not forbid it and the testbench does not check
+  the reads of aborted jobs. Found by reading, not confirmed in simulation.
 - `uci_pusch_demux` places HARQ-ACK on the PUSCH only. The multiplexer model
   does not place CSI part 1 or part 2.
 - The gate-level flow synthesizes the whole top, which now holds the UCI path
