@@ -11,9 +11,10 @@ the engine, HARQ and CRC code after those changes and from the fault
 campaign. Rows DR-14 to DR-18 come from the review of the per-unit job
 context ports and the downlink encode path, and R4-1 to R4-6 from a reading
 of the context port RTL and the model's policing. R4-7 to R4-9 are the
-weaknesses found while those were fixed, and R4-10 to R4-14 were found later by
-reading the ingress history against the model and the context port RTL and
-the downlink and UCI queues against the interface specification. Rows DR-19 to DR-22 come
+weaknesses found while those were fixed, and R4-10 to R4-16 were found later by
+reading the ingress history against the model and the context port RTL, the
+downlink and UCI queues and the HARQ unit against the interface
+specification. Rows DR-19 to DR-22 come
 from the review of the polar UCI decode plan, whose units sit in wz_top
 inside wz_uci. Each row gives the failing case, its severity, the
 fix now in the design, and the test or run that covers it. "Not yet written"
@@ -626,3 +627,32 @@ means the covering test does not exist yet.
        that a job's end is seen only while the job is open.
      - Top test ``dl_payload_err_burst_edge``, rate matcher unit case
        ``bg1_z384_qm4_abort_burst_edge``
+   * - R4-15
+     - A flush block that is DTX or an empty abort marker, or a combine
+       block with an integrity failure, writes only the VALID 0 header, and
+       that write returns SLVERR. The HARQ unit flags the block HARQ_WR_ERR,
+       as specified, but the model dropped the result of those header-only
+       writes and expected no flag (``harq_wr_err_dtx_header`` seed 1 on the
+       earlier model: CNT_HARQ_ERR 1 and IRQ_STATUS.HARQ_ERR against 0).
+     - minor
+     - The model flags HARQ_WR_ERR on every failed HARQ write of a block.
+       The RTL is unchanged.
+     - Top test ``harq_wr_err_dtx_header``
+   * - R4-16
+     - A combine job's prior line has a correct CRC-32 and meta word and a
+       nonzero reserved word (2 to 7) in its meta beat. The HARQ unit fails
+       the line, as its designers meant (reserved words are covered by no
+       CRC, so a nonzero one shows a damaged image), but the interface
+       specification named only the CRC and meta word, and the model combined
+       (``harq_meta_reserved`` seed 1 on the earlier model: CNT_HARQ_ERR 1
+       against 0). The specification also said that every unusable header is
+       PRIOR_ABSENT, where the unit, as meant, gives HARQ_INTEGRITY alone for a
+       CRC failure under a good magic, and that a combine block flagged
+       ABORTED writes nothing, where only an empty abort marker does.
+     - minor
+     - The specification now states the reserved-word check, the split
+       between PRIOR_ABSENT and HARQ_INTEGRITY, and which aborted combine
+       blocks keep their image; the model checks the whole meta beat. The
+       RTL is unchanged.
+     - Top test ``harq_meta_reserved``; the other two points by the existing
+       tests ``slverr_harq`` and ``abort_mid_writeback``

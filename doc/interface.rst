@@ -837,16 +837,22 @@ header with VALID 0.
 
 Combine mode. The block reads the header. The prior is usable when the magic,
 the CRC-32 and VALID hold and HARQ_ID, BG, Zc, Ncb, K' and r equal the job's.
-Otherwise the block is flagged PRIOR_ABSENT and proceeds as in flush mode.
+A wrong magic (no image was ever written), or a good CRC-32 with VALID 0 or a
+field that differs, makes the block PRIOR_ABSENT, and it proceeds as in flush
+mode. A header read error response, or a CRC-32 failure under a good magic,
+is an integrity failure (below) and not PRIOR_ABSENT.
 With a usable prior the block reads every line of the bitmap. When every
-response is OKAY and every line's CRC-32 and meta word match, the lines form
-the prior and columns outside the bitmap are zero. On any read error response,
+response is OKAY, every line's CRC-32 and meta word match and its words 2 to
+7 are 0, the lines form the prior and columns outside the bitmap are zero. A
+line with a nonzero word 2 to 7 fails like one with a CRC mismatch. On any read error response,
 or a header or line CRC failure, the block is flagged HARQ_INTEGRITY, the prior
 is zero, the block is decoded from its new LLRs alone, and write-back is the
 header with VALID 0 only. Otherwise write-back is as in flush mode over the
 touched lines, and the final header's bitmap is the prior bitmap OR the
-touched columns. A combine block flagged DTX or ABORTED writes nothing and
-keeps its image.
+touched columns. A combine block flagged DTX, or one that arrives as an
+empty abort marker (its job aborted before any of its LLRs), writes nothing
+and keeps its image. A combine block that has LLRs is written back even when
+the abort reaches it later and its report ends ABORTED.
 
 Write errors. When any HARQ write of a block returns an error response, the
 remaining writes of the block are still issued, the final header is written

@@ -688,6 +688,14 @@ wz_model.gen_uci``.
        write of block 1, so block 1 reports HARQ_WR_ERR and ends with an
        invalid header. A combine retransmission then finds no prior for
        block 1 (PRIOR_ABSENT) and combines blocks 0 and 2.
+   * - ``harq_wr_err_dtx_header``
+     - DTX flush block whose only HARQ write, the VALID 0 header, returns
+       SLVERR. The block must carry HARQ_WR_ERR and the job its flag, with
+       CNT_HARQ_ERR and IRQ_STATUS.HARQ_ERR (design review row R4-15)
+   * - ``harq_meta_reserved``
+     - Combine job whose prior has a nonzero byte in a reserved word (2 to
+       7) of one line's meta beat. The block must be flagged HARQ_INTEGRITY
+       and decoded from its new LLRs alone (design review row R4-16)
    * - ``combine_dtx``
      - Three-block combine job against a valid prior whose block 1 is DTX. The
        block is not decoded and its image is kept, and a second retransmission

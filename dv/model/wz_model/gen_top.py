@@ -731,6 +731,34 @@ def t_harq_wr_err_header(run):
     run.notes.append("the first header write of block 1 fails, so job 1 must find block 1 without a valid prior")
 
 
+def t_harq_wr_err_dtx_header(run):
+    run.cfg.dtx_thresh = 20
+    desc, _, _ = run.add_job(3000, bg2=1, rate=0.6, amplitude=3.0, process=0)
+    run.faults.append(("slverr_harq", harq.image_base(desc.harq_base, 0) + 8))
+    run.add_job(2000, bg2=1, rate=0.5, amplitude=30.0, process=1)
+    run.notes.append(
+        "job 0's block is DTX, so its only HARQ write is the VALID 0 header, which fails: the block "
+        "must carry HARQ_WR_ERR and the job its flag"
+    )
+
+
+def t_harq_meta_reserved(run):
+    bits = run.rng.integers(0, 2, 8192).astype(np.uint8)
+    desc, _, _ = run.add_job(8192, rate=0.8, rv=2, combine=1, tb_bits=bits, process=0)
+    run.preload_prior(desc, bits)
+    _, sg, _ = seg.validate(desc, run.cfg.lanes)
+    image = harq.image_base(desc.harq_base, 0)
+    bitmap = harq.unpack_header(run.preload.read(image, 32))["bitmap"]
+    column = (bitmap & -bitmap).bit_length() - 1
+    meta = image + harq.line_offset(column) + harq.data_beats(sg.zc) * harq.BEAT_BYTES
+    run.preload.write(meta + 8 + int(run.rng.integers(24)), b"\x01", record=False)
+    run.add_job(2000, bg2=1, rate=0.5, process=1)
+    run.notes.append(
+        f"a reserved meta word of prior line {column} of job 0 is not zero, so the block must be "
+        "flagged HARQ_INTEGRITY and decoded from its new LLRs alone"
+    )
+
+
 def t_combine_dtx(run):
     run.cfg.dtx_thresh = 12
     bits = run.rng.integers(0, 2, 20496).astype(np.uint8)
@@ -1079,6 +1107,8 @@ TESTS = {
     "engine_balance": t_engine_balance,
     "harq_wr_err_line": t_harq_wr_err_line,
     "harq_wr_err_header": t_harq_wr_err_header,
+    "harq_wr_err_dtx_header": t_harq_wr_err_dtx_header,
+    "harq_meta_reserved": t_harq_meta_reserved,
     "combine_dtx": t_combine_dtx,
     "rob_full": t_rob_full,
     "abort_mid_writeback": t_abort_mid_writeback,

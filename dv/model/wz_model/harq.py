@@ -64,10 +64,11 @@ def pack_line(values, zc, harq_id, r, j):
 
 
 def unpack_line(raw, zc, harq_id, r, j):
-    """Soft values of a line, or None when its CRC or meta word does not match."""
+    """Soft values of a line, or None when its CRC or meta word does not match or its
+    reserved meta words 2 to 7 are not zero."""
     size = data_beats(zc) * BEAT_BYTES
-    data, meta = raw[:size], raw[size : size + 8]
+    data, meta = raw[:size], raw[size : size + BEAT_BYTES]
     ids = struct.pack("<HBB", harq_id & 0xFFFF, r & 0xFF, j & 0xFF)
-    if meta != struct.pack("<I", zlib.crc32(data + ids)) + ids:
+    if meta != struct.pack("<I", zlib.crc32(data + ids)) + ids + bytes(BEAT_BYTES - 8):
         return None
     return np.frombuffer(data[:zc], dtype=np.int8).astype(np.int32)

@@ -264,11 +264,13 @@ def decode_job(desc, sg, stream, cfg, mem, faults, result, aborted=False):
         start += e
 
         # Blocks the abort reached before any of their LLRs are empty markers.
+        # A header-only write-back that fails flags the block as any other HARQ write does.
         if aborted and not received.any():
-            if not desc.combine:
-                write_header(desc, sg, r, 0, 0, mem, faults, result)
+            marker = BF_ABORTED | BF_NOT_DECODED
+            if not desc.combine and write_header(desc, sg, r, 0, 0, mem, faults, result):
+                marker |= BF_HARQ_WR_ERR
             blocks_hard.append(np.zeros(sg.kp - sg.l_cb, dtype=np.uint8))
-            result.reports.append(report(0, 0, 0, BF_ABORTED | BF_NOT_DECODED, r, 0, 0, e, False))
+            result.reports.append(report(0, 0, 0, marker, r, 0, 0, e, False))
             passed_all = False
             continue
 
@@ -294,8 +296,8 @@ def decode_job(desc, sg, stream, cfg, mem, faults, result, aborted=False):
                 flags |= BF_HARQ_INTEGRITY
 
         if dtx:
-            if not desc.combine:
-                write_header(desc, sg, r, 0, 0, mem, faults, result)
+            if not desc.combine and write_header(desc, sg, r, 0, 0, mem, faults, result):
+                flags |= BF_HARQ_WR_ERR
             blocks_hard.append(np.zeros(sg.kp - sg.l_cb, dtype=np.uint8))
             result.reports.append(report(0, 0, 0, flags | BF_NOT_DECODED, r, sat_cnt, mag_sum, e, False))
             passed_all = False
@@ -305,7 +307,8 @@ def decode_job(desc, sg, stream, cfg, mem, faults, result, aborted=False):
         has_data = touched | prior_bitmap
 
         if integrity:
-            write_header(desc, sg, r, 0, 0, mem, faults, result)
+            if write_header(desc, sg, r, 0, 0, mem, faults, result):
+                flags |= BF_HARQ_WR_ERR
         else:
             wr_err = write_header(desc, sg, r, 0, 0, mem, faults, result)
             for j in range(66):
