@@ -641,18 +641,20 @@ means the covering test does not exist yet.
    * - R4-16
      - A combine job's prior line has a correct CRC-32 and meta word and a
        nonzero reserved word (2 to 7) in its meta beat. The HARQ unit fails
-       the line, as its designers meant (reserved words are covered by no
-       CRC, so a nonzero one shows a damaged image), but the interface
+       the line (reserved words are covered by no CRC, so a nonzero one shows
+       a damaged image), but the interface
        specification named only the CRC and meta word, and the model combined
        (``harq_meta_reserved`` seed 1 on the earlier model: CNT_HARQ_ERR 1
        against 0). The specification also said that every unusable header is
-       PRIOR_ABSENT, where the unit, as meant, gives HARQ_INTEGRITY alone for a
-       CRC failure under a good magic, and that a combine block flagged
+       PRIOR_ABSENT, where the unit and the model give HARQ_INTEGRITY alone for
+       a CRC failure under a good magic, and that a combine block flagged
        ABORTED writes nothing, where only an empty abort marker does.
      - minor
      - The specification now states the reserved-word check, the split
        between PRIOR_ABSENT and HARQ_INTEGRITY, and which aborted combine
        blocks keep their image; the model checks the whole meta beat. The
        RTL is unchanged.
-     - Top test ``harq_meta_reserved``; the other two points by the existing
-       tests ``slverr_harq`` and ``abort_mid_writeback``
+     - Top test ``harq_meta_reserved``; the header CRC rule by the HARQ unit
+       case ``header_crc_bad`` and the ``stale_header_crc`` jobs of ``make
+       faults``, the aborted combine block by the top test
+       ``abort_mid_writeback``
