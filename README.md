@@ -146,7 +146,7 @@ documents, script comments and the layout scripts only.
 | Downlink slot (BG1 MCS 27, TBS 1,179,864, C = 141, G = 1,257,984, RV0, 100-cycle latency), from the first downlink descriptor read to the last downlink completion | 172,800 cycles | 79,883, same run | `make slot` |
 | Downlink slot beside the uplink RV2 slot, each measured as above | both within 172,800 cycles | uplink 155,353, downlink 79,881, same run | `make slot` |
 | UCI slot of 24 jobs (eight UEs, each HARQ-ACK A = 20 with E_UCI 1,024, CSI part 1 A = 64 with 2,048, CSI part 2 A = 400 with 4,096), beside the uplink RV2 slot and the downlink slot | all three within 172,800 cycles | UCI 86,781, uplink 155,359, downlink 79,881, same run | `make slot` |
-| Fault handling, 2,000 jobs with one injected fault each (1,600 uplink, 400 UCI) | 99 % with the model's status within the specified completion bound | 1,998 of 2,000 (99.90 %), every UCI job within its bound, no neighbour difference, on commit 9e98eed, whose RTL and model equal this tree's; the two misses are listed below | `make faults` |
+| Fault handling, 2,000 jobs with one injected fault each (1,600 uplink, 400 UCI) | 99 % with the model's status within the specified completion bound | 1,998 of 2,000 (99.90 %), every UCI job within its bound, no neighbour difference, on commit c9d59c4, whose RTL equals this tree's (the later model changes concern HARQ write errors and reserved meta words, which the campaign does not inject); the two misses are listed below | `make faults` |
 | Fixed-point loss at 10 % BLER against the best py3gpp decoder option (normalized min-sum) | at most 0.3 dB worse | 0.08 dB (BG1 rate 1/3), 0.02 dB (BG2 rate 1/5), 0.08 dB (RV0 plus RV2), 2,000 blocks per point, not rerun on this tree, whose decoder model files are unchanged since that run | `make fxp` |
 | UCI fixed-point loss at 10 % BLER against the model's floating-point CA-SCL, list 8 (A = 12 with E = 256, A = 64 with 2,048, A = 400 with 4,096), input at 4 LSBs per LLR unit | at most 0.3 dB | 0.03, 0.09 and 0.08 dB, 2,000 blocks per sweep point after a 200-block pilot, on commit 369df3e, resuming 180 finished chunks (the DTX cases and part of the pilot) of a run on commit 9cfe328 whose decoding model is the same, 2 h 40 min on three processes beside other work; the decoder model files are unchanged since | `make fxp-uci` |
 | UCI DTX false successes on noise-only blocks, 2,000 per case, magnitude test off | near the CRC's rate (1 in 64 for CRC6, about 1 in 256 for CRC11 over eight paths) | CRC6 35 and 37 of 2,000 (A = 12, 16), CRC11 8 and 12 of 2,000 (A = 20, 400), each inside the binomial band at the CRC's rate, on commit 9cfe328 | `make fxp-uci FXP_UCI_FLAGS="--configs= --resume"` |
