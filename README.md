@@ -167,7 +167,7 @@ documents, script comments and the layout scripts only.
 | UCI decoder cycles per block, hand-over to the last output word, no stalls (unit bench, not the end-to-end targets) | | 142 (N 32, K 18), 764 (N 256, K 31), 3,006 (N 1,024, K 75), 5,606 (N 1,024, K 864), 6,130 (N 1,024, K 1,023) | `dv/unit/pol_dec/run.sh` |
 | UCI code construction, request to masks | | at most 135 cycles | `dv/unit/pol_cons/run.sh` |
 | Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | every unit meets on commit 483f98e, worst +468.6 ps (`wz_sys_arb`), no input-to-output path at `wz_engine`, and `wz_top` with the UCI path at +472.8 ps with no input-to-output path; `wz_ingress` again on ef3bc3e at +840.3 ps; per unit below | `make synth` |
-| Layout per unit, ASAP7, 2,604 ps, slow and fast corners | every unit routed, no DRC, no negative slack | `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_pol_src` and `wz_pol_chbuf` routed with no DRC and positive slack at both corners; `wz_jobq` and `wz_enc_src` passed global routing and were killed in detailed routing for memory, `wz_dlq` stopped in detailed routing; the other units not laid out whole on this RTL; `wz_engine`, `wz_rr`, `wz_harq`, `wz_rm`, `wz_jobq`, `wz_out` and `wz_pol_dec` split into sub-units, every one within the 40,000-cell budget, of which `wz_ldpc_ctl`, `wz_jobq_regs`, `wz_rm_row`, `wz_jobq_hmask`, `wz_out_cmpl` and `wz_rr_row` are routed with no DRC and positive slack at both corners and the others not laid out (below) | `make pnr` |
+| Layout per unit, ASAP7, 2,604 ps, slow and fast corners | every unit routed, no DRC, no negative slack | `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_pol_src` and `wz_pol_chbuf` routed with no DRC and positive slack at both corners; `wz_jobq` and `wz_enc_src` passed global routing and were killed in detailed routing for memory, `wz_dlq` stopped in detailed routing; the other units not laid out whole on this RTL; `wz_engine`, `wz_rr`, `wz_harq`, `wz_rm`, `wz_jobq`, `wz_out` and `wz_pol_dec` split into sub-units, every one within the 40,000-cell budget, of which `wz_ldpc_ctl`, `wz_rr_rest`, `wz_jobq_regs`, `wz_rm_row`, `wz_jobq_hmask`, `wz_out_cmpl` and `wz_rr_row` are routed with no DRC and positive slack at both corners and the others not laid out (below) | `make pnr` |
 | Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | on f51e2c8: cell models 192 of 192 match the PDK's, reset check 832 of 832 (13 control outputs in each of 64 cycles), `small_zc` and `dl_zc2` pass on the netlist, 1,026 passed in all, in 51 minutes beside CI | `make gl` |
 
 `.ci/run` on a clean clone of commit 2cb4036 passed in 22 minutes 0 seconds
@@ -280,6 +280,7 @@ routing took 3.2 to 4.1 ps of hold slack from the global-routing estimate
 | `wz_rr_rmw` (sub-unit) | full | *earlier*, hold margin 20 ps | detailed route, stopped by hand for time at the start of its third pass with 122 violations | 8,382 | +1,074.5 / +20.6 ps after global route, worst of both corners | | | 24 |
 | `wz_ldpc_ctl` (sub-unit) | full, RO_DEPTH 24 | 369df3e, fixed 350 ps port latency | detailed route, stopped unfinished in its third pass (5,318 violations after the second) | 39,725 | +48.6 / +19.8 ps after global route, worst of both corners | | | 133 |
 | `wz_ldpc_ctl` (sub-unit) | full, RO_DEPTH 24 | 483f98e, 30 % utilization | routed | 39,029 | +119.5 / +61.0 ps | +1,408.4 / +23.1 ps | 0 | 4 |
+| `wz_rr_rest` (sub-unit, remaining top of `wz_rr`) | full | 69a2d58 | routed | 36,866 | +142.9 / +79.3 ps | +876.2 / +32.3 ps | 0 | 0 |
 | `wz_pol_src` | full | *earlier* | detailed route, first pass, stopped unfinished | 13,649 | +670.3 / +31.8 ps after global route, worst of both corners | | | 10 |
 | `wz_pol_src` | full | 2cb4036 | routed | 13,649 | +707.2 / +73.9 ps | +1,290.1 / +22.4 ps | 0 | 10 |
 | `wz_pol_chbuf` | full | *earlier* | macro placement failed (MPL-0065, the movable cells do not fit in the macro placement area) | 10,586 after floorplan | | | | |
@@ -320,8 +321,8 @@ step (`PNR_SYNTH_ONLY=1`, one or two at a time, on the RTL of commit
 57c8c2c). The rows of `wz_ldpc_cnu`, `wz_ldpc_dp_rest`, `wz_rr_rows_rest`,
 `wz_rr_rest`, `wz_jobq_entry`, `wz_jobq_table_rest` and `wz_jobq_rest` come
 from the split RTL, synthesized one at a time on commit 483f98e. Of them,
-`wz_ldpc_ctl`, `wz_jobq_regs`, `wz_out_cmpl`, `wz_rm_row`, `wz_jobq_hmask` and
-`wz_rr_row` have been laid out (layout table above), and
+`wz_ldpc_ctl`, `wz_rr_rest`, `wz_jobq_regs`, `wz_out_cmpl`, `wz_rm_row`,
+`wz_jobq_hmask` and `wz_rr_row` have been laid out (layout table above), and
 the others have not been placed. Cells and port bits are those of the flow's
 synthesis report. The instances of a sub-unit in its unit share one layout.
 
@@ -396,9 +397,13 @@ reason.
   `wz_rm_row` were routed clean on commit 4ce9083 with the fixed 350 ps port
   latency and have not been rerun. Since the splits of `wz_rr`, `wz_jobq` and
   the decoder datapath, every sub-unit is within the 40,000-cell budget, but
-  none of the new ones (`wz_ldpc_cnu`, `wz_ldpc_dp_rest`, `wz_rr_rows_rest`,
-  `wz_rr_rest`, `wz_jobq_entry`, `wz_jobq_table_rest`, `wz_jobq_rest`) has
-  been placed. `wz_jobq_table_rest` has 15,547 port bits for 34,165 cells, so
+  of the new ones only `wz_rr_rest` has been placed: at its first attempt,
+  started at the beginning of a session on an otherwise idle machine with
+  unit benches and single-thread synthesis beside it, it routed with no DRC
+  and positive slack at both corners and no hold buffer, in 103 minutes
+  (layout table). `wz_ldpc_cnu`, `wz_ldpc_dp_rest`, `wz_rr_rows_rest`,
+  `wz_jobq_entry`, `wz_jobq_table_rest` and `wz_jobq_rest` have not been
+  placed. `wz_jobq_table_rest` has 15,547 port bits for 34,165 cells, so
   its die will be sized by its pins. `wz_ldpc_ctl` was stopped unfinished in
   detailed routing at its first attempt (fixed 350 ps port latency, 40 % core
   utilization, WC setup +48.6 ps after global route); the second, with the
