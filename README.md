@@ -398,8 +398,8 @@ reason.
   latency and have not been rerun. Since the splits of `wz_rr`, `wz_jobq` and
   the decoder datapath, every sub-unit is within the 40,000-cell budget, but
   of the new ones only `wz_rr_rest` has been placed: at its first attempt,
-  started at the beginning of a session on an otherwise idle machine with
-  unit benches and single-thread synthesis beside it, it routed with no DRC
+  alone on the machine apart from unit benches, top-level runs and
+  single-thread synthesis, it routed with no DRC
   and positive slack at both corners and no hold buffer, in 103 minutes
   (layout table). `wz_ldpc_cnu`, `wz_ldpc_dp_rest`, `wz_rr_rows_rest`,
   `wz_jobq_entry`, `wz_jobq_table_rest` and `wz_jobq_rest` have not been
