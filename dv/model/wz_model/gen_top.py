@@ -608,11 +608,8 @@ def t_desc_err(run):
 
 
 def t_desc_err_late_tags(run):
-    run.add_job(2000, bg2=1, rate=0.5)
-    bad, _, _ = run.add_job(4000, rate=0.6)
-    run.streams[-1] = []
-    run.faults.append(("slverr_sys", run.cfg.desc_base + 64 * 1 + 16))
-    run.add_job(1000, bg2=1, rate=0.5)
+    t_desc_err(run)
+    bad = run.descriptors[1]
     run.streams[-1][0:0] = run.beats(0, run.rng.integers(-128, 128, 16)) + run.beats(
         bad.tag, run.rng.integers(-128, 128, 16)
     )

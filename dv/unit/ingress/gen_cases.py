@@ -630,8 +630,8 @@ def case_rejected_departed(seed):
 
 def case_silent_departed(seed):
     # A DESC_ERR job (its tag reads as 0) and a DUP_TAG job leave the table while an earlier
-    # job streams, so ingress skips them. Their places in the history hold no tag: a beat with
-    # tag 0 or with the duplicated tag after the earlier job's tag has left the history is stray.
+    # job streams, so ingress skips them. Their places in the history hold no tag, so a later
+    # beat with tag 0 is stray.
     sc = Scenario("silent_departed", seed)
     a = sc.job(e0=40, c=2)
     desc_err = sc.job(e0=30, c=1, tag=0, status=ST_DESC_ERR)
