@@ -168,7 +168,7 @@ documents, script comments and the layout scripts only.
 | UCI code construction, request to masks | | at most 135 cycles | `dv/unit/pol_cons/run.sh` |
 | Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | every unit meets on commit 483f98e, worst +468.6 ps (`wz_sys_arb`), no input-to-output path at `wz_engine`, and `wz_top` with the UCI path at +472.8 ps with no input-to-output path; `wz_ingress` again on ef3bc3e at +840.3 ps; per unit below | `make synth` |
 | Layout per unit, ASAP7, 2,604 ps, slow and fast corners | every unit routed, no DRC, no negative slack | `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_pol_src` and `wz_pol_chbuf` routed with no DRC and positive slack at both corners; `wz_jobq` and `wz_enc_src` passed global routing and were killed in detailed routing for memory, `wz_dlq` stopped in detailed routing; the other units not laid out whole on this RTL; `wz_engine`, `wz_rr`, `wz_harq`, `wz_rm`, `wz_jobq`, `wz_out` and `wz_pol_dec` split into sub-units, every one within the 40,000-cell budget, of which `wz_ldpc_ctl`, `wz_rr_rest`, `wz_jobq_regs`, `wz_rm_row`, `wz_jobq_hmask`, `wz_out_cmpl` and `wz_rr_row` are routed with no DRC and positive slack at both corners and the others not laid out (below) | `make pnr` |
-| Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | on f51e2c8: cell models 192 of 192 match the PDK's, reset check 832 of 832 (13 control outputs in each of 64 cycles), `small_zc` and `dl_zc2` pass on the netlist, 1,026 passed in all, in 51 minutes beside CI | `make gl` |
+| Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | on ef3bc3e, with the UCI path in the netlist (790,747 cells at 32 lanes): cell models 192 of 192 match the PDK's, reset check 832 of 832 (13 control outputs in each of 64 cycles), `small_zc`, `dl_zc2` and `uci_n32` pass on the netlist, 1,027 passed in all, in 71 minutes beside a layout and other runs; the RTL has changed since in the completion writer of the downlink and UCI rings and the downlink write stage, which the netlist does not have | `make gl` |
 
 `.ci/run` on a clean clone of commit 2cb4036 passed in 22 minutes 0 seconds
 on eight cores, with one `make synth` process (one core) and no layout on the
@@ -504,8 +504,9 @@ reason.
   the reads of aborted jobs. Found by reading, not confirmed in simulation.
 - `uci_pusch_demux` places HARQ-ACK on the PUSCH only. The multiplexer model
   does not place CSI part 1 or part 2.
-- The gate-level flow synthesizes the whole top, which now holds the UCI path
-  (`wz_pol_dec` alone is about 144,000 cells), and it has not been run since.
+- The gate-level run (`make gl`) is of commit ef3bc3e, before the changes to
+  the completion writer of the downlink and UCI rings and to the downlink
+  write stage.
 - Of the UCI units `wz_pol_src` and `wz_pol_chbuf` are laid out, each
   routed with no DRC and positive slack at both corners at its second
   attempt (layout table). The first of `wz_pol_src` was stopped unfinished in
