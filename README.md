@@ -435,7 +435,8 @@ reason.
   several times as long; that was not measured.
 - The gate-level top-level test runs at 32 lanes, the smallest configuration
   of the top, so only tests whose lifting sizes are at most 32 apply
-  (`small_zc` on the uplink and `dl_zc2` on the downlink). Its cell models are written from the Liberty functions and
+  (`small_zc` on the uplink and `dl_zc2` on the downlink, beside `uci_n32`,
+  which the lane count does not limit). Its cell models are written from the Liberty functions and
   carry no timing.
 - Synthesis timing is before placement, with the RAM wrappers as black boxes
   carrying the macro arcs and the engines boxed at the top with arcs from
