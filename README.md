@@ -509,15 +509,15 @@ reason.
 - The gate-level run (`make gl`) is of commit ef3bc3e, before the changes to
   the completion writer of the downlink and UCI rings and to the downlink
   write stage.
-- Of the UCI units `wz_pol_src` and `wz_pol_chbuf` are laid out, each
-  routed with no DRC and positive slack at both corners at its second
-  attempt (layout table). The first of `wz_pol_src` was stopped unfinished in
+- Of the UCI units `wz_ucq`, `wz_pol_src` and `wz_pol_chbuf` are laid out.
+  `wz_pol_src` and `wz_pol_chbuf` each routed with no DRC and positive slack
+  at both corners at its second attempt (layout table). The first of `wz_pol_src` was stopped unfinished in
   detailed routing; the first of `wz_pol_chbuf` failed macro placement,
   because at 40 % its die left no room for its cells beside the RAM macros,
   and it routed at 20 % (now the script's setting for it), with 691 hold
-  buffers. `wz_ucq` routed at its first attempt on this RTL with no DRC,
-  positive slack at both corners and no hold buffer (18,840 cells, 38
-  minutes). `wz_pol_out` and `wz_pol_cons` have not been laid out on this
+  buffers. `wz_ucq` routed at its first attempt with no DRC, positive
+  slack at both corners and no hold buffer (18,840 cells, 38 minutes).
+  `wz_pol_out` and `wz_pol_cons` have not been laid out on this
   RTL.
   `wz_pol_dec` (143,971 cells) is set up by
   sub-unit, with its LLR unit `wz_pol_llr` at list size 2, because at list
