@@ -1125,30 +1125,13 @@ Status
 ------
 
 ``dv/tb/run_suite.sh`` runs every generator test at seed 1 plus the runs of
-``dv/tests/cases/top_suite.txt``. That makes 110 runs, four of them on the
-one-engine build and 18 of them downlink runs. The last full run gave
-``99 passed, 0 failed`` (the instrumented run of ``.ci/run`` on a clean clone
-of commit 2b79b25), before ``dr19_uci_demux``, ``overrun_at_record``,
-``overrun_refill_abort``, ``same_base_rejected`` and
-``rejected_run_late_beats`` were added. Those, with their extra seeds, and
-the tests nearest their change have passed since on their own branches.
-``overrun_stream_stop``, ``rejected_departed_late`` and ``dup_tag_departed``
-came later. With their second seeds and the runs of the suite whose names
-touch overrun, timeout, foreign tags, aborts, rejection, late beats, tags or
-reset, plus ``smoke``, ``random``, ``vanished_eighth``, ``trunc`` and
-``lost_streams`` at seed 1, 51 runs passed on their branch, one of them on the
-one-engine build. The rest of the suite was not run on that change.
-The 21 UCI runs of the suite (17 tests at seed 1, four at seed 2) were
-added after that and passed on their own branch on the merged UCI path, with
-about 200 seconds of simulation in all (33 for ``uci_segments``, the longest)
-and about a minute of vector generation. Their instrumented runs alone hit
-all 24 ``cover_uci_*`` points. The non-UCI runs ``smoke``, ``random``
-seed 2, ``dl_basic``, ``dl_mixed``, ``dl_abort``, ``dl_reset``,
-``dl_cmpl_err``, ``reset_mid_traffic``, ``abort_mid_block`` seed 2,
-``back_to_back`` seeds 3 (``+cmpl_fault=2``) and 4 (``+incremental``) and
-``dr19_uci_demux`` passed with the changed testbench. The rest of the suite
-and the instrumented run were not repeated. Runs that are expected to fail
-are listed in ``dv/tests/cases/known_failures.txt``, which is empty.
+``dv/tests/cases/top_suite.txt``. That makes 149 runs, four of them on the
+one-engine build, 19 downlink runs and 26 UCI runs. The last full run gave
+``149 passed, 0 failed`` (the instrumented run of ``.ci/run`` on a clean
+clone of commit d985264, 478 seconds). Their instrumented runs hit all 115
+cover points, the 24 ``cover_uci_*`` points among them. Runs that are
+expected to fail are listed in ``dv/tests/cases/known_failures.txt``, which
+is empty.
 
 ``wz_dispatch`` indexes its buffer arrays at their own width, so the
 one-engine build uses the default warnings. Assertions in that build check

@@ -135,9 +135,8 @@ in `$FLOW_HOME` and OpenSTA.
 Each figure names the commit it was measured on where that is not the
 tree's own, and the command that measured it. Targets are the requirements'
 figures. The tree is not yet a release, because `make pnr` does not pass on
-every unit. Commit 2cb4036 is the last one with a change to the RTL, the
-testbench, the model or the test scripts; the commits after it change
-documents, script comments and the layout scripts only.
+every unit. The `.ci/run` below ran on commit d985264; the commits after it
+change documents only.
 
 | Result | Target | Measured | Command |
 |---|---|---|---|
@@ -150,15 +149,15 @@ documents, script comments and the layout scripts only.
 | Fixed-point loss at 10 % BLER against the best py3gpp decoder option (normalized min-sum) | at most 0.3 dB worse | 0.08 dB (BG1 rate 1/3), 0.02 dB (BG2 rate 1/5), 0.08 dB (RV0 plus RV2), 2,000 blocks per point, not rerun on this tree, whose decoder model files are unchanged since that run | `make fxp` |
 | UCI fixed-point loss at 10 % BLER against the model's floating-point CA-SCL, list 8 (A = 12 with E = 256, A = 64 with 2,048, A = 400 with 4,096), input at 4 LSBs per LLR unit | at most 0.3 dB | 0.03, 0.09 and 0.08 dB, 2,000 blocks per sweep point after a 200-block pilot, on commit 369df3e, resuming 180 finished chunks (the DTX cases and part of the pilot) of a run on commit 9cfe328 whose decoding model is the same, 2 h 40 min on three processes beside other work; the decoder model files are unchanged since | `make fxp-uci` |
 | UCI DTX false successes on noise-only blocks, 2,000 per case, magnitude test off | near the CRC's rate (1 in 64 for CRC6, about 1 in 256 for CRC11 over eight paths) | CRC6 35 and 37 of 2,000 (A = 12, 16), CRC11 8 and 12 of 2,000 (A = 20, 400), each inside the binomial band at the CRC's rate, on commit 9cfe328 | `make fxp-uci FXP_UCI_FLAGS="--configs= --resume"` |
-| Top-level suite (uplink, downlink and UCI, random initial state, back-pressure, errors, resets, aborts, one-engine build) | all pass | 142 of 142 runs pass (18 downlink, 24 UCI, 4 on the one-engine build), instrumented, in `.ci/run` on a clean clone of 2cb4036 (368 s) | `make test-top` |
-| Top-level UCI tests (every mode and N, segmentation, DTX, list ties, low SNR, validation, errors, aborts at each stage, reset, UCI on a PUSCH, beside uplink and downlink jobs) | all pass | 24 runs of 21 `uci_*` tests pass, part of the suite above | `dv/tb/run_top.sh uci_NAME SEED` |
+| Top-level suite (uplink, downlink and UCI, random initial state, back-pressure, errors, resets, aborts, one-engine build) | all pass | 149 of 149 runs pass (19 downlink, 26 UCI, 4 on the one-engine build), instrumented, in `.ci/run` on a clean clone of d985264 (478 s) | `make test-top` |
+| Top-level UCI tests (every mode and N, segmentation, DTX, list ties, low SNR, validation, errors, aborts at each stage, reset, UCI on a PUSCH, beside uplink and downlink jobs) | all pass | 26 runs of 21 `uci_*` tests pass, part of the suite above | `dv/tb/run_top.sh uci_NAME SEED` |
 | UCI HARQ-ACK job alone, A = 20 and E_UCI = 1,024, 100-cycle memory, first descriptor read to completion response | within 4,000 cycles | 1,731 cycles (1,307 for A = 12 with E_UCI 256), in `make slot` on commit ef3bc3e, and the same on 483f98e in `make slot` and `make uci-latency` | `make uci-latency` |
 | Largest UCI job alone, A = 1,706 and E_UCI = 16,384, measured as above | within 24,000 cycles | 15,766 cycles, same runs | `make uci-latency` |
-| Unit testbenches (21 benches) | all pass | 429,160 checks pass in `.ci/run` on 2cb4036 (seg 400, jobq 888, crc 603, ingress 26, rr 615, harq 26, engine 112, out 35, dlq 10,702, enc 111, rm 74, sys_arb 12, dl_bfm 24, uci_bfm 42, pol_cons 405, pol_src 340, pol_out 9,614, ucq 399,607, pol_dec 5,406 with list sizes 8 and 4, uci 118), one listed HARQ rate case | `make test-unit` |
-| Reference model and its py3gpp cross-checks, uplink, downlink and UCI | all pass | 110 of 110, in `.ci/run` on 2cb4036 | `make test-model` |
-| Line and branch coverage of `rtl/` (Verilator coverage points), cover points of the test plan | 90 %, every cover point hit | 98.9 % of line points (3,079 of 3,112), 97.8 % of branch points (2,280 of 2,331), 115 of 115 cover points (24 of them UCI), 12 anchored exclusions with reasons, on the data of the `.ci/run` test run on 2cb4036 | `make ci` (coverage on the data of its test run) |
-| Formal proofs (FIFO, bit packer, divider, buffer ownership, same-base mask, system port arbiter with three and with eight requesters, polar 16-to-8 selection and path pointers) | all proved | 11 proofs hold (buffer ownership with two engines bounded at depth 20, unbounded with one engine, the others unbounded), the cover run of the dispatch harness passes and the harnesses pass 3 random simulations, 15 passed, in `.ci/run` on 2cb4036 (450 s with the proofs side by side, beside the mutants) | `make formal` |
-| Mutants (55 rows, deliberate test bugs, 16 of them from the UCI units; M31 left the table with its line) | 30 faults, each survivor killed by a new test or proved equivalent, at most two waived | 51 killed, 1 waived (M20 unreachable for accepted jobs), 3 proved equivalent by SymbiYosys (M42, M51, M55), in `.ci/run` on 2cb4036 (549 s) | `make mutants` |
+| Unit testbenches (21 benches) | all pass | 430,204 checks pass in `.ci/run` on d985264 (seg 400, jobq 888, crc 603, ingress 28, rr 615, harq 26, engine 116, out 35, dlq 10,702, enc 111, rm 77, sys_arb 12, dl_bfm 24, uci_bfm 42, pol_cons 405, pol_src 340, pol_out 9,614, ucq 399,607, pol_dec 6,441 with list sizes 8, 4 and 2, uci 118), one listed HARQ rate case | `make test-unit` |
+| Reference model and its py3gpp cross-checks, uplink, downlink and UCI | all pass | 111 of 111, in `.ci/run` on d985264 | `make test-model` |
+| Line and branch coverage of `rtl/` (Verilator coverage points), cover points of the test plan | 90 %, every cover point hit | 98.9 % of line points (3,082 of 3,117), 97.9 % of branch points (2,283 of 2,333), 115 of 115 cover points (24 of them UCI), 12 anchored exclusions with reasons, on the data of the `.ci/run` test run on d985264 | `make ci` (coverage on the data of its test run) |
+| Formal proofs (FIFO, bit packer, divider, buffer ownership, same-base mask, system port arbiter with three and with eight requesters, polar 16-to-8 selection and path pointers) | all proved | 11 proofs hold (buffer ownership with two engines bounded at depth 20, unbounded with one engine, the others unbounded), the cover run of the dispatch harness passes and the harnesses pass 3 random simulations, 15 passed, in `.ci/run` on d985264 (851 s with the proofs side by side, beside the mutants) | `make formal` |
+| Mutants (55 rows, deliberate test bugs, 16 of them from the UCI units; M31 left the table with its line) | 30 faults, each survivor killed by a new test or proved equivalent, at most two waived | 51 killed, 1 waived (M20 unreachable for accepted jobs), 3 proved equivalent by SymbiYosys (M42, M51, M55), in `.ci/run` on d985264 (922 s) | `make mutants` |
 | Decoder cycles per iteration, BG1 Zc 384, RV2 (28 active rows) and all columns | | 259 and 377, the same with CRC early termination | `dv/unit/engine/run.sh measure` |
 | Rate recovery, Zc 384, with and without repetition, Qm 1 to 8 | 16 LLRs per cycle | 15.98 to 16.00 LLRs per cycle | `dv/unit/rr/run.sh` |
 | Downlink rate matching, merge rate while a job runs | 16 coded bits per cycle at Zc 16 and above | 15.96 at Zc 384 Qm 8 (10 blocks), 15.09 to 15.61 at Zc 16, 7.72 at Zc 8 | `dv/unit/rm/run.sh` |
@@ -170,11 +169,11 @@ documents, script comments and the layout scripts only.
 | Layout per unit, ASAP7, 2,604 ps, slow and fast corners | every unit routed, no DRC, no negative slack | `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_ucq`, `wz_pol_src` and `wz_pol_chbuf` routed with no DRC and positive slack at both corners; `wz_jobq` and `wz_enc_src` passed global routing and were killed in detailed routing for memory, `wz_dlq` stopped in detailed routing; the other units not laid out whole on this RTL; `wz_engine`, `wz_rr`, `wz_harq`, `wz_rm`, `wz_jobq`, `wz_out` and `wz_pol_dec` split into sub-units, every one within the 40,000-cell budget, of which `wz_ldpc_ctl`, `wz_rr_rest`, `wz_jobq_regs`, `wz_rm_row`, `wz_jobq_hmask`, `wz_out_cmpl` and `wz_rr_row` are routed with no DRC and positive slack at both corners and the others not laid out (below) | `make pnr` |
 | Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | on ef3bc3e, with the UCI path in the netlist (790,747 cells at 32 lanes): cell models 192 of 192 match the PDK's, reset check 832 of 832 (13 control outputs in each of 64 cycles), `small_zc`, `dl_zc2` and `uci_n32` pass on the netlist, 1,027 passed in all, in 71 minutes beside a layout and other runs; the RTL has changed since in the completion writer of the downlink and UCI rings and the downlink write stage, which the netlist does not have | `make gl` |
 
-`.ci/run` on a clean clone of commit 2cb4036 passed in 22 minutes 0 seconds
-on eight cores, with one `make synth` process (one core) and no layout on the
-machine. `make ci` printed lint 19 s, unit benches 370 s (with elab 192 s and
-the model tests 126 s beside them), top-level suite 368 s, coverage 11 s,
-and mutants 549 s (with formal 450 s beside them).
+`.ci/run` on a clean clone of commit d985264 passed in 30 minutes 11 seconds on eight
+cores, beside a layout (`wz_pol_out`, up to eight threads in detailed
+routing). `make ci` printed lint 17 s, unit benches 378 s (with elab 206 s
+and the model tests 145 s beside them), top-level suite 478 s, coverage
+12 s, and mutants 922 s (with formal 851 s beside them).
 
 Synthesis and timing per unit from `make synth` on commit 483f98e (Yosys and
 OpenSTA, ASAP7 RVT slow corner, 2,604 ps, before placement, RAM wrappers as
@@ -425,8 +424,9 @@ reason.
   which the *earlier* sub-unit rows use. The `wz_sys_arb` run
   predates the gating of its response READY in reset, and the `wz_enc_src`
   run the stop of payload reads after an error beat.
-- `make ci` took 22 minutes on eight cores in the `.ci/run` above, against
-  about 30 wanted. It had taken 77 minutes on a loaded machine before three
+- `make ci` took 30 minutes on eight cores in the `.ci/run` above, beside a
+  layout, against about 30 wanted; a clean-clone run of 2cb4036 with only
+  one synthesis process beside it took 22 minutes. It had taken 77 minutes on a loaded machine before three
   changes: the top-level runs held their build lock through their whole
   simulation, so the suite's simulations ran one at a time (1,295 s for the
   suite in a clean-clone run of f85eeca, stopped after its coverage step, and
