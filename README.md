@@ -166,7 +166,7 @@ change documents only.
 | UCI decoder cycles per block, hand-over to the last output word, no stalls (unit bench, not the end-to-end targets) | | 142 (N 32, K 18), 764 (N 256, K 31), 3,006 (N 1,024, K 75), 5,606 (N 1,024, K 864), 6,130 (N 1,024, K 1,023) | `dv/unit/pol_dec/run.sh` |
 | UCI code construction, request to masks | | at most 135 cycles | `dv/unit/pol_cons/run.sh` |
 | Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | every unit meets on commit 483f98e, worst +468.6 ps (`wz_sys_arb`), no input-to-output path at `wz_engine`, and `wz_top` with the UCI path at +472.8 ps with no input-to-output path; `wz_ingress` again on ef3bc3e at +840.3 ps; per unit below | `make synth` |
-| Layout per unit, ASAP7, 2,604 ps, slow and fast corners | every unit routed, no DRC, no negative slack | `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_ucq`, `wz_pol_src` and `wz_pol_chbuf` routed with no DRC and positive slack at both corners; `wz_jobq` and `wz_enc_src` passed global routing and were killed in detailed routing for memory, `wz_dlq` stopped in detailed routing; the other units not laid out whole on this RTL; `wz_engine`, `wz_rr`, `wz_harq`, `wz_rm`, `wz_jobq`, `wz_out` and `wz_pol_dec` split into sub-units, every one within the 40,000-cell budget, of which `wz_ldpc_ctl`, `wz_rr_rest`, `wz_jobq_regs`, `wz_rm_row`, `wz_jobq_hmask`, `wz_out_cmpl` and `wz_rr_row` are routed with no DRC and positive slack at both corners and the others not laid out (below) | `make pnr` |
+| Layout per unit, ASAP7, 2,604 ps, slow and fast corners | every unit routed, no DRC, no negative slack | `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_ucq`, `wz_pol_src`, `wz_pol_chbuf` and `wz_pol_out` routed with no DRC and positive slack at both corners; `wz_jobq` and `wz_enc_src` passed global routing and were killed in detailed routing for memory, `wz_dlq` stopped in detailed routing; the other units not laid out whole on this RTL; `wz_engine`, `wz_rr`, `wz_harq`, `wz_rm`, `wz_jobq`, `wz_out` and `wz_pol_dec` split into sub-units, every one within the 40,000-cell budget, of which `wz_ldpc_ctl`, `wz_rr_rest`, `wz_jobq_regs`, `wz_rm_row`, `wz_jobq_hmask`, `wz_out_cmpl` and `wz_rr_row` are routed with no DRC and positive slack at both corners and the others not laid out (below) | `make pnr` |
 | Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | on ef3bc3e, with the UCI path in the netlist (790,747 cells at 32 lanes): cell models 192 of 192 match the PDK's, reset check 832 of 832 (13 control outputs in each of 64 cycles), `small_zc`, `dl_zc2` and `uci_n32` pass on the netlist, 1,027 passed in all, in 71 minutes beside a layout and other runs; the RTL has changed since in the completion writer of the downlink and UCI rings and the downlink write stage, which the netlist does not have | `make gl` |
 
 `.ci/run` on a clean clone of commit d985264 passed in 30 minutes 11 seconds on eight
@@ -281,6 +281,7 @@ routing took 3.2 to 4.1 ps of hold slack from the global-routing estimate
 | `wz_ldpc_ctl` (sub-unit) | full, RO_DEPTH 24 | 483f98e, 30 % utilization | routed | 39,029 | +119.5 / +61.0 ps | +1,408.4 / +23.1 ps | 0 | 4 |
 | `wz_rr_rest` (sub-unit, remaining top of `wz_rr`) | full | 69a2d58 | routed | 36,866 | +142.9 / +79.3 ps | +876.2 / +32.3 ps | 0 | 0 |
 | `wz_ucq` | full | 1d15a28 | routed | 18,840 | +977.4 / +64.4 ps | +1,401.9 / +24.6 ps | 0 | 0 |
+| `wz_pol_out` | full | 1d15a28 | routed | 14,803 | +804.0 / +70.4 ps | +1,278.1 / +26.4 ps | 0 | 0 |
 | `wz_pol_src` | full | *earlier* | detailed route, first pass, stopped unfinished | 13,649 | +670.3 / +31.8 ps after global route, worst of both corners | | | 10 |
 | `wz_pol_src` | full | 2cb4036 | routed | 13,649 | +707.2 / +73.9 ps | +1,290.1 / +22.4 ps | 0 | 10 |
 | `wz_pol_chbuf` | full | *earlier* | macro placement failed (MPL-0065, the movable cells do not fit in the macro placement area) | 10,586 after floorplan | | | | |
@@ -370,7 +371,7 @@ sized by the pins.
 Each line is a missed target, a check not run or a weakness found, with its
 reason.
 
-- Layout is complete for `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_ucq`, `wz_pol_src` and `wz_pol_chbuf` only, so this
+- Layout is complete for `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_ucq`, `wz_pol_src`, `wz_pol_chbuf` and `wz_pol_out` only, so this
   tree is not a release. `wz_jobq` was laid out whole a second time on the
   context-port RTL (commit 57c8c2c), alone apart from small unit benches and
   two small sub-unit layouts: 68,961 cells after clock-tree synthesis with no
@@ -509,16 +510,16 @@ reason.
 - The gate-level run (`make gl`) is of commit ef3bc3e, before the changes to
   the completion writer of the downlink and UCI rings and to the downlink
   write stage.
-- Of the UCI units `wz_ucq`, `wz_pol_src` and `wz_pol_chbuf` are laid out.
+- Of the UCI units `wz_ucq`, `wz_pol_src`, `wz_pol_chbuf` and `wz_pol_out` are laid out.
   `wz_pol_src` and `wz_pol_chbuf` each routed with no DRC and positive slack
   at both corners at its second attempt (layout table). The first of `wz_pol_src` was stopped unfinished in
   detailed routing; the first of `wz_pol_chbuf` failed macro placement,
   because at 40 % its die left no room for its cells beside the RAM macros,
   and it routed at 20 % (now the script's setting for it), with 691 hold
   buffers. `wz_ucq` routed at its first attempt with no DRC, positive
-  slack at both corners and no hold buffer (18,840 cells, 38 minutes).
-  `wz_pol_out` and `wz_pol_cons` have not been laid out on this
-  RTL.
+  slack at both corners and no hold buffer (18,840 cells, 38 minutes), and
+  so did `wz_pol_out` (14,803 cells, 32 minutes). `wz_pol_cons` has not been
+  laid out on this RTL.
   `wz_pol_dec` (143,971 cells) is set up by
   sub-unit, with its LLR unit `wz_pol_llr` at list size 2, because at list
   size 8 it alone has 153,903 cells and at list size 4 still 40,051 without
