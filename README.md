@@ -153,7 +153,7 @@ change documents only.
 | Top-level UCI tests (every mode and N, segmentation, DTX, list ties, low SNR, validation, errors, aborts at each stage, reset, UCI on a PUSCH, beside uplink and downlink jobs) | all pass | 26 runs of 21 `uci_*` tests pass, part of the suite above | `dv/tb/run_top.sh uci_NAME SEED` |
 | UCI HARQ-ACK job alone, A = 20 and E_UCI = 1,024, 100-cycle memory, first descriptor read to completion response | within 4,000 cycles | 1,731 cycles (1,307 for A = 12 with E_UCI 256), in `make slot` on commit ef3bc3e, and the same on 483f98e in `make slot` and `make uci-latency` | `make uci-latency` |
 | Largest UCI job alone, A = 1,706 and E_UCI = 16,384, measured as above | within 24,000 cycles | 15,766 cycles, same runs | `make uci-latency` |
-| Unit testbenches (21 benches) | all pass | 430,204 checks pass in `.ci/run` on d985264 (seg 400, jobq 888, crc 603, ingress 28, rr 615, harq 26, engine 116, out 35, dlq 10,702, enc 111, rm 77, sys_arb 12, dl_bfm 24, uci_bfm 42, pol_cons 405, pol_src 340, pol_out 9,614, ucq 399,607, pol_dec 6,441 with list sizes 8, 4 and 2, uci 118), one listed HARQ rate case | `make test-unit` |
+| Unit testbenches (20 bench scripts, the rate recovery one with the dispatch bench too) | all pass | 430,204 checks pass in `.ci/run` on d985264 (seg 400, jobq 888, crc 603, ingress 28, rr 615, harq 26, engine 116, out 35, dlq 10,702, enc 111, rm 77, sys_arb 12, dl_bfm 24, uci_bfm 42, pol_cons 405, pol_src 340, pol_out 9,614, ucq 399,607, pol_dec 6,441 with list sizes 8, 4 and 2, uci 118), one listed HARQ rate case | `make test-unit` |
 | Reference model and its py3gpp cross-checks, uplink, downlink and UCI | all pass | 111 of 111, in `.ci/run` on d985264 | `make test-model` |
 | Line and branch coverage of `rtl/` (Verilator coverage points), cover points of the test plan | 90 %, every cover point hit | 98.9 % of line points (3,082 of 3,117), 97.9 % of branch points (2,283 of 2,333), 115 of 115 cover points (24 of them UCI), 12 anchored exclusions with reasons, on the data of the `.ci/run` test run on d985264 | `make ci` (coverage on the data of its test run) |
 | Formal proofs (FIFO, bit packer, divider, buffer ownership, same-base mask, system port arbiter with three and with eight requesters, polar 16-to-8 selection and path pointers) | all proved | 11 proofs hold (buffer ownership with two engines bounded at depth 20, unbounded with one engine, the others unbounded), the cover run of the dispatch harness passes and the harnesses pass 3 random simulations, 15 passed, in `.ci/run` on d985264 (851 s with the proofs side by side, beside the mutants) | `make formal` |
