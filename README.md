@@ -166,7 +166,7 @@ change documents only.
 | UCI decoder cycles per block, hand-over to the last output word, no stalls (unit bench, not the end-to-end targets) | | 142 (N 32, K 18), 764 (N 256, K 31), 3,006 (N 1,024, K 75), 5,606 (N 1,024, K 864), 6,130 (N 1,024, K 1,023) | `dv/unit/pol_dec/run.sh` |
 | UCI code construction, request to masks | | at most 135 cycles | `dv/unit/pol_cons/run.sh` |
 | Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | every unit meets on commit 483f98e, worst +468.6 ps (`wz_sys_arb`), no input-to-output path at `wz_engine`, and `wz_top` with the UCI path at +472.8 ps with no input-to-output path; `wz_ingress` again on ef3bc3e at +840.3 ps; per unit below | `make synth` |
-| Layout per unit, ASAP7, 2,604 ps, slow and fast corners | every unit routed, no DRC, no negative slack | `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_ucq`, `wz_pol_src`, `wz_pol_chbuf` and `wz_pol_out` routed with no DRC and positive slack at both corners; `wz_jobq` and `wz_enc_src` passed global routing and were killed in detailed routing for memory, `wz_dlq` stopped in detailed routing; the other units not laid out whole on this RTL; `wz_engine`, `wz_rr`, `wz_harq`, `wz_rm`, `wz_jobq`, `wz_out` and `wz_pol_dec` split into sub-units, every one within the 40,000-cell budget, of which `wz_ldpc_ctl`, `wz_rr_rest`, `wz_jobq_regs`, `wz_rm_row`, `wz_jobq_hmask`, `wz_out_cmpl` and `wz_rr_row` are routed with no DRC and positive slack at both corners and the others not laid out (below) | `make pnr` |
+| Layout per unit, ASAP7, 2,604 ps, slow and fast corners | every unit routed, no DRC, no negative slack | `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_ucq`, `wz_pol_src`, `wz_pol_chbuf` and `wz_pol_out` routed with no DRC and positive slack at both corners; `wz_jobq` and `wz_enc_src` passed global routing and were killed in detailed routing for memory, `wz_dlq` stopped in detailed routing; the other units not laid out whole on this RTL; `wz_engine`, `wz_rr`, `wz_harq`, `wz_rm`, `wz_jobq`, `wz_out` and `wz_pol_dec` split into sub-units, every one within the 40,000-cell budget, of which `wz_ldpc_ctl`, `wz_rr_rest`, `wz_rr_rmw`, `wz_jobq_regs`, `wz_rm_row`, `wz_jobq_hmask`, `wz_out_cmpl` and `wz_rr_row` are routed with no DRC and positive slack at both corners and the others not laid out (below) | `make pnr` |
 | Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | on ef3bc3e, with the UCI path in the netlist (790,747 cells at 32 lanes): cell models 192 of 192 match the PDK's, reset check 832 of 832 (13 control outputs in each of 64 cycles), `small_zc`, `dl_zc2` and `uci_n32` pass on the netlist, 1,027 passed in all, in 71 minutes beside a layout and other runs; the RTL has changed since in the completion writer of the downlink and UCI rings and the downlink write stage, which the netlist does not have | `make gl` |
 
 `.ci/run` on a clean clone of commit d985264 passed in 30 minutes 11 seconds on eight
@@ -277,6 +277,7 @@ routing took 3.2 to 4.1 ps of hold slack from the global-routing estimate
 | `wz_rr_row` (sub-unit, 8 instances) | full | *earlier*, hold margin 40 ps | routed | 5,484 | +508.0 / +93.9 ps | +1,194.7 / +39.0 ps | 0 | 8 |
 | `wz_rr_rmw` (sub-unit) | full | *earlier*, hold margin 40 ps | clock-tree hold repair to 40 ps stopped at the buffer limit, hold met (+39.6 ps) | 8,169 after placement | +1,097.6 / +24.8 ps after placement | | | 1,672 |
 | `wz_rr_rmw` (sub-unit) | full | *earlier*, hold margin 20 ps | detailed route, stopped by hand for time at the start of its third pass with 122 violations | 8,382 | +1,074.5 / +20.6 ps after global route, worst of both corners | | | 24 |
+| `wz_rr_rmw` (sub-unit) | full | 1d15a28 | routed | 8,382 | +1,104.9 / +51.2 ps | +1,463.1 / +18.7 ps | 0 | 24 |
 | `wz_ldpc_ctl` (sub-unit) | full, RO_DEPTH 24 | 369df3e, fixed 350 ps port latency | detailed route, stopped unfinished in its third pass (5,318 violations after the second) | 39,725 | +48.6 / +19.8 ps after global route, worst of both corners | | | 133 |
 | `wz_ldpc_ctl` (sub-unit) | full, RO_DEPTH 24 | 483f98e, 30 % utilization | routed | 39,029 | +119.5 / +61.0 ps | +1,408.4 / +23.1 ps | 0 | 4 |
 | `wz_rr_rest` (sub-unit, remaining top of `wz_rr`) | full | 69a2d58 | routed | 36,866 | +142.9 / +79.3 ps | +876.2 / +32.3 ps | 0 | 0 |
@@ -322,8 +323,9 @@ step (`PNR_SYNTH_ONLY=1`, one or two at a time, on the RTL of commit
 57c8c2c). The rows of `wz_ldpc_cnu`, `wz_ldpc_dp_rest`, `wz_rr_rows_rest`,
 `wz_rr_rest`, `wz_jobq_entry`, `wz_jobq_table_rest` and `wz_jobq_rest` come
 from the split RTL, synthesized one at a time on commit 483f98e. Of them,
-`wz_ldpc_ctl`, `wz_rr_rest`, `wz_jobq_regs`, `wz_out_cmpl`, `wz_rm_row`,
-`wz_jobq_hmask` and `wz_rr_row` have been laid out (layout table above), and
+`wz_ldpc_ctl`, `wz_rr_rest`, `wz_rr_rmw`, `wz_jobq_regs`, `wz_out_cmpl`,
+`wz_rm_row`, `wz_jobq_hmask` and `wz_rr_row` have been laid out (layout table
+above), and
 the others have not been placed. Cells and port bits are those of the flow's
 synthesis report. The instances of a sub-unit in its unit share one layout.
 
@@ -393,7 +395,10 @@ reason.
   (layout table), with hold repaired to 40 ps, which stopped `wz_rr_rmw` at
   the buffer limit. The tree repairs to 20 ps, and those three have not been
   rerun with it. `wz_rr_rmw` at 20 ps passed both hold repairs with 24 buffers
-  and was stopped by hand in detailed routing for time, so it is not laid out.
+  and was stopped by hand in detailed routing for time; run again on
+  1d15a28 with the same settings it routed with no DRC and positive slack at
+  both corners in 16 minutes (BC hold +18.7 ps, under the 20 ps repair
+  margin but positive).
   `wz_jobq_regs` (5,074 cells, WC +676.7 / +72.3 ps, BC +850.9 / +2.6 ps) and
   `wz_rm_row` were routed clean on commit 4ce9083 with the fixed 350 ps port
   latency and have not been rerun. Since the splits of `wz_rr`, `wz_jobq` and
