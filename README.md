@@ -278,6 +278,7 @@ routing took 3.2 to 4.1 ps of hold slack from the global-routing estimate
 | `wz_rr_rmw` (sub-unit) | full | *earlier*, hold margin 40 ps | clock-tree hold repair to 40 ps stopped at the buffer limit, hold met (+39.6 ps) | 8,169 after placement | +1,097.6 / +24.8 ps after placement | | | 1,672 |
 | `wz_rr_rmw` (sub-unit) | full | *earlier*, hold margin 20 ps | detailed route, stopped by hand for time at the start of its third pass with 122 violations | 8,382 | +1,074.5 / +20.6 ps after global route, worst of both corners | | | 24 |
 | `wz_rr_rmw` (sub-unit) | full | 1d15a28 | routed | 8,382 | +1,104.9 / +51.2 ps | +1,463.1 / +18.7 ps | 0 | 24 |
+| `wz_rr_rows_rest` (sub-unit) | full | 1d15a28 | global placement, stopped by hand for time after 17 minutes | 16,916 after synthesis | -227.8 ps setup at floorplan, before placement, worst of both corners | | | |
 | `wz_ldpc_ctl` (sub-unit) | full, RO_DEPTH 24 | 369df3e, fixed 350 ps port latency | detailed route, stopped unfinished in its third pass (5,318 violations after the second) | 39,725 | +48.6 / +19.8 ps after global route, worst of both corners | | | 133 |
 | `wz_ldpc_ctl` (sub-unit) | full, RO_DEPTH 24 | 483f98e, 30 % utilization | routed | 39,029 | +119.5 / +61.0 ps | +1,408.4 / +23.1 ps | 0 | 4 |
 | `wz_rr_rest` (sub-unit, remaining top of `wz_rr`) | full | 69a2d58 | routed | 36,866 | +142.9 / +79.3 ps | +876.2 / +32.3 ps | 0 | 0 |
@@ -403,11 +404,13 @@ reason.
   `wz_rm_row` were routed clean on commit 4ce9083 with the fixed 350 ps port
   latency and have not been rerun. Since the splits of `wz_rr`, `wz_jobq` and
   the decoder datapath, every sub-unit is within the 40,000-cell budget, but
-  of the new ones only `wz_rr_rest` has been placed: at its first attempt,
-  alone on the machine apart from unit benches, top-level runs and
-  single-thread synthesis, it routed with no DRC
-  and positive slack at both corners and no hold buffer, in 103 minutes
-  (layout table). `wz_ldpc_cnu`, `wz_ldpc_dp_rest`, `wz_rr_rows_rest`,
+  of the new ones `wz_rr_rest` has been routed, and `wz_rr_rows_rest` was
+  started and stopped by hand in global placement for time (its die is sized
+  by its 8,052 port bits, and setup stood at -227.8 ps at floorplan, before
+  placement). `wz_rr_rest`, at its first attempt, alone on the machine
+  apart from unit benches, top-level runs and single-thread synthesis,
+  routed with no DRC and positive slack at both corners and no hold buffer,
+  in 103 minutes (layout table). `wz_ldpc_cnu`, `wz_ldpc_dp_rest`,
   `wz_jobq_entry`, `wz_jobq_table_rest` and `wz_jobq_rest` have not been
   placed. `wz_jobq_table_rest` has 15,547 port bits for 34,165 cells, so
   its die will be sized by its pins. `wz_ldpc_ctl` was stopped unfinished in
