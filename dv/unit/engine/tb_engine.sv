@@ -134,10 +134,17 @@ module tb_engine;
   longint unsigned load_done_cycle;
   longint unsigned iter_start_cycle[$];  // first read of row 0 in each iteration
   int et_stops = 0;  // blocks stopped by a passing overlapped CRC check
-  bit abort_at_hold = 1'b0;  // raise the abort while a row start waits for a CRC check
-  bit abort_at_check = 1'b0;  // raise the abort in the check-only pass after the last iteration
-  bit abort_at_readout = 1'b0;  // raise the abort while the final readout is in the sink
-  bit hold_seen;
+  // Where run_block raises the abort, once: while a row start waits for a CRC
+  // check, in the check-only pass after the last iteration, or while the final
+  // readout is in the sink.
+  typedef enum int {
+    AT_NONE,
+    AT_HOLD,
+    AT_CHECK,
+    AT_READOUT
+  } abort_point_e;
+  abort_point_e abort_at = AT_NONE;
+  bit hold_seen;  // the abort point was reached
   int et_late_stops = 0;  // of those, verdicts that came after the last row was read
 
   always @(posedge clk) begin
@@ -392,15 +399,9 @@ module tb_engine;
       @(posedge clk);
       #1;
       wait_cycles++;
-      if (abort_at_hold && u_dut.u_ctl.iter_hold && !hold_seen) begin
-        hold_seen = 1'b1;
-        job_abort[slot] = 1'b1;
-      end
-      if (abort_at_check && u_dut.u_ctl.check_pass_q && !hold_seen) begin
-        hold_seen = 1'b1;
-        job_abort[slot] = 1'b1;
-      end
-      if (abort_at_readout && u_dut.u_ctl.u_term.res_wait_q && !hold_seen) begin
+      if (!hold_seen && ((abort_at == AT_HOLD && u_dut.u_ctl.iter_hold) ||
+                         (abort_at == AT_CHECK && u_dut.u_ctl.check_pass_q) ||
+                         (abort_at == AT_READOUT && u_dut.u_ctl.u_term.res_wait_q))) begin
         hold_seen = 1'b1;
         job_abort[slot] = 1'b1;
       end
@@ -822,14 +823,10 @@ module tb_engine;
           sb_mem[col] = noise();
         end
       end
-      abort_at_hold = (kind == 3);
-      abort_at_check = (kind == 4);
-      abort_at_readout = (kind == 5);
+      abort_at = (kind == 3) ? AT_HOLD : (kind == 4) ? AT_CHECK : (kind == 5) ? AT_READOUT : AT_NONE;
       hold_seen = 1'b0;
       run_block(tc, flags, kind == 1, (kind == 2) ? 700 : 0, timed_out);
-      abort_at_hold = 1'b0;
-      abort_at_check = 1'b0;
-      abort_at_readout = 1'b0;
+      abort_at = AT_NONE;
       ok = check(!timed_out, "watchdog expired", 1000 + kind);
       ok &= check(
           !res_got.decoded && !res_got.syn_ok && !res_got.crc_ok && (kind >= 4 || hd_count == 0),
