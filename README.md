@@ -136,7 +136,9 @@ Each figure names the commit it was measured on where that is not the
 tree's own, and the command that measured it. Targets are the requirements'
 figures. The tree is not yet a release, because `make pnr` does not pass on
 every unit. The `.ci/run` below ran on commit d985264; the commits after it
-change documents only.
+change documents and, in one commit, the engine bench's choice of abort point
+(one enum for three flags), after which the engine bench passed again with
+116 checks on its own.
 
 | Result | Target | Measured | Command |
 |---|---|---|---|
