@@ -65,8 +65,7 @@ module wz_dispatch_pnr_top
       harq_id_w: WZ_CFG_DEFAULT.harq_id_w,
       harq_stride: WZ_CFG_DEFAULT.harq_stride,
       uci_slots: WZ_CFG_DEFAULT.uci_slots,
-      pol_list: WZ_CFG_DEFAULT.pol_list,
-      pol_pe: WZ_CFG_DEFAULT.pol_pe
+      pol_list: WZ_CFG_DEFAULT.pol_list
   };
 
   wz_dispatch #(

@@ -54,10 +54,10 @@ Ports
      - ``wz_pol_dout_t`` words to wz_pol_out, c_(32w) in bit 0, the
        segment's ``wz_pol_res_t`` on the last word
 
-The configuration struct gives the list size (``pol_list``, 2, 4 or 8, of
-which the bench runs 8 and 4) and
-the f and g units per path (``pol_pe``, which must equal the 16 LLRs of a
-channel word). The block, read, word and output types are type parameters.
+The configuration struct gives the list size (``pol_list``, 2, 4 or 8, all
+three run by the bench). Each path has 16 f and g units, one per LLR of a
+channel word (``POL_CHUNK`` in the package). The block, read, word and output
+types are type parameters.
 
 Block flow
 ----------

@@ -90,7 +90,6 @@ package wz_pkg;
     int unsigned harq_stride;
     int unsigned uci_slots;
     int unsigned pol_list;  // paths of the UCI list decoder
-    int unsigned pol_pe;  // f and g units per path
   } wz_cfg_t;
 
   localparam wz_cfg_t WZ_CFG_DEFAULT = '{
@@ -104,8 +103,7 @@ package wz_pkg;
       harq_id_w: HARQ_ID_W,
       harq_stride: HARQ_STRIDE,
       uci_slots: 4,
-      pol_list: 8,
-      pol_pe: 16
+      pol_list: 8
   };
 
   // AXI4 CHANNELS

@@ -38,9 +38,6 @@ module wz_pol_dec
     input  logic       dout_ready_i
 );
 
-  if (CFG.pol_pe != POL_CHUNK) begin : g_pe_check
-    $error("wz_pol_dec: pol_pe must equal the channel word of %0d LLRs", POL_CHUNK);
-  end
   if (PATHS < 2 || PATHS > 8 || (PATHS & (PATHS - 1)) != 0) begin : g_list_check
     $error("wz_pol_dec: pol_list must be 2, 4 or 8");
   end

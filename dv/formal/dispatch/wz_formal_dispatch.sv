@@ -14,8 +14,7 @@ module wz_formal_dispatch
         harq_id_w: HARQ_ID_W,
         harq_stride: HARQ_STRIDE,
         uci_slots: 4,
-        pol_list: 8,
-        pol_pe: 16
+        pol_list: 8
     },
     localparam int unsigned ENGINES = CFG.engines,
     localparam int unsigned BUFS = 2 * ENGINES

@@ -19,8 +19,7 @@ module tb_dlq;
       harq_id_w: HARQ_ID_W,
       harq_stride: HARQ_STRIDE,
       uci_slots: 4,
-      pol_list: 8,
-      pol_pe: 16
+      pol_list: 8
   };
   localparam longint unsigned WATCHDOG = 3_000_000;
 

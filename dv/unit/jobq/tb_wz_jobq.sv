@@ -18,8 +18,7 @@ module tb_wz_jobq;
       harq_id_w: HARQ_ID_W,
       harq_stride: HARQ_STRIDE,
       uci_slots: 4,
-      pol_list: 8,
-      pol_pe: 16
+      pol_list: 8
   };
   localparam longint unsigned WATCHDOG = 200_000;
 
