@@ -1164,6 +1164,62 @@ of the UCI checker (see below).
 The rm bench checks that only the last burst of a job stops short of both 16
 beats and the 4 KB boundary. This check kills mutant M35 (see Mutants).
 
+In the ``.ci/run`` of a clean clone of d985264 the 20 bench scripts passed
+430,204 checks: seg 400, jobq 888, crc 603, ingress 28, rr 615, harq 26,
+engine 116, out 35, dlq 10,702, enc 111, rm 77, sys_arb 12, dl_bfm 24,
+uci_bfm 42, pol_cons 405, pol_src 340, pol_out 9,614, ucq 399,607, pol_dec
+6,441 (list sizes 8, 4 and 2) and uci 118. The rr script runs the dispatch
+bench too. One HARQ rate case is listed as a known failure.
+
+The benches also measure the throughput of their units. Only the UCI rate
+recovery row names the commit it was measured on, and the others were recorded
+without one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - Target
+     - Result
+     - Command
+   * - Rate recovery, Zc 384, with and without repetition, Qm 1 to 8
+     - 16 LLRs per cycle
+     - 15.98 to 16.00 LLRs per cycle
+     - ``dv/unit/rr/run.sh``
+   * - Downlink rate matching, merge rate while a job runs
+     - 16 coded bits per cycle at Zc 16 and above
+     - 15.96 at Zc 384 Qm 8 (10 blocks), 15.09 to 15.61 at Zc 16, 7.72 at
+       Zc 8
+     - ``dv/unit/rm/run.sh``
+   * - HARQ prefill, R channel busy from the first header to the last line,
+       100-cycle latency
+     - 90 %
+     - 98.0 % at Zc 384, 90.8 % at Zc 64 (66-column priors), 87.3 % at Zc 64
+       with 24-column priors
+     - ``dv/unit/harq/run.sh``
+   * - UCI rate recovery (``wz_pol_src``), one block after another, 100-cycle
+       latency
+     - at least 1 LLR per cycle
+     - 1.976 to 1.997 LLRs per cycle on repetition blocks with E_r of 1,024
+       and more, 1.987 over all filled blocks, on the branch commit merged in
+       50f2bd5
+     - ``dv/unit/pol_src/run.sh``
+   * - Decoder cycles per iteration, BG1 Zc 384, RV2 (28 active rows) and all
+       columns
+     - none
+     - 259 and 377, the same with CRC early termination
+     - ``dv/unit/engine/run.sh measure``
+   * - UCI decoder cycles per block, hand-over to the last output word, no
+       stalls
+     - none
+     - 142 (N 32, K 18), 764 (N 256, K 31), 3,006 (N 1,024, K 75), 5,606
+       (N 1,024, K 864), 6,130 (N 1,024, K 1,023)
+     - ``dv/unit/pol_dec/run.sh``
+   * - UCI code construction, request to masks
+     - none
+     - at most 135 cycles
+     - ``dv/unit/pol_cons/run.sh``
+
 Formal proofs
 -------------
 
@@ -2161,3 +2217,40 @@ The default and offset options decode every block identically and need about
 
 The points of every curve are listed in ``build/fxp/result.txt``, or in
 ``build/fxp/partial.txt`` when the report is made with ``--from-chunks``.
+
+CI run
+------
+
+``make ci`` runs ``scripts/ci.sh``. A step that keeps one core busy runs
+beside one that keeps all of them busy: ``make elab`` and ``make test-model``
+beside the unit benches, and ``make formal`` beside ``make mutants``. Verilator
+builds compile through ccache where it is installed.
+
+``.ci/run`` on a clean clone of commit d985264 passed in 30 minutes 11 seconds
+on eight cores, beside a layout (``wz_pol_out``, up to eight threads in
+detailed routing). ``make ci`` printed these step times:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Time
+   * - lint
+     - 17 s
+   * - unit benches (elab 206 s and model tests 145 s beside them)
+     - 378 s
+   * - top-level suite
+     - 478 s
+   * - coverage
+     - 12 s
+   * - mutants (formal 851 s beside them)
+     - 922 s
+
+A clean-clone run of 2cb4036 with one synthesis process beside it took 22
+minutes. ``make ci`` had taken 77 minutes on a loaded machine before three
+changes. The top-level runs held their build lock through their whole
+simulation, so the suite's simulations ran one at a time (1,295 s for the
+suite in a clean-clone run of f85eeca, stopped after its coverage step, and
+368 s with the lock released). The one-core steps now run beside the busy
+ones, and the mutant copies compile through ccache and reuse the engine
+bench's model vectors. A machine with two cores was not measured.

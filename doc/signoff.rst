@@ -1,0 +1,802 @@
+Sign-off
+========
+
+A release passes ``make synth``, ``make pnr`` and ``make gl``, which run
+outside CI. Every unit is synthesized and timed at full size, every unit is
+laid out with the stock OpenROAD flow on ASAP7, whole or by sub-unit, and the
+synthesized top is simulated at gate level at 32 lanes. Each figure below
+names the commit it was measured on. The tree is not a release, because
+layout is not complete (see Layout status).
+
+Synthesis
+---------
+
+``make synth`` synthesizes each unit on its own at full size with Yosys and
+times it with OpenSTA at the ASAP7 RVT slow corner, 2,604 ps, before
+placement. The RAM wrappers are black boxes that carry the macro arcs. In the
+top row both engines are boxed with arcs from their own port slacks. Port bits
+count every port of the unit.
+
+The table is of commit 483f98e, on which ``wz_top`` with the UCI path took 58
+minutes, except ``wz_ingress``, which was synthesized again on ef3bc3e. Since
+483f98e the RTL has changed in ``wz_ingress`` (stream policing), in the
+decoder control (``wz_ldpc_ctl`` and ``wz_ldpc_term``, one term of the ABORTED
+flag each), in the completion writer of the downlink and UCI rings, in the
+downlink write stage (``wz_rm_wr``) and in the configuration struct, which lost
+the polar decoder's ``pol_pe`` field. Of these only ``wz_ingress`` has been
+synthesized again. ``wz_engine`` and ``wz_top`` were not.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Port bits
+     - Worst setup slack
+     - Worst path
+   * - ``wz_engine`` (384 lanes)
+     - 602,634
+     - 4,046
+     - +593.2 ps
+     - ``wr_bank_q`` to the column rotation register
+   * - ``wz_top`` (engines boxed)
+     - 773,132
+     - 1,410
+     - +472.8 ps
+     - rate matcher context register to a row queue
+   * - ``wz_dispatch``
+     - 134,072
+     - 8,417
+     - +556.4 ps
+     - context port to the context slot (port to port)
+   * - ``wz_rr``
+     - 88,174
+     - 1,438
+     - +530.5 ps
+     - context port to the repetition flag
+   * - ``wz_jobq``
+     - 58,140
+     - 2,664
+     - +674.1 ps
+     - completion done to the done counter
+   * - ``wz_rm``
+     - 62,035
+     - 1,322
+     - +590.6 ps
+     - row phase to a row queue
+   * - ``wz_out``
+     - 61,592
+     - 2,016
+     - +682.3 ps
+     - registers to completion start (port to port)
+   * - ``wz_harq``
+     - 59,082
+     - 1,776
+     - +970.2 ps
+     - prefill request to the context slot (port to port)
+   * - ``wz_enc``
+     - 36,570
+     - 950
+     - +1,092.8 ps
+     - context port to the parity span register
+   * - ``wz_enc_src``
+     - 33,026
+     - 1,025
+     - +830.1 ps
+     - system port ready to the held read count
+   * - ``wz_ingress``
+     - 29,732
+     - 1,040
+     - +840.3 ps
+     - register port to the DTX threshold product
+   * - ``wz_dlq``
+     - 26,106
+     - 1,869
+     - +596.4 ps
+     - write response to the ring done counter
+   * - ``wz_seg``
+     - 9,791
+     - 577
+     - +1,086.6 ps
+     - request to the B register
+   * - ``wz_sys_arb`` (eight requesters)
+     - 9,511
+     - 4,052
+     - +468.6 ps
+     - requester request to requester response (port to port)
+   * - ``wz_pol_dec``
+     - 143,971
+     - 595
+     - +1,150.9 ps
+     - stage-1 LLR pointer to a path metric
+   * - ``wz_ucq``
+     - 14,736
+     - 824
+     - +929.1 ps
+     - write response valid to the ring done counter
+   * - ``wz_pol_out``
+     - 13,613
+     - 778
+     - +1,237.4 ps
+     - done queue read pointer to ``done_o``
+   * - ``wz_pol_src``
+     - 12,006
+     - 886
+     - +769.2 ps
+     - DTX threshold port to its product with E_r
+   * - ``wz_pol_cons``
+     - 11,033
+     - 120
+     - +996.0 ps
+     - code length to the puncturing limit register
+   * - ``wz_pol_chbuf``
+     - 7,775
+     - 183
+     - +900.5 ps
+     - buffer select to the bank write data
+
+The port bits include the data buses: the soft-buffer words and engine load
+data of ``wz_dispatch`` (two 3,072-bit engine ports), the engine's load and
+readout words, the AXI structs of ``wz_jobq``, ``wz_out``, ``wz_harq``,
+``wz_dlq``, ``wz_enc_src``, ``wz_rm`` and ``wz_sys_arb`` (five requester
+ports), and the LLR beats of ``wz_ingress`` and ``wz_rr``. Apart from these
+buses (LLR beats, soft-buffer words, engine load and readout, the AXI and APB
+structs), no consumer of the job context carries more than about 1,000 port
+bits. ``wz_jobq`` carries the sum of the context ports of every consumer.
+
+Layout conditions
+-----------------
+
+``syn/run_pnr.sh`` runs the stock OpenROAD flow on ASAP7 at 2,604 ps with one
+configuration (``syn/config.mk``) and one SDC (``syn/constraints.sdc``) for
+every layout. Setup and hold are reported at the slow corner (WC) and the fast
+corner (BC). Every port has a maximum delay of 30 % of the period and a
+minimum delay of 5 %. Core utilization is 40 %, except 30 % for ``wz_ldpc_ctl`` and 20 % for
+``wz_pol_chbuf``.
+
+Port delays
+~~~~~~~~~~~
+
+The port delays are taken from the clock pins of the unit's own flops, which
+stand for the neighbouring flops on the same tree, so the port clock carries
+the unit's own insertion delay at each corner. Right after clock-tree
+synthesis, before hold repair, ``syn/port_clock.tcl`` moves the inputs to the
+earliest sink and the outputs to the latest, the worse side for hold at each,
+and records both arrivals (``port_clock.txt`` in the layout's build folder,
+shown by ``scripts/pnr_report.py``). Port setup is then optimistic by at most
+the unit's own skew. The earliest sink at the fast corner and the latest at
+the slow corner were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout
+     - Earliest sink, BC
+     - Latest sink, WC
+   * - ``wz_jobq_hmask``
+     - 43.9 ps
+     - 92.8 ps
+   * - ``wz_out_cmpl``
+     - 71.7 ps
+     - 155.1 ps
+   * - ``wz_rr_row``
+     - 74.5 ps
+     - 158.4 ps
+   * - ``wz_rr_rmw``
+     - 105.9 ps
+     - 205.2 ps
+
+Two earlier forms appear in the layout table. The first was an ideal latency
+on a virtual clock, which the flow drops when it propagates the clock. The
+second was a fixed 350 ps source latency on the virtual clock.
+
+Hold
+~~~~
+
+Hold is repaired to 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``). The
+flow's hold repair has no corner setting and works at the worst corner, the
+fast one. With the port delays from the unit's own sinks, routing took 3.2 to
+4.1 ps of hold slack from the global-routing estimate (``wz_jobq_hmask``
++48.9 to +44.8 ps, ``wz_out_cmpl`` +41.0 to +37.8 ps, ``wz_rr_row`` +42.5 to
++39.0 ps), which the 20 ps margin covers.
+
+Cell budget
+~~~~~~~~~~~
+
+Detailed routing takes about 180 MB per thousand placed cells (``wz_jobq``
+held 14.7 GB with 79,327 cells a fifth of the way through its first pass), and
+placement adds a quarter to a half to the synthesized count.
+``syn/run_pnr.sh`` therefore places no layout of more than 40,000 synthesized
+cells, which routes in about 11 GB and leaves room for other work on the 24 GB
+machine.
+
+At full size ``wz_engine``, ``wz_dispatch``, ``wz_rr``, ``wz_jobq``,
+``wz_rm``, ``wz_out``, ``wz_harq`` and ``wz_pol_dec`` are past that budget.
+``wz_dispatch`` is laid out whole at 32 lanes (24,298 cells in the flow's
+synthesis), because at full size its control alone, without the soft
+buffers, has 107,961 cells. The others are laid out by sub-unit, ``wz_out``
+too, which has 42,177 cells at 32 lanes. ``wz_pol_dec`` (143,971 cells) has
+its LLR unit ``wz_pol_llr`` laid out at list size 2, because at list size 8 it
+alone has 153,903 cells and at list size 4 still 40,051 without its banks. Its
+datapath would need a split by lanes to be laid out at list size 8.
+
+Sub-units
+~~~~~~~~~
+
+The sub-units are listed in ``syn/pnr_split.txt``. Each is laid out from its
+unit's file list with the same configuration and SDC. A child module is laid
+out as its own top with the parameters it has in the unit. The decoder
+datapath runs at 32 lanes, the smallest lane count of the engine, as does the
+engine's remaining top (``syn/wz_engine_pnr_top.sv``). The others run at full
+size. The instances of a sub-unit in its unit share one layout.
+
+The remaining top of a unit is the unit with the listed children cut out.
+``syn/cut_children.tcl`` runs in the flow's canonicalize step and turns each
+instance of those children into ports of the top, so the children's ports
+take the same port delays as the unit's own. A child with children of its own
+is laid out like a unit, with those children cut out. Cutting out the table
+entries and the row queues turns their outputs into ports, so
+``wz_jobq_table_rest`` and ``wz_rr_rows_rest`` have many port bits for their
+cells, and their dies will be sized by the pins.
+
+``PNR_UNITS`` takes a unit, which runs all of its sub-units, or single
+sub-units. ``scripts/pnr_report.py`` prints the rows of the sub-units under
+their unit, which counts as laid out only when every sub-unit is.
+``PNR_SYNTH_ONLY=1`` stops each layout after synthesis and the size check, and
+``scripts/pnr_report.py --plan`` lists the synthesized size of every sub-unit,
+and of every whole unit synthesized in the build folder, against the budget.
+
+Layout results
+--------------
+
+Units were run several side by side, each from a worktree of the commit in its
+row. The whole ``wz_jobq`` ran beside small unit benches and the small
+sub-units only. A row whose commit reads *earlier* was run on a commit that is
+not kept in this history, with the port delays from the unit's own sinks and,
+where the row gives one, its own hold margin. Rows on 4ce9083 and 369df3e, and the whole
+``wz_jobq``, had the fixed 350 ps source latency. ``wz_dlq`` ran on 82c719b,
+the commit that brought that latency in.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Commit
+     - Stage reached
+     - Cells
+     - WC setup / hold
+     - BC setup / hold
+     - DRC
+     - Hold buffers
+   * - ``wz_crc``
+     - full
+     - 646c0f3
+     - routed
+     - 2,605
+     - +1,226.8 / +61.2 ps
+     - +1,523.9 / +28.4 ps
+     - 0
+     - 0
+   * - ``wz_seg``
+     - full
+     - 646c0f3
+     - routed
+     - 11,697
+     - +1,087.1 / +32.7 ps
+     - +1,483.6 / +27.1 ps
+     - 0
+     - 192
+   * - ``wz_sys_arb``
+     - full
+     - d3aad6b
+     - routed
+     - 9,557
+     - +408.3 / +39.6 ps
+     - +729.7 / +41.5 ps
+     - 0
+     - 129
+   * - ``wz_jobq``
+     - full
+     - 57c8c2c
+     - detailed route, stopped by hand in its second pass after 1 h 32 min with 18,132 violations, 21.6 GB peak
+     - 68,961
+     - +463.8 / +24.3 ps after global route
+     -
+     -
+     - 0
+   * - ``wz_jobq_regs`` (sub-unit)
+     - full
+     - 4ce9083
+     - routed
+     - 5,074
+     - +676.7 / +72.3 ps
+     - +850.9 / +2.6 ps
+     - 0
+     - 219
+   * - ``wz_out_cmpl`` (sub-unit)
+     - full
+     - 4ce9083
+     - routed, fast-corner hold missed
+     - 4,897
+     - +424.5 / +71.1 ps
+     - +730.4 / -2.4 ps
+     - 0
+     - 213
+   * - ``wz_out_cmpl`` (sub-unit)
+     - full
+     - *earlier*, hold margin 40 ps
+     - routed
+     - 3,614
+     - +473.1 / +94.2 ps
+     - +752.5 / +37.8 ps
+     - 0
+     - 155
+   * - ``wz_rm_row`` (sub-unit, 8 instances)
+     - full
+     - 4ce9083
+     - routed
+     - 5,918
+     - +551.5 / +73.1 ps
+     - +1,022.8 / +3.6 ps
+     - 0
+     - 313
+   * - ``wz_jobq_hmask`` (sub-unit)
+     - full
+     - 4ce9083
+     - clock-tree hold repair stopped at the buffer limit, -52.3 ps left on its outputs
+     - 618 after placement
+     - +803.5 / +35.4 ps after placement
+     -
+     -
+     - 132
+   * - ``wz_jobq_hmask`` (sub-unit)
+     - full
+     - *earlier*, hold margin 40 ps
+     - routed
+     - 642
+     - +804.7 / +106.3 ps
+     - +905.8 / +44.8 ps
+     - 0
+     - 8
+   * - ``wz_rr_row`` (sub-unit, 8 instances)
+     - full
+     - 4ce9083
+     - clock-tree hold repair stopped at the buffer limit, -19.4 ps left on its outputs
+     -
+     -
+     -
+     -
+     - 1,099
+   * - ``wz_rr_row`` (sub-unit, 8 instances)
+     - full
+     - *earlier*, hold margin 40 ps
+     - routed
+     - 5,484
+     - +508.0 / +93.9 ps
+     - +1,194.7 / +39.0 ps
+     - 0
+     - 8
+   * - ``wz_rr_rmw`` (sub-unit)
+     - full
+     - *earlier*, hold margin 40 ps
+     - clock-tree hold repair to 40 ps stopped at the buffer limit, hold met (+39.6 ps)
+     - 8,169 after placement
+     - +1,097.6 / +24.8 ps after placement
+     -
+     -
+     - 1,672
+   * - ``wz_rr_rmw`` (sub-unit)
+     - full
+     - *earlier*, hold margin 20 ps
+     - detailed route, stopped by hand for time at the start of its third pass with 122 violations
+     - 8,382
+     - +1,074.5 / +20.6 ps after global route, worst of both corners
+     -
+     -
+     - 24
+   * - ``wz_rr_rmw`` (sub-unit)
+     - full
+     - 1d15a28
+     - routed
+     - 8,382
+     - +1,104.9 / +51.2 ps
+     - +1,463.1 / +18.7 ps
+     - 0
+     - 24
+   * - ``wz_rr_rows_rest`` (sub-unit)
+     - full
+     - 1d15a28
+     - global placement, stopped by hand for time after 17 minutes
+     - 16,916 after synthesis
+     - -227.8 ps setup at floorplan, before placement, worst of both corners
+     -
+     -
+     -
+   * - ``wz_ldpc_ctl`` (sub-unit)
+     - full, RO_DEPTH 24
+     - 369df3e, fixed 350 ps port latency
+     - detailed route, stopped unfinished in its third pass (5,318 violations after the second)
+     - 39,725
+     - +48.6 / +19.8 ps after global route, worst of both corners
+     -
+     -
+     - 133
+   * - ``wz_ldpc_ctl`` (sub-unit)
+     - full, RO_DEPTH 24
+     - 483f98e, 30 % utilization
+     - routed
+     - 39,029
+     - +119.5 / +61.0 ps
+     - +1,408.4 / +23.1 ps
+     - 0
+     - 4
+   * - ``wz_rr_rest`` (sub-unit, remaining top of ``wz_rr``)
+     - full
+     - 69a2d58
+     - routed
+     - 36,866
+     - +142.9 / +79.3 ps
+     - +876.2 / +32.3 ps
+     - 0
+     - 0
+   * - ``wz_ucq``
+     - full
+     - 1d15a28
+     - routed
+     - 18,840
+     - +977.4 / +64.4 ps
+     - +1,401.9 / +24.6 ps
+     - 0
+     - 0
+   * - ``wz_pol_out``
+     - full
+     - 1d15a28
+     - routed
+     - 14,803
+     - +804.0 / +70.4 ps
+     - +1,278.1 / +26.4 ps
+     - 0
+     - 0
+   * - ``wz_pol_src``
+     - full
+     - *earlier*
+     - detailed route, first pass, stopped unfinished
+     - 13,649
+     - +670.3 / +31.8 ps after global route, worst of both corners
+     -
+     -
+     - 10
+   * - ``wz_pol_src``
+     - full
+     - 2cb4036
+     - routed
+     - 13,649
+     - +707.2 / +73.9 ps
+     - +1,290.1 / +22.4 ps
+     - 0
+     - 10
+   * - ``wz_pol_chbuf``
+     - full
+     - *earlier*
+     - macro placement failed (MPL-0065, the movable cells do not fit in the macro placement area)
+     - 10,586 after floorplan
+     -
+     -
+     -
+     -
+   * - ``wz_pol_chbuf``
+     - full
+     - 2cb4036, 20 % utilization
+     - routed
+     - 16,877
+     - +227.1 / +91.8 ps
+     - +987.0 / +37.5 ps
+     - 0
+     - 691
+   * - ``wz_dlq``
+     - full
+     - 82c719b
+     - detailed route, first pass, stopped unfinished
+     - 36,939
+     - +366.7 / +19.4 ps after global route
+     -
+     -
+     - 645
+   * - ``wz_enc_src``
+     - full
+     - d3aad6b
+     - global route; detailed route killed for memory at 11.0 GB after an hour, with violations left
+     - 39,457
+     - +511.3 / +20.9 ps after global route
+     -
+     -
+     - 5 after global route
+
+Notes on the rows:
+
+* ``wz_crc``, ``wz_seg``, ``wz_sys_arb`` and ``wz_enc_src`` ran with the
+  first form of the port latency. The ``wz_sys_arb`` run predates the gating
+  of its response READY in reset, and the ``wz_enc_src`` run the stop of
+  payload reads after an error beat.
+* The whole ``wz_jobq`` was laid out a second time on the context-port RTL
+  (57c8c2c) and stopped by hand to free the machine for the gate-level run
+  and CI. With two attempts on this RTL both stopped in detailed routing, it
+  is recorded as a miss at those figures. With the first form of the port
+  latency it had needed 8,599 hold buffers.
+* ``wz_out_cmpl`` missed fast-corner hold on 4ce9083 because the fixed 350 ps
+  stood against a tree of about 65 ps at that corner, so the outputs were held
+  back by up to about 130 ps with chains of hold buffers, and the routed
+  parasitics took 18 to 23 ps of fast-corner hold slack from the
+  global-routing estimate on the three sub-units repaired to 20 ps there.
+* ``wz_jobq_hmask``, ``wz_out_cmpl`` and ``wz_rr_row`` routed clean in the
+  *earlier* rows at a hold margin of 40 ps and have not been rerun at 20 ps.
+* ``wz_rr_rmw`` at 40 ps stopped at the hold repair's buffer limit after
+  1,672 buffers on 1,147 paths between its own flops whose hold was already
+  met (worst +14.6 ps before repair, +39.6 ps at the stop). At 20 ps, given
+  on the command line (``PNR_FLOW_ARGS="HOLD_SLACK_MARGIN=20"``), it passed
+  both hold repairs with 24 buffers and was stopped by hand in detailed
+  routing for time. Run again on 1d15a28 with the same settings, it routed
+  clean in 16 minutes, with BC hold +18.7 ps, under the 20 ps margin but
+  positive.
+* ``wz_jobq_regs`` and ``wz_rm_row`` routed clean on 4ce9083 with the fixed
+  350 ps port latency and have not been rerun.
+* ``wz_rr_rows_rest`` was stopped by hand in global placement for time. Its
+  die is sized by its 8,052 port bits.
+* ``wz_rr_rest`` routed at its first attempt in 103 minutes, alone on the
+  machine apart from unit benches, top-level runs and single-thread
+  synthesis.
+* ``wz_ldpc_ctl`` was first run with the fixed 350 ps port latency at 40 %
+  utilization. The second run, with the port delays from its own sinks at
+  30 %, routed clean. The decoder control has changed since in one term of
+  its result's ABORTED flag and was not laid out again.
+* ``wz_ucq`` routed at its first attempt in 38 minutes, and ``wz_pol_out`` in
+  32 minutes.
+* The first ``wz_pol_src`` run was stopped unfinished in detailed routing.
+  The first ``wz_pol_chbuf`` run failed macro placement, because at 40 % its
+  die left no room for its cells beside the RAM macros. It routed at 20 %.
+
+Sub-unit sizes
+--------------
+
+The sub-units below were synthesized for layout with the flow's synthesis
+step (``PNR_SYNTH_ONLY=1``, one or two at a time, on the RTL of commit
+57c8c2c). The rows of ``wz_ldpc_cnu``, ``wz_ldpc_dp_rest``,
+``wz_rr_rows_rest``, ``wz_rr_rest``, ``wz_jobq_entry``,
+``wz_jobq_table_rest`` and ``wz_jobq_rest`` come from the split RTL,
+synthesized one at a time on commit 483f98e. Cells and port bits are those of
+the flow's synthesis report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Sub-unit
+     - Size
+     - Instances
+     - Cells
+     - Port bits
+     - Budget
+   * - ``wz_engine``
+     - ``wz_ldpc_ctl``
+     - full
+     - 1
+     - 36,612
+     - 772
+     - fits
+   * -
+     - ``wz_ldpc_cnu``
+     - 32 lanes
+     - 1
+     - 23,317
+     - 1,559
+     - fits
+   * -
+     - ``wz_ldpc_dp`` without ``wz_ldpc_cnu`` (``wz_ldpc_dp_rest``)
+     - 32 lanes
+     - 1
+     - 25,624
+     - 2,077
+     - fits
+   * -
+     - ``wz_crc``
+     - full
+     - 1
+     - 2,252
+     - 159
+     - fits
+   * -
+     - remaining top (``wz_engine_rest``)
+     - 32 lanes
+     - 1
+     - 10,882
+     - 2,675
+     - fits
+   * - ``wz_rr``
+     - ``wz_rr_row``
+     - full
+     - 8
+     - 4,479
+     - 784
+     - fits
+   * -
+     - ``wz_rr_rows`` without its rows (``wz_rr_rows_rest``)
+     - full
+     - 1
+     - 16,914
+     - 8,052
+     - fits
+   * -
+     - ``wz_rr_rmw``
+     - full
+     - 1
+     - 7,092
+     - 839
+     - fits
+   * -
+     - remaining top (``wz_rr_rest``)
+     - full
+     - 1
+     - 35,303
+     - 4,069
+     - fits
+   * - ``wz_harq``
+     - ``wz_harq_pf``
+     - full
+     - 1
+     - 17,723
+     - 943
+     - fits
+   * -
+     - ``wz_harq_wb``
+     - full
+     - 1
+     - 33,925
+     - 1,127
+     - fits
+   * -
+     - remaining top (``wz_harq_rest``)
+     - full
+     - 1
+     - 8,629
+     - 3,842
+     - fits
+   * - ``wz_rm``
+     - ``wz_rm_row``
+     - full
+     - 8
+     - 3,714
+     - 304
+     - fits
+   * -
+     - ``wz_rm_wr``
+     - full
+     - 1
+     - 28,481
+     - 552
+     - fits
+   * -
+     - remaining top (``wz_rm_rest``)
+     - full
+     - 1
+     - 14,604
+     - 4,288
+     - fits
+   * - ``wz_jobq``
+     - ``wz_jobq_regs``
+     - full
+     - 1
+     - 2,081
+     - 347
+     - fits
+   * -
+     - ``wz_jobq_hmask``
+     - full
+     - 1
+     - 440
+     - 126
+     - fits
+   * -
+     - ``wz_jobq_entry``
+     - full
+     - 8
+     - 4,259
+     - 1,622
+     - fits
+   * -
+     - ``wz_jobq_table`` without its entries (``wz_jobq_table_rest``)
+     - full
+     - 1
+     - 34,165
+     - 15,547
+     - fits
+   * -
+     - remaining top (``wz_jobq_rest``)
+     - full
+     - 1
+     - 7,362
+     - 5,718
+     - fits
+   * - ``wz_out``
+     - ``wz_out_rob``
+     - full
+     - 1
+     - 10,812
+     - 1,652
+     - fits
+   * -
+     - ``wz_out_wr``
+     - full
+     - 1
+     - 25,932
+     - 1,166
+     - fits
+   * -
+     - ``wz_out_cmpl``
+     - full
+     - 1
+     - 2,592
+     - 667
+     - fits
+   * -
+     - remaining top (``wz_out_rest``)
+     - full
+     - 1
+     - 28,738
+     - 5,495
+     - fits
+
+The engine's ``wz_crc`` is the same layout as the unit ``wz_crc``. Three
+sub-units were past the budget before the RTL was split further (on commit
+369df3e): ``wz_ldpc_dp`` at 32 lanes with 47,226 cells, the remaining top of
+``wz_rr`` with 51,528 and that of ``wz_jobq`` with 60,483. The check-node unit
+of the datapath is now ``wz_ldpc_cnu``, the row streams and word selection of
+rate recovery are ``wz_rr_rows``, and the job table is ``wz_jobq_table`` with
+one ``wz_jobq_entry`` per slot.
+
+Layout status
+-------------
+
+* Routed with no DRC and positive slack at both corners as whole units:
+  ``wz_crc``, ``wz_seg``, ``wz_sys_arb``, ``wz_ucq``, ``wz_pol_src``,
+  ``wz_pol_chbuf`` and ``wz_pol_out``. No unit has been laid out whole with
+  the port delays from its own clock sinks.
+* The whole ``wz_jobq`` is a miss (see above). ``wz_dlq`` (36,939 cells) and
+  ``wz_enc_src`` (39,457) passed global routing with positive slack on earlier
+  commits and were not rerun.
+* ``wz_ingress`` was routed on the decoder before the context ports (41,545
+  cells, WC +642.8 / +65.3 ps, BC +1,215.0 / +21.5 ps, no DRC) and was not
+  rerun.
+* ``wz_harq``, ``wz_out``, ``wz_dispatch``, ``wz_rr``, ``wz_engine``,
+  ``wz_enc`` and ``wz_rm`` have not been laid out whole on the context-port
+  RTL.
+* Of the sub-units, ``wz_ldpc_ctl``, ``wz_rr_rest``, ``wz_rr_rmw``,
+  ``wz_jobq_regs``, ``wz_rm_row``, ``wz_jobq_hmask``, ``wz_out_cmpl`` and
+  ``wz_rr_row`` are routed with no DRC and positive slack at both corners,
+  with the notes above on their settings. Every sub-unit is within the
+  budget. ``wz_ldpc_cnu``, ``wz_ldpc_dp_rest``, ``wz_jobq_entry``,
+  ``wz_jobq_table_rest`` and ``wz_jobq_rest`` have not been placed, and
+  ``wz_jobq_table_rest`` has 15,547 port bits for 34,165 cells. The other
+  sub-units are synthesized only.
+* ``wz_pol_cons`` has not been laid out on this RTL. It has 34,141 cells in
+  the flow's synthesis against 11,033 in ``make synth``, probably from a
+  different mapping of its constant tables, which was not investigated. The
+  other five UCI units fit whole.
+
+Gate-level run
+--------------
+
+``make gl`` checks the cell models against the PDK's, runs the reset check
+and runs top-level tests on the synthesized netlist at 32 lanes, the smallest
+configuration of the top. Only tests whose lifting sizes are at most 32 apply
+(``small_zc`` on the uplink and ``dl_zc2`` on the downlink), beside
+``uci_n32``, which the lane count does not limit. The cell models are written
+from the Liberty functions and carry no timing.
+
+The last run is of ef3bc3e, with the UCI path in the netlist (790,747 cells
+at 32 lanes). 192 of 192 cell models matched the PDK's, the
+reset check passed 832 of 832 (13 control outputs in each of 64 cycles), and
+``small_zc``, ``dl_zc2`` and ``uci_n32`` passed on the netlist, 1,027 passed
+in all, in 71 minutes beside a layout and other runs. The RTL has changed
+since in the completion writer of the downlink and UCI rings and in the
+downlink write stage, which the netlist does not have.
