@@ -134,8 +134,8 @@ engine bench's choice of abort point (after which that bench passed again with
 116 checks on its own) and the polar decoder, whose `pol_pe` configuration
 field was removed with the elaboration check that held it at 16. The slot rows
 come from one run of `make slot` at 100-cycle memory latency. Top-level
-verification gives the conditions of each row and the unit throughput figures
-(Unit benches).
+verification describes most of these runs and lists the unit throughput
+figures under Unit benches.
 
 | Result | Target | Measured | Commit | Command |
 |---|---|---|---|---|
