@@ -1,8 +1,11 @@
 #!/usr/bin/env python3
 import argparse
 import json
+import os
 import re
+import subprocess
 import sys
+import tempfile
 from pathlib import Path
 
 
@@ -174,13 +177,17 @@ def furthest_stage(work, unit, logs):
     return "no stage with timing"
 
 
-SPLIT_TABLE = Path(__file__).resolve().parent.parent / "syn" / "pnr_split.txt"
+ROOT = Path(__file__).resolve().parent.parent
+SPLIT_TABLE = ROOT / "syn" / "pnr_split.txt"
+# Read by every layout besides its RTL
+FLOW_SETUP = ["syn/config.mk", "syn/constraints.sdc"]
 
 
-def read_split(path):
+def read_split(path, text=None):
     """Layouts of the units laid out by sub-unit, by unit, in table order."""
     split = {}
-    for number, line in enumerate(path.read_text().splitlines(), 1):
+    text = path.read_text() if text is None else text
+    for number, line in enumerate(text.splitlines(), 1):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
         fields = line.split()
@@ -207,6 +214,73 @@ def synth_size(work, layout):
     if not cells or not pins:
         raise ReportError(f"no cell or port count in {path}")
     return int(cells.group(1)), int(pins.group(1))
+
+
+def git(*args):
+    run = subprocess.run(["git", "-C", str(ROOT), *args], capture_output=True, text=True)
+    if run.returncode:
+        raise ReportError(f"git {' '.join(args)}: {run.stderr.strip()}")
+    return run.stdout
+
+
+def layout_files(layout):
+    """Sources that the layout's top references, from slang's dependency list, and the flow setup."""
+    run = subprocess.run([str(ROOT / "syn" / "run_pnr.sh"), "--files", layout], capture_output=True, text=True)
+    if run.returncode:
+        raise ReportError(f"syn/run_pnr.sh --files {layout}: {run.stderr.strip()}")
+    top, params, files = None, [], []
+    for line in run.stdout.splitlines():
+        key, _, value = line.partition(" ")
+        if key == "top":
+            top = value
+        elif key == "param":
+            params += ["-G", value]
+        elif key == "file":
+            files.append(value)
+        else:
+            raise ReportError(f"unparsed line '{line}' from syn/run_pnr.sh --files {layout}")
+    defines = re.search(r"^export\s+VERILOG_DEFINES\s*=(.*)$", (ROOT / FLOW_SETUP[0]).read_text(), re.M)
+    if top is None or not files or not defines:
+        raise ReportError(f"no top, files or defines for {layout}")
+    with tempfile.TemporaryDirectory() as tmp:
+        deps = Path(tmp) / "deps"
+        # The RAM macros have no RTL, they are library cells of the flow
+        run = subprocess.run(["slang", "-q", "--ignore-unknown-modules", *defines.group(1).split(), "--top", top,
+                              *params, "--Mmodule", str(deps), "--depfile-trim", *files],
+                             cwd=ROOT, capture_output=True, text=True)
+        if run.returncode or not deps.is_file():
+            error = next((l for l in run.stderr.splitlines() if "error" in l), run.stderr.strip())
+            raise ReportError(f"slang on the files of {layout}: {error}")
+        used = [os.path.relpath(ROOT / f, ROOT) for f in deps.read_text().split()]
+    if not used:
+        raise ReportError(f"no dependency list for {layout}")
+    return used + FLOW_SETUP
+
+
+def split_row(commit, layout):
+    """The layout's row in the split table of a commit, None where it is laid out whole."""
+    if not git("ls-tree", "--name-only", commit, "--", "syn/pnr_split.txt").strip():
+        return None
+    table = read_split(SPLIT_TABLE, git("show", f"{commit}:syn/pnr_split.txt"))
+    return next((row for rows in table.values() for row in rows if row["layout"] == layout), None)
+
+
+def stale(work, layout):
+    """Why a layout row does not stand for HEAD, None when it does."""
+    lines = (work / "commit.txt").read_text().splitlines()
+    commit = lines[0].split()[0]
+    local = [line.strip() for line in lines[1:] if line.strip()]
+    if subprocess.run(["git", "-C", str(ROOT), "cat-file", "-e", f"{commit}^{{commit}}"],
+                      capture_output=True).returncode:
+        return f"commit {commit} not in the history"
+    if local:
+        return f"local changes in rtl or syn at the run: {', '.join(local)}"
+    changed = git("diff", "--name-only", commit, "HEAD", "--", *layout_files(layout)).split()
+    if split_row(commit, layout) != split_row("HEAD", layout):
+        changed.append(f"row of {layout} in syn/pnr_split.txt")
+    if changed:
+        return f"sources changed since {commit} (files changed: {', '.join(changed)})"
+    return None
 
 
 def plan(build, split, max_cells, names):
@@ -276,6 +350,14 @@ def main():
             row = unit_row(build / name, name, corners)
         except (ReportError, ValueError, json.JSONDecodeError) as error:
             print(f"{label} | FAIL: {error} ({last_stage(build / name, name)})")
+            return 1
+        try:
+            reason = stale(build / name, name)
+        except (ReportError, OSError, IndexError) as error:
+            print(f"{label} | {row['commit']} | FAIL: freshness not checked: {error}")
+            return 1
+        if reason:
+            print(f"{label} | {row['commit']} | STALE: {reason}")
             return 1
         slacks = [f"{row['slack'][c][i]:.1f}" for c in corners for i in (0, 1)]
         print(" | ".join(str(v) for v in [label, row["commit"], row["cells"], row["macros"], f"{row['area']:.1f}",

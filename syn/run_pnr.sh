@@ -62,6 +62,35 @@ unit_files() {
   cat "$root/syn/macros.f" "${lists[@]}" | awk '!seen[$0]++' | sed "s|^|$root/|" | tr '\n' ' '
 }
 
+# Sets unit, top and files of a layout; a top named *_pnr_top is a wrapper in syn/.
+layout_sources() {
+  local layout=$1
+  unit=${layout_unit[$layout]:-$layout}
+  files=$(unit_files "$unit")
+  top=${layout_top[$layout]:-$layout}
+  if [[ $top == "$layout" && -f "$root/syn/${layout}_pnr_top.sv" ]]; then
+    top=${layout}_pnr_top
+  fi
+  if [[ $top == *_pnr_top ]]; then
+    files="$files $root/syn/$top.sv"
+  fi
+}
+
+# --files LAYOUT prints the layout's top, parameters and source files, one a
+# line, for scripts/pnr_report.py.
+if [[ ${1:-} == --files ]]; then
+  [[ -n ${2:-} ]] || { echo "usage: $0 --files LAYOUT" >&2; exit 1; }
+  layout_sources "$2"
+  echo "top $top"
+  for param in ${layout_params[$2]:-}; do
+    echo "param $param"
+  done
+  for file in $files; do
+    echo "file ${file#"$root/"}"
+  done
+  exit 0
+fi
+
 # Keeps the IO ring long enough for the ports. Pins go on two layers per
 # direction (config.mk) at two tracks apart, about 18 positions per um of
 # die edge; the core side is set from the port bits at 0.07 um a pin and the
@@ -118,18 +147,10 @@ run_flow() {
 
 status=0
 for layout in "${layouts[@]}"; do
-  unit=${layout_unit[$layout]:-$layout}
   work="$root/build/pnr/$layout"
   rm -rf "$work"
   mkdir -p "$work"
-  files=$(unit_files "$unit")
-  top=${layout_top[$layout]:-$layout}
-  if [[ $top == "$layout" && -f "$root/syn/${layout}_pnr_top.sv" ]]; then
-    top=${layout}_pnr_top
-  fi
-  if [[ $top == *_pnr_top ]]; then
-    files="$files $root/syn/$top.sv"
-  fi
+  layout_sources "$layout"
   git -C "$root" rev-parse --short HEAD > "$work/commit.txt"
   git -C "$root" status --porcelain -- rtl syn >> "$work/commit.txt"
   start=$(date +%s)
