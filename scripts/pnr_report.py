@@ -78,7 +78,7 @@ def unit_row(work, unit, corners):
     route = read_json(route_path)
     row = {
         "unit": unit,
-        "commit": (work / "commit.txt").read_text().split()[0] if (work / "commit.txt").is_file() else None,
+        "commit": next(iter((work / "commit.txt").read_text().split()), None) if (work / "commit.txt").is_file() else None,
         "cells": metric(finish, "finish__design__instance__count__stdcell", finish_path),
         "macros": metric(finish, "finish__design__instance__count__macros", finish_path),
         "area": metric(finish, "finish__design__instance__area", finish_path),
@@ -91,7 +91,7 @@ def unit_row(work, unit, corners):
     runtime = work / "runtime_s.txt"
     row["minutes"] = round(int(runtime.read_text()) / 60) if runtime.is_file() else None
     if row["commit"] is None:
-        raise ReportError(f"missing {work / 'commit.txt'}")
+        raise ReportError(f"missing or empty {work / 'commit.txt'}")
     return row
 
 
