@@ -14,21 +14,23 @@ LANES = 384
 BEAT_BITS = 128
 END_PAYLOAD, END_ABORT = 1, 2
 
-# name, bg2, crc type, TBS, Qm, G, RV, error beat or None, abort block or None
+# name, bg2, crc type, TBS, Qm, G, RV, error beat or None, abort block or None,
+# cycles rate matching holds each buffer (0 for a random hold of up to 40)
 CASES = [
-    ("bg2_z2_none", 1, seg.CRC_NONE, 8, 2, 24, 0, None, None),
-    ("bg2_z2_none_rv3", 1, seg.CRC_NONE, 8, 2, 60, 3, None, None),
-    ("bg2_crc16", 1, seg.CRC_16, 1000, 4, 2400, 0, None, None),
-    ("bg2_crc16_all_rows", 1, seg.CRC_16, 1000, 2, 12000, 2, None, None),
-    ("bg1_crc24a_c1", 0, seg.CRC_24A, 4000, 6, 9000, 0, None, None),
-    ("bg1_crc16_c1", 0, seg.CRC_16, 200, 2, 800, 1, None, None),
-    ("bg2_c2", 1, seg.CRC_24A, 5000, 2, 6000, 0, None, None),
-    ("bg1_c3_rv0", 0, seg.CRC_24A, 24000, 8, 36000, 0, None, None),
-    ("bg1_c3_all_rows", 0, seg.CRC_24A, 24000, 2, 3 * 27000, 3, None, None),
-    ("bg1_c3_slverr", 0, seg.CRC_24A, 24000, 8, 36000, 0, "straddle", None),
-    ("bg1_c3_abort", 0, seg.CRC_24A, 24000, 8, 36000, 0, None, 2),
-    ("bg1_c3_abort_first", 0, seg.CRC_24A, 24000, 8, 36000, 0, None, 0),
-    ("bg1_c8_slot", 0, seg.CRC_24A, 67176, 8, 8 * 8928, 0, None, None),
+    ("bg2_z2_none", 1, seg.CRC_NONE, 8, 2, 24, 0, None, None, 0),
+    ("bg2_z2_none_rv3", 1, seg.CRC_NONE, 8, 2, 60, 3, None, None, 0),
+    ("bg2_crc16", 1, seg.CRC_16, 1000, 4, 2400, 0, None, None, 0),
+    ("bg2_crc16_all_rows", 1, seg.CRC_16, 1000, 2, 12000, 2, None, None, 0),
+    ("bg1_crc24a_c1", 0, seg.CRC_24A, 4000, 6, 9000, 0, None, None, 0),
+    ("bg1_crc16_c1", 0, seg.CRC_16, 200, 2, 800, 1, None, None, 0),
+    ("bg2_c2", 1, seg.CRC_24A, 5000, 2, 6000, 0, None, None, 0),
+    ("bg1_c3_rv0", 0, seg.CRC_24A, 24000, 8, 36000, 0, None, None, 0),
+    ("bg1_c3_all_rows", 0, seg.CRC_24A, 24000, 2, 3 * 27000, 3, None, None, 0),
+    ("bg1_c3_slverr", 0, seg.CRC_24A, 24000, 8, 36000, 0, "straddle", None, 0),
+    ("bg1_c3_abort", 0, seg.CRC_24A, 24000, 8, 36000, 0, None, 2, 0),
+    ("bg1_c3_abort_first", 0, seg.CRC_24A, 24000, 8, 36000, 0, None, 0, 0),
+    ("bg1_c8_slot", 0, seg.CRC_24A, 67176, 8, 8 * 8928, 0, None, None, 558),
+    ("bg2_c6_abort_readahead", 1, seg.CRC_24A, 19992, 2, 24000, 0, ("block", 4), 3, 600),
 ]
 
 
@@ -61,7 +63,7 @@ def columns_read(sg, e):
 
 
 def make_case(index, spec, rng, out):
-    name, bg2, crc_type, tbs, qm, g, rv, err, abort = spec
+    name, bg2, crc_type, tbs, qm, g, rv, err, abort, hold = spec
     desc = seg.Descriptor(tag=index, crc_type=crc_type, bg2=bg2, rv=rv, qm=qm, layers=1, tbs=tbs, g=g)
     desc.zc = seg.code_block_geometry(tbs, crc_type, bool(bg2))[6]
     status, sg, _ = seg.validate(desc)
@@ -81,13 +83,21 @@ def make_case(index, spec, rng, out):
         part = sg.kp - sg.l_cb
         err_beat = (2 * part) // BEAT_BITS
         assert (2 * part) % BEAT_BITS, "error beat must hold the end of block 1 and the start of block 2"
+    elif err is not None:
+        # a beat that carries bits of the named block only
+        err_beat = block_beats(sg, tbs, err[1])[0] + 1
+        assert err_beat < block_beats(sg, tbs, err[1])[1]
     stop = sg.c
     cause = 0
     if err_beat >= 0:
         stop = next(r for r in range(sg.c) if block_beats(sg, tbs, r)[0] <= err_beat <= block_beats(sg, tbs, r)[1])
         cause = END_PAYLOAD
-    if abort is not None:
+    if abort is not None and abort < stop:
+        # the abort is taken at the start of its block, and a failed beat
+        # of a later block is dropped with the rest of the read
         stop, cause = abort, END_ABORT
+    elif abort is not None:
+        assert stop < abort, "the failed block and the abort block must differ"
 
     slot = index % 4
     n_e0 = sum(1 for e in sg.e if e == sg.e[0]) if len(set(sg.e)) > 1 else sg.c
@@ -97,7 +107,7 @@ def make_case(index, spec, rng, out):
     out.write(
         f"case {index} {slot} {bg2} {sg.zc} {sg.ils} {tbs} {crc_type} {sg.c} {sg.kp} {sg.k} {sg.l_cb} "
         f"{sg.ncb} {sg.k0} {e0} {e1} {n_e0} {addr:x} {len(beats)} {err_beat} "
-        f"{-1 if abort is None else abort} {items} {name}\n"
+        f"{-1 if abort is None else abort} {items} {hold} {name}\n"
     )
     for word in beats:
         out.write(word + "\n")

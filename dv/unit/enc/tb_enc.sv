@@ -3,7 +3,7 @@ module tb_enc;
   import wz_pkg::*;
 
   localparam int unsigned MAX_CASES = 32;
-  localparam int unsigned RM_BLOCK_CYCLES = 558;  // E / 16 of the slot case
+  localparam int END_PAYLOAD = 1;  // end cause of the case file
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -31,6 +31,7 @@ module tb_enc;
     int    err_beat;
     int    abort_blk;
     int    items;
+    int    hold;  // cycles each buffer is held, 0 for a random hold
     string name;
   } case_t;
 
@@ -76,7 +77,7 @@ module tb_enc;
       longint addr;
       void'($fscanf(
           fd,
-          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %d %d %d %d %s",
+          "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %d %d %d %d %d %s",
           tag,
           index,
           cs.slot,
@@ -99,6 +100,7 @@ module tb_enc;
           cs.err_beat,
           cs.abort_blk,
           cs.items,
+          cs.hold,
           cs.name
       ));
       cs.addr = addr_t'(addr);
@@ -214,6 +216,9 @@ module tb_enc;
   int     r_gap_pct = 10;
   int     cur_case = 0;
   int     r_beat = 0;
+  int     ar_bursts = 0;  // of the current case
+  int     ar_beats = 0;
+  longint err_cycle = -1;  // first failed beat of the current case
 
   always @(negedge clk) begin
     cycle++;
@@ -245,6 +250,8 @@ module tb_enc;
         end
         axi_rsp.ar_ready <= 1'b1;
         bursts.push_back(bu);
+        ar_bursts++;
+        ar_beats += bu.len;
       end
       // data, in order
       axi_rsp.r_valid <= 1'b0;
@@ -258,6 +265,7 @@ module tb_enc;
         axi_rsp.r.id    <= SYS_ID_ENC_SRC;
         axi_rsp.r.data  <= mem.exists(beat_addr) ? mem[beat_addr] : '0;
         axi_rsp.r.resp  <= bad_beat.exists(beat_addr) ? RESP_SLVERR : RESP_OKAY;
+        if (bad_beat.exists(beat_addr) && err_cycle < 0) err_cycle = cycle;
         axi_rsp.r.last  <= (r_beat == bursts[0].len - 1);
         if (r_beat == bursts[0].len - 1) begin
           r_beat = 0;
@@ -273,6 +281,7 @@ module tb_enc;
   longint blk_first_col     [int];
   longint blk_last_col      [int];
   longint job_start_cycle;
+  longint abort_cycle = -1;
   int     ok_low_blocks = 0;
 
   always @(posedge clk) begin
@@ -286,6 +295,7 @@ module tb_enc;
       if (cases[cur_case].abort_blk > 0 && sys.col == '0 &&
           int'(sys.tag.blk) == cases[cur_case].abort_blk - 1) begin
         slots.abort[cases[cur_case].slot] <= 1'b1;
+        if (abort_cycle < 0) abort_cycle = cycle;
       end
     end
   end
@@ -384,6 +394,10 @@ module tb_enc;
     blk_last_col.delete();
     cw_cycles.delete();
     ok_low_blocks = 0;
+    ar_bursts = 0;
+    ar_beats = 0;
+    err_cycle = -1;
+    abort_cycle = -1;
 
     src_tab[cs.slot] = '{
         payload_addr: cs.addr,
@@ -429,8 +443,8 @@ module tb_enc;
         check(rd_bad == 0, $sformatf(
               "%s blk %0d: %0d of %0d columns differ", cs.name, exp.blk, rd_bad, exp.ncols));
         // hold the buffer as rate matching would, then free it
-        if (cs.name == "bg1_c8_slot") begin
-          while (cycle < cw_cycles[$] + RM_BLOCK_CYCLES) @(negedge clk);
+        if (cs.hold > 0) begin
+          while (cycle < cw_cycles[$] + longint'(cs.hold)) @(negedge clk);
         end else begin
           repeat ($urandom_range(40)) @(negedge clk);
         end
@@ -446,8 +460,24 @@ module tb_enc;
     check(!cw_valid, $sformatf("%s: extra codeword hand-off", cs.name));
     check(job_ready && bursts.size() == 0, $sformatf("%s: source not idle after the job", cs.name));
     if (cs.err_beat >= 0) begin
-      check(ok_low_blocks == 1, $sformatf("%s: %0d blocks sent with ok low", cs.name, ok_low_blocks
-            ));
+      automatic item_t fin = items[n][$];
+      automatic int exp_low = (fin.end_marker && fin.cause == END_PAYLOAD) ? 1 : 0;
+      check(ok_low_blocks == exp_low, $sformatf(
+            "%s: %0d blocks sent with ok low, expected %0d", cs.name, ok_low_blocks, exp_low));
+    end
+
+    // payload reads
+    if (cs.abort_blk == 0) begin
+      check(ar_bursts == 0, $sformatf(
+            "%s: %0d payload bursts of a job aborted before it started", cs.name, ar_bursts));
+    end else if (cs.abort_blk < 0 && cs.err_beat < 0) begin
+      check(ar_beats == cs.beats, $sformatf(
+            "%s: %0d payload beats read, expected %0d", cs.name, ar_beats, cs.beats));
+    end
+    if (cs.abort_blk > 0 && cs.err_beat >= 0) begin
+      // the failed beat must be back before the abort is raised
+      check(err_cycle >= 0 && err_cycle < abort_cycle, $sformatf(
+            "%s: failed beat at cycle %0d, abort raised at %0d", cs.name, err_cycle, abort_cycle));
     end
 
     if (cs.name == "bg1_c8_slot") begin
