@@ -31,6 +31,7 @@ CASES = [
     ("bg1_c3_abort_first", 0, seg.CRC_24A, 24000, 8, 36000, 0, None, 0, 0),
     ("bg1_c8_slot", 0, seg.CRC_24A, 67176, 8, 8 * 8928, 0, None, None, 558),
     ("bg2_c6_abort_readahead", 1, seg.CRC_24A, 19992, 2, 24000, 0, ("block", 4), 3, 600),
+    ("bg1_c8_err_late", 0, seg.CRC_24A, 67176, 8, 8 * 8928, 0, ("block", 5), None, 558),
 ]
 
 
