@@ -60,12 +60,14 @@ module wz_enc_src
   logic                        has_tail_q;
   logic       [           4:0] sys_cols_q;
   logic                        job_start;
+  logic                        abort_seen;
   logic                        former_done;
   logic                        rd_idle;
 
   assign job_ready_o = (job_state_q == J_IDLE);
   assign ctx_slot_o  = (job_state_q == J_IDLE) ? job_i.slot : slot_q;
   assign job_start   = (job_state_q == J_SETUP);
+  assign abort_seen  = slots_i.abort[slot_q];
 
   logic [TBS_W-1:0] msg_len;
 
@@ -123,11 +125,16 @@ module wz_enc_src
   end
 
   // PAYLOAD READS
-  wz_enc_beat_t              beat;
-  logic                      beat_valid;
-  logic                      beat_pop;
-  logic                      rx_valid;
-  logic         [WORD_W-1:0] rx_data;
+  wz_enc_beat_t                  beat;
+  logic                          beat_valid;
+  logic                          beat_pop;
+  logic                          rx_valid;
+  logic         [    WORD_W-1:0] rx_data;
+  logic         [BEAT_IDX_W-1:0] read_beats;
+
+  // A job already aborted when it starts gets no payload read. The abort bit
+  // comes from a register of the job queue, so AR stays clear of the APB path.
+  assign read_beats = abort_seen ? '0 : BEAT_IDX_W'((32'(tbs_q) + WORD_W - 1) >> 7);
 
   wz_enc_src_rd #(
       .axi_req_t (axi_req_t),
@@ -138,7 +145,7 @@ module wz_enc_src
       .rst_ni      (rst_ni),
       .start_i     (job_start),
       .addr_i      (payload_addr_q),
-      .beats_i     (BEAT_IDX_W'((32'(tbs_q) + WORD_W - 1) >> 7)),
+      .beats_i     (read_beats),
       .stop_i      (job_state_q == J_DRAIN),
       .idle_o      (rd_idle),
       .axi_req_o   (axi_req_o),
@@ -327,12 +334,10 @@ module wz_enc_src
   logic         word_fire;
   logic         tail_fire;
   logic         marker_fire;
-  logic         abort_seen;
 
   assign out_free = !item_valid_q || item_ready;
   assign word_fire = (f_state_q == F_MSG) && out_free && lo_ok && hi_ok && (!tb_slot || tb_ready_q);
   assign tail_fire = (f_state_q == F_TAIL) && out_free;
-  assign abort_seen = slots_i.abort[slot_q];
   assign marker_fire = out_free && ((f_state_q == F_BLK && abort_seen) ||
                                     (f_state_q == F_NEXT && blk_err_q));
   assign beat_pop    = (word_fire && advance && real2) ||
@@ -491,6 +496,9 @@ module wz_enc_src
   else $error("wz_enc_src: former running outside a job");
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_pop |-> beat_valid)
   else $error("wz_enc_src: beat taken from an empty FIFO");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   job_state_q inside {J_SETUP, J_RUN} && abort_seen |=> abort_seen)
+  else $error("wz_enc_src: abort bit cleared while the job runs");
 `endif
 
 endmodule
