@@ -1193,7 +1193,8 @@ DL_IRQ_STATUS bits:
        rings are halted
    * - 3
      - PAYLOAD_ERR
-     - A payload read returned SLVERR or DECERR
+     - A downlink job ended with PAYLOAD_ERR. A failed payload beat that an
+       abort drops does not set it (see Downlink errors).
    * - 4
      - OUT_ERR
      - A coded-bit write returned an error response
@@ -1392,9 +1393,11 @@ Downlink errors
      - A block is encoded and written only if every beat that carries any of
        its bits returned OKAY. The job stops before the first block that
        touches a failed beat (a beat can carry the end of one block and the
-       start of the next). Outstanding payload beats are drained and no further
-       payload read of the job is issued. Completion with PAYLOAD_ERR and
-       BLOCKS_WRITTEN equal to the blocks before the stop.
+       start of the next). The stop is made once that block has been read to
+       its end, so payload reads can still be issued after the error response.
+       Outstanding payload beats are then drained and no further payload read
+       of the job is issued. Completion with PAYLOAD_ERR and BLOCKS_WRITTEN
+       equal to the blocks before the stop.
    * - Write error on coded bits
      - The remaining coded-bit writes of the job are still issued. Completion
        after the last response, with OUTPUT_ERR, BLOCKS_WRITTEN counting every
@@ -1409,6 +1412,25 @@ Downlink errors
        n + 1 blocks (at most C) are written. The completion carries ABORTED
        (unless a rejection, DESC_ERR or PAYLOAD_ERR takes precedence) with
        ABORT_SEEN set and BLOCKS_WRITTEN as written.
+
+       A job that the payload reader has not started when DL_ABORT is written
+       issues no payload read, hands no block to rate matching and writes no
+       coded bit. It completes with ABORTED, ABORT_SEEN set and
+       BLOCKS_WRITTEN 0. The payload reader takes a job only after every
+       payload read of the previous downlink job has returned, so a job
+       aborted while an earlier downlink job still has payload reads
+       outstanding is such a job.
+
+       When the abort is taken, the payload beats already requested for that
+       block and later blocks are drained, and an error response on one of
+       them is dropped with them. Such a job ends with ABORTED and
+       DL_IRQ_STATUS.PAYLOAD_ERR is not set for it. PAYLOAD_ERR is given only
+       for a failed beat that carries bits of a block the reader started
+       before the abort was taken. With BLOCKS_WRITTEN = w and f the first
+       block that touches a failed beat, f > w gives ABORTED without
+       PAYLOAD_ERR. For f = w both PAYLOAD_ERR and ABORTED are legal, and
+       DL_IRQ_STATUS.PAYLOAD_ERR is set exactly when the status is
+       PAYLOAD_ERR.
    * - DL_ABORT naming a tag not in the downlink table, a job whose
        descriptor read is still outstanding, or a job whose completion is
        being written

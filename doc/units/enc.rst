@@ -39,11 +39,21 @@ Payload errors and aborts
   start of the next is checked for both.
 * The last column of a block carries ``ok`` low when any of its words failed.
   It is followed by an end marker (DL_END_PAYLOAD) with the same block index.
+* An error response does not stop the reader. The former needs every beat of
+  the failed block before it can send the end marker, and the reader can be
+  up to 128 beats ahead of it, so bursts go on until the end marker.
 * ``slots_i.abort`` is sampled before the first word of each block. When set,
   an end marker (DL_END_ABORT) is sent for that block index instead.
+* It is also sampled in the cycle the reader is started. A job already aborted
+  then starts the reader with no beats to read, so it issues no burst and only
+  the end marker of block 0 is sent. The abort bit is a register in
+  ``wz_dlq``, so this adds no path from the APB write to AR.
 * In both cases no further burst is issued, outstanding beats are received and
   dropped, and the next job is taken once the reader is idle. End markers
   carry ``tag.last`` set.
+* A failed beat among the dropped ones is not reported. A job aborted at
+  block n whose reader already holds a failed beat of a later block therefore
+  ends with DL_END_ABORT, not DL_END_PAYLOAD.
 
 Encoder
 -------
@@ -110,15 +120,27 @@ column back through ``cw_rd_*`` and frees the buffer.
    * - bg1_c3_slverr
      - SLVERR on the beat that ends block 1 and starts block 2
    * - bg1_c3_abort, bg1_c3_abort_first
-     - Abort raised during block 1, and before the job
+     - Abort raised during block 1, and before the job (no payload read)
    * - bg1_c8_slot
      - BG1 Zc 384, E 8,928, Qm 8, RV0, with the buffer held 558 cycles per
        block
+   * - bg2_c6_abort_readahead
+     - BG2 with C = 6, abort taken at block 3 after SLVERR has returned on a
+       beat of block 4, with the buffer held 600 cycles per block so the
+       reader is ahead
+   * - bg1_c8_err_late
+     - SLVERR on the second beat of block 5 of the slot job. The buffer wait
+       holds the reader back, so at seed 1 the error returns before the end
+       of block 5 is requested.
 
 The bench checks every column read against the model, the tag, last flag and
 order of each hand-off, the cause of each end marker, one block sent with
-``ok`` low for the error case, the AR attributes, page crossing and address
-range, and that the source is idle with nothing more offered after each job.
+``ok`` low when the job ends on a payload error and none otherwise, the AR
+attributes, page crossing and address range, and that the source is idle with
+nothing more offered after each job. A job without errors or aborts must read
+every payload beat once, and a job aborted before it starts must issue no AR.
+In the read-ahead case the failed beat must have returned before the abort is
+raised, or the case fails.
 
 Measured at Zc 384 (bg1_c8_slot):
 
