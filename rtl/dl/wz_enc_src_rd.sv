@@ -37,6 +37,7 @@ module wz_enc_src_rd
   logic  [BEAT_IDX_W-1:0] left_q;  // beats not yet requested
   addr_t                  addr_q;
   logic                   stop_q;
+  logic                   err_q;  // an error beat returned, no further bursts
   logic                   ar_valid_q;
   addr_t                  ar_addr_q;
   logic  [           7:0] ar_len_q;
@@ -63,9 +64,7 @@ module wz_enc_src_rd
     end
   end
 
-  // An error response does not stop the bursts. The former still needs every
-  // beat of the failed block to reach its end, and stops the reader after it.
-  assign issue = !ar_valid_q && !stop_q && !stop_i && (left_q != '0) &&
+  assign issue = !ar_valid_q && !stop_q && !stop_i && !err_q && (left_q != '0) &&
       (32'(held_q) + 32'(next_len) <= FIFO_BEATS);
   assign ar_done = ar_valid_q && axi_rsp_i.ar_ready;
   assign r_take = axi_rsp_i.r_valid;
@@ -75,6 +74,7 @@ module wz_enc_src_rd
       left_q     <= '0;
       addr_q     <= '0;
       stop_q     <= 1'b0;
+      err_q      <= 1'b0;
       ar_valid_q <= 1'b0;
       ar_addr_q  <= '0;
       ar_len_q   <= '0;
@@ -85,7 +85,11 @@ module wz_enc_src_rd
         left_q <= beats_i;
         addr_q <= addr_i;
         stop_q <= 1'b0;
+        err_q  <= 1'b0;
       end else begin
+        if (r_take && axi_rsp_i.r.resp[1]) begin
+          err_q <= 1'b1;
+        end
         if (stop_i) begin
           stop_q <= 1'b1;
         end
