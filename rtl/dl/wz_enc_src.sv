@@ -131,6 +131,7 @@ module wz_enc_src
   logic                          rx_valid;
   logic         [    WORD_W-1:0] rx_data;
   logic         [BEAT_IDX_W-1:0] read_beats;
+  logic                          rd_dry;
 
   // A job already aborted when it starts gets no payload read. The abort bit
   // comes from a register of the job queue, so AR stays clear of the APB path.
@@ -148,6 +149,7 @@ module wz_enc_src
       .beats_i     (read_beats),
       .stop_i      (job_state_q == J_DRAIN),
       .idle_o      (rd_idle),
+      .dry_o       (rd_dry),
       .axi_req_o   (axi_req_o),
       .axi_rsp_i   (axi_rsp_i),
       .rx_valid_o  (rx_valid),
@@ -250,6 +252,8 @@ module wz_enc_src
   wz_enc_beat_t                   head_eff;
   wz_enc_beat_t                   lo_beat;
   wz_enc_beat_t                   hi_beat;
+  logic                           lo_miss;
+  logic                           hi_miss;
   logic                           lo_ok;
   logic                           hi_ok;
 
@@ -266,8 +270,14 @@ module wz_enc_src
   assign head_eff   = real2 ? beat : '0;
   assign lo_beat    = advance ? slot1_eff : slot0_q;
   assign hi_beat    = advance ? head_eff : slot1_eff;
-  assign lo_ok      = advance ? (slot1_valid_q || !real1) : 1'b1;
-  assign hi_ok      = advance ? (beat_valid || !real2) : (slot1_valid_q || !real1);
+  assign lo_miss    = advance && real1 && !slot1_valid_q;
+  assign hi_miss    = advance ? (real2 && !beat_valid) : (real1 && !slot1_valid_q);
+
+  // The reader stops its bursts at an error response, so the failed block can
+  // lack its last beats. Once no beat is left to arrive, a missing beat counts
+  // as failed and the block runs to its end without it.
+  assign lo_ok      = !lo_miss || rd_dry;
+  assign hi_ok      = !hi_miss || rd_dry;
 
   // WORD
   // verilator lint_off UNUSEDSIGNAL
@@ -303,7 +313,7 @@ module wz_enc_src
   end
 
   assign word_err = (lo_bound < split && lo_beat.err) ||
-      (word_shift != '0 && hi_bound > split && hi_beat.err);
+      (word_shift != '0 && hi_bound > split && hi_beat.err) || lo_miss || hi_miss;
   assign word_last = (word_q == words_q - 1'b1) && !has_tail_q;
 
   // BLOCK CRC
@@ -336,11 +346,12 @@ module wz_enc_src
   logic         marker_fire;
 
   assign out_free = !item_valid_q || item_ready;
-  assign word_fire = (f_state_q == F_MSG) && out_free && lo_ok && hi_ok && (!tb_slot || tb_ready_q);
+  assign word_fire = (f_state_q == F_MSG) && out_free && lo_ok && hi_ok &&
+      (!tb_slot || tb_ready_q || rd_dry);
   assign tail_fire = (f_state_q == F_TAIL) && out_free;
   assign marker_fire = out_free && ((f_state_q == F_BLK && abort_seen) ||
                                     (f_state_q == F_NEXT && blk_err_q));
-  assign beat_pop    = (word_fire && advance && real2) ||
+  assign beat_pop    = (word_fire && advance && real2 && beat_valid) ||
       (!(word_fire && advance) && !slot1_valid_q && real1 && beat_valid &&
        (f_state_q != F_IDLE) && (f_state_q != F_DONE));
   assign former_done = (f_state_q == F_DONE);

@@ -18,6 +18,7 @@ module wz_enc_src_rd
     input  logic         [BEAT_IDX_W-1:0] beats_i,
     input  logic                          stop_i,        // no further bursts, discard the beats
     output logic                          idle_o,
+    output logic                          dry_o,         // no further beat will arrive
     output axi_req_t                      axi_req_o,
     // verilator lint_off UNUSEDSIGNAL
     // The write channels and the last flag of R are not used by a reader.
@@ -163,6 +164,7 @@ module wz_enc_src_rd
   assign pop = fifo_out_valid && (beat_ready_i || stop_q);
   assign beat_o = fifo_out;
   assign beat_valid_o = fifo_out_valid && !stop_q;
+  assign dry_o = err_q && (pending_q == '0);
   assign idle_o = !ar_valid_q && (pending_q == '0) && (held_q == '0) && (stop_q || left_q == '0);
 
 `ifndef SYNTHESIS
