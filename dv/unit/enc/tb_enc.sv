@@ -4,6 +4,7 @@ module tb_enc;
 
   localparam int unsigned MAX_CASES = 32;
   localparam int END_PAYLOAD = 1;  // end cause of the case file
+  localparam int READ_REACTION = 4;  // cycles from a failed beat to the last AR it may see
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -219,6 +220,7 @@ module tb_enc;
   int     ar_bursts = 0;  // of the current case
   int     ar_beats = 0;
   longint err_cycle = -1;  // first failed beat of the current case
+  longint ar_since = -1;  // first cycle of the AR now presented
 
   always @(negedge clk) begin
     cycle++;
@@ -229,6 +231,11 @@ module tb_enc;
     axi_rsp.b        <= '0;
     if (rst_n) begin
       // address
+      if (axi_req.ar_valid && ar_since < 0) ar_since = cycle;
+      if (axi_req.ar_valid && err_cycle >= 0 && ar_since > err_cycle + READ_REACTION) begin
+        errors++;
+        $display("ERROR: AR at %h presented after the failed beat", axi_req.ar.addr);
+      end
       if (axi_req.ar_valid && $urandom_range(99) < ar_ready_pct) begin
         automatic burst_t bu;
         automatic case_t  cs = cases[cur_case];
@@ -251,6 +258,7 @@ module tb_enc;
         axi_rsp.ar_ready <= 1'b1;
         bursts.push_back(bu);
         ar_bursts++;
+        ar_since = -1;
         ar_beats += bu.len;
       end
       // data, in order
