@@ -1393,11 +1393,9 @@ Downlink errors
      - A block is encoded and written only if every beat that carries any of
        its bits returned OKAY. The job stops before the first block that
        touches a failed beat (a beat can carry the end of one block and the
-       start of the next). The stop is made once that block has been read to
-       its end, so payload reads can still be issued after the error response.
-       Outstanding payload beats are then drained and no further payload read
-       of the job is issued. Completion with PAYLOAD_ERR and BLOCKS_WRITTEN
-       equal to the blocks before the stop.
+       start of the next). Outstanding payload beats are drained and no further
+       payload read of the job is issued. Completion with PAYLOAD_ERR and
+       BLOCKS_WRITTEN equal to the blocks before the stop.
    * - Write error on coded bits
      - The remaining coded-bit writes of the job are still issued. Completion
        after the last response, with OUTPUT_ERR, BLOCKS_WRITTEN counting every

@@ -39,9 +39,10 @@ Payload errors and aborts
   start of the next is checked for both.
 * The last column of a block carries ``ok`` low when any of its words failed.
   It is followed by an end marker (DL_END_PAYLOAD) with the same block index.
-* An error response does not stop the reader. The former needs every beat of
-  the failed block before it can send the end marker, and the reader can be
-  up to 128 beats ahead of it, so bursts go on until the end marker.
+* The reader issues no burst after an error response, so the failed block
+  can lack its last beats. Once the reader has nothing outstanding
+  (``dry_o``), the former takes a missing beat as failed and finishes the
+  block without it.
 * ``slots_i.abort`` is sampled before the first word of each block. When set,
   an end marker (DL_END_ABORT) is sent for that block index instead.
 * It is also sampled in the cycle the reader is started. A job already aborted
@@ -138,7 +139,8 @@ order of each hand-off, the cause of each end marker, one block sent with
 ``ok`` low when the job ends on a payload error and none otherwise, the AR
 attributes, page crossing and address range, and that the source is idle with
 nothing more offered after each job. A job without errors or aborts must read
-every payload beat once, and a job aborted before it starts must issue no AR.
+every payload beat once, a job aborted before it starts must issue no AR, and
+no AR may be presented more than four cycles after a failed beat.
 In the read-ahead case the failed beat must have returned before the abort is
 raised, or the case fails.
 
