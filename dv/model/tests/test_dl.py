@@ -439,4 +439,81 @@ def test_abort_hold_counts_whole_blocks():
     beats = dict(run.aborts)[2]
     assert dl.block_beats(sg, desc.tbs, 1)[1] < beats <= dl.block_beats(sg, desc.tbs, 2)[1]
     assert results[2].blocks_written == 2 and results[0].blocks_written == 0
-    assert not results[0].payload_read
+    assert results[0].outcomes == [(0, seg.ST_ABORTED), (1, seg.ST_ABORTED)]
+    assert results[0].payload_read
+
+
+def test_abort_drops_failed_beats_of_blocks_not_started():
+    rng = np.random.default_rng(45)
+    desc = _descriptor(40016, 0, qm=2, g=48000)
+    _, sg, _ = dl.validate(desc)
+    payload = _payload(rng, desc)
+    failed = dl.block_beats(sg, desc.tbs, 2)[0] + 1
+    assert dl.payload_stop(sg, desc.tbs, (failed,)) == 2
+
+    def outcomes(abort_before, beat=failed):
+        events = dl.DlEvents(abort_before=abort_before, abort_window=True, payload_errors=(beat,))
+        return dl.run_job(0, desc, payload, events).outcomes
+
+    # Failed block past every block that can be written: ABORTED only
+    assert outcomes(0) == [(0, seg.ST_ABORTED), (1, seg.ST_ABORTED)]
+
+    # Failed block right after the last block written: either status
+    assert outcomes(1) == [(1, seg.ST_ABORTED), (2, dl.ST_PAYLOAD_ERR), (2, seg.ST_ABORTED)]
+    assert outcomes(2) == [(2, dl.ST_PAYLOAD_ERR), (2, seg.ST_ABORTED)]
+
+    # A failed beat that returned before the abort still stops the job at its block
+    assert outcomes(4) == [(2, dl.ST_PAYLOAD_ERR), (2, seg.ST_ABORTED)]
+    straddle = gen_dl.straddling_beat(sg, desc.tbs, 2)
+    assert outcomes(1, straddle) == [(1, dl.ST_PAYLOAD_ERR), (1, seg.ST_ABORTED)]
+
+    # The record carries the nominal outcome and the coded bits of its blocks
+    events = dl.DlEvents(abort_before=1, abort_window=True, payload_errors=(failed,))
+    res = dl.run_job(0, desc, payload, events)
+    rec = _record(res)
+    assert (rec["status"], rec["blocks"], rec["abort_seen"]) == (seg.ST_ABORTED, 1, 1)
+    assert res.coded == dl.pack_bits(res.block_bits[0])
+
+
+def test_queued_abort_reads_nothing():
+    rng = np.random.default_rng(46)
+    desc = _descriptor(20496, 0, qm=2, g=30000)
+    payload = _payload(rng, desc)
+    events = dl.DlEvents(abort_before=0, abort_queued=True, payload_errors=(0,))
+    res = dl.run_job(4, desc, payload, events)
+    rec = _record(res)
+    assert (rec["status"], rec["blocks"], rec["abort_seen"]) == (seg.ST_ABORTED, 0, 1)
+    assert res.outcomes == [(0, seg.ST_ABORTED)]
+    assert not res.payload_read and res.coded == b""
+
+
+def _job_lines(out):
+    with open(os.path.join(out, "dl_jobs.txt"), encoding="ascii") as handle:
+        return [line.split() for line in handle if not line.startswith("end ")]
+
+
+def test_abort_generators_list_reads_and_outcomes():
+    with tempfile.TemporaryDirectory() as scratch:
+        gen_dl.build("dl_abort_queued", 1).write(scratch)
+        jobs = {int(f[1]): f for f in _job_lines(scratch) if f[0] == "job"}
+        assert jobs[1][3] == "20" and jobs[1][11] == "0" and jobs[1][10] == "0"
+        assert all(int(jobs[j][11]) == int(jobs[j][5]) > 0 for j in (0, 2, 3))
+        with open(os.path.join(scratch, "dl_aborts.txt"), encoding="ascii") as handle:
+            assert handle.read().split() == ["dl_abort_queued", "0901", "0900", "16"]
+
+    cases = {
+        "dl_abort_payload_err": [(1, seg.ST_ABORTED), (2, dl.ST_PAYLOAD_ERR), (2, seg.ST_ABORTED)],
+        "dl_abort_payload_err_drop": [(0, seg.ST_ABORTED), (1, seg.ST_ABORTED)],
+        "dl_abort_payload_err_same_block": [(1, dl.ST_PAYLOAD_ERR), (1, seg.ST_ABORTED)],
+    }
+    base = gen_dl.DL_CMPL_BASE
+    for name, expected in cases.items():
+        with tempfile.TemporaryDirectory() as scratch:
+            gen_dl.build(name, 1).write(scratch)
+            lines = _job_lines(scratch)
+            allowed = [(int(f[2]), int(f[3], 16)) for f in lines if f[0] == "outcome"]
+            assert allowed == expected, name
+            with open(os.path.join(scratch, "expect_mask.txt"), encoding="ascii") as handle:
+                masked = {int(line.split()[0], 16) for line in handle}
+            statuses = {status for _, status in expected}
+            assert masked == ({base + 2, base + 4} if len(statuses) > 1 else {base + 4}), name

@@ -158,12 +158,17 @@ def completion(tag, status, c_field, blocks_written, abort_seen, ring_index, coo
 class DlEvents:
     """What happens to one job. payload_errors holds payload beat indices (from
     PAYLOAD_ADDR) answered with an error. out_error_addr is a coded-bit address whose
-    write burst fails. abort_before is the block before which an abort ends the job."""
+    write burst fails. abort_before is the block before which an abort ends the job.
+    With abort_window the block being read when the abort is written may finish too.
+    abort_queued marks a job aborted before the payload reader took it, which reads
+    nothing."""
 
     desc_err: bool = False
     payload_errors: tuple = ()
     out_error_addr: int = None
     abort_before: int = None
+    abort_window: bool = False
+    abort_queued: bool = False
     cmpl_write_error: bool = False
 
 
@@ -180,6 +185,25 @@ class DlResult:
     record: bytes = b""
     halted: bool = False  # first completion write fails, rewritten after DL_RESTART
     payload_read: bool = False
+    outcomes: list = dataclasses.field(default_factory=list)  # legal (BLOCKS_WRITTEN, status) pairs
+
+
+def abort_outcomes(c, stop, abort_before, window):
+    """Legal (BLOCKS_WRITTEN, status) pairs of an aborted job, nominal first. stop is the
+    first block touching a failed payload beat, or None. A failed beat of a block the
+    reader had not started when the abort was taken is drained with the rest, so
+    PAYLOAD_ERR is only legal when the job stopped right before that block."""
+    low = abort_before
+    high = min(c, abort_before + (1 if window else 0))
+    if stop is not None:
+        low = min(low, stop)
+        high = min(high, stop)
+    outcomes = []
+    for written in range(low, high + 1):
+        if written == stop:
+            outcomes.append((written, ST_PAYLOAD_ERR))
+        outcomes.append((written, seg.ST_ABORTED))
+    return outcomes
 
 
 def payload_stop(sg, tbs, failed_beats):
@@ -208,19 +232,17 @@ def run_job(index, desc, payload, events=None, tags_in_table=(), lanes=tables.MA
     aborted = events.abort_before is not None
     res.abort_seen = aborted
     if status == seg.ST_OK:
-        res.payload_read = not (aborted and events.abort_before == 0)
+        res.payload_read = not (aborted and events.abort_queued)
         res.block_bits = encode_job(desc, sg, payload)
         res.block_ends = np.cumsum([len(b) for b in res.block_bits]).tolist()
-        written = sg.c
-        stop = payload_stop(sg, desc.tbs, events.payload_errors)
-        if stop is not None:
-            written = stop
-            res.status = ST_PAYLOAD_ERR
-        if aborted and events.abort_before < written:
-            written = events.abort_before
-            res.status = seg.ST_ABORTED
-        elif aborted and res.status == seg.ST_OK:
-            res.status = seg.ST_ABORTED
+        stop = payload_stop(sg, desc.tbs, events.payload_errors) if res.payload_read else None
+        if aborted:
+            res.outcomes = abort_outcomes(sg.c, stop, events.abort_before, events.abort_window)
+        elif stop is not None:
+            res.outcomes = [(stop, ST_PAYLOAD_ERR)]
+        else:
+            res.outcomes = [(sg.c, seg.ST_OK)]
+        written, res.status = res.outcomes[0]
         res.blocks_written = written
         res.coded = pack_bits(np.concatenate(res.block_bits[:written])) if written else b""
         if events.out_error_addr is not None:

@@ -27,6 +27,7 @@ class DlRun:
         self.payloads = []
         self.events = {}
         self.aborts = []  # (job, payload beats before the hold)
+        self.queued_aborts = []  # (job, job ahead of it, payload beats of that job before the hold)
         self.cmpl_faults = []
         self.loopbacks = []  # (downlink job, uplink job)
         self.reset_writes = 0
@@ -112,8 +113,19 @@ class DlRun:
             if span is None or span[1] >= beats:
                 break
             complete += 1
-        self.event(job).abort_before = complete
+        ev = self.event(job)
+        ev.abort_before = complete
+        ev.abort_window = True
         self.aborts.append((job, beats))
+
+    def abort_queued(self, job, ahead, beats):
+        """Abort job while the payload reads of the job ahead of it are held after this many
+        beats, so the payload reader cannot have taken it."""
+        assert ahead < job
+        ev = self.event(job)
+        ev.abort_before = 0
+        ev.abort_queued = True
+        self.queued_aborts.append((job, ahead, beats))
 
     def add_loopback(self, job):
         """Uplink job that decodes the coded bits of downlink job job."""
@@ -149,7 +161,7 @@ class DlRun:
         cycles = 20000
         for desc in self.descriptors:
             cycles += 1000 + 2 * (desc.tbs // 128) + desc.g // 8 + 400 * max(1, desc.g // 8000)
-        return cycles + QUIET_CYCLES * 2 * len(self.aborts)
+        return cycles + QUIET_CYCLES * 2 * len(self.aborts) + 4000 * len(self.queued_aborts)
 
     def write(self, out):
         # Downlink lines are appended to the uplink files, so files left by an earlier
@@ -187,7 +199,7 @@ class DlRun:
         expect = lines["expect.txt"]
         for note in self.notes:
             expect.append(f"# {note}")
-        windows = {job for job, _ in self.aborts}
+        windows = {job for job, ev in self.events.items() if ev.abort_window}
         for res, desc in zip(results, self.descriptors):
             expect.append(
                 f"# downlink job {res.index} tag {desc.tag:04x} status {res.status:02x} "
@@ -198,22 +210,26 @@ class DlRun:
             expect.append(f"{entry:x} {res.record.hex()}")
             accepted = res.status not in range(seg.ST_DESC_ERR, seg.ST_DUP_TAG + 1)
             if res.index in windows:
+                if len({status for _, status in res.outcomes}) > 1:
+                    lines["expect_mask.txt"].append(f"{entry + 2:x} 00")
                 lines["expect_mask.txt"].append(f"{entry + 4:x} 00")
             elif accepted:
                 for offset in range(0, len(res.coded), 64):
                     expect.append(f"{desc.out_addr + offset:x} {res.coded[offset:offset + 64].hex()}")
 
             # Every job is listed, so the testbench knows the ranges it may read and write.
-            # An abort may also let the block being read finish, so BLOCKS_WRITTEN is
-            # n or n + 1 for n blocks handed to rate matching when the abort is written.
-            lo = hi = res.blocks_written
-            if res.index in windows:
-                hi = min(len(res.block_bits), lo + 1)
+            # A window job's record is checked against the model's list of legal outcomes.
+            written = [blocks for blocks, _ in res.outcomes] or [res.blocks_written]
             beats = dl.payload_beats(desc.tbs) if accepted else 0
+            read_limit = beats if res.payload_read else 0
             lines["dl_jobs.txt"].append(
                 f"job {res.index} {desc.tag:04x} {res.status:02x} {desc.payload_addr:x} {beats} "
-                f"{desc.out_addr:x} {desc.g} {lo} {hi} {int(res.index in windows)}"
+                f"{desc.out_addr:x} {desc.g} {min(written)} {max(written)} {int(res.index in windows)} "
+                f"{read_limit}"
             )
+            if res.index in windows:
+                for blocks, status in res.outcomes:
+                    lines["dl_jobs.txt"].append(f"outcome {res.index} {blocks} {status:02x}")
             for r, end in enumerate(res.block_ends):
                 lines["dl_jobs.txt"].append(f"end {res.index} {r} {end}")
             if res.index in windows:
@@ -231,9 +247,14 @@ class DlRun:
                 lines["faults.txt"].append(f"slverr_sys {DL_CMPL_BASE + dl.CMPL_BYTES * (job % size):x}")
             if ev.desc_err:
                 lines["faults.txt"].append(f"slverr_sys {DL_DESC_BASE + dl.DESC_BYTES * (job % size) + 16:x}")
+        # The testbench writes the aborts one after another, in job order.
         aborts = []
         for job, beats in self.aborts:
-            aborts.append(f"dl_abort {self.descriptors[job].tag:04x} {beats} {QUIET_CYCLES}")
+            aborts.append((job, f"dl_abort {self.descriptors[job].tag:04x} {beats} {QUIET_CYCLES}"))
+        for job, ahead, beats in self.queued_aborts:
+            tags = f"{self.descriptors[job].tag:04x} {self.descriptors[ahead].tag:04x}"
+            aborts.append((job, f"dl_abort_queued {tags} {beats}"))
+        aborts = [line for _, line in sorted(aborts)]
 
         for name, new in list(lines.items()) + [("dl_aborts.txt", aborts)]:
             if not new and name not in ("dl_jobs.txt", "dl_coded.txt"):
@@ -367,6 +388,48 @@ def t_dl_abort(run):
     run.notes.append("job 0 is aborted before any payload beat returns and job 2 half way through block 2")
 
 
+def t_dl_abort_queued(run):
+    run.add_job(40016, qm=4, rate=0.8)
+    run.add_job(20496, qm=2, rate=0.7)
+    run.add_job(2000, bg2=1, qm=2)
+    run.add_job(8192, qm=4, rate=0.7)
+    run.abort_queued(1, 0, 16)
+    run.notes.append("job 1 is aborted while payload reads of job 0 are open, so it must read nothing")
+
+
+def abort_with_failed_beat(run, job, hold, failed):
+    run.abort_after_beats(job, hold)
+    run.fail_payload_beat(job, failed)
+    run.add_job(2000, bg2=1, qm=2)
+
+
+def t_dl_abort_payload_err(run):
+    desc = run.add_job(40016, qm=4, rate=0.8)
+    _, sg, _ = dl.validate(desc)
+    held = dl.block_beats(sg, desc.tbs, 1)
+    failed = dl.block_beats(sg, desc.tbs, 2)
+    abort_with_failed_beat(run, 0, held[1] - 4, failed[0] + 1)
+    run.notes.append("job 0 is aborted near the end of block 1 with a failed beat in block 2")
+
+
+def t_dl_abort_payload_err_drop(run):
+    desc = run.add_job(40016, qm=2, rate=0.7)
+    _, sg, _ = dl.validate(desc)
+    held = dl.block_beats(sg, desc.tbs, 0)
+    failed = dl.block_beats(sg, desc.tbs, 2)
+    abort_with_failed_beat(run, 0, held[1] - 4, failed[0] + 1)
+    run.notes.append("job 0 is aborted near the end of block 0 and must drop its failed beat in block 2")
+
+
+def t_dl_abort_payload_err_same_block(run):
+    desc = run.add_job(40016, qm=6, rate=0.75)
+    _, sg, _ = dl.validate(desc)
+    held = dl.block_beats(sg, desc.tbs, 1)
+    middle = (held[0] + held[1]) // 2
+    abort_with_failed_beat(run, 0, middle, middle + 8)
+    run.notes.append("job 0 is aborted in the middle of block 1 with a failed beat later in block 1")
+
+
 def t_dl_reset(run):
     run.top.add_job(8192, rate=0.75, ebn0=4.5)
     run.top.add_job(5000, bg2=1, rate=0.5, qm=6)
@@ -397,6 +460,10 @@ TESTS = {
     "dl_out_err": t_dl_out_err,
     "dl_cmpl_err": t_dl_cmpl_err,
     "dl_abort": t_dl_abort,
+    "dl_abort_queued": t_dl_abort_queued,
+    "dl_abort_payload_err": t_dl_abort_payload_err,
+    "dl_abort_payload_err_drop": t_dl_abort_payload_err_drop,
+    "dl_abort_payload_err_same_block": t_dl_abort_payload_err_same_block,
     "dl_reset": t_dl_reset,
     "dl_loopback": t_dl_loopback,
 }
