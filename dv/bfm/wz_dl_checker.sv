@@ -7,6 +7,7 @@ module wz_dl_checker
 ) ();
 
   localparam int unsigned BLOCK_KEY = 256;  // block_end key is job * BLOCK_KEY + block
+  localparam int unsigned STATUS_KEY = 256;  // outcome key is block_end key * STATUS_KEY + status
 
   typedef struct {
     logic [15:0] tag;
@@ -18,10 +19,12 @@ module wz_dl_checker
     int unsigned blocks_lo;
     int unsigned blocks_hi;
     bit          window;         // BLOCKS_WRITTEN depends on timing, checked against the record
+    int unsigned read_limit;     // payload beats the job may read
   } dl_job_t;
 
   dl_job_t jobs[$];
   int unsigned block_end[int unsigned];  // bits of the job up to the end of a block
+  bit outcomes[int unsigned];  // legal BLOCKS_WRITTEN and status pairs of the window jobs
   byte_mem_t coded;  // every block's coded bits of the window jobs
   addr_t desc_base;
   addr_t cmpl_base;
@@ -37,6 +40,7 @@ module wz_dl_checker
     int unsigned block;
     int unsigned bits;
     int unsigned window;
+    int unsigned read_limit;
     int fields;
     logic [15:0] tag;
     logic [7:0] status;
@@ -48,6 +52,7 @@ module wz_dl_checker
     int unsigned blocks_hi;
     jobs.delete();
     block_end.delete();
+    outcomes.delete();
     coded.delete();
     desc_base = dl_desc_base;
     cmpl_base = dl_cmpl_base;
@@ -60,7 +65,7 @@ module wz_dl_checker
       if (skip_line(line)) continue;
       fields = $sscanf(
           line,
-          "job %d %h %h %h %d %h %d %d %d %d",
+          "job %d %h %h %h %d %h %d %d %d %d %d",
           index,
           tag,
           status,
@@ -70,9 +75,10 @@ module wz_dl_checker
           g,
           blocks_lo,
           blocks_hi,
-          window
+          window,
+          read_limit
       );
-      if (fields == 10 && index == jobs.size()) begin
+      if (fields == 11 && index == jobs.size()) begin
         job = '{
             tag: tag,
             status: status,
@@ -82,13 +88,18 @@ module wz_dl_checker
             g: g,
             blocks_lo: blocks_lo,
             blocks_hi: blocks_hi,
-            window: window != 0
+            window: window != 0,
+            read_limit: read_limit
         };
         jobs.push_back(job);
         continue;
       end
       if ($sscanf(line, "end %d %d %d", index, block, bits) == 3 && block < BLOCK_KEY) begin
         block_end[index*BLOCK_KEY+block] = bits;
+        continue;
+      end
+      if ($sscanf(line, "outcome %d %d %h", index, block, status) == 3 && block < BLOCK_KEY) begin
+        outcomes[outcome_key(index, block, status)] = 1'b1;
         continue;
       end
       $display("ERROR dl checker: malformed line '%s' in dl_jobs.txt", line);
@@ -101,6 +112,11 @@ module wz_dl_checker
   endfunction
 
   // RANGES
+  function automatic int unsigned outcome_key(int unsigned index, int unsigned blocks,
+                                              logic [7:0] status);
+    return (index * BLOCK_KEY + blocks) * STATUS_KEY + int'(status);
+  endfunction
+
   function automatic addr_t payload_limit(int index);
     return jobs[index].payload_addr + addr_t'(SYS_STRB_W * jobs[index].payload_beats);
   endfunction
@@ -132,12 +148,19 @@ module wz_dl_checker
 
   // DESCRIPTOR AND PAYLOAD READS
   // Every descriptor up to the job count is read once. Payload beats are read at most once,
-  // every beat of a job that ran to the end is read, and rejected jobs read nothing.
+  // every beat of a job that ran to the end is read, rejected jobs read nothing, and no job
+  // reads more beats than its limit.
   function automatic int check_reads(const ref write_log_t log);
     int errors = 0;
     int unsigned desc_bytes[];
     int unsigned beat_reads[addr_t];
-    desc_bytes = new[ring_size];
+    int unsigned job_beats[];
+    addr_t first_addr[];
+    longint first_cycle[];
+    desc_bytes  = new[ring_size];
+    job_beats   = new[jobs.size()];
+    first_addr  = new[jobs.size()];
+    first_cycle = new[jobs.size()];
     foreach (log[i]) begin
       for (int unsigned beat = 0; beat < log[i].beats; beat++) begin
         addr_t addr;
@@ -163,6 +186,19 @@ module wz_dl_checker
           errors++;
         end
         beat_reads[addr] = beat_reads.exists(addr) ? beat_reads[addr] + 1 : 1;
+        if (job_beats[index] == 0) begin
+          first_addr[index]  = addr;
+          first_cycle[index] = log[i].aw_cycle;
+        end
+        job_beats[index]++;
+      end
+    end
+    foreach (jobs[index]) begin
+      if (job_beats[index] > jobs[index].read_limit) begin
+        $display(
+            "ERROR dl checker: job %0d read %0d payload beats, limit %0d, first 0x%012h at cycle %0d",
+            index, job_beats[index], jobs[index].read_limit, first_addr[index], first_cycle[index]);
+        errors++;
       end
     end
     for (int unsigned entry = 0; entry < ring_size; entry++) begin
@@ -266,6 +302,14 @@ module wz_dl_checker
     return mem.exists(entry + 4) ? int'(mem[entry+4]) : 0;
   endfunction
 
+  // A window job can end with one of several statuses, so its record gives the status.
+  function automatic logic [7:0] recorded_status(const ref byte_mem_t mem, input int index);
+    int unsigned offset = CMPL_BYTES * (index % ring_size);
+    addr_t entry = cmpl_base + addr_t'(offset);
+    if (!jobs[index].window) return jobs[index].status;
+    return mem.exists(entry + 2) ? mem[entry+2] : 8'h00;
+  endfunction
+
   function automatic int unsigned total_blocks(const ref byte_mem_t mem);
     int unsigned total = 0;
     foreach (jobs[index]) total += blocks_written(mem, index);
@@ -280,18 +324,25 @@ module wz_dl_checker
       int unsigned blocks;
       int unsigned bits;
       int unsigned bytes;
+      logic [7:0] status;
       if (!jobs[index].window) continue;
       blocks = blocks_written(mem, index);
+      status = recorded_status(mem, index);
       if (blocks < jobs[index].blocks_lo || blocks > jobs[index].blocks_hi) begin
         $display("ERROR dl checker: job %0d BLOCKS_WRITTEN %0d outside %0d to %0d", index, blocks,
                  jobs[index].blocks_lo, jobs[index].blocks_hi);
         errors++;
         continue;
       end
+      if (!outcomes.exists(outcome_key(index, blocks, status))) begin
+        $display("ERROR dl checker: job %0d ended with status 0x%02h after %0d blocks, not allowed",
+                 index, status, blocks);
+        errors++;
+      end
       bits  = blocks == 0 ? 0 : block_end[index*BLOCK_KEY+blocks-1];
       bytes = (bits + 7) / 8;
-      $display("cover: downlink job %0d stopped after %0d blocks, %0d coded bits", index, blocks,
-               bits);
+      $display("cover: downlink job %0d stopped after %0d blocks, %0d coded bits, status 0x%02h",
+               index, blocks, bits, status);
       for (int unsigned offset = 0; offset < bytes; offset++) begin
         addr_t addr;
         logic [7:0] expected;

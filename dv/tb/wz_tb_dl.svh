@@ -25,7 +25,8 @@ endfunction
 
 // DOWNLINK MONITORS
 // Coded-bit traffic for the reset trigger and the abort quiet time, payload reads after
-// a failed beat, and the slot time from the first downlink descriptor read.
+// a failed beat, descriptor bytes returned, and the slot time from the first downlink
+// descriptor read.
 typedef struct {
   logic [SYS_ID_W-1:0] id;
   addr_t               addr;
@@ -41,6 +42,8 @@ int unsigned dl_cmpl_okay = 0;  // downlink completion writes answered with OKAY
 bit dl_cmpl_b_queue[$];
 dl_burst_t dl_w_owner[$];  // W beats follow AW order
 dl_burst_t dl_payload_reads[$];  // reads of one ID return in order
+dl_burst_t dl_desc_reads[$];
+int unsigned dl_desc_bytes[int];  // ring entry -> descriptor bytes returned
 longint dl_payload_failed[int];  // job -> cycle of its first failed payload beat
 longint dl_ar_since = -1;  // first cycle of the AR now presented
 
@@ -50,6 +53,31 @@ localparam int unsigned DL_READ_REACTION = 4;
 
 function automatic bit in_dl_cmpl_ring(addr_t addr);
   return addr >= dl_cmpl_base && addr < dl_cmpl_base + (addr_t'(CMPL_BYTES) << dl_ring_log2);
+endfunction
+
+function automatic bit in_dl_desc_ring(addr_t addr);
+  return addr >= dl_desc_base && addr < dl_desc_base + (addr_t'(DESC_BYTES) << dl_ring_log2);
+endfunction
+
+function automatic bit dl_desc_returned(int job);
+  int entry = job % (1 << dl_ring_log2);
+  return dl_desc_bytes.exists(entry) && dl_desc_bytes[entry] >= DESC_BYTES;
+endfunction
+
+function automatic int unsigned dl_beats_requested(int job);
+  int unsigned beats = 0;
+  foreach (u_sys_mem.read_log[i])
+  if (u_dl_checker.payload_job(u_sys_mem.read_log[i].addr) == job)
+    beats += u_sys_mem.read_log[i].beats;
+  return beats;
+endfunction
+
+// Payload bursts of the job with beats still to return
+function automatic int unsigned dl_reads_open(int job);
+  int unsigned open = 0;
+  foreach (dl_payload_reads[i])
+  if (u_dl_checker.payload_job(dl_payload_reads[i].addr) == job) open++;
+  return open;
 endfunction
 
 always @(posedge clk) begin
@@ -65,6 +93,8 @@ always @(posedge clk) begin
     dl_w_owner.delete();
     dl_payload_reads.delete();
     dl_payload_failed.delete();
+    dl_desc_reads.delete();
+    dl_desc_bytes.delete();
   end else if (dl_active) begin
     if (sys_req.ar_valid && dl_ar_since < 0) dl_ar_since = cycle;
     if (sys_req.ar_valid && sys_rsp.ar_ready) begin
@@ -82,7 +112,20 @@ always @(posedge clk) begin
         dl_payload_reads.push_back('{id: sys_req.ar.id, addr: sys_req.ar.addr,
                                    beats: int'(sys_req.ar.len) + 1, beat: 0});
       end
+      if (sys_req.ar.id == SYS_ID_DLQ)
+        dl_desc_reads.push_back('{id: sys_req.ar.id, addr: sys_req.ar.addr,
+                                beats: int'(sys_req.ar.len) + 1, beat: 0});
       dl_ar_since = -1;
+    end
+    if (sys_rsp.r_valid && sys_req.r_ready && sys_rsp.r.id == SYS_ID_DLQ &&
+          dl_desc_reads.size() > 0) begin
+      addr = dl_desc_reads[0].addr + addr_t'(SYS_STRB_W * dl_desc_reads[0].beat);
+      if (in_dl_desc_ring(addr)) begin
+        job = int'((addr - dl_desc_base) / addr_t'(DESC_BYTES));
+        dl_desc_bytes[job] = (dl_desc_bytes.exists(job) ? dl_desc_bytes[job] : 0) + SYS_STRB_W;
+      end
+      dl_desc_reads[0].beat++;
+      if (dl_desc_reads[0].beat == dl_desc_reads[0].beats) void'(dl_desc_reads.pop_front());
     end
     if (sys_rsp.r_valid && sys_req.r_ready && sys_rsp.r.id == SYS_ID_ENC_SRC &&
           dl_payload_reads.size() > 0) begin
@@ -123,6 +166,8 @@ typedef struct {
   logic [15:0] tag;
   int unsigned beats;  // payload beats returned before the hold
   int unsigned quiet;  // cycles without coded-bit traffic before the write
+  bit queued;  // aborted behind the job ahead, whose reads are held instead
+  logic [15:0] ahead;
 } dl_abort_t;
 
 dl_abort_t dl_aborts[$];
@@ -183,20 +228,28 @@ task automatic load_downlink();
       line, fd
   ) != 0) begin
     int index;
+    int held;
     if (skip_line(line)) continue;
-    if ($sscanf(line, "dl_abort %h %d %d", request.tag, request.beats, request.quiet) != 3) begin
+    request = '{default: 0};
+    if ($sscanf(line, "dl_abort_queued %h %h %d", request.tag, request.ahead, request.beats) == 3)
+      request.queued = 1;
+    else if ($sscanf(
+            line, "dl_abort %h %d %d", request.tag, request.beats, request.quiet
+        ) != 3) begin
       fail($sformatf("malformed line '%s' in %s", line, aborts_path));
       continue;
     end
     index = dl_job_of_tag(request.tag);
-    if (index < 0) begin
-      fail($sformatf("no downlink job with tag 0x%04h", request.tag));
+    held  = request.queued ? dl_job_of_tag(request.ahead) : index;
+    if (index < 0 || held < 0) begin
+      fail($sformatf("no downlink job for line '%s'", line));
       continue;
     end
     dl_aborts.push_back(request);
-    u_sys_mem.read_holds.push_back('{base: u_dl_checker.jobs[index].payload_addr,
-                                   limit: u_dl_checker.payload_limit(index), beats: request.beats,
-                                   returned: 0, armed: 1});
+    // The hold of a queued abort is armed later, once the aborted job has been fetched.
+    u_sys_mem.read_holds.push_back('{base: u_dl_checker.jobs[held].payload_addr,
+                                   limit: u_dl_checker.payload_limit(held), beats: request.beats,
+                                   returned: 0, armed: !request.queued});
   end
   $fclose(fd);
 endtask
@@ -279,6 +332,10 @@ task automatic run_dl_aborts();
     logic [31:0] head;
     request = dl_aborts[i];
     index   = dl_job_of_tag(request.tag);
+    if (request.queued) begin
+      run_dl_queued_abort(i);
+      continue;
+    end
     while (u_sys_mem.read_holds[i].returned < request.beats && !aborting) @(posedge clk);
     do begin
       reg_read(REG_DL_DESC_HEAD, head);
@@ -287,13 +344,59 @@ task automatic run_dl_aborts();
     wait_cycles(sys_lat_max + 64);
     while (cycle - dl_last_coded_cycle < longint'(request.quiet) && !aborting) @(posedge clk);
     if (aborting) return;
-    $display("downlink abort of tag 0x%04h at cycle %0d after %0d payload beats", request.tag,
-             cycle, u_sys_mem.read_holds[i].returned);
+    $display("downlink abort of tag 0x%04h at cycle %0d after %0d payload beats, %0d requested",
+             request.tag, cycle, u_sys_mem.read_holds[i].returned, dl_beats_requested(index));
     reg_write(REG_DL_ABORT, {1'b1, 15'h0, request.tag});
     reg_expect(REG_DL_ABORT_STATUS, 32'h3, 32'h1, $sformatf(
                "DL_ABORT_STATUS after the abort of tag 0x%04h", request.tag));
     u_sys_mem.read_holds[i].armed = 0;
   end
+endtask
+
+// A queued abort waits for the aborted job's whole descriptor and for the given beats of
+// the job ahead, then holds that job's remaining payload beats. DL_ABORT is written while
+// a payload burst of the job ahead is open, so the payload reader cannot have taken the
+// aborted job yet.
+task automatic run_dl_queued_abort(int i);
+  dl_abort_t request;
+  int index;
+  int ahead;
+  longint since;
+  request = dl_aborts[i];
+  index   = dl_job_of_tag(request.tag);
+  ahead   = dl_job_of_tag(request.ahead);
+  forever begin
+    if (aborting) return;
+    if (u_sys_mem.read_holds[i].returned >= request.beats && dl_desc_returned(index)) break;
+    @(posedge clk);
+  end
+  u_sys_mem.read_holds[i].beats = u_sys_mem.read_holds[i].returned;
+  u_sys_mem.read_holds[i].armed = 1;
+
+  since = cycle;
+  forever begin
+    if (aborting) return;
+    if (dl_reads_open(ahead) > 0 || cycle - since > longint'(sys_lat_max) + 64) break;
+    @(posedge clk);
+  end
+  if (dl_reads_open(ahead) == 0) begin
+    fail($sformatf(
+         "no payload read of downlink job %0d open for the abort of tag 0x%04h", ahead, request.tag
+         ));
+    u_sys_mem.read_holds[i].armed = 0;
+    return;
+  end
+
+  $display("downlink abort of tag 0x%04h at cycle %0d behind job %0d with %0d beats returned",
+           request.tag, cycle, ahead, u_sys_mem.read_holds[i].returned);
+  $display("cover: %0d payload bursts of downlink job %0d open at the abort", dl_reads_open(ahead),
+           ahead);
+  reg_write(REG_DL_ABORT, {1'b1, 15'h0, request.tag});
+  reg_expect(REG_DL_ABORT_STATUS, 32'h3, 32'h1, $sformatf(
+             "DL_ABORT_STATUS after the abort of tag 0x%04h", request.tag));
+  if (dl_reads_open(ahead) == 0)
+    fail($sformatf("payload reads of downlink job %0d closed during the abort", ahead));
+  u_sys_mem.read_holds[i].armed = 0;
 endtask
 
 // LOOPBACK
@@ -330,11 +433,15 @@ task automatic check_downlink();
   errors += u_dl_checker.check_reads(u_sys_mem.read_log);
   errors += u_dl_checker.check_completions(u_sys_mem.write_log);
   errors += u_dl_checker.check_windows(u_sys_mem.mem, u_sys_mem.written);
+  foreach (u_sys_mem.beat_faults[i]) begin
+    if (u_dl_checker.payload_job(u_sys_mem.beat_faults[i]) >= 0)
+      fail($sformatf("payload beat fault at 0x%012h never read", u_sys_mem.beat_faults[i]));
+  end
 
   // Counters and causes
   foreach (u_dl_checker.jobs[index]) begin
     logic [7:0] status;
-    status = u_dl_checker.jobs[index].status;
+    status = u_dl_checker.recorded_status(u_sys_mem.mem, index);
     if (!u_dl_checker.accepted(index)) rejected++;
     if (status == ST_DESC_ERR) causes[1] = 1'b1;
     if (status == 8'h23) causes[3] = 1'b1;

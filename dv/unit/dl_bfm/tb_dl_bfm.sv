@@ -170,6 +170,8 @@ module tb_dl_bfm;
     middle = bytes / 2;
     tail = bytes - 1;
     mem[entry+4] = 8'd2;
+    mem[entry+2] = 8'h20;
+    mem[48'h1300_0002] = 8'h20;
     for (int unsigned offset = 0; offset < bytes; offset++) begin
       mem[out+addr_t'(offset)] = u_checker.coded[out+addr_t'(offset)];
       written[out+addr_t'(offset)] = 1'b1;
@@ -190,6 +192,25 @@ module tb_dl_bfm;
     mem[entry+4] = 8'(u_checker.jobs[window].blocks_hi + 1);
     check(u_checker.check_windows(mem, written) == 1, "BLOCKS_WRITTEN outside the window flagged");
     mem[entry+4] = 8'd2;
+
+    mem[entry+2] = 8'h23;
+    check(u_checker.check_windows(mem, written) == 1, "status outside the outcomes flagged");
+    check(u_checker.recorded_status(mem, window) == 8'h23, "status taken from the record");
+    mem[entry+2] = 8'h20;
+
+    // Payload beats of every job, then one job held to no read
+    foreach (u_checker.jobs[index])
+      log.push_back('{addr: 48'h1200_0000 + addr_t'(64 * index), beats: 4, bytes: 0,
+                    resp: RESP_OKAY, aw_cycle: 0, b_cycle: 0});
+    foreach (u_checker.jobs[index])
+      log.push_back('{addr: u_checker.jobs[index].payload_addr,
+                    beats: u_checker.jobs[index].payload_beats, bytes: 0, resp: RESP_OKAY,
+                    aw_cycle: 0, b_cycle: 0});
+    check(u_checker.check_reads(log) == 0, "payload reads inside the limits");
+    u_checker.jobs[1].read_limit = 0;
+    check(u_checker.check_reads(log) == 1, "payload read of a job with no reads allowed flagged");
+    u_checker.jobs[1].read_limit = u_checker.jobs[1].payload_beats;
+    log.delete();
 
     for (int i = 0; i < 4; i++)
       log.push_back('{addr: 48'h1300_0000 + addr_t'(32 * i), beats: 2, bytes: 32,
