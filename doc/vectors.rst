@@ -185,8 +185,9 @@ may be none), and the downlink lines are added to them.
 ``mem_init.txt`` also holds the downlink descriptors and payloads.
 ``expect.txt`` holds every downlink completion record and the coded bytes of
 every job whose BLOCKS_WRITTEN does not depend on timing. For the other jobs
-(aborts) ``expect_mask.txt`` masks byte 4 of the record, and the coded bits are
-compared by the downlink checker. ``faults.txt`` can hold
+(aborts) ``expect_mask.txt`` masks byte 4 of the record, and byte 2 as well
+when more than one status is legal. Their coded bits are compared by the
+downlink checker. ``faults.txt`` can hold
 ``slverr_beat ADDR``, which answers the one read beat that holds ``ADDR`` with
 SLVERR while the rest of its burst returns OKAY. Coded-bit and completion
 write errors use ``slverr_sys``.
@@ -198,10 +199,13 @@ write errors use ``slverr_sys``.
 
    * - Line
      - Meaning
-   * - ``job N TAG STATUS PAYLOAD_ADDR BEATS OUT_ADDR G LO HI WINDOW``
+   * - ``job N TAG STATUS PAYLOAD_ADDR BEATS OUT_ADDR G LO HI WINDOW READS``
      - Job N with its expected status, payload beats read when it runs to the
        end, and BLOCKS_WRITTEN between LO and HI. WINDOW is 1 when
-       BLOCKS_WRITTEN is taken from the record written by the block
+       BLOCKS_WRITTEN and the status are taken from the record written by the
+       block. READS is the most payload beats the job may request
+   * - ``outcome N BLOCKS STATUS``
+     - One per legal pair of BLOCKS_WRITTEN and status of WINDOW job N
    * - ``end N R BITS``
      - Job N has BITS coded bits up to the end of block R (decimal)
 
@@ -213,7 +217,10 @@ with a zero tail in its last byte, and no byte of the buffer after it.
 ``DIR/dl_aborts.txt`` (optional) has one line ``dl_abort TAG BEATS QUIET`` per
 DL_ABORT write. The payload reads of the job stop after BEATS beats. Once the
 job has been fetched and coded-bit traffic has been quiet for QUIET cycles,
-DL_ABORT is written, DL_ABORT_STATUS must read 1, and the reads resume.
+DL_ABORT is written, DL_ABORT_STATUS must read 1, and the reads resume. A line
+``dl_abort_queued TAG AHEAD BEATS`` aborts job TAG while the payload reads of
+job AHEAD are held open after at least BEATS beats, once the descriptor of job
+TAG has returned. The lines are written in job order.
 
 Downlink tests
 ~~~~~~~~~~~~~~
@@ -257,6 +264,14 @@ loopback beats against the model's uplink stream.
      - A failed completion write, the halt and the rewritten record
    * - ``dl_abort``
      - Aborts before the first payload beat and in the middle of block 2
+   * - ``dl_abort_queued``
+     - Abort of a job whose payload reader has not taken it
+   * - ``dl_abort_payload_err``
+     - Abort near the end of block 1 with a failed beat in block 2
+   * - ``dl_abort_payload_err_drop``
+     - Abort in block 0 with a failed beat in block 2, which must be dropped
+   * - ``dl_abort_payload_err_same_block``
+     - Abort in block 1 with a failed beat later in block 1
    * - ``dl_reset``
      - Reset during coded-bit writes, DL_ID read in the first cycle after it
    * - ``dl_loopback``

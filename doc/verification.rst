@@ -323,6 +323,11 @@ terms are checked last, with the uplink causes already cleared.
    * - Every payload beat read at most once, every beat of a job that ends
        with OK or OUTPUT_ERR read, nothing read for a rejected or DESC_ERR job
      - ``wz_dl_checker``
+   * - No job requests more payload beats than the limit in ``dl_jobs.txt``,
+       which is 0 for a job aborted before its payload reader took it
+     - ``wz_dl_checker``
+   * - Every failed payload beat of ``faults.txt`` requested by the block
+     - ``wz_tb_dl.svh``
    * - No payload read of a job issued after its failed beat (see below)
      - ``wz_tb_dl.svh``
    * - Completion entries filled once each with OKAY, in index order, none
@@ -338,8 +343,9 @@ terms are checked last, with the uplink causes already cleared.
        BLOCKS_WRITTEN over the jobs
      - ``wz_tb_dl.svh``
    * - DL_IRQ_STATUS with CMPL set, FATAL clear, and DESC_ERR, PAYLOAD_ERR,
-       OUT_ERR and REJECT set exactly when the expected statuses call for
-       them. DL_STATUS RUNNING and IDLE at the end.
+       OUT_ERR and REJECT set exactly when the statuses call for them (the
+       recorded status for a window job). DL_STATUS RUNNING and IDLE at the
+       end.
      - ``wz_tb_dl.svh``
    * - ``irq_o`` high four cycles after DL_CTRL.CMPL_IE is set, low after
        DL_CMPL_TAIL catches up, equal to the OR of the set causes with
@@ -372,15 +378,37 @@ expects DL_ABORT_STATUS 1 and releases the hold.
 The model counts the blocks whose payload lies wholly inside the first n_b
 beats. Once coded-bit traffic has been quiet these n blocks are written. The
 block being read when the abort lands may still finish, so BLOCKS_WRITTEN is
-accepted anywhere from n to n + 1 (at most C). ``expect_mask.txt`` masks byte
-4 of the record (BLOCKS_WRITTEN), and the rest of the record is compared as
-usual. The downlink checker reads BLOCKS_WRITTEN back from the record, checks
-that it lies in the window, and compares the coded bits of that many blocks
-with the model's (``dl_coded.txt``), with a zero tail in the last byte. Every
-byte of that prefix must have been written, and no byte of the job's buffer
-beyond it. The buffer is left out of the check for bytes written outside
+accepted anywhere from n to n + 1 (at most C). The model lists every legal
+pair of BLOCKS_WRITTEN and status in ``dl_jobs.txt``. ``expect_mask.txt``
+masks byte 4 of the record (BLOCKS_WRITTEN), and byte 2 (status) as well when
+more than one status is legal. The rest of the record is compared as usual.
+The downlink checker reads both back from the record, checks that the pair
+is listed, and compares the coded bits of that many blocks with the model's
+(``dl_coded.txt``), with a zero tail in the last byte. Every byte of that
+prefix must have been written, and no byte of the job's buffer beyond it.
+The buffer is left out of the check for bytes written outside
 ``expect.txt``, and DL_CNT_BLOCKS uses the value read back. Each aborted job
-prints ``cover: downlink job N stopped after B blocks, K coded bits``.
+prints ``cover: downlink job N stopped after B blocks, K coded bits, status
+S``, and each abort write prints how many payload beats of the job had been
+requested by then.
+
+A failed payload beat of an aborted job is judged by the first block f that
+touches it. For w blocks written, f > w needs ABORTED and no PAYLOAD_ERR
+cause, because the beat was drained with the abort. f = w allows PAYLOAD_ERR
+or ABORTED, with DL_IRQ_STATUS.PAYLOAD_ERR set exactly with PAYLOAD_ERR. A
+block that touches a failed beat is never written, so w is at most f. The
+payload error tests hold one faulted job each, so the cause bit at the end of
+the run belongs to that job.
+
+A queued abort (``dl_abort_queued`` in ``dl_aborts.txt``) names the aborted
+job, the job ahead of it and a beat count. The testbench waits until the
+aborted job's descriptor has returned in full and the job ahead has returned
+that many payload beats. It then holds the remaining payload beats of the job
+ahead and waits until a payload burst of that job is open. DL_ABORT is written
+while the burst is open, so the payload reader cannot have taken the aborted
+job, and the hold is released after DL_ABORT_STATUS reads 1. The aborted job
+must complete with ABORTED, ABORT_SEEN and BLOCKS_WRITTEN 0, request no
+payload beat and write no coded bit. Its record is compared in full.
 
 Downlink reset and loopback
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -730,7 +758,8 @@ wz_model.gen_uci``.
        FATAL_INDEX, RESTART, and the same completion written again
 
 The downlink tests run at seed 1, and the suite adds seed 2 of ``dl_basic``,
-``dl_abort`` and ``dl_reset`` and seeds 2 and 3 of ``dl_mixed``. Payload and
+``dl_abort``, ``dl_abort_queued``, ``dl_abort_payload_err`` and ``dl_reset``
+and seeds 2 and 3 of ``dl_mixed``. Payload and
 coded-bit buffers start at a random beat of their 4 KB page, so bursts split
 at the page boundary.
 
@@ -775,6 +804,22 @@ at the page boundary.
    * - ``dl_abort``
      - Job 0 aborted before its first payload beat returns, job 2 half way
        through the payload of block 2
+   * - ``dl_abort_queued``
+     - Job 1 aborted once at least 16 payload beats of job 0 have returned,
+       with the later payload reads of job 0 held open. Job 1 must read no payload and
+       write nothing, and jobs 0, 2 and 3 must be bit-exact
+   * - ``dl_abort_payload_err``
+     - Five-block job aborted four beats before the end of block 1, with
+       SLVERR on the second beat of block 2. BLOCKS_WRITTEN 1 needs ABORTED,
+       and 2 allows PAYLOAD_ERR or ABORTED
+   * - ``dl_abort_payload_err_drop``
+     - Five-block job aborted four beats before the end of block 0, with
+       SLVERR on the second beat of block 2, which the read-ahead requests.
+       The job must end with ABORTED and no PAYLOAD_ERR cause
+   * - ``dl_abort_payload_err_same_block``
+     - Five-block job aborted in the middle of block 1, with SLVERR eight
+       beats later in block 1. BLOCKS_WRITTEN must be 1, with PAYLOAD_ERR
+       or ABORTED
    * - ``dl_reset``
      - Two uplink and two downlink jobs, reset after 40 coded-bit beats, then
        the whole run again
