@@ -55,8 +55,11 @@ Three sources share AW and W, in this priority: the completion, the head
 report, and the next data burst. A transaction is issued on AW as soon as AW is
 free, and its beat count and kind go to a two-entry queue that drives W in the
 same order. AW can therefore run up to two transactions ahead of W, which keeps
-W busy with slaves that raise WREADY only once they hold an address. Beats of a
-data burst are reserved in the beat FIFO when its address is issued, and only
+W busy with slaves that raise WREADY only once they hold an address. The queue,
+the W beat counter and the byte mirror are the common ``wz_w_issue``, which the
+UCI and downlink write stages use too. Report and completion beats bypass the
+mirror, and the second completion beat is the last of its transaction. Beats of
+a data burst are reserved in the beat FIFO when its address is issued, and only
 one report may have an address without its data. Every write uses ID 1, so
 responses return in issue order, and a 16-entry FIFO of {slot, kind} gives the
 owner of each B response. BREADY is high out of reset. At most 16 writes are

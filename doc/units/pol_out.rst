@@ -73,13 +73,15 @@ closes the job's last burst (one more cycle). The unused bits of the last
 byte are zero because bits above the fill level always are.
 
 Bursts are 64-byte groups of at most four beats and so never cross a 4 KB
-boundary. A burst stays open until the next beat starts a new group or the
-job ends, so that the job's last burst is known when it is closed. Its record
+boundary. A burst stays open until the next beat starts a new group or the job
+ends, so that the job's last burst is known when it is closed. Its record
 (address, beats, strobes of the last beat, job end) enters a two-entry queue
 only when all its beats are in the eight-entry beat buffer, which must hold an
-open burst and one more beat. The write engine then issues AW from a
-register, and W runs from the beat buffer without waiting, with every byte
-mirrored into the MSB-first order. AW may run two bursts ahead of W.
+open burst and one more beat. The write engine then issues AW from a register,
+and W runs from the beat buffer without waiting, with every byte mirrored into
+the MSB-first order. AW may run two bursts ahead of W. The burst queue, beat
+counter and mirror are the common ``wz_w_issue``, shared with the uplink and
+downlink write stages.
 
 Write responses arrive in issue order because every burst uses one ID. The
 engine ORs the error bits over a job's bursts and pushes the job's error

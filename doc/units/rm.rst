@@ -130,10 +130,11 @@ nothing.
 Beats wait in a 32-beat FIFO. A burst is 16 beats, shorter only where it ends
 at a 4 KB boundary or at the end of the job, and gets its address only when all
 of its beats are buffered. The testbench fails a job that has a burst after a
-short one. W is
-offered together with AW, and AW can run two bursts ahead of W. A new job
-starts packing only after every burst of the previous one has its address, so
-the buffered beats always belong to one job.
+short one. W is offered together with AW, and AW can run two bursts ahead of W.
+The burst queue, W beat counter and byte mirror are the common ``wz_w_issue``.
+Its bursts carry only their length, because the strobes travel with each beat.
+A new job starts packing only after every burst of the previous one has its
+address, so the buffered beats always belong to one job.
 
 The job's report is queued (four entries) with its number of bursts when its
 last address is issued. Write responses count against the oldest unreported

@@ -252,50 +252,34 @@ module wz_rm_wr
   // W is offered with its AW, and AW may run two bursts ahead of W.
   localparam int unsigned W_DEPTH = 2;
 
-  logic [BURST_W-1:0] w_job;
-  logic               w_job_valid;
-  logic               w_fire;
-  logic               w_last;
-  logic [BURST_W-1:0] w_beat_q;
-  logic [        1:0] w_job_count;
+  logic                  w_job_valid;
+  logic                  w_valid;
+  logic                  w_last;
+  logic [SYS_DATA_W-1:0] w_data;  // bit t of the job at bit 7 - t mod 8 of its byte
 
-  wz_fifo #(
-      .data_t(logic [BURST_W-1:0]),
-      .DEPTH (W_DEPTH)
-  ) u_w_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_data_i  (burst_len),
-      .in_valid_i (issue),
-      .in_ready_o (w_job_ready),
-      .out_data_o (w_job),
-      .out_valid_o(w_job_valid),
-      .out_ready_i(w_fire && w_last),
-      .count_o    (w_job_count)
+  wz_w_issue #(
+      .BEATS_W(BURST_W),
+      .DEPTH  (W_DEPTH)
+  ) u_w_issue (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .burst_i      (1'b0),
+      .burst_beats_i(burst_len),
+      .burst_valid_i(issue),
+      .burst_ready_o(w_job_ready),
+      // verilator lint_off PINCONNECTEMPTY
+      // The beat buffer holds the strobes, so a burst carries nothing but its length.
+      .job_o        (),
+      // verilator lint_on PINCONNECTEMPTY
+      .job_valid_o  (w_job_valid),
+      .payload_i    (head_beat.data),
+      .beat_valid_i (head_valid),
+      .data_o       (w_data),
+      .w_valid_o    (w_valid),
+      .w_ready_i    (axi_rsp_i.w_ready),
+      .w_fire_o     (head_pop),
+      .w_last_o     (w_last)
   );
-
-  assign w_fire   = w_job_valid && head_valid && axi_rsp_i.w_ready;
-  assign w_last   = (w_beat_q == w_job - 1'b1);
-  assign head_pop = w_fire;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_beat_q <= '0;
-    end else if (w_fire) begin
-      w_beat_q <= w_last ? '0 : w_beat_q + 1'b1;
-    end
-  end
-
-  // Bit t of the job goes to bit 7 - t mod 8 of its byte.
-  logic [SYS_DATA_W-1:0] w_data;
-
-  always_comb begin
-    for (int unsigned j = 0; j < BEAT_BYTES; j++) begin
-      for (int unsigned b = 0; b < 8; b++) begin
-        w_data[8*j+7-b] = head_beat.data[8*j+b];
-      end
-    end
-  end
 
   always_comb begin
     axi_req_o          = '0;
@@ -304,7 +288,7 @@ module wz_rm_wr
     axi_req_o.w.data   = w_data;
     axi_req_o.w.strb   = head_beat.strb;
     axi_req_o.w.last   = w_last;
-    axi_req_o.w_valid  = w_job_valid && head_valid;
+    axi_req_o.w_valid  = w_valid;
     axi_req_o.b_ready  = b_ready;
   end
 
@@ -398,11 +382,10 @@ module wz_rm_wr
   else $error("wz_rm_wr: item size out of range");
   assert property (@(posedge clk_i) disable iff (!rst_ni) unissued_q <= beat_count)
   else $error("wz_rm_wr: more beats waiting for an address than buffered");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) w_job_count <= 2'(W_DEPTH) &&
-                   done_count <= ($clog2(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_count <= ($clog2(
       DONE_DEPTH + 1
   ))'(DONE_DEPTH))
-  else $error("wz_rm_wr: data issue out of step");
+  else $error("wz_rm_wr: done queue out of step");
   // A job's end is seen only while it is open.
   assert property (@(posedge clk_i) disable iff (!rst_ni) end_seen_q |-> job_active_q)
   else $error("wz_rm_wr: job end seen with no open job");

@@ -96,7 +96,6 @@ module wz_out_wr
 
   typedef struct packed {
     wr_kind_e              kind;
-    logic [BURST_W-1:0]    beats;
     logic [SYS_STRB_W-1:0] last_strb;
   } w_job_t;
 
@@ -112,6 +111,7 @@ module wz_out_wr
   logic                     pick;
   logic                     track_ready;
   w_job_t                   w_job_in;
+  logic    [   BURST_W-1:0] w_job_beats;
   logic                     w_job_ready;
 
   assign aw_fire = aw_valid_q && axi_rsp_i.aw_ready;
@@ -138,7 +138,7 @@ module wz_out_wr
 
   always_comb begin
     w_job_in.kind      = pick_cmpl ? WR_CMPL : pick_rpt ? WR_REPORT : WR_DATA;
-    w_job_in.beats     = pick_cmpl ? BURST_W'(2) : pick_rpt ? BURST_W'(1'b1) : burst_len;
+    w_job_beats        = pick_cmpl ? BURST_W'(2) : pick_rpt ? BURST_W'(1'b1) : burst_len;
     w_job_in.last_strb = (pick_data && burst_ends_tb) ? tb_strb_q : FULL_STRB;
   end
 
@@ -191,67 +191,55 @@ module wz_out_wr
   end
 
   // DATA ISSUE
-  w_job_t               w_job;
-  logic                 w_job_valid;
-  logic                 w_valid;
-  logic                 w_fire;
-  logic                 w_last;
-  logic   [BURST_W-1:0] w_beat_q;  // beats of the head transaction already sent
-  logic   [        1:0] w_job_count;
+  w_job_t w_job;
+  logic   w_job_valid;
+  logic   w_valid;
+  logic   w_fire;
+  logic   w_last;
+  logic   w_beat_valid;
 
-  wz_fifo #(
-      .data_t(w_job_t),
-      .DEPTH (W_DEPTH)
-  ) u_w_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_data_i  (w_job_in),
-      .in_valid_i (pick),
-      .in_ready_o (w_job_ready),
-      .out_data_o (w_job),
-      .out_valid_o(w_job_valid),
-      .out_ready_i(w_fire && w_last),
-      .count_o    (w_job_count)
-  );
-
-  assign w_valid = w_job_valid && (w_job.kind != WR_DATA || head_valid);
-  assign w_fire = w_valid && axi_rsp_i.w_ready;
-  assign w_last = (w_beat_q == w_job.beats - 1'b1);
+  assign w_beat_valid = w_job.kind != WR_DATA || head_valid;
   assign head_pop = w_fire && w_job.kind == WR_DATA;
   assign rpt_ready_o = w_fire && w_job.kind == WR_REPORT;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_beat_q <= '0;
-    end else if (w_fire) begin
-      w_beat_q <= w_last ? '0 : w_beat_q + 1'b1;
-    end
-  end
+  // Bit t of the TB goes to bit 7 - t mod 8 of its byte.
+  logic   [SYS_DATA_W-1:0] data_beat;
+  sys_w_t                  w_out;
+
+  wz_w_issue #(
+      .job_t  (w_job_t),
+      .BEATS_W(BURST_W),
+      .DEPTH  (W_DEPTH)
+  ) u_w_issue (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .burst_i      (w_job_in),
+      .burst_beats_i(w_job_beats),
+      .burst_valid_i(pick),
+      .burst_ready_o(w_job_ready),
+      .job_o        (w_job),
+      .job_valid_o  (w_job_valid),
+      .payload_i    (head_beat),
+      .beat_valid_i (w_beat_valid),
+      .data_o       (data_beat),
+      .w_valid_o    (w_valid),
+      .w_ready_i    (axi_rsp_i.w_ready),
+      .w_fire_o     (w_fire),
+      .w_last_o     (w_last)
+  );
 
   // WRITE DATA
-  // Bit t of the TB goes to bit 7 - t mod 8 of its byte, so every byte is mirrored.
-  logic   [SYS_DATA_W-1:0] data_beat;
-  sys_w_t                  w_beat;
-
   always_comb begin
-    for (int unsigned j = 0; j < BEAT_BYTES; j++) begin
-      for (int unsigned b = 0; b < 8; b++) begin
-        data_beat[8*j+7-b] = head_beat[8*j+b];
-      end
-    end
-  end
-
-  always_comb begin
-    w_beat.last = w_last;
-    w_beat.strb = w_last ? w_job.last_strb : FULL_STRB;
+    w_out.last = w_last;
+    w_out.strb = w_last ? w_job.last_strb : FULL_STRB;
     case (w_job.kind)
-      WR_REPORT: w_beat.data = rpt_i.data;
+      WR_REPORT: w_out.data = rpt_i.data;
       WR_CMPL: begin
-        w_beat.data = w_beat_q[0] ? cmpl_data_i[SYS_DATA_W+:SYS_DATA_W] :
-            cmpl_data_i[0+:SYS_DATA_W];
+        // A completion has two beats, so the upper half goes with the last.
+        w_out.data = w_last ? cmpl_data_i[SYS_DATA_W+:SYS_DATA_W] : cmpl_data_i[0+:SYS_DATA_W];
       end
-      WR_DATA:   w_beat.data = data_beat;
-      default:   w_beat.data = data_beat;
+      WR_DATA:   w_out.data = data_beat;
+      default:   w_out.data = data_beat;
     endcase
   end
 
@@ -259,7 +247,7 @@ module wz_out_wr
     axi_req_o          = '0;
     axi_req_o.aw       = aw_q;
     axi_req_o.aw_valid = aw_valid_q;
-    axi_req_o.w        = w_beat;
+    axi_req_o.w        = w_out;
     axi_req_o.w_valid  = w_valid;
     axi_req_o.b_ready  = run_q;
   end
@@ -326,9 +314,6 @@ module wz_out_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_job_valid && w_job.kind == WR_DATA |->
                    head_valid && reserved_q <= beat_count)
   else $error("wz_out_wr: data burst issued without its beats");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) w_job_count <= 2'(W_DEPTH) &&
-                   (w_job_valid || w_beat_q == '0))
-  else $error("wz_out_wr: data issue out of step");
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_job_valid && w_job.kind == WR_REPORT |->
                    rpt_valid_i && rpt_issued_q)
   else $error("wz_out_wr: report data missing");

@@ -46,27 +46,16 @@ module wz_pol_out_wr
   // after it holds an address never idles between bursts.
   localparam int unsigned W_DEPTH = 2;
 
-  typedef struct packed {
-    logic [BURST_W-1:0]    beats;
-    logic [SYS_STRB_W-1:0] last_strb;
-  } w_job_t;
-
   logic    aw_valid_q;
   sys_ax_t aw_q;
   logic    aw_fire;
   logic    w_job_ready;
   logic    track_ready;
   logic    issue;
-  w_job_t  w_job_in;
 
   assign aw_fire = aw_valid_q && axi_rsp_i.aw_ready;
   assign burst_ready_o = run_q && (!aw_valid_q || aw_fire) && w_job_ready && track_ready;
   assign issue = burst_valid_i && burst_ready_o;
-
-  always_comb begin
-    w_job_in.beats     = burst_i.beats;
-    w_job_in.last_strb = burst_i.last_strb;
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -87,57 +76,38 @@ module wz_pol_out_wr
   end
 
   // DATA ISSUE
-  w_job_t                         w_job;
-  logic                           w_job_valid;
-  logic                           w_valid;
-  logic                           w_fire;
-  logic                           w_last;
-  logic   [          BURST_W-1:0] w_beat_q;  // beats of the head burst already sent
-  logic   [$clog2(W_DEPTH+1)-1:0] w_job_count;
-
-  wz_fifo #(
-      .data_t(w_job_t),
-      .DEPTH (W_DEPTH)
-  ) u_w_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_data_i  (w_job_in),
-      .in_valid_i (issue),
-      .in_ready_o (w_job_ready),
-      .out_data_o (w_job),
-      .out_valid_o(w_job_valid),
-      .out_ready_i(w_fire && w_last),
-      .count_o    (w_job_count)
-  );
-
-  assign w_valid = w_job_valid && beat_valid_i;
-  assign w_fire = w_valid && axi_rsp_i.w_ready;
-  assign w_last = (w_beat_q == w_job.beats - 1'b1);
-  assign beat_ready_o = w_fire;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_beat_q <= '0;
-    end else if (w_fire) begin
-      w_beat_q <= w_last ? '0 : w_beat_q + 1'b1;
-    end
-  end
-
-  // Payload bit t sits at bit 7 - t mod 8 of its byte, so every byte is mirrored.
-  logic   [SYS_DATA_W-1:0] w_data;
+  logic   [SYS_STRB_W-1:0] w_last_strb;
+  logic                    w_job_valid;
+  logic                    w_valid;
+  logic                    w_last;
+  logic   [SYS_DATA_W-1:0] w_data;  // payload bit t at bit 7 - t mod 8 of its byte
   sys_w_t                  w_beat;
 
-  always_comb begin
-    for (int unsigned j = 0; j < BEAT_BYTES; j++) begin
-      for (int unsigned b = 0; b < 8; b++) begin
-        w_data[8*j+7-b] = beat_i[8*j+b];
-      end
-    end
-  end
+  wz_w_issue #(
+      .job_t  (logic [SYS_STRB_W-1:0]),
+      .BEATS_W(BURST_W),
+      .DEPTH  (W_DEPTH)
+  ) u_w_issue (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .burst_i      (burst_i.last_strb),
+      .burst_beats_i(burst_i.beats),
+      .burst_valid_i(issue),
+      .burst_ready_o(w_job_ready),
+      .job_o        (w_last_strb),
+      .job_valid_o  (w_job_valid),
+      .payload_i    (beat_i),
+      .beat_valid_i (beat_valid_i),
+      .data_o       (w_data),
+      .w_valid_o    (w_valid),
+      .w_ready_i    (axi_rsp_i.w_ready),
+      .w_fire_o     (beat_ready_o),
+      .w_last_o     (w_last)
+  );
 
   always_comb begin
     w_beat.data = w_data;
-    w_beat.strb = w_last ? w_job.last_strb : FULL_STRB;
+    w_beat.strb = w_last ? w_last_strb : FULL_STRB;
     w_beat.last = w_last;
   end
 
@@ -243,8 +213,7 @@ module wz_pol_out_wr
   ))
   else $error("wz_pol_out_wr: job error changed while stalled");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   32'(w_job_count) <= W_DEPTH && 32'(track_count) <= TRACK_DEPTH &&
-                   32'(err_count) <= JOB_DEPTH && (w_job_valid || w_beat_q == '0))
+                   32'(track_count) <= TRACK_DEPTH && 32'(err_count) <= JOB_DEPTH)
   else $error("wz_pol_out_wr: issue state out of step");
 `endif
 

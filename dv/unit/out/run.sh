@@ -10,7 +10,7 @@ mkdir -p "$build"
 # shellcheck source=dv/unit/bench_lib.sh
 source dv/unit/bench_lib.sh
 
-sources=(rtl/common/wz_pkg.sv rtl/common/wz_fifo.sv rtl/common/wz_ram_1r1w.sv
+sources=(rtl/common/wz_pkg.sv rtl/common/wz_fifo.sv rtl/common/wz_w_issue.sv rtl/common/wz_ram_1r1w.sv
   $(cat rtl/crc/crc.f rtl/out/out.f))
 
 # LINT

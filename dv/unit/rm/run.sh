@@ -12,8 +12,8 @@ mkdir -p "$build"
 source dv/unit/bench_lib.sh
 need_tools verilator slang python3
 
-sources=(rtl/common/wz_pkg.sv rtl/common/wz_fifo.sv rtl/seg/wz_seg_div.sv rtl/dl/wz_rm_pkg.sv rtl/dl/wz_rm_row.sv
-  rtl/dl/wz_rm_wr.sv rtl/dl/wz_rm.sv)
+sources=(rtl/common/wz_pkg.sv rtl/common/wz_fifo.sv rtl/common/wz_w_issue.sv rtl/seg/wz_seg_div.sv
+  rtl/dl/wz_rm_pkg.sv rtl/dl/wz_rm_row.sv rtl/dl/wz_rm_wr.sv rtl/dl/wz_rm.sv)
 
 # LINT
 verilator --lint-only -Wall lint/waivers.vlt dv/unit/rm/unit.vlt "${sources[@]}" --top-module wz_rm >"$build/lint.log" 2>&1
