@@ -60,6 +60,7 @@ FILE_TEST = {
     "rtl/dl/wz_rm.sv": "unit:rm",
     "rtl/dl/wz_rm_row.sv": "unit:rm",
     "rtl/dl/wz_rm_wr.sv": "unit:rm",
+    "rtl/common/wz_w_issue.sv": "unit:out",
 }
 
 # UCI benches by file name, first match wins
