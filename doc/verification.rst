@@ -1984,7 +1984,7 @@ Mutants
 applies each row of ``dv/mutants/mutants.tsv`` (one-line RTL faults) to a copy
 of the tree and runs the test named in the row, and the table, its columns and
 the drawing rules are described in the *Mutants* note. The
-table holds 55 rows, since M31 left it with the ingress discard state whose
+table holds 59 rows, since M31 left it with the ingress discard state whose
 line it changed. M35 to M44 were drawn with seed 59 from the downlink
 units only, five from control lines and five from the rest, and each runs
 against the bench of its own unit (``unit:rm``, ``unit:enc`` or
@@ -1993,7 +1993,10 @@ eight from control lines and eight from the rest, and run against the UCI
 unit benches (seven ``unit:pol_cons``, four ``unit:pol_src``, four
 ``unit:pol_dec`` and one ``unit:pol_out``). The generated sequence table
 ``wz_pol_seq_pkg.sv`` is not drawn from. Fourteen of them are killed by the
-benches as they were, and M51 and M55 are proved equivalent.
+benches as they were, and M51 and M55 are proved equivalent. M61 to M64
+were drawn with seed 83 from ``wz_w_issue``, the W burst queue shared by the
+three write stages. All four are control lines, because the byte mirror has
+no operator to draw, and they run against ``unit:out``.
 
 Under ``make`` the copies compile Verilator's C++ through ccache where it is
 installed, so a copy recompiles only the files its fault changed, and the
@@ -2038,7 +2041,8 @@ The last run gave ``37 killed, 2 waived, 1 equivalent`` and ``40 passed, 0 faile
 M45 to M60 were run on their own, given to ``--ids`` with ``--jobs 2``, and
 gave ``14 killed, 2 equivalent`` and ``16 passed, 0 failed`` in 10 min 46 s
 on a loaded machine, then ``M51 PASS`` and ``M55 PASS`` in 5 min 42 s. The
-whole ``make mutants`` has not been run with them.
+whole ``make mutants`` has not been run with them. M61 to M64 were run the
+same way and gave ``4 killed`` and ``4 passed, 0 failed``.
 
 Fixed-point loss
 ----------------
