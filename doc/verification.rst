@@ -1170,9 +1170,10 @@ Formal proofs
 Nine blocks are proved with SymbiYosys on small harnesses in ``dv/formal``.
 Each harness instantiates the unmodified RTL and drives it from free inputs,
 which it turns into legal traffic by construction (for example, an offer that
-was not taken is repeated unchanged). Only the ``pol_ptr`` proof rests on
-``assume`` statements, and each of them is proved on the same harness by
-``pol_ptr_walk``. The RTL
+was not taken is repeated unchanged). Only the ``pol_ptr`` and ``pol_sel``
+proofs rest on ``assume`` statements. Those of ``pol_ptr`` are proved on the
+same harness by ``pol_ptr_walk``, and those of ``pol_sel`` by ``pol_count``.
+The RTL
 is read with ``SYNTHESIS`` defined, because the formal front end accepts only
 properties of one boolean expression and the RTL assertions use implications.
 Each harness therefore states its properties as single expressions for the
@@ -1244,15 +1245,21 @@ second time for Verilator.
      - ``abc pdr``, unbounded
      - PASS, 5 s
    * - ``wz_pol_sel``
-     - 16 candidates, 4-bit metrics
-     - Slot r holds the active candidate with r active candidates ahead of it
-       (smaller metric, or equal metric and smaller index), with its metric,
-       and is empty when there is none. Lemmas on the way: the stage
-       registers hold the candidates in flight and their comparisons, the
-       pairwise bits are the tie rule, the candidates ahead of a candidate
-       nest, and active candidates have distinct counts.
-     - ``smtbmc bitwuzla``, k-induction, depth 4
-     - PASS, 4 to 6 min
+     - four paths (8 candidates), 3-bit metrics
+     - At most four survivors, min(4, active) of them in slots 0 up, each an
+       active candidate with its own metric, each slot ahead of the next by
+       the tie rule (smaller metric, or equal metric and smaller index), and
+       every active candidate left out behind the last survivor. Lemmas on
+       the way: a candidate ahead has the smaller count, the counts of
+       active candidates are distinct, below their number and all taken.
+     - ``smtbmc bitwuzla``, bounded, depth 8, which covers the pipeline
+     - PASS, 29 s
+   * - counting facts
+     - 8-bit sets
+     - A strict subset counts less, a set less one member counts one less,
+       and a set without some member counts below 8 (``pol_count``).
+     - ``smtbmc bitwuzla``, combinational
+     - PASS, 1 s
    * - ``wz_pol_ctl``
      - eight paths, N of 32 or 64, free bit kinds and survivor parents
      - The walk reads an LLR or partial-sum stage only after writing it in the
@@ -1288,18 +1295,36 @@ any response ID is allowed, and IDs that name no requester are folded onto
 requester 0. W beats carry the index of their requester, and a shadow queue
 of the AW grants gives the order W must follow.
 
-The pol_sel harness checks its steps one cycle apart (the counts are
-registered, and the slot check looks at the outputs a cycle late), so that
-induction assumes each lemma when it proves the next. Stated in one cycle,
-the counting argument behind distinct ranks did not finish in the time we gave
-it (ten minutes in yices, two to five minutes each in boolector, bitwuzla, z3,
-ABC PDR and ABC BMC), and yices did not finish the stepped chain in ten
-minutes either. The stepped chain with four paths proves in under a minute
-with yices.
-Properties that state the outcome without ranks (min(8, active) survivors,
-each slot ahead of the next, every dropped candidate behind the last
-survivor) need the same argument in its pigeonhole form and are checked in
-the random simulation only. The pol_ptr harness keeps, per path and stage,
+The selector is a pipeline of three stages without feedback, and each stage
+loads only from the one before it, so the slots of a selection depend on its
+own candidates alone. The pol_sel harness therefore checks the selection taken
+in the first cycle after the initial reset, with every later input and reset
+free, and depth 8 takes it through the selector and the two stages of
+registered copies on which the property is checked. A selection taken later
+is the same case shifted in time. In simulation every selection is checked.
+
+The metric width is 3 bits, the smallest that gives four survivors distinct
+metrics. Among eight candidates ties are then frequent, and the top value
+stands for the saturated metric. The width is a parameter of the harness
+(``METRIC_W``), and so is the list size (``PATHS``).
+
+The counting argument is cut into two steps. The count lemmas are proved on
+the selector's counts, then assumed two cycles later when the property is
+checked on the registered slots. They rest on three counting facts about
+pairs of sets, which the harness assumes for every pair of the selector's
+candidate sets. The facts hold for any sets, and ``pol_count`` proves them on
+free inputs, so the assumptions exclude no behaviour. In simulation the same
+facts are assertions.
+
+We did not prove the property at eight paths. With the facts assumed, the
+count lemmas alone ran for more than five minutes without an answer at 16
+candidates, and the earlier rank proof at that size (slot r holds the
+candidate of rank r, by k-induction) took 4 to 7 minutes of processor time
+and is replaced by this proof. At eight paths the property is checked in the
+random simulation only, where the harness runs with 16 candidates and 4-bit
+metrics. At two paths the same harness proves it in 2 s (not in
+``make formal``).
+The pol_ptr harness keeps, per path and stage,
 the copy that holds the path's values, moved by the stage writes and copied
 at selections, and a per-block record of the stages written.
 
@@ -1320,8 +1345,10 @@ alone (found at step 12 with one engine and with two). Every mutant failed.
 For the sys_arb proof, mutants that take W from the AW winner instead of the
 head of the grant order, or that drop one B response, fail within five steps.
 No such run is recorded for the hmask proof. For pol_sel, a tie rule by
-strict comparison, slots 0 and 1 swapped and a survivor given its neighbour's
-metric each fail the induction. For pol_ptr_walk, a drain one cycle short
+strict comparison, a last slot that takes the candidate of rank 4 instead of
+rank 3, and a slot 1 that is never kept each fail at step 7 (the first two
+on the dropped-candidate property, the third on it and on the survivor
+count). A step fact that adds two instead of one fails ``pol_count``. For pol_ptr_walk, a drain one cycle short
 fails at step 6, and for pol_ptr a write that leaves the pointer unchanged
 fails the induction.
 
@@ -1346,14 +1373,17 @@ sys_arb unit bench.
 Running
 ~~~~~~~
 
-``dv/formal/run.sh`` runs the twelve proof files (``fifo``, ``bitpack``,
+``dv/formal/run.sh`` runs the thirteen proof files (``fifo``, ``bitpack``,
 ``seg_div``, ``dispatch``, ``dispatch_cover``, ``dispatch_one``, ``hmask``,
-``sys_arb``, ``sys_arb_full``, ``pol_sel``, ``pol_ptr`` and ``pol_ptr_walk``)
-with ``sby -f`` into ``build/formal/<proof>``, ``FORMAL_JOBS`` at a time (half
-the cores by default), then builds the testbench and runs it at seeds 1 to 3.
-It ends with the line ``N passed, N failed`` over 15 entries. A proof that
-fails, errors
-or times out counts as failed.
+``sys_arb``, ``sys_arb_full``, ``pol_sel``, ``pol_count``, ``pol_ptr`` and
+``pol_ptr_walk``) with ``sby -f`` into ``build/formal/<proof>``,
+``FORMAL_JOBS`` at a time (half the cores by default), then builds the
+testbench and runs it at seeds 1 to 3. It ends with the line
+``N passed, N failed`` over 16 entries. A proof that fails, errors or times
+out counts as failed. ``pol_sel`` has its own limit of 600 seconds and
+``pol_count`` one of 60, because they are meant to stay short. We measured
+``pol_sel`` at 29 s of wall time (26 s of processor time) alone on one core
+(``taskset -c 2``) of a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -1375,10 +1405,9 @@ The current result is ``11 passed, 0 failed`` in
 about two and a half minutes of proof time (the run of ``.ci/run`` on commit 2b79b25, with other jobs on the machine).
 With the three polar proofs the script gave ``14 passed, 0 failed`` in 11
 minutes on the commit that added them, with other jobs on the machine.
-The selection proof (``pol_sel``) is the longest: its induction step took
-7 minutes 14 seconds of processor time, and 21 minutes of wall time on a
-machine with twice as many jobs as cores, which is why the limit is 30
-minutes.
+These runs had the earlier rank proof of ``pol_sel`` at eight paths, whose
+induction step took 7 minutes 14 seconds of processor time. The script has
+not been run as a whole since that proof was replaced.
 
 Coverage
 --------

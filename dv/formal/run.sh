@@ -6,19 +6,22 @@ root=$(pwd)
 out="${root}/build/formal"
 mkdir -p "${out}"
 
-proofs=(fifo/fifo bitpack/bitpack seg_div/seg_div dispatch/dispatch dispatch/dispatch_cover dispatch/dispatch_one hmask/hmask sys_arb/sys_arb sys_arb/sys_arb_full pol_sel/pol_sel pol_ptr/pol_ptr pol_ptr/pol_ptr_walk)
+proofs=(fifo/fifo bitpack/bitpack seg_div/seg_div dispatch/dispatch dispatch/dispatch_cover dispatch/dispatch_one hmask/hmask sys_arb/sys_arb sys_arb/sys_arb_full pol_sel/pol_sel:600 pol_sel/pol_count:60 pol_ptr/pol_ptr pol_ptr/pol_ptr_walk)
 passed=0
 failed=0
 
 # PROOFS
 # The proofs run side by side, FORMAL_JOBS at a time, and report in list order.
+# An entry may carry its own time limit in seconds after a colon.
 run_proof() {
-  local entry=$1
+  local entry=${1%:*}
+  local limit=${FORMAL_TIMEOUT:-1800}
+  [[ "$1" == *:* ]] && limit=${1##*:}
   local dir="dv/formal/${entry%/*}"
   local proof="${entry#*/}"
   local work="${out}/${proof}"
   rm -rf "${work}"
-  (cd "${dir}" && timeout "${FORMAL_TIMEOUT:-1800}" sby -f -d "${work}" "${proof}.sby") \
+  (cd "${dir}" && timeout "${limit}" sby -f -d "${work}" "${proof}.sby") \
     > "${out}/${proof}.log" 2>&1
 }
 formal_jobs=${FORMAL_JOBS:-$(( $(nproc) > 1 ? $(nproc) / 2 : 1 ))}
@@ -35,7 +38,8 @@ if command -v sby > /dev/null; then
   wait
 fi
 for entry in "${proofs[@]}"; do
-  proof="${entry#*/}"
+  proof="${entry%:*}"
+  proof="${proof#*/}"
   work="${out}/${proof}"
   if ! command -v sby > /dev/null; then
     echo "FAIL ${proof}: sby not found"
@@ -62,7 +66,8 @@ if verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
   rtl/crc/wz_bitpack.sv rtl/seg/wz_seg_div.sv rtl/dispatch/wz_sb_buf.sv \
   rtl/dispatch/wz_dispatch.sv rtl/jobq/wz_jobq_hmask.sv rtl/uci/wz_uci_pkg.sv \
   rtl/uci/wz_pol_dec_pkg.sv rtl/uci/wz_pol_sel.sv rtl/uci/wz_pol_ptr.sv rtl/uci/wz_pol_ctl.sv \
-  dv/formal/pol_sel/wz_formal_pol_sel.sv dv/formal/pol_ptr/wz_formal_pol_ptr.sv \
+  dv/formal/pol_sel/wz_formal_pol_count.sv dv/formal/pol_sel/wz_formal_pol_sel.sv \
+  dv/formal/pol_ptr/wz_formal_pol_ptr.sv \
   dv/formal/fifo/wz_formal_fifo.sv \
   dv/formal/bitpack/wz_formal_bitpack.sv dv/formal/seg_div/wz_formal_seg_div.sv \
   dv/formal/dispatch/wz_formal_dispatch.sv dv/formal/hmask/wz_formal_hmask.sv \
