@@ -291,15 +291,18 @@ decoder does not hold.
 Verification
 ------------
 
-Four proofs sit in ``dv/formal``.
+Five proofs sit in ``dv/formal``.
 
 * ``pol_sel`` proves on ``wz_pol_sel`` with four paths (8 candidates) and
   3-bit metrics that the survivors are min(4, active) active candidates in
   slots 0 up, in rank order under the tie rule, and that every active
   candidate left out ranks behind the last survivor. The proof is bounded at
   depth 8, which covers the pipeline, and assumes counting facts that
-  ``pol_count`` proves on free inputs. At eight paths the property is
+  ``pol_count`` proves on free inputs. At eight paths the whole property is
   checked in the formal random simulation only.
+* ``pol_sel_rank`` proves by k-induction at eight paths (16 candidates) and
+  4-bit metrics that each slot holds the candidate of its rank and that no
+  two slots hold the same one.
 * ``pol_count`` proves the counting facts on free sets of 8 members.
 * ``pol_ptr_walk`` proves, by PDR on ``wz_pol_ctl`` with eight paths, N of 32
   or 64, free bit kinds and free survivor parents, that the walk reads a stage

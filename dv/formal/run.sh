@@ -6,7 +6,7 @@ root=$(pwd)
 out="${root}/build/formal"
 mkdir -p "${out}"
 
-proofs=(fifo/fifo bitpack/bitpack seg_div/seg_div dispatch/dispatch dispatch/dispatch_cover dispatch/dispatch_one hmask/hmask sys_arb/sys_arb sys_arb/sys_arb_full pol_sel/pol_sel:600 pol_sel/pol_count:60 pol_ptr/pol_ptr pol_ptr/pol_ptr_walk)
+proofs=(fifo/fifo bitpack/bitpack seg_div/seg_div dispatch/dispatch dispatch/dispatch_cover dispatch/dispatch_one hmask/hmask sys_arb/sys_arb sys_arb/sys_arb_full pol_sel/pol_sel:600 pol_sel/pol_count:60 pol_sel/pol_sel_rank pol_ptr/pol_ptr pol_ptr/pol_ptr_walk)
 passed=0
 failed=0
 
