@@ -1357,9 +1357,10 @@ second time for Verilator.
      - PASS, 29 s
    * - ``wz_pol_sel``
      - eight paths (16 candidates), 4-bit metrics
-     - The rank of each slot: slot r holds the candidate with r active
-       candidates ahead of it by the tie rule, and no two slots hold the same
-       candidate (``pol_sel_rank``). The whole property is simulated only at
+     - The rank of each slot: every active candidate's rank (active
+       candidates ahead of it by the tie rule) is correct and distinct from
+       the others, and slot r holds the candidate of rank r
+       (``pol_sel_rank``). The whole property is simulated only at
        this size.
      - ``smtbmc bitwuzla``, k-induction, unbounded
      - PASS, 3 min 51 s of processor time

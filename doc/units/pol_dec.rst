@@ -301,8 +301,8 @@ Five proofs sit in ``dv/formal``.
   ``pol_count`` proves on free inputs. At eight paths the whole property is
   checked in the formal random simulation only.
 * ``pol_sel_rank`` proves by k-induction at eight paths (16 candidates) and
-  4-bit metrics that each slot holds the candidate of its rank and that no
-  two slots hold the same one.
+  4-bit metrics that the ranks of the active candidates are correct and
+  distinct and that each slot holds the candidate of its rank.
 * ``pol_count`` proves the counting facts on free sets of 8 members.
 * ``pol_ptr_walk`` proves, by PDR on ``wz_pol_ctl`` with eight paths, N of 32
   or 64, free bit kinds and free survivor parents, that the walk reads a stage
