@@ -14,7 +14,8 @@ of the context port RTL and the model's policing. R4-7 to R4-9 are the
 weaknesses found while those were fixed, and R4-10 to R4-16 were found later by
 reading the ingress history against the model and the context port RTL, the
 downlink and UCI queues and the HARQ unit against the interface
-specification. Rows DR-19 to DR-22 come
+specification. R4-17 to R4-19 come from the downlink abort weaknesses listed
+before release and from the encoder bench cases written for them. Rows DR-19 to DR-22 come
 from the review of the polar UCI decode plan, whose units sit in wz_top
 inside wz_uci. Each row gives the failing case, its severity, the
 fix now in the design, and the test or run that covers it. "Not yet written"
@@ -658,3 +659,45 @@ means the covering test does not exist yet.
        case ``header_crc_bad`` and the ``stale_header_crc`` jobs of ``make
        faults``, the aborted combine block by the top test
        ``abort_mid_writeback``
+   * - R4-17
+     - A downlink job is aborted while the job ahead still has payload reads
+       open, so its reader has not started it. When the reader takes it, it
+       issues one payload burst before it looks at the abort bit
+       (``dl_abort_queued`` seed 1: a 16-beat read at job 1's payload
+       address at memory cycle 2815; encoder bench case
+       ``bg1_c3_abort_first``).
+     - minor
+     - The payload source samples the job's abort bit, a register of the
+       downlink queue, when it starts the reader, and starts an aborted job
+       with no beat to read. The interface specification now says that a
+       job aborted before its reader starts it reads and writes nothing.
+     - Top test ``dl_abort_queued``, encoder bench case
+       ``bg1_c3_abort_first``
+   * - R4-18
+     - A downlink job is aborted while block n is read, and the reader, up to
+       128 beats ahead, already holds an error response for a beat of block
+       n + 1. The beat is drained with the read and the job ends ABORTED
+       without PAYLOAD_ERR, while the model gave PAYLOAD_ERR. The
+       specification did not decide.
+     - minor
+     - The specification now says that beats drained by an abort drop their
+       error responses, so PAYLOAD_ERR applies only to a failed beat of a
+       block the reader started before the abort was taken. The model lists
+       both legal outcomes when the failed block is the one the job stops at.
+       The RTL is unchanged.
+     - Top tests ``dl_abort_payload_err``, ``dl_abort_payload_err_drop`` and
+       ``dl_abort_payload_err_same_block``, encoder bench case
+       ``bg2_c6_abort_readahead``
+   * - R4-19
+     - SLVERR on the second beat of block 5 of a job while the encoder's
+       buffer wait holds the payload reader back. The reader stops its
+       bursts at the error response, but the payload former waited for the
+       rest of the failed block, whose beats were never requested, and the
+       downlink path hung (encoder bench case ``bg1_c8_err_late``: timeout,
+       152 beats never requested).
+     - critical
+     - The reader reports when no beat is left to arrive, and from then on
+       the former counts a missing beat as failed and finishes the block
+       without it, so the job ends with PAYLOAD_ERR as specified.
+     - Encoder bench case ``bg1_c8_err_late``, which reaches the stalled
+       state at some seeds only; no top test holds the reader back this way
