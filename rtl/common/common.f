@@ -7,3 +7,6 @@ rtl/common/wz_fifo_ram.sv
 rtl/common/wz_ring_fetch.sv
 rtl/common/wz_ring_regs.sv
 rtl/common/wz_ring_cmpl.sv
+rtl/common/wz_ring_slot.sv
+rtl/common/wz_ring_jobs.sv
+rtl/common/wz_seg_val.sv

@@ -425,6 +425,20 @@ package wz_pkg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // RING SLOT STATE
+  // Lifecycle of one slot of a descriptor ring queue, kept by wz_ring_slot
+  typedef struct packed {
+    logic                  busy;
+    logic                  ready;      // validated
+    logic                  accepted;   // validated with status OK
+    logic                  issued;     // handed to the path
+    logic                  done;       // done report received
+    logic                  aborted;    // an abort request found the job
+    logic                  closing;    // completion write started
+    logic [RING_IDX_W-1:0] idx;
+    logic [$bits(status_e)-1:0] status;  // validation outcome, also the UCI codes
+  } wz_ring_state_t;
+
   // JOB TABLE ENTRY
   typedef struct packed {
     logic                  busy;  // slot holds a job

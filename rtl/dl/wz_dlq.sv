@@ -41,16 +41,6 @@ module wz_dlq
     output logic                              irq_o
 );
 
-  typedef enum logic [2:0] {
-    V_IDLE,
-    V_SEG_REQ,
-    V_SEG_RSP,
-    V_CHECK,
-    V_SUM,
-    V_STATUS,
-    V_WRITE
-  } val_state_e;
-
   // DESCRIPTOR AND JOB TABLE ENTRY
   typedef struct packed {
     logic [TAG_W-1:0]    tag;
@@ -70,6 +60,12 @@ module wz_dlq
   } dl_desc_t;
 
   typedef struct packed {
+    logic [CB_W-1:0] blocks;
+    dl_end_e         cause;
+    logic            out_err;
+  } dl_res_t;
+
+  typedef struct packed {
     logic                  busy;
     logic                  ready;      // validated
     logic                  accepted;
@@ -86,16 +82,9 @@ module wz_dlq
     wz_seg_rsp_t           seg;
   } dl_job_t;
 
+  // The table lives in the slots below. table_q gathers their flops under the
+  // name that the coverage collector reads.
   dl_job_t [DL_SLOTS-1:0] table_q;
-  logic active_q;  // low in reset and its first cycle, holds done_ready_o low
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
 
   // REGISTER FILE
   logic running;
@@ -157,13 +146,6 @@ module wz_dlq
       .irq_o          (irq_o)
   );
 
-  always_comb begin
-    busy_count = '0;
-    for (int unsigned s = 0; s < DL_SLOTS; s++) begin
-      busy_count = busy_count + (DL_SLOT_W + 1)'(table_q[s].busy);
-    end
-  end
-
   // DESCRIPTOR FETCH
   logic [DL_SLOT_W-1:0] head_slot;
   logic [DL_SLOTS-1:0] busy;
@@ -177,12 +159,6 @@ module wz_dlq
   logic beat_last;
   logic beat_err;
   axi_req_t fetch_req;
-
-  always_comb begin
-    for (int unsigned s = 0; s < DL_SLOTS; s++) begin
-      busy[s] = table_q[s].busy;
-    end
-  end
 
   wz_ring_fetch #(
       .SLOTS    (DL_SLOTS),
@@ -215,57 +191,54 @@ module wz_dlq
       .stored_idx_o(stored_idx)
   );
 
-  // Each beat rewrites the whole descriptor with its own fields replaced.
-  dl_desc_t beat_desc;
-
+  // Each beat rewrites the whole descriptor of its slot with its own fields
+  // replaced, and a failed last beat leaves tag 0.
   // verilator lint_off UNUSEDSIGNAL
   // Address bits 63 to 48 and the unused descriptor words are ignored.
-  always_comb begin
-    logic [SYS_DATA_W-1:0] data;
-    data = beat_data;
-    beat_desc = table_q[beat_slot].desc;
-    unique case (beat_idx)
+  function automatic dl_desc_t beat_fields(dl_desc_t old, logic [1:0] index,
+                                           logic [SYS_DATA_W-1:0] data, logic failed);
+    dl_desc_t d;
+    d = old;
+    unique case (index)
       2'd0: begin
-        beat_desc.tag = data[15:0];
-        beat_desc.crc_type_raw = data[17:16];
-        beat_desc.bg2 = data[18];
-        beat_desc.lbrm = data[19];
-        beat_desc.rv = data[22:21];
-        beat_desc.qm = data[27:24];
-        beat_desc.layers = data[30:28];
-        beat_desc.zc = data[32+:ZC_W];
-        beat_desc.tbs_raw = data[95:64];
-        beat_desc.g_raw = data[127:96];
+        d.tag = data[15:0];
+        d.crc_type_raw = data[17:16];
+        d.bg2 = data[18];
+        d.lbrm = data[19];
+        d.rv = data[22:21];
+        d.qm = data[27:24];
+        d.layers = data[30:28];
+        d.zc = data[32+:ZC_W];
+        d.tbs_raw = data[95:64];
+        d.g_raw = data[127:96];
       end
       2'd1: begin
-        beat_desc.n_ref = data[31:0];
+        d.n_ref = data[31:0];
       end
       2'd2: begin
-        beat_desc.payload_addr = data[ADDR_W-1:0];
-        beat_desc.out_addr = data[64+:ADDR_W];
+        d.payload_addr = data[ADDR_W-1:0];
+        d.out_addr = data[64+:ADDR_W];
       end
       2'd3: begin
-        beat_desc.cookie = data[127:64];
+        d.cookie = data[127:64];
       end
     endcase
-  end
+    if (failed) begin
+      d.tag = '0;
+    end
+    return d;
+  endfunction
   // verilator lint_on UNUSEDSIGNAL
 
   // VALIDATION
-  val_state_e val_state_q;
-  logic [RING_IDX_W-1:0] val_idx_q;  // next job to validate, in ring order
+  logic val_write;
   logic [DL_SLOT_W-1:0] val_slot;
   dl_desc_t desc;
-  // verilator lint_off UNUSEDSIGNAL
-  // The checks read only some segmentation fields.
-  wz_seg_rsp_t seg_q;
-  // verilator lint_on UNUSEDSIGNAL
+  status_e own_status;
   status_e status_q;
-  logic [E_W+CB_W-1:0] g_part0_q;
-  logic [E_W+CB_W-1:0] g_part1_q;
-  logic g_whole_q;  // the E values add up to G
+  logic dup_tag;
+  logic seg_take;
 
-  assign val_slot = val_idx_q[DL_SLOT_W-1:0];
   assign desc = table_q[val_slot].desc;
 
   // The shared rules take the uplink descriptor, so only the fields they read are filled.
@@ -289,162 +262,155 @@ module wz_dlq
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  typedef struct packed {
-    wz_seg_bad_t seg;
-    logic        align;
-    logic        dup_tag;
-  } bad_t;
-
-  bad_t bad;
-  bad_t bad_q;
-  logic [DL_SLOTS-1:0] tag_match;
-
   always_comb begin
-    for (int unsigned s = 0; s < DL_SLOTS; s++) begin
-      tag_match[s] = table_q[s].busy && table_q[s].ready && !slot_desc_err[s] &&
-          (table_q[s].desc.tag == desc.tag) && (DL_SLOT_W'(s) != val_slot);
-    end
-    bad.seg = wz_seg_checks(shared_fields(desc), seg_q, CFG.lanes, CFG.max_cb);
-    bad.align = (desc.payload_addr[3:0] != '0) || (desc.out_addr[3:0] != '0);
-    bad.dup_tag = |tag_match;
+    own_status = ST_OK;
+    if ((desc.payload_addr[3:0] != '0) || (desc.out_addr[3:0] != '0)) own_status = ST_BAD_ALIGN;
+    else if (dup_tag) own_status = ST_DUP_TAG;
   end
 
-  status_e status;
+  wz_seg_val #(
+      .CFG      (CFG),
+      .SLOTS    (DL_SLOTS),
+      .seg_req_t(seg_req_t),
+      .seg_rsp_t(seg_rsp_t)
+  ) u_val (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .stored_idx_i   (stored_idx),
+      .stored_i       (stored),
+      .desc_err_i     (slot_desc_err),
+      .busy_i         (busy),
+      .val_slot_o     (val_slot),
+      .desc_i         (shared_fields(desc)),
+      .own_status_i   (own_status),
+      .seg_req_o      (seg_req_o),
+      .seg_req_valid_o(seg_req_valid_o),
+      .seg_req_ready_i(seg_req_ready_i),
+      .seg_rsp_i      (seg_rsp_i),
+      .seg_rsp_valid_i(seg_rsp_valid_i),
+      .seg_rsp_ready_o(seg_rsp_ready_o),
+      .seg_take_o     (seg_take),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .seg_o          (),
+      .state_o        (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .write_o        (val_write),
+      .status_o       (status_q),
+      .reject_o       (reject),
+      .desc_err_o     (desc_err)
+  );
 
-  always_comb begin
-    status = ST_OK;
-    if (bad_q.seg.crc_type) status = ST_BAD_CRC_TYPE;
-    else if (bad_q.seg.tbs) status = ST_BAD_TBS;
-    else if (bad_q.seg.zc) status = ST_BAD_ZC;
-    else if (bad_q.seg.seg_align) status = ST_BAD_SEG_ALIGN;
-    else if (bad_q.seg.too_many_cb) status = ST_TOO_MANY_CB;
-    else if (bad_q.seg.qm) status = ST_BAD_QM;
-    else if (bad_q.seg.layers) status = ST_BAD_LAYERS;
-    else if (bad_q.seg.g_range || !g_whole_q) status = ST_BAD_G;
-    else if (bad_q.seg.ncb) status = ST_BAD_NCB;
-    else if (bad_q.align) status = ST_BAD_ALIGN;
-    else if (bad_q.dup_tag) status = ST_DUP_TAG;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      val_state_q <= V_IDLE;
-      val_idx_q <= '0;
-      seg_q <= '0;
-      bad_q <= '0;
-      status_q <= ST_OK;
-      g_part0_q <= '0;
-      g_part1_q <= '0;
-      g_whole_q <= 1'b0;
-    end else begin
-      unique case (val_state_q)
-        V_IDLE: begin
-          if (val_idx_q != stored_idx) begin
-            if (slot_desc_err[val_slot]) begin
-              status_q <= ST_DESC_ERR;
-              val_state_q <= V_WRITE;
-            end else begin
-              val_state_q <= V_SEG_REQ;
-            end
-          end
-        end
-        V_SEG_REQ: begin
-          if (seg_req_ready_i) begin
-            val_state_q <= V_SEG_RSP;
-          end
-        end
-        V_SEG_RSP: begin
-          if (seg_rsp_valid_i) begin
-            seg_q <= wz_seg_rsp_t'(seg_rsp_i);
-            val_state_q <= V_CHECK;
-          end
-        end
-        V_CHECK: begin
-          bad_q <= bad;
-          g_part0_q <= (E_W + CB_W)'(seg_q.n_e0) * (E_W + CB_W)'(seg_q.e0);
-          g_part1_q <= (E_W + CB_W)'(CB_W'(seg_q.c) - seg_q.n_e0) * (E_W + CB_W)'(seg_q.e1);
-          val_state_q <= V_SUM;
-        end
-        V_SUM: begin
-          g_whole_q   <= (g_part0_q + g_part1_q == desc.g_raw);
-          val_state_q <= V_STATUS;
-        end
-        V_STATUS: begin
-          status_q <= status;
-          val_state_q <= V_WRITE;
-        end
-        V_WRITE: begin
-          val_idx_q   <= val_idx_q + 1'b1;
-          val_state_q <= V_IDLE;
-        end
-        default: val_state_q <= V_IDLE;
-      endcase
-    end
-  end
-
-  assign reject   = (val_state_q == V_WRITE) && (status_q != ST_OK) && (status_q != ST_DESC_ERR);
-  assign desc_err = (val_state_q == V_WRITE) && (status_q == ST_DESC_ERR);
-
-  always_comb begin
-    wz_seg_req_t request;
-    request = '0;
-    request.slot = SLOT_W'(val_slot);
-    request.bg2 = desc.bg2;
-    request.crc_type = crc_type_e'(desc.crc_type_raw);
-    request.tbs = desc.tbs_raw[TBS_W-1:0];
-    request.g = desc.g_raw[G_W-1:0];
-    request.qm = desc.qm;
-    request.layers = desc.layers;
-    request.rv = desc.rv;
-    request.lbrm = desc.lbrm;
-    request.n_ref = desc.n_ref;
-    seg_req_o = seg_req_t'(request);
-  end
-
-  assign seg_req_valid_o = (val_state_q == V_SEG_REQ);
-  assign seg_rsp_ready_o = (val_state_q == V_SEG_RSP);
-
-  // JOB ISSUE
-  logic [RING_IDX_W-1:0] issue_idx_q;  // next job to hand to wz_enc_src or skip
-  logic [DL_SLOT_W-1:0] issue_slot;
-  logic issue_here;
-  logic issue_skip;
-  logic issue_fire;
-
-  assign issue_slot = issue_idx_q[DL_SLOT_W-1:0];
-  assign issue_here = table_q[issue_slot].busy && table_q[issue_slot].ready &&
-      (table_q[issue_slot].idx == issue_idx_q);
-  assign issue_skip = issue_here && !table_q[issue_slot].accepted;
-  assign job_valid_o = issue_here && table_q[issue_slot].accepted;
-  assign issue_fire = job_valid_o && job_ready_i;
-  assign job_o = '{slot: issue_slot, idx: issue_idx_q};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_idx_q <= '0;
-    end else if (issue_skip || issue_fire) begin
-      issue_idx_q <= issue_idx_q + 1'b1;
-    end
-  end
-
-  assign done_ready_o = active_q;
-
-  // ABORT
+  // CROSS-SLOT RULES
+  wz_ring_state_t [DL_SLOTS-1:0] state;
+  logic [DL_SLOTS-1:0][TAG_W-1:0] tags;
   logic [DL_SLOTS-1:0] abort_match;
+  logic [DL_SLOTS-1:0] close_slot;
+  logic [DL_SLOTS-1:0] free_slot;
+  logic [DL_SLOTS-1:0] issue_slot;
+  logic [DL_SLOTS-1:0] done_slot;
+  logic [DL_SLOT_W-1:0] job_slot;
+  logic [RING_IDX_W-1:0] job_idx;
+  dl_res_t done_res;
+  logic cmpl_ready;
 
-  always_comb begin
-    for (int unsigned s = 0; s < DL_SLOTS; s++) begin
-      abort_match[s] = abort_valid && table_q[s].busy && stored[s] &&
-          !slot_desc_err[s] && (table_q[s].desc.tag == abort_tag) && !table_q[s].closing &&
-          !(cmpl_start && cmpl_slot == DL_SLOT_W'(s));
+  assign job_o = '{slot: job_slot, idx: job_idx};
+  assign done_res = '{blocks: done_i.blocks, cause: done_i.cause, out_err: done_i.out_err};
+
+  wz_ring_jobs #(
+      .SLOTS(DL_SLOTS),
+      .ISSUE(1'b1)
+  ) u_jobs (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .state_i      (state),
+      .tags_i       (tags),
+      .stored_i     (stored),
+      .desc_err_i   (slot_desc_err),
+      .busy_o       (busy),
+      .busy_count_o (busy_count),
+      .val_slot_i   (val_slot),
+      .dup_tag_o    (dup_tag),
+      .abort_valid_i(abort_valid),
+      .abort_tag_i  (abort_tag),
+      .abort_o      (abort_match),
+      .abort_found_o(abort_found),
+      .close_valid_i(cmpl_start),
+      .close_slot_i (cmpl_slot),
+      .close_o      (close_slot),
+      .free_valid_i (cmpl_ok),
+      .free_slot_i  (cmpl_slot),
+      .free_o       (free_slot),
+      .issue_valid_o(job_valid_o),
+      .issue_ready_i(job_ready_i),
+      .issue_slot_o (job_slot),
+      .issue_idx_o  (job_idx),
+      .issue_o      (issue_slot),
+      .done_valid_i (done_valid_i),
+      .done_slot_i  (done_i.slot),
+      .done_ready_o (done_ready_o),
+      .done_o       (done_slot),
+      .cmpl_idx_i   (cmpl_head),
+      .halted_i     (halted),
+      .cmpl_ready_o (cmpl_ready)
+  );
+
+  // JOB TABLE
+  for (genvar s = 0; s < DL_SLOTS; s++) begin : g_slot
+    dl_desc_t slot_desc;
+    wz_seg_rsp_t slot_seg;
+    dl_res_t slot_res;
+
+    wz_ring_slot #(
+        .desc_t    (dl_desc_t),
+        .info_t    (wz_seg_rsp_t),
+        .res_t     (dl_res_t),
+        .ISSUE     (1'b1),
+        .KEEP_FLAGS(1'b0)
+    ) u_slot (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .fetch_i     (fetch && head_slot == DL_SLOT_W'(s)),
+        .fetch_idx_i (desc_head),
+        .beat_i      (beat_valid && beat_slot == DL_SLOT_W'(s)),
+        .beat_desc_i (beat_fields(slot_desc, beat_idx, beat_data, beat_last && beat_err)),
+        .info_i      (seg_take && val_slot == DL_SLOT_W'(s)),
+        .info_data_i (wz_seg_rsp_t'(seg_rsp_i)),
+        .val_write_i (val_write && val_slot == DL_SLOT_W'(s)),
+        .val_status_i(status_q),
+        .issue_i     (issue_slot[s]),
+        .res_i       (done_slot[s]),
+        .res_data_i  (done_res),
+        .abort_i     (abort_match[s]),
+        .close_i     (close_slot[s]),
+        .free_i      (free_slot[s]),
+        .state_o     (state[s]),
+        .desc_o      (slot_desc),
+        .info_o      (slot_seg),
+        .res_o       (slot_res)
+    );
+
+    assign tags[s] = slot_desc.tag;
+
+    always_comb begin
+      table_q[s].busy      = state[s].busy;
+      table_q[s].ready     = state[s].ready;
+      table_q[s].accepted  = state[s].accepted;
+      table_q[s].issued    = state[s].issued;
+      table_q[s].done      = state[s].done;
+      table_q[s].abort_req = state[s].aborted;
+      table_q[s].closing   = state[s].closing;
+      table_q[s].idx       = state[s].idx;
+      table_q[s].status    = status_e'(state[s].status);
+      table_q[s].blocks    = slot_res.blocks;
+      table_q[s].cause     = slot_res.cause;
+      table_q[s].out_err   = slot_res.out_err;
+      table_q[s].desc      = slot_desc;
+      table_q[s].seg       = slot_seg;
     end
   end
-
-  assign abort_found = |abort_match;
 
   // COMPLETION
   logic [CMPL_BYTES*8-1:0] record;
-  logic cmpl_ready;
   addr_t cmpl_addr;
   axi_req_t cmpl_req;
 
@@ -473,9 +439,6 @@ module wz_dlq
   end
   // verilator lint_on UNUSEDSIGNAL
 
-  assign cmpl_ready = table_q[cmpl_slot].busy && table_q[cmpl_slot].ready &&
-      (table_q[cmpl_slot].idx == cmpl_head) && !table_q[cmpl_slot].closing &&
-      (!table_q[cmpl_slot].accepted || table_q[cmpl_slot].done) && !halted;
   assign cmpl_addr = cmpl_base + {27'd0, cmpl_head & ring_mask, 5'd0};
 
   wz_ring_cmpl #(
@@ -500,69 +463,6 @@ module wz_dlq
   // The fetch drives only the read channels and the writer only the write
   // channels, each leaving the other half at zero.
   assign axi_req_o = fetch_req | cmpl_req;
-
-  // JOB TABLE
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      table_q <= '0;
-    end else begin
-      for (int unsigned s = 0; s < DL_SLOTS; s++) begin
-        // fetch
-        if (fetch && head_slot == DL_SLOT_W'(s)) begin
-          table_q[s] <= '0;
-          table_q[s].busy <= 1'b1;
-          table_q[s].idx <= desc_head;
-          table_q[s].status <= ST_OK;
-        end
-
-        // descriptor beats
-        if (beat_valid && beat_slot == DL_SLOT_W'(s)) begin
-          table_q[s].desc <= beat_desc;
-          if (beat_last && beat_err) begin
-            table_q[s].desc.tag <= '0;
-          end
-        end
-
-        // segmentation result and validation
-        if (val_state_q == V_SEG_RSP && seg_rsp_valid_i && val_slot == DL_SLOT_W'(s)) begin
-          table_q[s].seg <= wz_seg_rsp_t'(seg_rsp_i);
-        end
-        if (val_state_q == V_WRITE && val_slot == DL_SLOT_W'(s)) begin
-          table_q[s].ready <= 1'b1;
-          table_q[s].accepted <= (status_q == ST_OK);
-          table_q[s].status <= status_q;
-        end
-
-        // issue, done report and abort
-        if (issue_fire && issue_slot == DL_SLOT_W'(s)) begin
-          table_q[s].issued <= 1'b1;
-        end
-        if (done_fire && done_i.slot == DL_SLOT_W'(s)) begin
-          table_q[s].done <= 1'b1;
-          table_q[s].blocks <= done_i.blocks;
-          table_q[s].cause <= done_i.cause;
-          table_q[s].out_err <= done_i.out_err;
-        end
-        if (abort_match[s]) begin
-          table_q[s].abort_req <= 1'b1;
-        end
-
-        // completion
-        if (cmpl_start && cmpl_slot == DL_SLOT_W'(s)) begin
-          table_q[s].closing <= 1'b1;
-        end
-        if (cmpl_ok && cmpl_slot == DL_SLOT_W'(s)) begin
-          table_q[s].busy <= 1'b0;
-          table_q[s].ready <= 1'b0;
-          table_q[s].accepted <= 1'b0;
-          table_q[s].issued <= 1'b0;
-          table_q[s].done <= 1'b0;
-          table_q[s].abort_req <= 1'b0;
-          table_q[s].closing <= 1'b0;
-        end
-      end
-    end
-  end
 
   // SLOT STATE
   always_comb begin
@@ -640,40 +540,8 @@ module wz_dlq
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  logic [DL_SLOTS-1:0] older_pending;
-
-  always_comb begin
-    for (int unsigned s = 0; s < DL_SLOTS; s++) begin
-      older_pending[s] = table_q[s].issued && !table_q[s].done &&
-          ((table_q[s].idx - table_q[done_i.slot].idx) >= 16'h8000);
-    end
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) seg_req_valid_o && !seg_req_ready_i |=> seg_req_valid_o && $stable(
-      seg_req_o
-  ))
-  else $error("wz_dlq: segmentation request dropped or changed while stalled");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) val_state_q != V_IDLE |-> table_q[val_slot].busy && stored[val_slot])
-  else $error("wz_dlq: validating a slot without a stored descriptor");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_o && !job_ready_i |=> job_valid_o && $stable(
-      job_o
-  ))
-  else $error("wz_dlq: job tag dropped or changed while stalled");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_o |-> table_q[issue_slot].accepted && !table_q[issue_slot].issued)
-  else $error("wz_dlq: job handed on twice or without acceptance");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_i |-> table_q[done_i.slot].busy &&
-                   table_q[done_i.slot].accepted && table_q[done_i.slot].issued &&
-                   !table_q[done_i.slot].done)
-  else $error("wz_dlq: done report for a job that is not in encoding");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_i |-> older_pending == '0)
-  else $error("wz_dlq: done report out of ring order");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_start |-> table_q[cmpl_slot].idx == cmpl_head &&
-                   !table_q[cmpl_slot].closing && !halted)
-  else $error("wz_dlq: completion out of ring order or repeated");
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_ok || cmpl_fail |-> table_q[cmpl_slot].closing)
   else $error("wz_dlq: completion response for a job that is not closing");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (cmpl_start && table_q[cmpl_slot].accepted) |-> table_q[cmpl_slot].done)
-  else $error("wz_dlq: completion of an accepted job before its done report");
   assert property (@(posedge clk_i) disable iff (!rst_ni) (fetch_req & cmpl_req) == '0)
   else $error("wz_dlq: read and write halves of the system port overlap");
   assert property (@(posedge clk_i) !rst_ni |-> !axi_req_o.ar_valid && !axi_req_o.r_ready &&

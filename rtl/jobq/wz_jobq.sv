@@ -57,16 +57,6 @@ module wz_jobq
     output logic                        irq_o
 );
 
-  typedef enum logic [2:0] {
-    V_IDLE,
-    V_SEG_REQ,
-    V_SEG_RSP,
-    V_CHECK,
-    V_SUM,
-    V_STATUS,
-    V_WRITE
-  } val_state_e;
-
   // REGISTER FILE
   logic running;
   addr_t desc_base;
@@ -115,13 +105,6 @@ module wz_jobq
       .irq_o          (irq_o)
   );
 
-  always_comb begin
-    busy_count = '0;
-    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      busy_count = busy_count + (SLOT_W + 1)'(busy[s]);
-    end
-  end
-
   assign cmpl_ok   = cmpl_done_valid_i && cmpl_done_i.ok;
   assign cmpl_fail = cmpl_done_valid_i && !cmpl_done_i.ok;
 
@@ -169,8 +152,11 @@ module wz_jobq
   );
 
   // VALIDATION
-  val_state_e val_state_q;
-  logic [RING_IDX_W-1:0] val_idx_q;  // next job to validate, in ring order
+  localparam logic [2:0] V_IDLE = 3'd0;
+
+  // val_state_q is the state register of u_val, which also drives the write.
+  logic [2:0] val_state_q;
+  logic val_write;
   // verilator lint_off UNUSEDSIGNAL
   // Validation reads only the fields it checks.
   wz_seg_rsp_t seg_q;
@@ -178,140 +164,53 @@ module wz_jobq
   // verilator lint_on UNUSEDSIGNAL
   logic [SLOT_W-1:0] val_slot;
   status_e status_q;
-  logic [E_W+CB_W-1:0] g_part0_q;
-  logic [E_W+CB_W-1:0] g_part1_q;
-
-  typedef struct packed {
-    wz_seg_bad_t seg;  // segmentation rules shared with the downlink queue
-    logic iter;
-    logic et;
-    logic offset;
-    logic align;
-    logic dup_tag;
-  } bad_t;
-
-  bad_t bad;
-  bad_t bad_q;
-
-  assign val_slot = val_idx_q[SLOT_W-1:0];
-
-  // FIELD CHECKS
-  wz_seg_bad_t seg_bad;
+  status_e own_status;
+  logic seg_take;
   logic dup_tag;
 
-  assign seg_bad = wz_seg_checks(desc, seg_q, CFG.lanes, CFG.max_cb);
-
+  // UPLINK CHECKS
   always_comb begin
-    bad = '0;
-    bad.seg = seg_bad;
-    bad.iter = (desc.max_iter == '0) || (desc.max_iter > ITER_W'(MAX_ITER));
-    bad.et = (desc.et_mode_raw == 2'd3) ||
-        (desc.et_mode_raw == ET_CRC && desc.crc_type_raw == CRC_TYPE_NONE);
-    bad.offset = (desc.offset_raw > 5'd15);
-    bad.align = (desc.harq_base[11:0] != '0) || (desc.out_addr[3:0] != '0) ||
-        (desc.rpt_addr[3:0] != '0);
-    bad.dup_tag = dup_tag;
+    own_status = ST_OK;
+    if ((desc.max_iter == '0) || (desc.max_iter > ITER_W'(MAX_ITER))) own_status = ST_BAD_ITER;
+    else if ((desc.et_mode_raw == 2'd3) ||
+             (desc.et_mode_raw == ET_CRC && desc.crc_type_raw == CRC_TYPE_NONE))
+      own_status = ST_BAD_ET;
+    else if (desc.offset_raw > 5'd15) own_status = ST_BAD_OFFSET;
+    else if ((desc.harq_base[11:0] != '0) || (desc.out_addr[3:0] != '0) ||
+             (desc.rpt_addr[3:0] != '0))
+      own_status = ST_BAD_ALIGN;
+    else if (dup_tag) own_status = ST_DUP_TAG;
   end
 
-  // G is a whole number of QM LAYERS groups exactly when the E values add up to it.
-  logic g_whole_q;
-
-  status_e status;
-
-  always_comb begin
-    status = ST_OK;
-    if (bad_q.seg.crc_type) status = ST_BAD_CRC_TYPE;
-    else if (bad_q.seg.tbs) status = ST_BAD_TBS;
-    else if (bad_q.seg.zc) status = ST_BAD_ZC;
-    else if (bad_q.seg.seg_align) status = ST_BAD_SEG_ALIGN;
-    else if (bad_q.seg.too_many_cb) status = ST_TOO_MANY_CB;
-    else if (bad_q.seg.qm) status = ST_BAD_QM;
-    else if (bad_q.seg.layers) status = ST_BAD_LAYERS;
-    else if (bad_q.seg.g_range || !g_whole_q) status = ST_BAD_G;
-    else if (bad_q.seg.ncb) status = ST_BAD_NCB;
-    else if (bad_q.iter) status = ST_BAD_ITER;
-    else if (bad_q.et) status = ST_BAD_ET;
-    else if (bad_q.offset) status = ST_BAD_OFFSET;
-    else if (bad_q.align) status = ST_BAD_ALIGN;
-    else if (bad_q.dup_tag) status = ST_DUP_TAG;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      val_state_q <= V_IDLE;
-      val_idx_q <= '0;
-      seg_q <= '0;
-      bad_q <= '0;
-      status_q <= ST_OK;
-      g_part0_q <= '0;
-      g_part1_q <= '0;
-      g_whole_q <= 1'b0;
-    end else begin
-      unique case (val_state_q)
-        V_IDLE: begin
-          if (val_idx_q != stored_idx) begin
-            if (slot_desc_err[val_slot]) begin
-              status_q <= ST_DESC_ERR;
-              val_state_q <= V_WRITE;
-            end else begin
-              val_state_q <= V_SEG_REQ;
-            end
-          end
-        end
-        V_SEG_REQ: begin
-          if (seg_req_ready_i) begin
-            val_state_q <= V_SEG_RSP;
-          end
-        end
-        V_SEG_RSP: begin
-          if (seg_rsp_valid_i) begin
-            seg_q <= wz_seg_rsp_t'(seg_rsp_i);
-            val_state_q <= V_CHECK;
-          end
-        end
-        V_CHECK: begin
-          bad_q <= bad;
-          g_part0_q <= (E_W + CB_W)'(seg_q.n_e0) * (E_W + CB_W)'(seg_q.e0);
-          g_part1_q <= (E_W + CB_W)'(CB_W'(seg_q.c) - seg_q.n_e0) * (E_W + CB_W)'(seg_q.e1);
-          val_state_q <= V_SUM;
-        end
-        V_SUM: begin
-          g_whole_q   <= (g_part0_q + g_part1_q == desc.g_raw);
-          val_state_q <= V_STATUS;
-        end
-        V_STATUS: begin
-          status_q <= status;
-          val_state_q <= V_WRITE;
-        end
-        V_WRITE: begin
-          val_idx_q   <= val_idx_q + 1'b1;
-          val_state_q <= V_IDLE;
-        end
-      endcase
-    end
-  end
-
-  assign reject   = (val_state_q == V_WRITE) && (status_q != ST_OK) && (status_q != ST_DESC_ERR);
-  assign desc_err = (val_state_q == V_WRITE) && (status_q == ST_DESC_ERR);
-
-  always_comb begin
-    wz_seg_req_t request;
-    request = '0;
-    request.slot = val_slot;
-    request.bg2 = desc.bg2;
-    request.crc_type = desc.crc_type;
-    request.tbs = desc.tbs_raw[TBS_W-1:0];
-    request.g = desc.g_raw[G_W-1:0];
-    request.qm = desc.qm;
-    request.layers = desc.layers;
-    request.rv = desc.rv;
-    request.lbrm = desc.lbrm;
-    request.n_ref = desc.n_ref;
-    seg_req_o = seg_req_t'(request);
-  end
-
-  assign seg_req_valid_o = (val_state_q == V_SEG_REQ);
-  assign seg_rsp_ready_o = (val_state_q == V_SEG_RSP);
+  wz_seg_val #(
+      .CFG      (CFG),
+      .SLOTS    (NUM_SLOTS),
+      .seg_req_t(seg_req_t),
+      .seg_rsp_t(seg_rsp_t)
+  ) u_val (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .stored_idx_i   (stored_idx),
+      .stored_i       (stored),
+      .desc_err_i     (slot_desc_err),
+      .busy_i         (busy),
+      .val_slot_o     (val_slot),
+      .desc_i         (desc),
+      .own_status_i   (own_status),
+      .seg_req_o      (seg_req_o),
+      .seg_req_valid_o(seg_req_valid_o),
+      .seg_req_ready_i(seg_req_ready_i),
+      .seg_rsp_i      (seg_rsp_i),
+      .seg_rsp_valid_i(seg_rsp_valid_i),
+      .seg_rsp_ready_o(seg_rsp_ready_o),
+      .seg_take_o     (seg_take),
+      .seg_o          (seg_q),
+      .state_o        (val_state_q),
+      .write_o        (val_write),
+      .status_o       (status_q),
+      .reject_o       (reject),
+      .desc_err_o     (desc_err)
+  );
 
   // Code-block CRC
   crc_sel_e cb_crc_sel;
@@ -355,9 +254,9 @@ module wz_jobq
       .val_slot_i        (val_slot),
       .val_desc_o        (desc),
       .dup_tag_o         (dup_tag),
-      .seg_valid_i       (val_state_q == V_SEG_RSP && seg_rsp_valid_i),
+      .seg_valid_i       (seg_take),
       .seg_i             (wz_seg_rsp_t'(seg_rsp_i)),
-      .val_write_i       (val_state_q == V_WRITE),
+      .val_write_i       (val_write),
       .val_status_i      (status_q),
       .val_crc_sel_i     (cb_crc_sel),
       .ing_flags_i       (ing_flags_i),
@@ -370,6 +269,7 @@ module wz_jobq
       .cmpl_done_slot_i  (cmpl_done_i.slot),
       .cmpl_ok_i         (cmpl_ok),
       .cmpl_idx_o        (cmpl_idx),
+      .busy_count_o      (busy_count),
       .busy_o            (busy),
       .ready_o           (ready),
       .accepted_o        (accepted),
@@ -407,7 +307,7 @@ module wz_jobq
       .ready_i      (ready),
       .accepted_i   (accepted),
       .lap_i        (lap),
-      .set_valid_i  (val_state_q == V_WRITE && status_q == ST_OK),
+      .set_valid_i  (val_write && status_q == ST_OK),
       .set_slot_i   (val_slot),
       .same_page_i  (same_page),
       .fetch_valid_i(fetch),
@@ -434,10 +334,6 @@ module wz_jobq
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) seg_req_valid_o && !seg_req_ready_i |=> seg_req_valid_o && $stable(
-      seg_req_o
-  ))
-  else $error("wz_jobq: segmentation request dropped or changed while stalled");
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_done_valid_i |-> busy[cmpl_done_i.slot] &&
                    ready[cmpl_done_i.slot])
   else $error("wz_jobq: completion for a slot without a validated job");

@@ -1,4 +1,4 @@
-// One slot of the job table and the writes to it.
+// One slot of the job table with its descriptor decode.
 module wz_jobq_entry
   import wz_pkg::*;
 (
@@ -31,79 +31,89 @@ module wz_jobq_entry
     input logic closing_i,         // completion write started
     input logic done_i,            // completion with OKAY
 
-    output wz_job_t job_o,
-    output logic    takes_beats_o
+    output wz_ring_state_t state_o,
+    output wz_job_t        job_o,
+    output logic           takes_beats_o
 );
 
-  wz_job_t entry_q;
-  logic takes_beats_q;
+  typedef struct packed {
+    wz_seg_rsp_t         seg;
+    crc_sel_e            cb_crc_sel;   // CRC used on each code block
+    logic [OFFSET_W-1:0] offset;
+    et_mode_e            et_mode;
+    logic                takes_beats;
+  } info_t;
+
+  typedef struct packed {
+    logic truncated;
+    logic overrun;
+    logic timeout;
+  } flags_t;
+
+  wz_ring_state_t state;
+  wz_desc_t desc;
   wz_desc_t beat_desc;
+  info_t info;
+  info_t info_data;
+  flags_t flags;
+  flags_t flags_next;
 
-  // ENTRY WRITES
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      entry_q <= '0;
-      takes_beats_q <= 1'b0;
+  // SLOT
+  // The segmentation result arrives before the validation write, never in
+  // the same cycle, so each write replaces only its own fields.
+  always_comb begin
+    info_data = info;
+    if (seg_i) begin
+      info_data.seg = seg_data_i;
     end else begin
-      // fetch
-      if (fetch_i) begin
-        entry_q <= '0;
-        entry_q.busy <= 1'b1;
-        entry_q.idx <= fetch_idx_i;
-        entry_q.status <= ST_OK;
-        takes_beats_q <= 1'b0;
-      end
-
-      // descriptor beats
-      if (beat_i) begin
-        entry_q.desc <= beat_desc;
-        if (beat_last_i && beat_err_i) begin
-          entry_q.desc.tag <= '0;
-        end
-      end
-
-      // segmentation result and validation
-      if (seg_i) begin
-        entry_q.seg <= seg_data_i;
-      end
-      if (val_write_i) begin
-        entry_q.ready <= 1'b1;
-        entry_q.accepted <= (val_status_i == ST_OK);
-        entry_q.status <= val_status_i;
-        entry_q.cb_crc_sel <= val_crc_sel_i;
-        entry_q.offset <= entry_q.desc.offset_raw[OFFSET_W-1:0];
-        entry_q.et_mode <= et_mode_e'(entry_q.desc.et_mode_raw);
-        takes_beats_q <= (val_status_i != ST_DESC_ERR) && (val_status_i != ST_DUP_TAG);
-      end
-
-      // stream flags
-      if (flag_i) begin
-        entry_q.ing_truncated <= entry_q.ing_truncated || flag_truncated_i;
-        entry_q.ing_overrun   <= entry_q.ing_overrun || flag_overrun_i;
-        entry_q.ing_timeout   <= entry_q.ing_timeout || flag_timeout_i;
-      end
-
-      // abort and completion
-      if (abort_i) begin
-        entry_q.abort <= 1'b1;
-      end
-      if (closing_i) begin
-        entry_q.closing <= 1'b1;
-      end
-      if (done_i) begin
-        entry_q.busy <= 1'b0;
-        entry_q.ready <= 1'b0;
-        entry_q.accepted <= 1'b0;
-        takes_beats_q <= 1'b0;
-      end
+      info_data.cb_crc_sel = val_crc_sel_i;
+      info_data.offset = desc.offset_raw[OFFSET_W-1:0];
+      info_data.et_mode = et_mode_e'(desc.et_mode_raw);
+      info_data.takes_beats = (val_status_i != ST_DESC_ERR) && (val_status_i != ST_DUP_TAG);
     end
   end
+
+  // Stream flags are ORed into the entry.
+  always_comb begin
+    flags_next.truncated = flags.truncated || flag_truncated_i;
+    flags_next.overrun   = flags.overrun || flag_overrun_i;
+    flags_next.timeout   = flags.timeout || flag_timeout_i;
+  end
+
+  wz_ring_slot #(
+      .desc_t    (wz_desc_t),
+      .info_t    (info_t),
+      .res_t     (flags_t),
+      .ISSUE     (1'b0),
+      .KEEP_FLAGS(1'b1)
+  ) u_slot (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .fetch_i     (fetch_i),
+      .fetch_idx_i (fetch_idx_i),
+      .beat_i      (beat_i),
+      .beat_desc_i (beat_desc),
+      .info_i      (seg_i || val_write_i),
+      .info_data_i (info_data),
+      .val_write_i (val_write_i),
+      .val_status_i(val_status_i),
+      .issue_i     (1'b0),
+      .res_i       (flag_i),
+      .res_data_i  (flags_next),
+      .abort_i     (abort_i),
+      .close_i     (closing_i),
+      .free_i      (done_i),
+      .state_o     (state),
+      .desc_o      (desc),
+      .info_o      (info),
+      .res_o       (flags)
+  );
 
   // Each beat rewrites the whole descriptor with its own fields replaced.
   always_comb begin
     logic [SYS_DATA_W-1:0] data;
     data = beat_data_i;
-    beat_desc = entry_q.desc;
+    beat_desc = desc;
     unique case (beat_idx_i)
       2'd0: begin
         beat_desc.tag = data[15:0];
@@ -137,23 +147,38 @@ module wz_jobq_entry
         beat_desc.cookie   = data[127:64];
       end
     endcase
+    if (beat_last_i && beat_err_i) begin
+      beat_desc.tag = '0;
+    end
   end
 
-  assign job_o = entry_q;
-  assign takes_beats_o = takes_beats_q;
+  // ENTRY
+  always_comb begin
+    job_o = '0;
+    job_o.busy = state.busy;
+    job_o.ready = state.ready;
+    job_o.accepted = state.accepted;
+    job_o.idx = state.idx;
+    job_o.status = status_e'(state.status);
+    job_o.abort = state.aborted;
+    job_o.closing = state.closing;
+    job_o.ing_truncated = flags.truncated;
+    job_o.ing_overrun = flags.overrun;
+    job_o.ing_timeout = flags.timeout;
+    job_o.desc = desc;
+    job_o.seg = info.seg;
+    job_o.cb_crc_sel = info.cb_crc_sel;
+    job_o.offset = info.offset;
+    job_o.et_mode = info.et_mode;
+  end
+
+  assign state_o = state;
+  assign takes_beats_o = state.ready && info.takes_beats;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) entry_q.ready |-> entry_q.busy)
-  else $error("wz_jobq_entry: slot validated without a job");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   entry_q.accepted |-> entry_q.ready && entry_q.status == ST_OK)
-  else $error("wz_jobq_entry: slot accepted without an OK validation");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_i |-> !entry_q.busy)
-  else $error("wz_jobq_entry: job fetched into a busy slot");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (beat_i || seg_i || val_write_i) |-> entry_q.busy)
-  else $error("wz_jobq_entry: descriptor, segmentation or validation write to a free slot");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(seg_i && val_write_i))
+  else $error("wz_jobq_entry: segmentation result in the cycle of the validation write");
 `endif
 
 endmodule

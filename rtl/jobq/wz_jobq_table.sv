@@ -42,6 +42,7 @@ module wz_jobq_table
     input  logic          [    SLOT_W-1:0] cmpl_done_slot_i,
     input  logic                           cmpl_ok_i,
     output logic          [RING_IDX_W-1:0] cmpl_idx_o,
+    output logic          [      SLOT_W:0] busy_count_o,
 
     output logic          [NUM_SLOTS-1:0] busy_o,
     output logic          [NUM_SLOTS-1:0] ready_o,
@@ -80,31 +81,51 @@ module wz_jobq_table
   assign val_desc_o = desc;
   assign cmpl_idx_o = entries[cmpl_done_slot_i].idx;
 
-  // DUPLICATE TAG
-  logic [NUM_SLOTS-1:0] tag_match;
+  // TAG COMPARES
+  wz_ring_state_t [NUM_SLOTS-1:0] state;
+  logic [NUM_SLOTS-1:0] closing_slot;
+  logic [NUM_SLOTS-1:0] done_slot;
 
-  always_comb begin
-    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      tag_match[s] = entries[s].busy && entries[s].ready && (entries[s].status != ST_DESC_ERR) &&
-          (entries[s].desc.tag == desc.tag) && (SLOT_W'(s) != val_slot_i);
-    end
-  end
-
-  assign dup_tag_o = |tag_match;
-
-  // ABORT
-  logic [NUM_SLOTS-1:0] closing_now;
-
-  always_comb begin
-    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      closing_now[s] = entries[s].closing ||
-          (cmpl_start_valid_i && cmpl_start_slot_i == SLOT_W'(s));
-      abort_match[s] = abort_valid_i && entries[s].busy && stored_i[s] && !desc_err_i[s] &&
-          (entries[s].desc.tag == abort_tag_i) && !closing_now[s];
-    end
-  end
-
-  assign abort_found_o = |abort_match;
+  wz_ring_jobs #(
+      .SLOTS(NUM_SLOTS),
+      .ISSUE(1'b0)
+  ) u_jobs (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .state_i      (state),
+      .tags_i       (tags_o),
+      .stored_i     (stored_i),
+      .desc_err_i   (desc_err_i),
+      .busy_o       (busy_o),
+      .busy_count_o (busy_count_o),
+      .val_slot_i   (val_slot_i),
+      .dup_tag_o    (dup_tag_o),
+      .abort_valid_i(abort_valid_i),
+      .abort_tag_i  (abort_tag_i),
+      .abort_o      (abort_match),
+      .abort_found_o(abort_found_o),
+      .close_valid_i(cmpl_start_valid_i),
+      .close_slot_i (cmpl_start_slot_i),
+      .close_o      (closing_slot),
+      .free_valid_i (cmpl_ok_i),
+      .free_slot_i  (cmpl_done_slot_i),
+      .free_o       (done_slot),
+      // The uplink units follow the slot vectors, so nothing is issued here.
+      .issue_ready_i(1'b0),
+      .done_valid_i (1'b0),
+      .done_slot_i  ('0),
+      .cmpl_idx_i   ('0),
+      .halted_i     (1'b0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .issue_valid_o(),
+      .issue_slot_o (),
+      .issue_idx_o  (),
+      .issue_o      (),
+      .done_ready_o (),
+      .done_o       (),
+      .cmpl_ready_o ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   // STREAM FLAGS
   // A flag names its job by ring index, so a late one of a job that has left its slot is dropped.
@@ -138,8 +159,9 @@ module wz_jobq_table
         .flag_overrun_i  (ing_flags_i.overrun),
         .flag_timeout_i  (ing_flags_i.timeout),
         .abort_i         (abort_match[s]),
-        .closing_i       (cmpl_start_valid_i && cmpl_start_slot_i == SLOT_W'(s)),
-        .done_i          (cmpl_ok_i && cmpl_done_slot_i == SLOT_W'(s)),
+        .closing_i       (closing_slot[s]),
+        .done_i          (done_slot[s]),
+        .state_o         (state[s]),
         .job_o           (entries[s]),
         .takes_beats_o   (takes_beats_o[s])
     );
@@ -166,7 +188,6 @@ module wz_jobq_table
   // SLOT VECTORS
   always_comb begin
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      busy_o[s]     = entries[s].busy;
       ready_o[s]    = entries[s].ready;
       accepted_o[s] = entries[s].accepted;
       abort_o[s]    = entries[s].abort;

@@ -46,6 +46,12 @@ module wz_ucq
   } uci_desc_t;
 
   typedef struct packed {
+    logic         two_seg;
+    logic         filler;
+    wz_pol_code_t code;
+  } uci_info_t;
+
+  typedef struct packed {
     logic                  busy;
     logic                  ready;      // validated
     logic                  accepted;
@@ -62,16 +68,9 @@ module wz_ucq
     wz_uci_done_t          res;
   } uci_job_t;
 
+  // The table lives in the slots below. table_q gathers their flops under the
+  // name that the benches read.
   uci_job_t [UCI_SLOTS-1:0] table_q;
-  logic active_q;  // low in reset and its first cycle, holds done_ready_o low
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
 
   // REGISTER PAGE
   logic running;
@@ -149,13 +148,6 @@ module wz_ucq
       .irq_o          (irq_o)
   );
 
-  always_comb begin
-    busy_count = '0;
-    for (int unsigned s = 0; s < UCI_SLOTS; s++) begin
-      busy_count = busy_count + (UCI_SLOT_W + 1)'(table_q[s].busy);
-    end
-  end
-
   // DESCRIPTOR FETCH
   logic [UCI_SLOT_W-1:0] head_slot;
   logic [UCI_SLOTS-1:0] busy;
@@ -169,12 +161,6 @@ module wz_ucq
   logic beat_last;
   logic beat_err;
   axi_req_t fetch_req;
-
-  always_comb begin
-    for (int unsigned s = 0; s < UCI_SLOTS; s++) begin
-      busy[s] = table_q[s].busy;
-    end
-  end
 
   wz_ring_fetch #(
       .SLOTS    (UCI_SLOTS),
@@ -207,37 +193,41 @@ module wz_ucq
       .stored_idx_o(stored_idx)
   );
 
-  // Each beat rewrites the whole descriptor with its own fields replaced.
-  uci_desc_t beat_desc;
-
+  // Each beat rewrites the whole descriptor of its slot with its own fields
+  // replaced, and a failed last beat leaves tag 0.
   // verilator lint_off UNUSEDSIGNAL
   // Address bits 63 to 48 and the unused descriptor words are ignored.
-  always_comb begin
-    logic [SYS_DATA_W-1:0] data;
-    data = beat_data;
-    beat_desc = table_q[beat_slot].desc;
-    unique case (beat_idx)
+  function automatic uci_desc_t beat_fields(uci_desc_t old, logic [1:0] index,
+                                            logic [SYS_DATA_W-1:0] data, logic failed);
+    uci_desc_t d;
+    d = old;
+    unique case (index)
       2'd0: begin
-        beat_desc.tag   = data[15:0];
-        beat_desc.a     = data[32+:UCI_A_W];
-        beat_desc.e_uci = data[64+:UCI_EUCI_W];
+        d.tag   = data[15:0];
+        d.a     = data[32+:UCI_A_W];
+        d.e_uci = data[64+:UCI_EUCI_W];
       end
       2'd1: begin
-        beat_desc.llr_addr = data[0+:ADDR_W];
-        beat_desc.payload_addr = data[64+:ADDR_W];
+        d.llr_addr = data[0+:ADDR_W];
+        d.payload_addr = data[64+:ADDR_W];
       end
       2'd2: ;
       2'd3: begin
-        beat_desc.cookie = data[127:64];
+        d.cookie = data[127:64];
       end
     endcase
-  end
+    if (failed) begin
+      d.tag = '0;
+    end
+    return d;
+  endfunction
   // verilator lint_on UNUSEDSIGNAL
 
   // VALIDATION AND CODE PARAMETERS
   val_state_e val_state_q;
   logic [RING_IDX_W-1:0] val_idx_q;  // next job to validate, in ring order
   logic [UCI_SLOT_W-1:0] val_slot;
+  logic val_write;
   // verilator lint_off UNUSEDSIGNAL
   // Validation reads A, E_UCI and the low address bits.
   uci_desc_t desc;
@@ -316,23 +306,63 @@ module wz_ucq
     end
   end
 
-  assign reject   = (val_state_q == V_WRITE) && (status_q != ST_OK) && (status_q != ST_DESC_ERR);
-  assign desc_err = (val_state_q == V_WRITE) && (status_q == ST_DESC_ERR);
+  assign val_write = (val_state_q == V_WRITE);
+  assign reject = val_write && (status_q != ST_OK) && (status_q != ST_DESC_ERR);
+  assign desc_err = val_write && (status_q == ST_DESC_ERR);
+
+  // CROSS-SLOT RULES
+  wz_ring_state_t [UCI_SLOTS-1:0] state;
+  logic [UCI_SLOTS-1:0][TAG_W-1:0] tags;
+  logic [UCI_SLOTS-1:0] abort_match;
+  logic [UCI_SLOTS-1:0] close_slot;
+  logic [UCI_SLOTS-1:0] free_slot;
+  logic [UCI_SLOTS-1:0] issue_slots;
+  logic [UCI_SLOTS-1:0] done_slot;
+  logic [UCI_SLOT_W-1:0] issue_slot;
+  logic [RING_IDX_W-1:0] issue_idx;
+  logic cmpl_ready;
+
+  wz_ring_jobs #(
+      .SLOTS(UCI_SLOTS),
+      .ISSUE(1'b1)
+  ) u_jobs (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .state_i      (state),
+      .tags_i       (tags),
+      .stored_i     (stored),
+      .desc_err_i   (slot_desc_err),
+      .busy_o       (busy),
+      .busy_count_o (busy_count),
+      .val_slot_i   (val_slot),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .dup_tag_o    (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .abort_valid_i(abort_valid),
+      .abort_tag_i  (abort_tag),
+      .abort_o      (abort_match),
+      .abort_found_o(abort_found),
+      .close_valid_i(cmpl_start),
+      .close_slot_i (cmpl_slot),
+      .close_o      (close_slot),
+      .free_valid_i (cmpl_ok),
+      .free_slot_i  (cmpl_slot),
+      .free_o       (free_slot),
+      .issue_valid_o(job_valid_o),
+      .issue_ready_i(job_ready_i),
+      .issue_slot_o (issue_slot),
+      .issue_idx_o  (issue_idx),
+      .issue_o      (issue_slots),
+      .done_valid_i (done_valid_i),
+      .done_slot_i  (done_i.slot),
+      .done_ready_o (done_ready_o),
+      .done_o       (done_slot),
+      .cmpl_idx_i   (cmpl_head),
+      .halted_i     (halted),
+      .cmpl_ready_o (cmpl_ready)
+  );
 
   // JOB ISSUE
-  logic [RING_IDX_W-1:0] issue_idx_q;  // next job to hand to wz_pol_src or skip
-  logic [UCI_SLOT_W-1:0] issue_slot;
-  logic issue_here;
-  logic issue_skip;
-  logic issue_fire;
-
-  assign issue_slot = issue_idx_q[UCI_SLOT_W-1:0];
-  assign issue_here = table_q[issue_slot].busy && table_q[issue_slot].ready &&
-      (table_q[issue_slot].idx == issue_idx_q);
-  assign issue_skip = issue_here && !table_q[issue_slot].accepted;
-  assign job_valid_o = issue_here && table_q[issue_slot].accepted;
-  assign issue_fire = job_valid_o && job_ready_i;
-
   // verilator lint_off UNUSEDSIGNAL
   // The job takes some fields of the entry.
   always_comb begin
@@ -340,7 +370,7 @@ module wz_ucq
     entry = table_q[issue_slot];
     job_o = '0;
     job_o.slot = issue_slot;
-    job_o.idx = issue_idx_q;
+    job_o.idx = issue_idx;
     job_o.two_seg = entry.two_seg;
     job_o.filler = entry.filler;
     job_o.a = entry.desc.a;
@@ -349,14 +379,6 @@ module wz_ucq
     job_o.payload_addr = entry.desc.payload_addr;
   end
   // verilator lint_on UNUSEDSIGNAL
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_idx_q <= '0;
-    end else if (issue_skip || issue_fire) begin
-      issue_idx_q <= issue_idx_q + 1'b1;
-    end
-  end
 
   // DONE RECORDS
   // The segments written follow from the payload bits written, W = 0, the
@@ -376,7 +398,6 @@ module wz_ucq
   // verilator lint_on UNUSEDSIGNAL
 
   assign done_decoded = done_written & ~done_i.dtx;
-  assign done_ready_o = active_q;
 
   // The counters take the record a cycle later, so that the compare of W with
   // A and the counter adds fall in different cycles.
@@ -393,22 +414,8 @@ module wz_ucq
     end
   end
 
-  // ABORT
-  logic [UCI_SLOTS-1:0] abort_match;
-
-  always_comb begin
-    for (int unsigned s = 0; s < UCI_SLOTS; s++) begin
-      abort_match[s] = abort_valid && table_q[s].busy && stored[s] && !slot_desc_err[s] &&
-          (table_q[s].desc.tag == abort_tag) && !table_q[s].closing &&
-          !(cmpl_start && cmpl_slot == UCI_SLOT_W'(s));
-    end
-  end
-
-  assign abort_found = |abort_match;
-
   // COMPLETION
   logic [CMPL_BYTES*8-1:0] record;
-  logic cmpl_ready;
   logic [RING_IDX_W-1:0] cmpl_pos;
   addr_t cmpl_addr;
   axi_req_t cmpl_req;
@@ -451,10 +458,7 @@ module wz_ucq
   end
   // verilator lint_on UNUSEDSIGNAL
 
-  assign cmpl_ready = table_q[cmpl_slot].busy && table_q[cmpl_slot].ready &&
-      (table_q[cmpl_slot].idx == cmpl_head) && !table_q[cmpl_slot].closing &&
-      (!table_q[cmpl_slot].accepted || table_q[cmpl_slot].done) && !halted;
-  assign cmpl_pos = cmpl_head & ring_mask;
+  assign cmpl_pos  = cmpl_head & ring_mask;
   assign cmpl_addr = cmpl_base + (addr_t'(cmpl_pos) << $clog2(CMPL_BYTES));
 
   wz_ring_cmpl #(
@@ -481,63 +485,61 @@ module wz_ucq
   assign axi_req_o = fetch_req | cmpl_req;
 
   // JOB TABLE
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      table_q <= '0;
-    end else begin
-      for (int unsigned s = 0; s < UCI_SLOTS; s++) begin
-        // fetch
-        if (fetch && head_slot == UCI_SLOT_W'(s)) begin
-          table_q[s] <= '0;
-          table_q[s].busy <= 1'b1;
-          table_q[s].idx <= desc_head;
-          table_q[s].status <= ST_OK;
-        end
+  uci_info_t val_info;
 
-        // descriptor beats
-        if (beat_valid && beat_slot == UCI_SLOT_W'(s)) begin
-          table_q[s].desc <= beat_desc;
-          if (beat_last && beat_err) begin
-            table_q[s].desc.tag <= '0;
-          end
-        end
+  assign val_info = '{two_seg: two_seg_q, filler: filler_q, code: code_q};
 
-        // validation
-        if (val_state_q == V_WRITE && val_slot == UCI_SLOT_W'(s)) begin
-          table_q[s].ready <= 1'b1;
-          table_q[s].accepted <= (status_q == ST_OK);
-          table_q[s].status <= status_q;
-          table_q[s].two_seg <= two_seg_q;
-          table_q[s].filler <= filler_q;
-          table_q[s].code <= code_q;
-        end
+  for (genvar s = 0; s < UCI_SLOTS; s++) begin : g_slot
+    uci_desc_t slot_desc;
+    uci_info_t slot_info;
+    wz_uci_done_t slot_res;
 
-        // issue, done record and abort
-        if (issue_fire && issue_slot == UCI_SLOT_W'(s)) begin
-          table_q[s].issued <= 1'b1;
-        end
-        if (done_fire && done_i.slot == UCI_SLOT_W'(s)) begin
-          table_q[s].done <= 1'b1;
-          table_q[s].res  <= done_i;
-        end
-        if (abort_match[s]) begin
-          table_q[s].abort_req <= 1'b1;
-        end
+    wz_ring_slot #(
+        .desc_t    (uci_desc_t),
+        .info_t    (uci_info_t),
+        .res_t     (wz_uci_done_t),
+        .ISSUE     (1'b1),
+        .KEEP_FLAGS(1'b0)
+    ) u_slot (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .fetch_i     (fetch && head_slot == UCI_SLOT_W'(s)),
+        .fetch_idx_i (desc_head),
+        .beat_i      (beat_valid && beat_slot == UCI_SLOT_W'(s)),
+        .beat_desc_i (beat_fields(slot_desc, beat_idx, beat_data, beat_last && beat_err)),
+        .info_i      (val_write && val_slot == UCI_SLOT_W'(s)),
+        .info_data_i (val_info),
+        .val_write_i (val_write && val_slot == UCI_SLOT_W'(s)),
+        .val_status_i(status_q),
+        .issue_i     (issue_slots[s]),
+        .res_i       (done_slot[s]),
+        .res_data_i  (done_i),
+        .abort_i     (abort_match[s]),
+        .close_i     (close_slot[s]),
+        .free_i      (free_slot[s]),
+        .state_o     (state[s]),
+        .desc_o      (slot_desc),
+        .info_o      (slot_info),
+        .res_o       (slot_res)
+    );
 
-        // completion
-        if (cmpl_start && cmpl_slot == UCI_SLOT_W'(s)) begin
-          table_q[s].closing <= 1'b1;
-        end
-        if (cmpl_ok && cmpl_slot == UCI_SLOT_W'(s)) begin
-          table_q[s].busy <= 1'b0;
-          table_q[s].ready <= 1'b0;
-          table_q[s].accepted <= 1'b0;
-          table_q[s].issued <= 1'b0;
-          table_q[s].done <= 1'b0;
-          table_q[s].abort_req <= 1'b0;
-          table_q[s].closing <= 1'b0;
-        end
-      end
+    assign tags[s] = slot_desc.tag;
+
+    always_comb begin
+      table_q[s].busy      = state[s].busy;
+      table_q[s].ready     = state[s].ready;
+      table_q[s].accepted  = state[s].accepted;
+      table_q[s].issued    = state[s].issued;
+      table_q[s].done      = state[s].done;
+      table_q[s].abort_req = state[s].aborted;
+      table_q[s].closing   = state[s].closing;
+      table_q[s].idx       = state[s].idx;
+      table_q[s].status    = state[s].status;
+      table_q[s].two_seg   = slot_info.two_seg;
+      table_q[s].filler    = slot_info.filler;
+      table_q[s].code      = slot_info.code;
+      table_q[s].desc      = slot_desc;
+      table_q[s].res       = slot_res;
     end
   end
 
@@ -553,40 +555,18 @@ module wz_ucq
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  logic [UCI_SLOTS-1:0] older_pending;
-
-  always_comb begin
-    for (int unsigned s = 0; s < UCI_SLOTS; s++) begin
-      older_pending[s] = table_q[s].issued && !table_q[s].done &&
-          ((table_q[s].idx - table_q[done_i.slot].idx) >= 16'h8000);
-    end
-  end
-
   assert property (@(posedge clk_i) disable iff (!rst_ni) val_state_q != V_IDLE |-> table_q[val_slot].busy && stored[val_slot])
   else $error("wz_ucq: validating a slot without a stored descriptor");
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_o && !job_ready_i |=> job_valid_o && $stable(
       job_o
   ))
   else $error("wz_ucq: job dropped or changed while stalled");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_o |-> table_q[issue_slot].accepted && !table_q[issue_slot].issued)
-  else $error("wz_ucq: job handed on twice or without acceptance");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_i |-> table_q[done_i.slot].busy &&
-                   table_q[done_i.slot].accepted && table_q[done_i.slot].issued &&
-                   !table_q[done_i.slot].done)
-  else $error("wz_ucq: done record for a job that is not in the path");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_i |-> older_pending == '0)
-  else $error("wz_ucq: done record out of ring order");
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_i |->
                    done_i.bits_written <= table_q[done_i.slot].desc.a &&
                    (table_q[done_i.slot].two_seg || done_i.dtx[1] == 1'b0))
   else $error("wz_ucq: done record with more bits or segments than its job");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_start |-> table_q[cmpl_slot].idx == cmpl_head &&
-                   !table_q[cmpl_slot].closing && !halted)
-  else $error("wz_ucq: completion out of ring order or repeated");
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_ok || cmpl_fail |-> table_q[cmpl_slot].closing)
   else $error("wz_ucq: completion response for a job that is not closing");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (cmpl_start && table_q[cmpl_slot].accepted) |-> table_q[cmpl_slot].done)
-  else $error("wz_ucq: completion of an accepted job before its done record");
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_o |->
                    table_q[issue_slot].status == ST_OK && 32'(job_o.a) >= UCI_A_MIN &&
                    32'(job_o.a) <= UCI_A_MAX && job_o.filler == (job_o.two_seg && job_o.a[0]))
