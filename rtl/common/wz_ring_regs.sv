@@ -7,7 +7,7 @@ module wz_ring_regs
     parameter logic [APB_ADDR_W-1:0] PAGE = 12'h000,  // offset of the page's ID register
     parameter logic [31:0] ID_VALUE = 32'h575A_0100,
     parameter int unsigned SLOT_IDX_W = 3,
-    parameter int unsigned IRQ_W = 7  // IRQ_STATUS bits, bit 0 is the completion level
+    parameter int unsigned IRQ_W = 7  // IRQ_STATUS bits, from the completion level to REJECT
 ) (
     input  logic                      clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -34,8 +34,9 @@ module wz_ring_regs
     input  logic                      cmpl_ok_i,
     input  logic                      cmpl_fail_i,
     input  logic     [RING_IDX_W-1:0] cmpl_fail_idx_i,
-    input  logic                      rejected_i,       // validation reject or descriptor error
-    input  logic     [     IRQ_W-1:1] irq_set_i,        // causes raised this cycle
+    input  logic                      reject_i,         // validation rejected a job
+    input  logic                      desc_err_i,       // validation of a descriptor error
+    input  logic     [     IRQ_W-2:3] irq_page_i,       // causes of the page raised this cycle
     input  logic     [  SLOT_IDX_W:0] busy_count_i,
     // abort request and its outcome
     output logic                      abort_valid_o,
@@ -71,7 +72,23 @@ module wz_ring_regs
   localparam logic [APB_ADDR_W-1:0] A_CNT_DONE = PAGE + 12'h070;
   localparam logic [APB_ADDR_W-1:0] A_CNT_REJECTED = PAGE + 12'h074;
 
+  // IRQ_STATUS BITS
+  // Every page has the completion level, DESC_ERR and FATAL at the bottom and
+  // REJECT at the top, with its own causes between them.
   localparam int unsigned IRQ_CMPL = 0;
+  localparam int unsigned IRQ_DESC_ERR = 1;
+  localparam int unsigned IRQ_FATAL = 2;
+  localparam int unsigned IRQ_REJECT = IRQ_W - 1;
+
+  logic [IRQ_W-1:1] irq_set;
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_DESC_ERR] = desc_err_i;
+    irq_set[IRQ_FATAL] = cmpl_fail_i;
+    irq_set[IRQ_REJECT-1:IRQ_FATAL+1] = irq_page_i;
+    irq_set[IRQ_REJECT] = reject_i;
+  end
 
   logic ring_en_q;
   logic cmpl_ie_q;
@@ -162,9 +179,9 @@ module wz_ring_regs
 
       // A cause raised in the cycle of its write-one-to-clear stays set.
       if (wr && addr == A_IRQ_STATUS) begin
-        irq_status_q <= (irq_status_q & ~wdata[IRQ_W-1:1]) | irq_set_i;
+        irq_status_q <= (irq_status_q & ~wdata[IRQ_W-1:1]) | irq_set;
       end else begin
-        irq_status_q <= irq_status_q | irq_set_i;
+        irq_status_q <= irq_status_q | irq_set;
       end
 
       // halt and restart
@@ -192,7 +209,7 @@ module wz_ring_regs
       if (cmpl_ok_i) begin
         cnt_done_q <= cnt_done_q + 1'b1;
       end
-      if (rejected_i) begin
+      if (reject_i || desc_err_i) begin
         cnt_rejected_q <= cnt_rejected_q + 1'b1;
       end
     end
@@ -283,6 +300,8 @@ module wz_ring_regs
   else $error("wz_ring_regs: busy slots differ from jobs between the heads");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(cmpl_ok_i && cmpl_fail_i))
   else $error("wz_ring_regs: completion both written and failed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(reject_i && desc_err_i))
+  else $error("wz_ring_regs: job both rejected and a descriptor error");
   assert property (@(posedge clk_i) !rst_ni |-> !apb_rsp_o.pready && !irq_o)
   else $error("wz_ring_regs: PREADY or irq high in reset");
 `endif

@@ -43,26 +43,12 @@ module wz_dlq_regs
 
   localparam logic [APB_ADDR_W-1:0] A_CNT_BLOCKS = 12'h878;
 
-  // DL_IRQ_STATUS BITS
-  localparam int unsigned IRQ_DESC_ERR = 1;
-  localparam int unsigned IRQ_FATAL = 2;
-  localparam int unsigned IRQ_PAYLOAD_ERR = 3;
-  localparam int unsigned IRQ_OUT_ERR = 4;
-  localparam int unsigned IRQ_REJECT = 5;
-  localparam int unsigned IRQ_W = 6;
-
-  logic [IRQ_W-1:1] irq_set;
   logic [APB_ADDR_W-1:0] page_addr;
   logic [31:0] page_rdata;
 
-  always_comb begin
-    irq_set = '0;
-    irq_set[IRQ_DESC_ERR] = desc_err_i;
-    irq_set[IRQ_FATAL] = cmpl_fail_i;
-    irq_set[IRQ_PAYLOAD_ERR] = payload_err_i;
-    irq_set[IRQ_OUT_ERR] = out_err_i;
-    irq_set[IRQ_REJECT] = reject_i;
-  end
+  // DL_IRQ_STATUS
+  // PAYLOAD_ERR and OUT_ERR sit between FATAL and REJECT.
+  localparam int unsigned IRQ_W = 6;
 
   // RING REGISTERS
   wz_ring_regs #(
@@ -90,8 +76,9 @@ module wz_dlq_regs
       .cmpl_ok_i      (cmpl_ok_i),
       .cmpl_fail_i    (cmpl_fail_i),
       .cmpl_fail_idx_i(cmpl_fail_idx_i),
-      .rejected_i     (reject_i || desc_err_i),
-      .irq_set_i      (irq_set),
+      .reject_i       (reject_i),
+      .desc_err_i     (desc_err_i),
+      .irq_page_i     ({out_err_i, payload_err_i}),
       .busy_count_i   (busy_count_i),
       .abort_valid_o  (abort_valid_o),
       .abort_tag_o    (abort_tag_o),
@@ -122,8 +109,6 @@ module wz_dlq_regs
   // ASSERTIONS
   assert property (@(posedge clk_i) disable iff (!rst_ni) halted_o |-> !cmpl_ok_i && !cmpl_fail_i)
   else $error("wz_dlq_regs: completion written while halted");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(reject_i && desc_err_i))
-  else $error("wz_dlq_regs: job both rejected and a descriptor error");
   assert property (@(posedge clk_i) disable iff (!rst_ni) (payload_err_i || out_err_i) |-> blocks_valid_i)
   else $error("wz_dlq_regs: job error without its done report");
 `endif

@@ -44,16 +44,6 @@ module wz_jobq_regs
   localparam logic [APB_ADDR_W-1:0] A_CNT_BLK_FAIL = 12'h07C;
   localparam logic [APB_ADDR_W-1:0] A_CNT_HARQ_ERR = 12'h080;
 
-  // IRQ_STATUS BITS
-  localparam int unsigned IRQ_DESC_ERR = 1;
-  localparam int unsigned IRQ_FATAL = 2;
-  localparam int unsigned IRQ_STRAY = 3;
-  localparam int unsigned IRQ_HARQ_ERR = 4;
-  localparam int unsigned IRQ_OUT_ERR = 5;
-  localparam int unsigned IRQ_REJECT = 6;
-  localparam int unsigned IRQ_W = 7;
-
-  logic [IRQ_W-1:1] irq_set;
   logic halted;
   addr_t cmpl_base;
   logic page_wr;
@@ -64,15 +54,9 @@ module wz_jobq_regs
   // verilator lint_on UNUSEDSIGNAL
   logic [31:0] page_rdata;
 
-  always_comb begin
-    irq_set = '0;
-    irq_set[IRQ_DESC_ERR] = desc_err_i;
-    irq_set[IRQ_FATAL] = cmpl_fail_i;
-    irq_set[IRQ_STRAY] = events_i.stray_beat;
-    irq_set[IRQ_HARQ_ERR] = events_i.harq_err;
-    irq_set[IRQ_OUT_ERR] = events_i.out_err;
-    irq_set[IRQ_REJECT] = reject_i;
-  end
+  // IRQ_STATUS
+  // STRAY, HARQ_ERR and OUT_ERR sit between FATAL and REJECT.
+  localparam int unsigned IRQ_W = 7;
 
   // RING REGISTERS
   wz_ring_regs #(
@@ -102,8 +86,9 @@ module wz_jobq_regs
       .cmpl_ok_i      (cmpl_ok_i),
       .cmpl_fail_i    (cmpl_fail_i),
       .cmpl_fail_idx_i(cmpl_fail_idx_i),
-      .rejected_i     (reject_i || desc_err_i),
-      .irq_set_i      (irq_set),
+      .reject_i       (reject_i),
+      .desc_err_i     (desc_err_i),
+      .irq_page_i     ({events_i.out_err, events_i.harq_err, events_i.stray_beat}),
       .busy_count_i   (busy_count_i),
       .abort_valid_o  (abort_valid_o),
       .abort_tag_o    (abort_tag_o),
@@ -170,8 +155,6 @@ module wz_jobq_regs
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(reject_i && desc_err_i))
-  else $error("wz_jobq_regs: job both rejected and a descriptor error");
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_fail_i |=> !regs_o.rings_running)
   else $error("wz_jobq_regs: rings still running after a completion write error");
 `endif

@@ -51,15 +51,6 @@ module wz_ucq_regs
   localparam logic [APB_ADDR_W-1:0] A_CNT_CRC_FAIL = 12'hC7C;
   localparam logic [APB_ADDR_W-1:0] A_CNT_DTX = 12'hC80;
 
-  // UCI_IRQ_STATUS BITS
-  localparam int unsigned IRQ_DESC_ERR = 1;
-  localparam int unsigned IRQ_FATAL = 2;
-  localparam int unsigned IRQ_LLR_ERR = 3;
-  localparam int unsigned IRQ_OUT_ERR = 4;
-  localparam int unsigned IRQ_REJECT = 5;
-  localparam int unsigned IRQ_W = 6;
-
-  logic [IRQ_W-1:1] irq_set;
   logic page_wr;
   logic [APB_ADDR_W-1:0] page_addr;
   // verilator lint_off UNUSEDSIGNAL
@@ -68,14 +59,9 @@ module wz_ucq_regs
   // verilator lint_on UNUSEDSIGNAL
   logic [31:0] page_rdata;
 
-  always_comb begin
-    irq_set = '0;
-    irq_set[IRQ_DESC_ERR] = desc_err_i;
-    irq_set[IRQ_FATAL] = cmpl_fail_i;
-    irq_set[IRQ_LLR_ERR] = done_valid_i && llr_err_i;
-    irq_set[IRQ_OUT_ERR] = done_valid_i && out_err_i;
-    irq_set[IRQ_REJECT] = reject_i;
-  end
+  // UCI_IRQ_STATUS
+  // LLR_ERR and OUT_ERR sit between FATAL and REJECT.
+  localparam int unsigned IRQ_W = 6;
 
   // RING REGISTERS
   wz_ring_regs #(
@@ -103,8 +89,9 @@ module wz_ucq_regs
       .cmpl_ok_i      (cmpl_ok_i),
       .cmpl_fail_i    (cmpl_fail_i),
       .cmpl_fail_idx_i(cmpl_fail_idx_i),
-      .rejected_i     (reject_i || desc_err_i),
-      .irq_set_i      (irq_set),
+      .reject_i       (reject_i),
+      .desc_err_i     (desc_err_i),
+      .irq_page_i     ({done_valid_i && out_err_i, done_valid_i && llr_err_i}),
       .busy_count_i   (busy_count_i),
       .abort_valid_o  (abort_valid_o),
       .abort_tag_o    (abort_tag_o),
@@ -161,8 +148,6 @@ module wz_ucq_regs
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(reject_i && desc_err_i))
-  else $error("wz_ucq_regs: job both rejected and a descriptor error");
   assert property (@(posedge clk_i) disable iff (!rst_ni) halted_o |-> !cmpl_ok_i && !cmpl_fail_i)
   else $error("wz_ucq_regs: completion written while halted");
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_i |->
