@@ -94,6 +94,10 @@ Units
    * - wz_dlq
      - Downlink registers (APB page 1), descriptor and completion rings,
        validation through the shared segmentation rules, abort
+   * - Ring modules
+     - Descriptor fetch, slot lifecycle, cross-slot rules, LDPC validation
+       sequencer, page registers and completion writer, shared by wz_jobq,
+       wz_dlq and wz_ucq
    * - wz_enc_src
      - Payload reads, TB CRC and CB CRC24B, code-block split with filler,
        systematic columns

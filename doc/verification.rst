@@ -1325,7 +1325,7 @@ metric each fail the induction. For pol_ptr_walk, a drain one cycle short
 fails at step 6, and for pol_ptr a write that leaves the pointer unchanged
 fails the induction.
 
-The equivalence proof of mutant M42 is run by ``make mutants`` and is
+The equivalence proofs of mutant rows are run by ``make mutants`` and are
 described under Mutants.
 
 Random simulation
@@ -2013,12 +2013,9 @@ stops the runner.
 - M35 widens the short-burst condition of ``wz_rm_wr`` so that a burst can
   stop short in the middle of a job. The rm bench now fails any burst that
   follows a short burst of the same job, which kills it.
-- M42 changes only the reset value of ``g_whole_q`` in ``wz_dlq``. The
-  register is read only when V_STATUS loads the status, and V_STATUS is
-  entered only from V_SUM, which writes it. ``dv/mutants/eqy/run.py M42``
-  proves with ``abc pdr`` on the whole of ``wz_dlq`` that every V_STATUS
-  cycle is preceded by a V_SUM since reset or since the last status, and a
-  cover reaches V_STATUS. ``make mutants`` runs this proof after the runner.
+- M42 changed only the reset value of ``g_whole_q`` in ``wz_dlq`` and was
+  proved equivalent. Its line went when the LDPC validation sequencer moved
+  to ``wz_seg_val``, and the row and its proof left the table.
 - M51 and M55 change reset values in ``wz_pol_cons`` (``s2_valid_q`` and
   ``buf_q``) that are never read before the first request rewrites the state
   they reach. ``dv/mutants/eqy/run.py M51`` and ``M55`` run a miter of

@@ -6,12 +6,14 @@ from their ring, has them segmented by the shared wz_seg, validates them, keeps
 the four-slot job table, hands accepted jobs to wz_enc_src in ring order and
 writes one completion record per job, also in ring order. The downlink register
 page, its ring indices, counters and interrupt live here too. The unit has
-two modules of its own and uses three shared ones (see Ring fetch and
+two modules of its own and uses the shared ring modules (see Ring fetch and
 registers), and the APB page split sits beside it.
 
-* ``wz_dlq`` holds the validation sequencer, the job table, the issue
-  pointer, the done intake, the abort compare and the context read ports, and
-  takes its descriptors from ``wz_ring_fetch``.
+* ``wz_dlq`` holds the descriptor field decode, the downlink rules, the
+  completion record and the context read ports. It takes its descriptors from
+  ``wz_ring_fetch``, validates through ``wz_seg_val``, keeps its four slots in
+  ``wz_ring_slot`` and leaves the issue pointer, the done intake, the abort
+  compare and the completion gate to ``wz_ring_jobs``.
 * ``wz_dlq_regs`` is the downlink page (offsets 0x800 to 0xBFF). It places
   ``wz_ring_regs`` (DL_DESC_HEAD, DL_CMPL_HEAD, the halt state,
   DL_IRQ_STATUS, DL_CNT_DONE, DL_CNT_REJECTED and ``irq_o``) beside

@@ -6,15 +6,17 @@ ring, has them segmented by wz_seg, validates them and keeps the eight-slot job
 table. The table stays inside the unit. Other units see per-slot state vectors
 and read the fields they need through one context read port each. wz_jobq also
 holds the registers, the ring indices, the counters and the interrupt. The unit
-has five modules of its own and uses two shared ones (see Ring fetch and
-registers).
+has five modules of its own and uses the shared ring modules (see Ring fetch
+and registers).
 
-* ``wz_jobq`` holds the validation sequencer and the slot state, and takes its
-  descriptors from ``wz_ring_fetch``.
-* ``wz_jobq_table`` holds the eight table entries, the context read ports, the
-  abort and duplicate-tag compares and the same-page compare.
-* ``wz_jobq_entry`` is one table entry with its writes. A descriptor beat
-  replaces its fields in place, so no slot reads another slot's descriptor.
+* ``wz_jobq`` holds the uplink rules, the slot state and the validation
+  sequencer ``wz_seg_val``, and takes its descriptors from ``wz_ring_fetch``.
+* ``wz_jobq_table`` holds the eight table entries, the context read ports and
+  the same-page compare, and places ``wz_ring_jobs`` for the abort and
+  duplicate-tag compares.
+* ``wz_jobq_entry`` is one table entry. It decodes a descriptor beat in place
+  from its own descriptor, so no slot reads another slot's descriptor, and
+  keeps the entry in a ``wz_ring_slot`` with ``KEEP_FLAGS`` set.
 * ``wz_jobq_hmask`` keeps, per slot, the mask of older jobs in flight on the
   same HARQ page.
 * ``wz_jobq_regs`` is the uplink page. It places ``wz_ring_regs`` (ring
@@ -155,7 +157,8 @@ the table, so a consumer sees ``ready`` and ``harq_wait`` of a slot together.
 Jobs in flight span fewer than eight consecutive ring indices, so ``{lap,
 slot}`` compared with the low four bits of a sequence number tells which job a
 slot holds. The signed four-bit difference orders two jobs. All vectors come
-straight from flops, except ``harq_wait``, which is an OR over one mask row.
+straight from flops, except ``takes_beats``, which is ``ready`` ANDed with a
+stored bit, and ``harq_wait``, which is an OR over one mask row.
 Stream flags from wz_ingress carry the job's ring index and are applied only
 while the slot still holds that job.
 

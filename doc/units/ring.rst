@@ -15,6 +15,15 @@ descriptor field decode and page-specific registers.
 * ``wz_ring_cmpl`` writes one 32-byte completion record and holds it for the
   rewrite after a completion write error. The uplink writes its completions
   in wz_out instead.
+* ``wz_ring_slot`` is one slot of a job table with its lifecycle. It holds the
+  slot state (``wz_ring_state_t``) and the queue's descriptor, validation
+  result and path result, whose types are parameters.
+* ``wz_ring_jobs`` holds the rules that span the slots: the abort and
+  duplicate-tag compares, the busy count, the issue pointer, the done intake
+  and the completion gate.
+* ``wz_seg_val`` is the validation sequencer of the two LDPC queues (uplink
+  and downlink). It sends the segmentation request, evaluates the rules of
+  ``wz_seg_checks`` and the G sum, and gives the status in ring order.
 
 The fetch drives only the read channels of its ``axi_req_o`` and the writer
 only the write channels, so a queue forms its system port as the OR of the
@@ -41,6 +50,17 @@ Parameters
    * - ``wz_ring_cmpl``
      - ``ID``, ``axi_req_t``, ``axi_rsp_t``
      - AXI ID of the completion writes, system port structs
+   * - ``wz_ring_slot``
+     - ``desc_t``, ``info_t``, ``res_t``, ``ISSUE``, ``KEEP_FLAGS``
+     - Descriptor fields, validation result, path result, jobs issued and
+       done in ring order, abort and closing kept after the OKAY completion
+   * - ``wz_ring_jobs``
+     - ``SLOTS``, ``ISSUE``
+     - Job slots, issue pointer, done intake and completion gate present
+   * - ``wz_seg_val``
+     - ``CFG``, ``SLOTS``, ``seg_req_t``, ``seg_rsp_t``
+     - Lanes and block limit of the rules, job slots, segmentation port
+       structs
 
 Fetch
 -----
@@ -67,11 +87,66 @@ Registers
 The shared registers sit at the same offsets from the page base on every page
 (0x000 uplink, 0x800 downlink, 0xC00 UCI). Any other offset of the page reads
 ``page_rdata_i``, which the page wrapper drives from ``page_addr_o``, and page
-writes are seen on ``page_wr_o``. The wrapper also forms ``irq_set_i`` from its
+writes are seen on ``page_wr_o``. The wrapper also forms ``irq_page_i`` from its
 events. Read data and PREADY are registered in the setup phase, so PADDR never
 reaches PRDATA or PREADY in the same cycle. A cause raised in the cycle of its
 write-one-to-clear stays set. A completion write error sets HALTED and records
 the ring index of the failed completion, and RESTART clears HALTED.
+
+Slot lifecycle
+--------------
+
+Every queue keeps its table in one ``wz_ring_slot`` per slot, so the table
+writes follow the same rules on every page.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Write
+   * - Fetch
+     - State cleared, ``busy`` set, ``idx`` from DESC_HEAD, status OK,
+       descriptor, validation result and path result cleared
+   * - Descriptor beat
+     - Descriptor replaced by the value the queue decodes in place from the
+       slot's own descriptor, with tag 0 after a failed last beat
+   * - Validation result
+     - The queue's ``info_t`` (the segmentation result, the UCI code or the
+       uplink block CRC and engine settings)
+   * - Validation write
+     - ``ready``, ``accepted`` for status OK, and the status
+   * - Issue
+     - ``issued`` (with ``ISSUE``)
+   * - Result
+     - The queue's ``res_t``, and ``done`` with ``ISSUE`` (the done record of
+       the downlink and UCI paths, the stream flags of the uplink)
+   * - Abort match
+     - ``aborted``
+   * - Completion start
+     - ``closing``
+   * - OKAY completion
+     - ``busy``, ``ready``, ``accepted``, ``issued`` and ``done`` cleared,
+       and ``aborted`` and ``closing`` too unless ``KEEP_FLAGS``
+
+Later rows win when two events meet in one cycle. The uplink sets
+``KEEP_FLAGS`` and leaves ``ISSUE`` off, because its units follow the slot
+vectors and wz_out starts its completions.
+
+``wz_ring_jobs`` matches an abort tag against every busy slot whose
+descriptor is stored, that is not a descriptor error and that is neither
+closing nor starting its completion in that cycle. The duplicate-tag compare
+takes the busy, validated slots other than the one under validation, which
+are exactly the older jobs. With ``ISSUE`` the issue pointer walks the ring
+index, steps over a rejected job in one cycle and presents an accepted one
+until it is taken. ``done_ready_o`` rises in the second cycle after reset. The
+oldest job (CMPL_HEAD) may start its completion when it is validated, it is
+rejected or has its done report, it is not closing and the page is not
+halted.
+
+``wz_seg_val`` steps through idle, segmentation request, response, check, sum,
+status and write. A descriptor-error job goes from idle straight to the write.
+The queue passes its own first failing rule, which is taken in the check
+state beside the shared rules and ranks below them.
 
 Assertions
 ----------
@@ -86,6 +161,14 @@ Assertions
 * AW and W held and stable until ready, W after AW, BREADY with a write
   outstanding, write responses with the unit's ID, no new record while a
   failed one waits.
+* A slot validated only while busy, once per job, accepted only with status
+  OK, issued only when accepted and done only when issued, and no write to a
+  free slot. A job is never both rejected and a descriptor error.
+* Issued jobs held and stable until taken, each once and only when accepted,
+  done reports in ring order and only for issued jobs, completions in ring
+  order, once and after the done report.
+* The segmentation request held and stable until ready, validation only of a
+  stored descriptor.
 
 Verification
 ------------

@@ -8,15 +8,16 @@ writes one completion record per job, also in ring order, after wz_pol_out
 reports the job's last payload write response. The UCI register page, its
 ring indices, counters, abort compare and interrupt causes live here too.
 
-The ring fetch, the register structure and the completion writer are the
-modules the uplink and downlink queues use (see Ring fetch and registers), not
+The ring fetch, the slot lifecycle, the register structure and the
+completion writer are the modules the uplink and downlink queues use (see Ring fetch and registers), not
 a third copy. In wz_top it sits inside wz_uci, wz_apb_page gives it the third
 page (PADDR[11:10] equal to 3), and its system port is requester SYS_ID_UCQ
 of wz_sys_arb.
 
-* ``wz_ucq`` holds the descriptor field decode, the validation sequencer, the
-  job table, the issue pointer, the done intake, the abort compare and the
-  completion record.
+* ``wz_ucq`` holds the descriptor field decode, the validation sequencer and
+  the completion record. Its four slots are ``wz_ring_slot`` instances, and
+  ``wz_ring_jobs`` keeps the issue pointer, the done intake, the abort compare
+  and the completion gate.
 * ``wz_ucq_code`` checks the validation rules and computes the code
   parameters of one job over 14 cycles.
 * ``wz_ucq_regs`` is the UCI page. It places ``wz_ring_regs`` beside
