@@ -74,7 +74,7 @@ coverage:
 	dv/cov/run.sh
 
 # The proofs of the rows listed equivalent run side by side.
-EQUIVALENT_MUTANTS = M42 M51 M55
+EQUIVALENT_MUTANTS = M51 M55
 
 mutants:
 	$(PYTHON) scripts/run_mutants.py --jobs $(JOBS)

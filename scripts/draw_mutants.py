@@ -60,6 +60,9 @@ FILE_TEST = {
     "rtl/dl/wz_rm.sv": "unit:rm",
     "rtl/dl/wz_rm_row.sv": "unit:rm",
     "rtl/dl/wz_rm_wr.sv": "unit:rm",
+    "rtl/common/wz_ring_slot.sv": "unit:dlq",
+    "rtl/common/wz_ring_jobs.sv": "unit:dlq",
+    "rtl/common/wz_seg_val.sv": "unit:jobq",
 }
 
 # UCI benches by file name, first match wins

@@ -23,8 +23,6 @@ CHECKS = {
     "M20": dict(config="m20.sby", patch=("rtl/seg/wz_seg.sv", "m20_check.sv"),
                 extra=("wz_formal_seg_m20.sv", "wz_seg_div_abstract.sv"), tasks=("bmc", "reach"),
                 unbounded=("prove",)),
-    "M42": dict(config="m42.sby", patch=("rtl/dl/wz_dlq.sv", "m42_check.sv"),
-                extra=("wz_formal_dlq_m42.sv",), tasks=("prove", "reach")),
     "M51": dict(config="cons_miter.sby", mutant=("rtl/uci/wz_pol_cons.sv", "wz_pol_cons"),
                 extra=("wz_formal_cons_miter.sv", "wz_ram_1r1w_tied.sv"), tasks=("prove", "reach")),
     "M55": dict(config="cons_miter.sby", mutant=("rtl/uci/wz_pol_cons.sv", "wz_pol_cons"),
