@@ -2,16 +2,17 @@ Ring fetch and registers
 ========================
 
 The uplink, downlink and UCI queues run their descriptor rings by the same
-rules, so the parts that do not depend on the descriptor layout or the job
-table live once in ``rtl/common``. Each queue keeps its own table, validation,
-descriptor field decode and page-specific registers.
+rules, so the parts that do not depend on the descriptor layout live once in
+``rtl/common``. Each queue keeps its own descriptor field decode, validation
+rules, completion record, context ports and page-specific registers.
 
 * ``wz_ring_fetch`` compares the doorbell, issues the descriptor read, counts
   its beats, gathers the read error and records which slots hold a stored
   descriptor.
 * ``wz_ring_regs`` is the register structure of a ring page: the APB slave,
   the ring bases and indices, halt and restart, the abort request, IRQ_STATUS
-  and IRQ_ENABLE, CNT_DONE, CNT_REJECTED and the interrupt.
+  and IRQ_ENABLE, CNT_DONE, CNT_REJECTED and the interrupt. It raises the
+  DESC_ERR, FATAL and REJECT causes itself.
 * ``wz_ring_cmpl`` writes one 32-byte completion record and holds it for the
   rewrite after a completion write error. The uplink writes its completions
   in wz_out instead.
@@ -87,8 +88,9 @@ Registers
 The shared registers sit at the same offsets from the page base on every page
 (0x000 uplink, 0x800 downlink, 0xC00 UCI). Any other offset of the page reads
 ``page_rdata_i``, which the page wrapper drives from ``page_addr_o``, and page
-writes are seen on ``page_wr_o``. The wrapper also forms ``irq_page_i`` from its
-events. Read data and PREADY are registered in the setup phase, so PADDR never
+writes are seen on ``page_wr_o``. Every page has the completion level, DESC_ERR
+and FATAL in bits 0 to 2 and REJECT in its top bit, and the wrapper drives the
+bits between them (``irq_page_i``) from its own events. Read data and PREADY are registered in the setup phase, so PADDR never
 reaches PRDATA or PREADY in the same cycle. A cause raised in the cycle of its
 write-one-to-clear stays set. A completion write error sets HALTED and records
 the ring index of the failed completion, and RESTART clears HALTED.
@@ -176,4 +178,5 @@ Verification
 The modules have no bench of their own. They are exercised through the
 uplink, downlink and UCI queue benches (``dv/unit/jobq``, ``dv/unit/dlq``,
 ``dv/unit/ucq``) and the top-level tests that run rings. Mutant rows M16 and
-M38 name lines of ``wz_ring_fetch``.
+M38 name lines of ``wz_ring_fetch``, and M61 to M68 lines of ``wz_ring_slot``,
+``wz_ring_jobs`` and ``wz_seg_val``.
