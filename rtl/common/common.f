@@ -1,4 +1,5 @@
 rtl/common/wz_pkg.sv
+rtl/common/wz_ring_pkg.sv
 rtl/common/wz_rst_sync.sv
 rtl/common/wz_ram_1r1w.sv
 rtl/common/wz_ram_1rw.sv
@@ -8,3 +9,6 @@ rtl/common/wz_fifo_ram.sv
 rtl/common/wz_ring_fetch.sv
 rtl/common/wz_ring_regs.sv
 rtl/common/wz_ring_cmpl.sv
+rtl/common/wz_ring_slot.sv
+rtl/common/wz_ring_jobs.sv
+rtl/common/wz_seg_val.sv
