@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
-# The steps of `make ci`. A step that keeps one core busy runs beside one that
-# keeps all of them busy: the elaboration check and the model tests beside the
-# unit benches, and the formal proofs beside the mutant runs. Every step runs
-# to its end, each prints its time, and the script fails if any step failed.
+# The steps of `make ci`. The steps that need no other step's result (the
+# elaboration check, the model tests, the formal proofs and the two top-level
+# builds) start in the background beside the unit benches, so that a machine
+# with two cores has no idle core while a bench simulates. Every step runs to
+# its end, each prints its time, and the script fails if any step failed.
 set -u
 cd "$(dirname "$0")/.."
 make=${MAKE:-make}
@@ -33,18 +34,21 @@ background elab $make elab
 elab_pid=$!
 background test-model $make test-model
 model_pid=$!
+background formal $make formal
+formal_pid=$!
+# The instrumented top-level builds of test-top, made here while the benches run.
+background top-build env WZ_COVERAGE=1 dv/tb/run_suite.sh --build
+top_build_pid=$!
 step test-unit env WZ_COVERAGE=1 $make test-unit
-collect elab $elab_pid
-collect test-model $model_pid
+collect top-build $top_build_pid
 
 # The tests run once with coverage instrumentation, and the coverage check
 # merges their data.
 step test-top env WZ_COVERAGE=1 $make test-top
 step coverage dv/cov/run.sh --reuse
-
-background formal $make formal
-formal_pid=$!
 step mutants $make mutants
+collect elab $elab_pid
+collect test-model $model_pid
 collect formal $formal_pid
 
 echo "make ci: $([[ $status == 0 ]] && echo passed || echo failed)"

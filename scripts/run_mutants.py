@@ -2,6 +2,7 @@
 """Applies each mutant of the table to a copy of the tree and runs its test."""
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
 import shutil
@@ -101,13 +102,19 @@ def run_row(row, timeout):
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new
     path.write_text("\n".join(lines))
+    # The bench stops at its first failed check (see dv/unit/bench_lib.sh).
+    env = dict(os.environ, WZ_FIRST_FAILURE="1")
     try:
         proc = subprocess.run(command_for(test), cwd=dest, capture_output=True, text=True,
-                              timeout=timeout)
+                              timeout=timeout, env=env)
     except subprocess.TimeoutExpired:
         return ident, "timeout (not a kill)", ""
     log = proc.stdout + proc.stderr
     (WORK / f"{ident}.log").write_text(log)
+    if re.search(r"^TIMEOUT:", log, re.M):
+        return ident, "timeout (not a kill)", ""
+    if re.search(r"^FAIL: .*\bbuild\b", log, re.M):
+        return ident, "build error", ""
     match = RESULT.findall(log)
     if "watchdog" in log.lower() and proc.returncode != 0:
         return ident, "killed", "watchdog"
@@ -152,7 +159,7 @@ def main():
     parser.add_argument("--units", default="", help="comma list of tests to run, e.g. unit:seg,unit:crc")
     parser.add_argument("--ids", default="", help="comma list of rows to run, e.g. M19,M28")
     parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--locate", action="store_true", help="print where each row applies and run nothing")
     args = parser.parse_args()
     enabled = set(filter(None, args.units.split(",")))

@@ -1,9 +1,15 @@
 #!/usr/bin/env bash
-# Usage: dv/tb/run_suite.sh [list file]   (SEED selects the seed of the generator tests)
+# Usage: dv/tb/run_suite.sh [--build] [list file]   (SEED selects the seed of the generator tests)
+# --build makes the builds of the suite's runs and runs nothing.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 
+build_only=0
+if [[ "${1:-}" == --build ]]; then
+  build_only=1
+  shift
+fi
 list=${1:-dv/tests/cases/top_suite.txt}
 seed=${SEED:-1}
 jobs=${JOBS:-$(nproc)}
@@ -13,7 +19,7 @@ if [[ -n "${WZ_COVERAGE:-}" ]]; then
 fi
 export logs
 mkdir -p "$logs"
-rm -f "$logs"/*.result
+((build_only)) || rm -f "$logs"/*.result
 
 # RUN LIST
 if ! tests=$(cd dv/model && python3 -m wz_model.gen_top --list); then
@@ -38,18 +44,27 @@ while read -r line; do
 done < "$list"
 
 # BUILDS
-# Runs with +engines=1 use a second build with a one-engine design.
+# Runs with +engines=1 use a second build with a one-engine design. The two
+# builds are made side by side.
 builds=("")
 if printf '%s\n' "${runs[@]}" | grep -q -- '+engines=1'; then
   builds+=(+engines=1)
 fi
+build_pids=()
 for variant in "${builds[@]}"; do
   # shellcheck disable=SC2086
-  if ! dv/tb/run_top.sh --build $variant; then
-    echo "0 passed, ${#runs[@]} failed"
-    exit 1
-  fi
+  dv/tb/run_top.sh --build $variant &
+  build_pids+=($!)
 done
+build_status=0
+for pid in "${build_pids[@]}"; do
+  wait "$pid" || build_status=1
+done
+if ((build_status)); then
+  echo "0 passed, ${#runs[@]} failed"
+  exit 1
+fi
+((build_only)) && exit 0
 
 # RUNS
 run_one() {

@@ -12,6 +12,16 @@ count() {
     failed=$((failed + 1))
     echo "FAIL: $2"
   fi
+  first_failure_stop
+}
+
+# With WZ_FIRST_FAILURE set (the mutant runner sets it), the bench ends at its
+# first failed check, because the runner needs only to know that it failed.
+first_failure_stop() {
+  if [[ -n "${WZ_FIRST_FAILURE:-}" && "$failed" -gt 0 ]]; then
+    echo "$passed passed, $failed failed (stopped at the first failure)"
+    exit 1
+  fi
 }
 
 # Stops the bench with a failure when a tool it needs is missing.
@@ -33,6 +43,9 @@ need_tools() {
 tally_log() {
   local log=$1 what=$2 rc=${3:-0} line p f
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
+  if [[ "$rc" -eq 124 ]]; then
+    echo "TIMEOUT: $what (see $log)"
+  fi
   if [[ -z "$line" || "$rc" -ne 0 ]]; then
     count 1 "$what: no result or exit status $rc (see $log)"
     return
@@ -45,4 +58,37 @@ tally_log() {
   if [[ "$f" == 0 ]] && grep -q '^%Error\|Assertion failed\|^ERROR' "$log"; then
     count 1 "$what: error line in a passing log (see $log)"
   fi
+  first_failure_stop
+}
+
+# Runs a vector generator that writes the folder $1, or copies that folder from
+# WZ_VECTOR_CACHE (the Makefile sets it) when a run with the same key wrote it.
+# The key is a hash of the model and bench generator sources, the Python,
+# NumPy and py3gpp versions and the words of $2, which name the generator and
+# its arguments. A mutant copy of the RTL so reuses the vectors of the
+# unchanged model.
+# Usage: cached_vectors DIR KEY COMMAND...
+cached_vectors() {
+  local dir=$1 words=$2 key cache staging
+  shift 2
+  rm -rf "$dir"
+  if [[ -n "${WZ_VECTOR_CACHE:-}" ]]; then
+    key=$( (cat dv/model/wz_model/*.py dv/unit/*/*.py; echo "$words"
+      python3 -c 'import sys, importlib.metadata as m; print(sys.version, m.version("numpy"), m.version("py3gpp"))'
+    ) | sha256sum | cut -c1-16)
+    cache=$WZ_VECTOR_CACHE/${words%% *}_$key
+    if [[ -f "$cache/complete" ]]; then
+      echo "vectors from $cache"
+      cp -r "$cache" "$dir" && rm -f "$dir/complete"
+      return
+    fi
+  fi
+  "$@" || return
+  [[ -n "${cache:-}" ]] || return 0
+  # A whole copy is moved into place, so a reader never sees a partial one.
+  mkdir -p "$WZ_VECTOR_CACHE"
+  staging=$(mktemp -d "$WZ_VECTOR_CACHE/.vectors_XXXXXX")
+  { cp -r "$dir"/. "$staging"/ && touch "$staging/complete" && mv -T "$staging" "$cache" 2>/dev/null; } ||
+    rm -rf "$staging"
+  return 0
 }

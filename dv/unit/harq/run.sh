@@ -7,6 +7,9 @@ mkdir -p "$out"
 
 # shellcheck source=dv/unit/bench_lib.sh
 source dv/unit/bench_lib.sh
+# The known failures below come off the count after the tally, so the bench
+# never stops at its first failure.
+unset WZ_FIRST_FAILURE
 
 if ! python3 dv/unit/harq/gen_cases.py "$out/cases.txt" "${SEED:-1}" > "$out/gen.log" 2>&1; then
   cat "$out/gen.log"

@@ -39,10 +39,11 @@ if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j
 fi
 
 # VECTORS
-rm -rf "$vectors"
-if ! (cd dv/model && python3 -m wz_model.uci_vectors --out "$vectors" --seed "$seed" --cases 120 --units cons) \
-  >"$build/gen.log" 2>&1 || ! python3 dv/unit/pol_cons/gen_cases.py --out "$vectors" --seed "$seed" \
-  >>"$build/gen.log" 2>&1; then
+generate() {
+  (cd dv/model && python3 -m wz_model.uci_vectors --out "$vectors" --seed "$seed" --cases 120 --units cons) &&
+    python3 dv/unit/pol_cons/gen_cases.py --out "$vectors" --seed "$seed"
+}
+if ! cached_vectors "$vectors" "pol_cons --seed $seed --cases 120" generate >"$build/gen.log" 2>&1; then
   count 1 "vector generation (see $build/gen.log)"
   echo "$passed passed, $failed failed"
   exit 1

@@ -28,7 +28,6 @@ count $? "slang (see $build/slang.log)"
 # size 8 is the design's; sizes 4 and 2 decode fewer cases against the model's
 # decoding at the same list size. The three builds and their vector sets are
 # made side by side, each in its own folder (obj_listL, vectors_listL_sS).
-sizes=(8 4 2)
 declare -A cases=([8]=${CASES:-40} [4]=10 [2]=10)
 
 prepare() {
@@ -38,27 +37,42 @@ prepare() {
     ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_pol_dec -GPOL_LIST="$list" \
     -Mdir "$build/obj_list$list" -o tb_pol_dec "${sources[@]}" dv/unit/pol_dec/tb_pol_dec.sv \
     >"$build/build_list$list.log" 2>&1 || return 1
-  (cd dv/model && python3 -m wz_model.uci_vectors --out "$vectors" --seed "$seed" --units dec \
-    --cases "${cases[$list]}" --list-size "$list") >"$build/gen_list$list.log" 2>&1 || return 2
+  cached_vectors "$vectors" "pol_dec --seed $seed --cases ${cases[$list]} --list-size $list" \
+    generate "$vectors" "${cases[$list]}" "$list" >"$build/gen_list$list.log" 2>&1 || return 2
+}
+
+generate() {
+  (cd dv/model && python3 -m wz_model.uci_vectors --out "$1" --seed "$seed" --units dec --cases "$2" \
+    --list-size "$3")
 }
 
 declare -A prep_pid
-for list in "${sizes[@]}"; do
-  prepare "$list" &
-  prep_pid[$list]=$!
-done
-declare -A ready
-for list in "${sizes[@]}"; do
-  wait "${prep_pid[$list]}"
+start() {
+  prepare "$1" &
+  prep_pid[$1]=$!
+}
+
+# Returns 0 when the build and vectors of list size $1 are ready.
+finish() {
+  wait "${prep_pid[$1]}"
   case $? in
     0)
-      ready[$list]=1
-      cat "$build/gen_list$list.log"
+      cat "$build/gen_list$1.log"
+      return 0
       ;;
-    1) count 1 "list-$list bench build (see $build/build_list$list.log)" ;;
-    *) count 1 "list-$list vector generation (see $build/gen_list$list.log)" ;;
+    1) count 1 "list-$1 bench build (see $build/build_list$1.log)" ;;
+    *) count 1 "list-$1 vector generation (see $build/gen_list$1.log)" ;;
   esac
-done
+  return 1
+}
+
+# A run that stops at its first failure prepares list sizes 4 and 2 only
+# after the list-8 runs have passed.
+start 8
+if [[ -z ${WZ_FIRST_FAILURE:-} ]]; then
+  start 4
+  start 2
+fi
 
 # RUN
 # The default run stalls the block hand-over and the output at random and
@@ -77,7 +91,7 @@ simulate() {
   tally_log "$log" "$name" "$rc"
 }
 
-if [[ -n ${ready[8]:-} ]]; then
+if finish 8; then
   simulate 8 sim
   simulate 8 heavy +gap_pct=60 +ready_pct=30 +marker_every=3 +verilator+rand+reset+2
   simulate 8 measure +gap_pct=0 +ready_pct=100 +marker_every=0
@@ -85,7 +99,8 @@ if [[ -n ${ready[8]:-} ]]; then
   count $? "cycle summary (see $build/measure.log)"
 fi
 for list in 4 2; do
-  [[ -n ${ready[$list]:-} ]] && simulate "$list" "list$list"
+  [[ -z ${prep_pid[$list]:-} ]] && start "$list"
+  finish "$list" && simulate "$list" "list$list"
 done
 
 echo "$passed passed, $failed failed"

@@ -37,8 +37,8 @@ if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j
 fi
 
 # VECTORS
-rm -rf "$vectors"
-if ! python3 dv/unit/pol_src/gen_cases.py --out "$vectors" --seed "$seed" --cases 30 >"$build/gen.log" 2>&1; then
+if ! cached_vectors "$vectors" "pol_src --seed $seed --cases 30" \
+  python3 dv/unit/pol_src/gen_cases.py --out "$vectors" --seed "$seed" --cases 30 >"$build/gen.log" 2>&1; then
   count 1 "vector generation (see $build/gen.log)"
   echo "$passed passed, $failed failed"
   exit 1

@@ -31,8 +31,8 @@ if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j
 fi
 
 # VECTORS
-rm -rf "$vectors"
-if ! python3 dv/unit/rm/gen_cases.py --seed "$seed" --out "$vectors" >"$build/gen.log" 2>&1; then
+if ! cached_vectors "$vectors" "rm --seed $seed" python3 dv/unit/rm/gen_cases.py --seed "$seed" --out "$vectors" \
+  >"$build/gen.log" 2>&1; then
   count 1 "vector generation (see $build/gen.log)"
   echo "$passed passed, $failed failed"
   exit 1
