@@ -73,16 +73,16 @@ formal:
 coverage:
 	dv/cov/run.sh
 
-# The proofs of the rows listed equivalent run side by side.
+# The proofs of the rows listed equivalent run side by side, beside the runner.
 EQUIVALENT_MUTANTS = M42 M51 M55
 
 mutants:
-	$(PYTHON) scripts/run_mutants.py --jobs $(JOBS)
 	@mkdir -p $(BUILD); pids=; \
 	for id in $(EQUIVALENT_MUTANTS); do \
 	  $(PYTHON) dv/mutants/eqy/run.py $$id > $(BUILD)/eqy_$$id.log 2>&1 & pids="$$pids $$!"; \
 	done; \
-	status=0; for pid in $$pids; do wait $$pid || status=1; done; \
+	status=0; $(PYTHON) scripts/run_mutants.py --jobs $(JOBS) || status=1; \
+	for pid in $$pids; do wait $$pid || status=1; done; \
 	for id in $(EQUIVALENT_MUTANTS); do cat $(BUILD)/eqy_$$id.log; done; \
 	exit $$status
 

@@ -1995,13 +1995,10 @@ unit benches (seven ``unit:pol_cons``, four ``unit:pol_src``, four
 ``wz_pol_seq_pkg.sv`` is not drawn from. Fourteen of them are killed by the
 benches as they were, and M51 and M55 are proved equivalent.
 
-Under ``make`` the copies compile Verilator's C++ through ccache where it is
-installed, so a copy recompiles only the files its fault changed, and the
-engine bench takes the model's vectors from ``build/vector_cache`` when a
-copy with the same model sources and generator arguments has written them
-(the key is a hash of ``dv/model/wz_model``, the arguments and the py3gpp
-version). Both caches change no check: a changed source or argument misses
-the cache.
+Each copy runs its bench until the first failed check, and under ``make``
+it compiles Verilator's C++ through ccache where it is installed and takes
+the model's vectors of the engine, pol_dec, pol_cons, pol_src and rm benches
+from ``build/vector_cache`` (see Continuous integration).
 
 The runner reports one outcome per row. A row passes when it is ``killed``,
 ``equivalent`` (survived and listed in ``equivalent.tsv`` with a proof) or
@@ -2018,7 +2015,7 @@ stops the runner.
   entered only from V_SUM, which writes it. ``dv/mutants/eqy/run.py M42``
   proves with ``abc pdr`` on the whole of ``wz_dlq`` that every V_STATUS
   cycle is preceded by a V_SUM since reset or since the last status, and a
-  cover reaches V_STATUS. ``make mutants`` runs this proof after the runner.
+  cover reaches V_STATUS. ``make mutants`` runs this proof beside the runner.
 - M51 and M55 change reset values in ``wz_pol_cons`` (``s2_valid_q`` and
   ``buf_q``) that are never read before the first request rewrites the state
   they reach. ``dv/mutants/eqy/run.py M51`` and ``M55`` run a miter of
@@ -2161,3 +2158,69 @@ The default and offset options decode every block identically and need about
 
 The points of every curve are listed in ``build/fxp/result.txt``, or in
 ``build/fxp/partial.txt`` when the report is made with ``--from-chunks``.
+
+Continuous integration
+----------------------
+
+``.ci/run`` runs on a clean clone with an empty home folder. It installs the
+Python packages and, where it can, ccache, and then runs ``make ci``, which is
+``scripts/ci.sh``. Every step runs to its end and prints ``time NAME: N s``,
+and the run fails when any step failed. The steps that need no result of
+another step start in the background beside the unit benches, so that a
+machine with two cores has no idle core while a bench simulates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Runs
+     - Beside
+   * - ``lint``
+     - ``make lint``
+     - nothing
+   * - ``test-unit``
+     - ``scripts/run_units.sh`` with ``WZ_COVERAGE=1``, half as many benches
+       at a time as there are cores, the five longest first
+     - ``elab``, ``test-model``, ``formal`` and ``top-build``
+   * - ``elab``
+     - ``make elab``
+     - ``test-unit``
+   * - ``test-model``
+     - ``make test-model``
+     - ``test-unit``
+   * - ``formal``
+     - ``make formal``, ``FORMAL_JOBS`` proofs at a time
+     - ``test-unit``, then the steps after it
+   * - ``top-build``
+     - ``dv/tb/run_suite.sh --build`` with ``WZ_COVERAGE=1``, the two-engine
+       and the one-engine build side by side
+     - ``test-unit``
+   * - ``test-top``
+     - ``dv/tb/run_suite.sh`` with ``WZ_COVERAGE=1`` on those builds, ``JOBS``
+       runs at a time
+     - ``formal`` while it lasts
+   * - ``coverage``
+     - ``dv/cov/run.sh --reuse``
+     - ``formal`` while it lasts
+   * - ``mutants``
+     - ``make mutants``, ``JOBS`` rows at a time, with the three equivalence
+       proofs beside the runner
+     - ``formal`` while it lasts
+
+The mutant runner sets ``WZ_FIRST_FAILURE=1`` for the bench of each row. A
+bench then ends at its first failed check (``first_failure_stop`` in
+``dv/unit/bench_lib.sh``), because a row needs only one failure to be killed,
+and the pol_dec bench builds list sizes 4 and 2 only after the list-8 runs
+have passed. A row that passes still runs the whole bench. The harq bench
+runs to its end, because its known failures come off the count after the
+tally. A row whose first failure is a bench build is a ``build error`` and a
+row whose first failure is a simulation stopped by ``timeout`` is a
+``timeout (not a kill)``, and both fail the run.
+
+The engine, pol_dec, pol_cons, pol_src and rm benches keep their model
+vectors in ``build/vector_cache`` under a hash of the model and generator
+sources, the generator's arguments and the Python, NumPy and py3gpp versions
+(``cached_vectors`` in ``dv/unit/bench_lib.sh``). The unit step writes them
+and the mutant copies read them. Verilator's C++ is compiled through ccache
+in ``build/ccache``. Neither cache changes a check, because a changed source
+or argument misses it.

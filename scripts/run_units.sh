@@ -31,7 +31,13 @@ run_unit() {
   fi
 }
 export -f run_unit
-printf '%s\n' "${units[@]}" | xargs -P "$jobs" -I{} bash -c 'run_unit "$@"' _ {}
+# The longest benches start first, so that none of them starts last.
+long=(pol_dec engine uci ucq pol_src)
+order=()
+for unit in "${long[@]}" "${units[@]}"; do
+  [[ " ${units[*]} " == *" $unit "* && " ${order[*]} " != *" $unit "* ]] && order+=("$unit")
+done
+printf '%s\n' "${order[@]}" | xargs -P "$jobs" -I{} bash -c 'run_unit "$@"' _ {}
 
 # SUMMARY
 passed=0

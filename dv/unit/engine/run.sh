@@ -28,8 +28,8 @@ slang -q "${sources[@]}" --top wz_engine >"$build/slang.log" 2>&1
 count $? "slang (see $build/slang.log)"
 
 # BUILD
-if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 ${WZ_COVERAGE:+--coverage-line --coverage-user} \
-  --top-module tb_engine -Mdir "$build/obj" -o tb_engine \
+if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
+  ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_engine -Mdir "$build/obj" -o tb_engine \
   "${sources[@]}" dv/unit/engine/tb_engine.sv >"$build/build.log" 2>&1; then
   count 1 "bench build (see $build/build.log)"
   echo "$passed passed, $failed failed"
