@@ -113,7 +113,7 @@ def run_row(row, timeout):
     (WORK / f"{ident}.log").write_text(log)
     if re.search(r"^TIMEOUT:", log, re.M):
         return ident, "timeout (not a kill)", ""
-    if re.search(r"^FAIL: .*\bbuild\b", log, re.M):
+    if re.search(r"^FAIL: [^(]*\bbuild\b", log, re.M):
         return ident, "build error", ""
     match = RESULT.findall(log)
     if "watchdog" in log.lower() and proc.returncode != 0:
