@@ -2213,9 +2213,10 @@ bench then ends at its first failed check (``first_failure_stop`` in
 and the pol_dec bench builds list sizes 4 and 2 only after the list-8 runs
 have passed. A row that passes still runs the whole bench. The harq bench
 runs to its end, because its known failures come off the count after the
-tally. A row whose first failure is a bench build is a ``build error`` and a
-row whose first failure is a simulation stopped by ``timeout`` is a
-``timeout (not a kill)``, and both fail the run.
+tally. A row whose first failure is a bench build is a ``build error``, one
+whose first failure is a vector generator is a ``generator error``, and one
+whose first failure is a simulation stopped by ``timeout`` is a ``timeout (not
+a kill)``. All three fail the run.
 
 The engine, pol_dec, pol_cons, pol_src and rm benches keep their model
 vectors in ``build/vector_cache`` under a hash of the model and generator

@@ -115,6 +115,8 @@ def run_row(row, timeout):
         return ident, "timeout (not a kill)", ""
     if re.search(r"^FAIL: [^(]*\bbuild\b", log, re.M):
         return ident, "build error", ""
+    if re.search(r"^FAIL: [^(]*\bgenerat(ion|or)\b", log, re.M):
+        return ident, "generator error", ""
     match = RESULT.findall(log)
     if "watchdog" in log.lower() and proc.returncode != 0:
         return ident, "killed", "watchdog"
