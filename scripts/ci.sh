@@ -40,6 +40,8 @@ formal_pid=$!
 background top-build env WZ_COVERAGE=1 dv/tb/run_suite.sh --build
 top_build_pid=$!
 step test-unit env WZ_COVERAGE=1 $make test-unit
+collect elab $elab_pid
+collect test-model $model_pid
 collect top-build $top_build_pid
 
 # The tests run once with coverage instrumentation, and the coverage check
@@ -47,8 +49,6 @@ collect top-build $top_build_pid
 step test-top env WZ_COVERAGE=1 $make test-top
 step coverage dv/cov/run.sh --reuse
 step mutants $make mutants
-collect elab $elab_pid
-collect test-model $model_pid
 collect formal $formal_pid
 
 echo "make ci: $([[ $status == 0 ]] && echo passed || echo failed)"
