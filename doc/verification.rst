@@ -2229,6 +2229,7 @@ or argument misses it.
 On two cores, ``.ci/run`` on a clean clone of commit cff727b, which ran
 formal beside the mutants and every mutant row's whole bench, took 3,776 s
 (lint 13 s, test-unit 1,275 s, test-top 1,010 s, coverage 10 s, mutants
-1,454 s with formal 753 s beside). Of the mutant time, the jobq, seg, pol_dec
+1,454 s with formal 753 s beside), with one check of the crc bench
+failing. Of the mutant time, the jobq, seg, pol_dec
 and engine rows took two thirds. The present order has not been timed on two
 cores yet.
