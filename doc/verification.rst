@@ -2137,13 +2137,10 @@ were drawn with seed 83 from ``wz_w_issue``, the W burst queue shared by the
 three write stages. All four are control lines, because the byte mirror has
 no operator to draw, and they run against ``unit:out``.
 
-Under ``make`` the copies compile Verilator's C++ through ccache where it is
-installed, so a copy recompiles only the files its fault changed, and the
-engine bench takes the model's vectors from ``build/vector_cache`` when a
-copy with the same model sources and generator arguments has written them
-(the key is a hash of ``dv/model/wz_model``, the arguments and the py3gpp
-version). Both caches change no check: a changed source or argument misses
-the cache.
+Each copy runs its bench until the first failed check, and under ``make``
+it compiles Verilator's C++ through ccache where it is installed and takes
+the model's vectors of the engine, pol_dec, pol_cons, pol_src and rm benches
+from ``build/vector_cache`` (see Continuous integration).
 
 The runner reports one outcome per row. A row passes when it is ``killed``,
 ``equivalent`` (survived and listed in ``equivalent.tsv`` with a proof) or
@@ -2302,39 +2299,80 @@ The default and offset options decode every block identically and need about
 The points of every curve are listed in ``build/fxp/result.txt``, or in
 ``build/fxp/partial.txt`` when the report is made with ``--from-chunks``.
 
-CI run
-------
+Continuous integration
+----------------------
 
-``make ci`` runs ``scripts/ci.sh``. A step that keeps one core busy runs
-beside one that keeps all of them busy: ``make elab`` and ``make test-model``
-beside the unit benches, and ``make formal`` beside ``make mutants``. Verilator
-builds compile through ccache where it is installed.
-
-``.ci/run`` on a clean clone of commit d985264 passed in 30 minutes 11 seconds
-on eight cores, beside a layout (``wz_pol_out``, up to eight threads in
-detailed routing). ``make ci`` printed these step times:
+``.ci/run`` runs on a clean clone with an empty home folder. It installs the
+Python packages and, where it can, ccache, and then runs ``make ci``, which is
+``scripts/ci.sh``. Every step runs to its end and prints ``time NAME: N s``,
+and the run fails when any step failed. The steps that need no result of
+another step start in the background beside the unit benches, so that a
+machine with two cores has no idle core while a bench simulates.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - Time
-   * - lint
-     - 17 s
-   * - unit benches (elab 206 s and model tests 145 s beside them)
-     - 378 s
-   * - top-level suite
-     - 478 s
-   * - coverage
-     - 12 s
-   * - mutants (formal 851 s beside them)
-     - 922 s
+     - Runs
+     - Beside
+   * - ``lint``
+     - ``make lint``
+     - nothing
+   * - ``test-unit``
+     - ``scripts/run_units.sh`` with ``WZ_COVERAGE=1``, half as many benches
+       at a time as there are cores, the five longest first
+     - ``elab``, ``test-model``, ``formal`` and ``top-build``
+   * - ``elab``
+     - ``make elab``
+     - ``test-unit``
+   * - ``test-model``
+     - ``make test-model``
+     - ``test-unit``
+   * - ``formal``
+     - ``make formal``, ``FORMAL_JOBS`` proofs at a time
+     - ``test-unit``, then the steps after it
+   * - ``top-build``
+     - ``dv/tb/run_suite.sh --build`` with ``WZ_COVERAGE=1``, the two-engine
+       and the one-engine build side by side
+     - ``test-unit``
+   * - ``test-top``
+     - ``dv/tb/run_suite.sh`` with ``WZ_COVERAGE=1`` on those builds, ``JOBS``
+       runs at a time
+     - ``formal`` while it lasts
+   * - ``coverage``
+     - ``dv/cov/run.sh --reuse``
+     - ``formal`` while it lasts
+   * - ``mutants``
+     - ``make mutants``, ``JOBS`` rows at a time, with the three equivalence
+       proofs beside the runner
+     - ``formal`` while it lasts
 
-A clean-clone run of 2cb4036 with one synthesis process beside it took 22
-minutes. ``make ci`` had taken 77 minutes on a loaded machine before three
-changes. The top-level runs held their build lock through their whole
-simulation, so the suite's simulations ran one at a time (1,295 s for the
-suite in a clean-clone run of f85eeca, stopped after its coverage step, and
-368 s with the lock released). The one-core steps now run beside the busy
-ones, and the mutant copies compile through ccache and reuse the engine
-bench's model vectors. A machine with two cores was not measured.
+The mutant runner sets ``WZ_FIRST_FAILURE=1`` for the bench of each row. A
+bench then ends at its first failed check (``first_failure_stop`` in
+``dv/unit/bench_lib.sh``), because a row needs only one failure to be killed,
+and the pol_dec bench builds list sizes 4 and 2 only after the list-8 runs
+have passed. A row that passes still runs the whole bench. The harq bench
+runs to its end, because its known failures come off the count after the
+tally. A row whose first failure is a bench build is a ``build error``, one
+whose first failure is a vector generator is a ``generator error``, and one
+whose first failure is a simulation stopped by ``timeout`` is a ``timeout (not
+a kill)``. All three fail the run.
+
+The engine, pol_dec, pol_cons, pol_src and rm benches keep their model
+vectors in ``build/vector_cache`` under a hash of the model and generator
+sources, the generator's arguments and the Python, NumPy and py3gpp versions
+(``cached_vectors`` in ``dv/unit/bench_lib.sh``). The unit step writes them
+and the mutant copies read them. Verilator's C++ is compiled through ccache
+in ``build/ccache``. Neither cache changes a check, because a changed source
+or argument misses it.
+
+On two cores, ``.ci/run`` on a clean clone of commit cff727b, which ran
+formal beside the mutants and every mutant row's whole bench, took 3,776 s
+(lint 13 s, test-unit 1,275 s, test-top 1,010 s, coverage 10 s, mutants
+1,454 s with formal 753 s beside). Its one failed check, the slang step of
+the crc bench, came from the machine's slang binary, which was overwritten
+for about two minutes during the run and then restored. On eight cores,
+``.ci/run`` on a clean clone of commit d985264 passed in 30 minutes 11
+seconds beside a layout. Of the mutant time, the jobq, seg, pol_dec
+and engine rows took two thirds. The present order has not been timed on two
+cores yet.

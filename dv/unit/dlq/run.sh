@@ -25,6 +25,7 @@ for lanes in 384 256; do
     continue
   fi
   timeout 600 "$obj/Vtb_dlq" +cases="$cases" ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage_$lanes.dat"} > "$log" 2>&1
+  timeout_check $? "lanes $lanes"
   grep -E '^(FAIL|ERROR|%Error|watchdog)' "$log" | head -40
   tally_log "$log" "lanes $lanes"
 done

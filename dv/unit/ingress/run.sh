@@ -39,6 +39,7 @@ while read -r name; do
   timeout 600 "${out}/obj/tb_ingress" +case="${name}" +dir="${cases}" \
     ${WZ_COVERAGE:+"+verilator+coverage+file+${out}/${name}.dat"} > "${log}" 2>&1
   status=$?
+  timeout_check "${status}" "${name}"
   if [[ ${status} -eq 0 ]] && grep -q "^CASE ${name} PASS" "${log}"; then
     echo "PASS ${name}"
     count 0

@@ -18,6 +18,7 @@ for lanes in 384 256; do
     continue
   fi
   timeout 120 "$obj/Vtb_wz_jobq" ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage_$lanes.dat"} > "$log" 2>&1
+  timeout_check $? "lanes $lanes"
   grep -E '^(FAIL|%Error|watchdog)' "$log"
   tally_log "$log" "lanes $lanes"
 done

@@ -43,6 +43,7 @@ for run in ${RUNS:-plain:1 plain:2 errors:1}; do
   log="$build/sim_${set_name}_$seed.log"
   timeout 900 "$build/obj/Vtb_uci" +dir="$cases" +verilator+seed+"$seed" \
     ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage_${set_name}_$seed.dat"} > "$log" 2>&1
+  timeout_check $? "$set_name seed $seed"
   grep -E '^(batch|jobs|bursts|cover|finished)' "$log"
   grep -E '^(FAIL|ERROR|%Error|watchdog)' "$log" | head -40
   tally_log "$log" "$set_name seed $seed"

@@ -29,6 +29,7 @@ else
   cat "$build/gen_code.log"
   timeout 600 "$build/obj_code/Vtb_ucq_code" +cases="$build/code_cases.txt" \
     ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage_code.dat"} > "$build/sim_code.log" 2>&1
+  timeout_check $? "code sweep"
   grep -E '^[0-9]+ cases' "$build/sim_code.log"
   grep -E '^(FAIL|ERROR|%Error|watchdog)' "$build/sim_code.log" | head -40
   tally_log "$build/sim_code.log" "code sweep"
@@ -50,6 +51,7 @@ else
     cat "$build/gen_$seed.log"
     timeout 600 "$build/obj/Vtb_ucq" +cases="$cases" +verilator+seed+"$seed" \
       ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage_$seed.dat"} > "$build/sim_$seed.log" 2>&1
+    timeout_check $? "queue seed $seed"
     grep -E '^(FAIL|ERROR|%Error|watchdog)' "$build/sim_$seed.log" | head -40
     tally_log "$build/sim_$seed.log" "queue seed $seed"
   done
