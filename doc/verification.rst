@@ -2123,8 +2123,9 @@ Mutants
 applies each row of ``dv/mutants/mutants.tsv`` (one-line RTL faults) to a copy
 of the tree and runs the test named in the row, and the table, its columns and
 the drawing rules are described in the *Mutants* note. The
-table holds 59 rows, since M31 left it with the ingress discard state whose
-line it changed. M35 to M44 were drawn with seed 59 from the downlink
+table holds 60 rows. M31 left it with the ingress discard state whose line
+it changed, and M06, M08, M14, M15, M37, M41 and M42 left it when the slot
+lifecycle of the three queues moved to ``rtl/common`` and took their lines. M35 to M44 were drawn with seed 59 from the downlink
 units only, five from control lines and five from the rest, and each runs
 against the bench of its own unit (``unit:rm``, ``unit:enc`` or
 ``unit:dlq``). M45 to M60 were drawn with seed 67 from ``rtl/uci`` only,
@@ -2135,7 +2136,10 @@ unit benches (seven ``unit:pol_cons``, four ``unit:pol_src``, four
 benches as they were, and M51 and M55 are proved equivalent. M61 to M64
 were drawn with seed 83 from ``wz_w_issue``, the W burst queue shared by the
 three write stages. All four are control lines, because the byte mirror has
-no operator to draw, and they run against ``unit:out``.
+no operator to draw, and they run against ``unit:out``. M65 to M72 were
+drawn with seed 73 from ``wz_ring_slot``, ``wz_ring_jobs`` and ``wz_seg_val``,
+four from control lines and four from the rest, and run against the jobq or
+dlq bench.
 
 Each copy runs its bench until the first failed check, and under ``make``
 it compiles Verilator's C++ through ccache where it is installed and takes
