@@ -106,10 +106,11 @@ make ci
 ```
 
 which runs lint, the unit benches instrumented for coverage with elaboration
-of the whole design at full size and the model tests beside them, the
-top-level suite instrumented, the coverage check on the data of those runs,
-and the mutants with the formal proofs beside them. Every step runs to its end
-and prints its time. It needs Verilator 5.052, slang, Yosys with `read_slang`,
+of the whole design at full size, the model tests, the formal proofs and the
+two instrumented top-level builds beside them, the top-level suite
+instrumented, the coverage check on the data of those runs, and the mutants,
+each row's bench stopped at its first failed check, with the equivalence
+proofs beside them. Every step runs to its end and prints its time. It needs Verilator 5.052, slang, Yosys with `read_slang`,
 SymbiYosys and Python 3 with NumPy, SciPy, pytest and py3gpp 0.6.0, which
 `.ci/run` installs, with ccache where it can.
 
@@ -171,12 +172,14 @@ figures under Unit benches.
 - The engine keeps its four banks of finished check-node records in flops (4 x
   6,912 bits at 384 lanes), also past 4,096 bits.
 - `make synth` is of 483f98e. The later changes to the decoder's ABORTED flag,
-  the ring completion writer and the downlink write stage are not synthesized.
+  the ring completion writer, the downlink write stage and payload source, the
+  queues' shared slot modules and the shared W issue module are not
+  synthesized, so their area and timing are not measured.
 - Synthesis timing is before placement, with the RAM wrappers and the engines
   boxed as timing arcs. The 1,472-deep sign RAM has no matching macro and is
   timed as a register-to-register bound with the same arcs.
 - The gate-level run is of ef3bc3e, before the changes to the ring completion
-  writer and the downlink write stage. At 32 lanes only tests with lifting
+  writer, the downlink write stage and payload source and the queues. At 32 lanes only tests with lifting
   sizes up to 32 apply, and the cell models carry no timing.
 - `make ci` took 30 minutes on eight cores beside a layout, against about 30
   wanted. On two cores it will take several times as long (not measured).
@@ -200,15 +203,15 @@ figures under Unit benches.
 - An aborted downlink job writes n or n + 1 of the n blocks handed to rate
   matching, and an aborted UCI job n or n + 1 of the n segments whose reads had
   started, as specified. The tests check the window.
-- A downlink job aborted after its reader (up to 128 beats ahead) had an error
-  on a later block drops that beat and ends without PAYLOAD_ERR, which the
-  model gives if the abort stops at that block. Found by reading, not tested.
-- A downlink job aborted before its payload read may still issue one burst (the
-  read starts a cycle before the abort is seen). The specification does not
-  forbid it and the testbench does not check it. Found by reading only.
+- A downlink job aborted in the cycle its payload reader starts it can still
+  read one burst, because it then counts as started, which the specification
+  allows. No test aims at that cycle.
 - Mutant M20 is waived as unreachable for accepted jobs (bounded check of 36
   cycles, the unbounded proof did not finish in 40 minutes). M31, waived by
   reading, left the table with its line, the ingress discard state.
+- Mutants M65 and M67 are killed only by assertions on outputs that the uplink
+  queue leaves unconnected, and M66 and M72 only by the free-slot assertions
+  of `wz_ring_slot`. No bench output would show those four faults.
 - `wz_seg` takes 361 cycles per job, one job at a time, by round robin between
   the queues, so a downlink validation can delay an uplink one by one job.
 - A block offered to an idle engine waits two cycles for its context (offer to
@@ -220,8 +223,9 @@ figures under Unit benches.
 - Verilator 5.052 never counts the `return` arms of `row_of` and `elem_of` in
   `wz_rm` as hit, so they stay open in the coverage report, unexcluded.
 - `uci_pusch_demux` places HARQ-ACK on the PUSCH, but not CSI part 1 or 2.
-- The polar decoder bench runs list sizes 8, 4 and 2, the top only 8. The full
-  selection property (eight survivors in rank order, every dropped candidate
-  behind the last) is only simulated. The proof covers each slot's rank.
+- The polar decoder bench runs list sizes 8, 4 and 2, the top only 8. The whole
+  selection property is proved at four paths (3-bit metrics, at the pipeline's
+  depth). At eight paths the solvers did not finish it, so there it is proved
+  for each slot's rank only and simulated in full.
 - `wz_pol_cons` walks the whole reliability sequence for every block, so a
   block with N below 128 can wait up to about 130 cycles for its masks.
