@@ -699,5 +699,9 @@ means the covering test does not exist yet.
      - The reader reports when no beat is left to arrive, and from then on
        the former counts a missing beat as failed and finishes the block
        without it, so the job ends with PAYLOAD_ERR as specified.
-     - Encoder bench case ``bg1_c8_err_late``, which reaches the stalled
-       state at some seeds only; no top test holds the reader back this way
+     - Top test ``dl_payload_err_held``, which checks that the error
+       response comes before the end of block 5 is requested (at seeds 1
+       and 2, 346 and 334 of the 395 beats up to it; the RTL before the fix
+       runs into the watchdog at both), encoder bench case
+       ``bg1_c8_err_late``, which reaches the stalled state at some seeds
+       only

@@ -178,6 +178,11 @@ may be none), and the downlink lines are added to them.
        coded-bit beats, and DL_ID is the first access after it
    * - ``axi_ready_pct``
      - Optional. Ready percentage of both memories, unless given as a plusarg
+   * - ``sys_w_ready_pct``
+     - Optional. A second WREADY draw of the system memory, in percent
+   * - ``dl_error_before_request JOB F L``
+     - Optional. Payload beat F of downlink job JOB fails, and its error
+       response must come before beat L is requested
    * - ``dl_loopback DOWN UP A``
      - Optional, one line per pair. Uplink job UP takes the coded bits of
        downlink job DOWN as LLRs of magnitude A, built by the testbench
@@ -258,6 +263,9 @@ loopback beats against the model's uplink stream.
    * - ``dl_payload_straddle``
      - SLVERR on the beat that holds the end of block 1 and the start of
        block 2, so one block is written
+   * - ``dl_payload_err_held``
+     - SLVERR on the second beat of block 5 while slow coded-bit writes
+       hold the payload reader back
    * - ``dl_out_err``
      - A failed coded-bit write, then a descriptor read error
    * - ``dl_cmpl_err``

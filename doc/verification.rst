@@ -330,6 +330,9 @@ terms are checked last, with the uplink causes already cleared.
      - ``wz_tb_dl.svh``
    * - No payload read of a job issued after its failed beat (see below)
      - ``wz_tb_dl.svh``
+   * - A named later beat of the failed block not yet requested at the
+       failed beat's error response (see below)
+     - ``wz_tb_dl.svh``
    * - Completion entries filled once each with OKAY, in index order, none
        beyond the job count, no write straddling the ring
      - ``wz_dl_checker``
@@ -363,6 +366,21 @@ cycles, may still be accepted, because the reader can have decided on it
 before the error reached it. The ``dl_payload_straddle`` test fails
 the beat that holds the end of block 1 and the start of block 2, so the job
 must stop after block 0 with PAYLOAD_ERR.
+
+The system memory also logs the cycle of every read beat answered with an
+error. A ``dl_error_before_request`` line in ``config.txt`` names a failed
+beat and a later beat of the same block, and at the end of the run the
+testbench takes the payload bursts of the job whose address was accepted up
+to the cycle of the error response, an AR in that cycle included. The run
+fails unless the later beat lies beyond them, so the block was still missing
+beats that the reader would never request. The check prints the beats
+requested by then and the coded-bit beats of the job whose address had been
+taken. ``dl_payload_err_held`` uses it with ``sys_w_ready_pct``, which draws
+WREADY of the system memory a second time, so that coded-bit writes are slow
+and the encoder's buffer wait holds the payload reader back. At seeds 1 and 2
+the reader is held as far back with WREADY unthrottled (346 and 334 beats
+requested at the error response), so at this E the rate matcher's own pace
+already reaches the state, and the slow writes add margin.
 
 Downlink aborts
 ~~~~~~~~~~~~~~~
@@ -758,9 +776,9 @@ wz_model.gen_uci``.
        FATAL_INDEX, RESTART, and the same completion written again
 
 The downlink tests run at seed 1, and the suite adds seed 2 of ``dl_basic``,
-``dl_abort``, ``dl_abort_queued``, ``dl_abort_payload_err`` and ``dl_reset``
-and seeds 2 and 3 of ``dl_mixed``. Payload and
-coded-bit buffers start at a random beat of their 4 KB page, so bursts split
+``dl_payload_err_held``, ``dl_abort``, ``dl_abort_queued``,
+``dl_abort_payload_err`` and ``dl_reset`` and seeds 2 and 3 of ``dl_mixed``.
+Payload and coded-bit buffers start at a random beat of their 4 KB page, so bursts split
 at the page boundary.
 
 .. list-table::
@@ -795,6 +813,13 @@ at the page boundary.
        bursts, and the job's end comes with no burst left to issue. The job
        must end with PAYLOAD_ERR and BLOCKS_WRITTEN 1, and the next job must
        run (design review row R4-14)
+   * - ``dl_payload_err_held``
+     - BG1 job of eight blocks at Qm 8, system latency 4 to 12 cycles and
+       WREADY at 10 % on top of the 80 % ready, with SLVERR on the second
+       beat of block 5. The error response must come before the last beat
+       of block 5 is requested. The job must end with PAYLOAD_ERR and the
+       coded bits of blocks 0 to 4, and the two jobs after it must be
+       bit-exact (design review row R4-19)
    * - ``dl_out_err``
      - SLVERR on a coded-bit write of job 0 (OUTPUT_ERR, every block still
        written), then SLVERR on the descriptor read of job 1 (DESC_ERR)

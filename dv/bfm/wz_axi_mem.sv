@@ -31,6 +31,12 @@ module wz_axi_mem
     logic [255:0]    bad_beats;    // beats answered with SLVERR inside an OKAY burst
   } burst_t;
 
+  // One read beat answered with an error, at its R handshake
+  typedef struct {
+    addr_t  addr;
+    longint cycle;
+  } error_beat_t;
+
   // Expected AXI ID by address, for ports shared by several requesters
   typedef struct {
     addr_t           base;
@@ -54,6 +60,7 @@ module wz_axi_mem
   byte_flag_t written_okay;  // bytes stored by a write answered with OKAY
   write_log_t write_log;
   write_log_t read_log;
+  error_beat_t read_error_log[$];
   addr_t faults[$];
   addr_t beat_faults[$];  // single read beats answered with SLVERR
   id_range_t id_map[$];  // empty: ID 0 for reads and 1 for writes
@@ -63,6 +70,7 @@ module wz_axi_mem
   int unsigned lat_min = 1;
   int unsigned lat_max = 1;
   int unsigned ready_pct = 100;
+  int unsigned w_ready_pct = 100;  // extra WREADY draw, taken only below 100
   bit hold_writes = 0;  // AWREADY and WREADY low and no new write response
   int errors = 0;
 
@@ -106,6 +114,7 @@ module wz_axi_mem
     written_okay.delete();
     write_log.delete();
     read_log.delete();
+    read_error_log.delete();
     faults.delete();
     beat_faults.delete();
     id_map.delete();
@@ -331,7 +340,9 @@ module wz_axi_mem
       // Read data
       if (rsp_o.r_valid && !req_i.r_ready) r_backpressure++;
       if (rsp_o.r_valid && req_i.r_ready) begin
-        count_held_beat(reads[0].addr + addr_t'(reads[0].beat * BYTES));
+        beat_addr = reads[0].addr + addr_t'(reads[0].beat * BYTES);
+        count_held_beat(beat_addr);
+        if (rsp_o.r.resp != RESP_OKAY) read_error_log.push_back('{addr: beat_addr, cycle: cycle});
         if (read_gated()) read_gate_cycle = cycle;
         reads[0].beat++;
         if (reads[0].beat > reads[0].len) void'(reads.pop_front());
@@ -437,6 +448,10 @@ module wz_axi_mem
           99
       ) < ready_pct;
       rsp_o.w_ready <= !hold_writes && writes.size() > 0 && $urandom_range(99) < ready_pct;
+      // Drawn only when set, so that other runs keep their random sequence.
+      if (w_ready_pct < 100) begin
+        if ($urandom_range(99) >= w_ready_pct) rsp_o.w_ready <= 1'b0;
+      end
     end
   end
 

@@ -116,6 +116,7 @@ module wz_tb #(
   bit            incremental;  // doorbell and CMPL_TAIL advanced during the run
   bit            check_balance;  // config key engine_balance
   int unsigned   sys_write_hold;  // config key, cycles
+  int unsigned   sys_w_ready_pct = 100;  // config key, WREADY of the system memory
   bit            ready_pct_given;  // +axi_ready_pct overrides the config key
   meet_list_t    meets;  // config key meet, in ring order
   flag_list_t    flag_meets;  // config key flag_meet
@@ -231,6 +232,12 @@ module wz_tb #(
   int unsigned dl_loop_amplitude = 16;
   int unsigned dl_restarts = 0;
   bit dl_finished;
+  typedef struct {
+    int job;
+    int failed;  // payload beat answered with an error
+    int last;    // beat of the same block still unrequested at that response
+  } dl_error_request_t;
+  dl_error_request_t dl_error_requests[$];
 
   wz_dl_checker u_dl_checker ();
 
@@ -497,6 +504,7 @@ module wz_tb #(
         "gap_pct": gap_pct = value.atoi();
         "engine_balance": check_balance = value.atoi() != 0;
         "sys_write_hold": sys_write_hold = value.atoi();
+        "sys_w_ready_pct": sys_w_ready_pct = value.atoi();
         "axi_ready_pct": if (!ready_pct_given) axi_ready_pct = value.atoi();
         "meet": begin
           meet_t meet;
@@ -537,6 +545,7 @@ module wz_tb #(
     u_sys_mem.clear();
     u_harq_mem.clear();
     u_sys_mem.configure(sys_lat_min, sys_lat_max, axi_ready_pct);
+    u_sys_mem.w_ready_pct = sys_w_ready_pct;
     u_harq_mem.configure(harq_lat_min, harq_lat_max, axi_ready_pct);
     if (u_sys_mem.preload(
             {vector_dir, "/mem_init.txt"}

@@ -10,6 +10,17 @@ function automatic void read_dl_config(string key, string value, string line);
     "dl_max_cycles": dl_max_cycles = longint'(value.atoi());
     "dl_restarts": dl_restarts_expected = value.atoi();
     "dl_reset_writes": dl_reset_writes = value.atoi();
+    "dl_error_before_request": begin
+      dl_error_request_t request;
+      if ($sscanf(
+              line, "dl_error_before_request %d %d %d", request.job, request.failed, request.last
+          ) == 3)
+        dl_error_requests.push_back(request);
+      else begin
+        $display("ERROR malformed config line '%s'", line);
+        errors++;
+      end
+    end
     "dl_loopback": begin
       if ($sscanf(line, "dl_loopback %d %d %d", down, up, dl_loop_amplitude) == 3) begin
         dl_loop_down.push_back(down);
@@ -21,6 +32,57 @@ function automatic void read_dl_config(string key, string value, string line);
     end
     default: ;
   endcase
+endfunction
+
+// REQUESTS AT A FAILED BEAT
+// A config line names a failed payload beat and a later beat of the same block: the
+// error response must come before that later beat is requested. An AR taken in the
+// cycle of the error response counts as requested.
+function automatic int check_error_before_request(dl_error_request_t request);
+  addr_t  base;
+  addr_t  failed_addr;
+  addr_t  out_base;
+  addr_t  out_limit;
+  longint error_cycle = -1;
+  int     requested = 0;  // payload beats from PAYLOAD_ADDR up to the last one requested
+  int     coded = 0;  // coded-bit beats of the job with their address taken by then
+  base = u_dl_checker.jobs[request.job].payload_addr;
+  out_base = u_dl_checker.jobs[request.job].out_addr;
+  out_limit = u_dl_checker.out_limit(request.job);
+  failed_addr = base + addr_t'(SYS_STRB_W * request.failed);
+  foreach (u_sys_mem.read_error_log[i])
+  if (u_sys_mem.read_error_log[i].addr == failed_addr && error_cycle < 0)
+    error_cycle = u_sys_mem.read_error_log[i].cycle;
+  if (error_cycle < 0) begin
+    $display("ERROR payload beat %0d of downlink job %0d never answered with an error",
+             request.failed, request.job);
+    return 1;
+  end
+  foreach (u_sys_mem.read_log[i]) begin
+    int end_beat;
+    if (u_dl_checker.payload_job(u_sys_mem.read_log[i].addr) != request.job) continue;
+    if (u_sys_mem.read_log[i].aw_cycle > error_cycle) continue;
+    end_beat = int'((u_sys_mem.read_log[i].addr - base) / addr_t'(SYS_STRB_W)) +
+        int'(u_sys_mem.read_log[i].beats);
+    if (end_beat > requested) requested = end_beat;
+  end
+  foreach (u_sys_mem.write_log[i]) begin
+    addr_t addr;
+    addr = u_sys_mem.write_log[i].addr;
+    if (addr < out_base || addr >= out_limit || u_sys_mem.write_log[i].aw_cycle > error_cycle)
+      continue;
+    coded += int'(u_sys_mem.write_log[i].beats);
+  end
+  if (requested > request.last) begin
+    $display(
+        "ERROR downlink job %0d: beat %0d requested before the error response of beat %0d at cycle %0d, %0d beats requested",
+        request.job, request.last, request.failed, error_cycle, requested);
+    return 1;
+  end
+  $display(
+      "cover: downlink job %0d error response of beat %0d at cycle %0d with %0d beats requested, beats %0d to %0d of its block not, %0d coded-bit beats addressed",
+      request.job, request.failed, error_cycle, requested, requested, request.last, coded);
+  return 0;
 endfunction
 
 // DOWNLINK MONITORS
@@ -433,6 +495,7 @@ task automatic check_downlink();
   errors += u_dl_checker.check_reads(u_sys_mem.read_log);
   errors += u_dl_checker.check_completions(u_sys_mem.write_log);
   errors += u_dl_checker.check_windows(u_sys_mem.mem, u_sys_mem.written);
+  foreach (dl_error_requests[i]) errors += check_error_before_request(dl_error_requests[i]);
   foreach (u_sys_mem.beat_faults[i]) begin
     if (u_dl_checker.payload_job(u_sys_mem.beat_faults[i]) >= 0)
       fail($sformatf("payload beat fault at 0x%012h never read", u_sys_mem.beat_faults[i]));

@@ -443,6 +443,25 @@ def test_abort_hold_counts_whole_blocks():
     assert results[0].payload_read
 
 
+def test_held_payload_error_stops_before_the_late_block():
+    run = gen_dl.build("dl_payload_err_held", 1)
+    results = run.evaluate()
+    desc = run.descriptors[0]
+    _, sg, _ = dl.validate(desc)
+    job, failed, last = run.error_requests[0]
+    assert (job, failed) == (0, dl.block_beats(sg, desc.tbs, 5)[0] + 1)
+    assert last == dl.block_beats(sg, desc.tbs, 5)[1]
+    assert results[0].status == dl.ST_PAYLOAD_ERR and results[0].blocks_written == 5
+    assert len(results[0].coded) == -(-results[0].block_ends[4] // 8)
+    assert all(res.status == seg.ST_OK for res in results[1:])
+    with tempfile.TemporaryDirectory() as scratch:
+        run.write(scratch)
+        with open(os.path.join(scratch, "config.txt"), encoding="ascii") as handle:
+            config = handle.read().splitlines()
+    assert f"dl_error_before_request 0 {failed} {last}" in config
+    assert "sys_w_ready_pct 10" in config
+
+
 def test_abort_drops_failed_beats_of_blocks_not_started():
     rng = np.random.default_rng(45)
     desc = _descriptor(40016, 0, qm=2, g=48000)

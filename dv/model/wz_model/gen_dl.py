@@ -32,6 +32,8 @@ class DlRun:
         self.loopbacks = []  # (downlink job, uplink job)
         self.reset_writes = 0
         self.axi_ready_pct = None
+        self.write_ready_pct = 100  # WREADY of the system memory, drawn on top of axi_ready_pct
+        self.error_requests = []  # (job, failed beat, beat of its block unrequested at the error)
         self.notes = []
 
     # JOBS
@@ -91,6 +93,12 @@ class DlRun:
     def fail_payload_beat(self, job, beat):
         ev = self.event(job)
         ev.payload_errors = tuple(ev.payload_errors) + (beat,)
+
+    def fail_beat_before_request(self, job, failed, last):
+        """Fail payload beat failed and require its error response to come before beat
+        last of the same block is requested."""
+        self.fail_payload_beat(job, failed)
+        self.error_requests.append((job, failed, last))
 
     def fail_coded_write(self, job, offset):
         self.event(job).out_error_addr = self.descriptors[job].out_addr + offset
@@ -160,7 +168,8 @@ class DlRun:
     def max_cycles(self):
         cycles = 20000
         for desc in self.descriptors:
-            cycles += 1000 + 2 * (desc.tbs // 128) + desc.g // 8 + 400 * max(1, desc.g // 8000)
+            write_cycles = desc.g // 8 * 100 // self.write_ready_pct
+            cycles += 1000 + 2 * (desc.tbs // 128) + write_cycles + 400 * max(1, desc.g // 8000)
         return cycles + QUIET_CYCLES * 2 * len(self.aborts) + 4000 * len(self.queued_aborts)
 
     def write(self, out):
@@ -188,6 +197,10 @@ class DlRun:
             config.append(f"dl_reset_writes {self.reset_writes}")
         if self.axi_ready_pct is not None:
             config.append(f"axi_ready_pct {self.axi_ready_pct}")
+        if self.write_ready_pct != 100:
+            config.append(f"sys_w_ready_pct {self.write_ready_pct}")
+        for job, failed, last in self.error_requests:
+            config.append(f"dl_error_before_request {job} {failed} {last}")
         for job, upjob in self.loopbacks:
             config.append(f"dl_loopback {job} {upjob} {LOOPBACK_AMPLITUDE}")
 
@@ -359,6 +372,23 @@ def t_dl_payload_err_burst_edge(run):
     )
 
 
+def t_dl_payload_err_held(run):
+    run.top.latency = {"sys": (4, 12), "harq": (20, 100)}
+    run.write_ready_pct = 10
+    desc = run.add_job(67368, qm=8, g=8 * 8928)
+    _, sg, _ = dl.validate(desc)
+    assert sg.c == 8
+    late = dl.block_beats(sg, desc.tbs, 5)
+    assert dl.block_beats(sg, desc.tbs, 4)[1] <= late[0]
+    run.fail_beat_before_request(0, late[0] + 1, late[1])
+    run.add_job(20496, qm=4, rate=0.7)
+    run.add_job(2000, bg2=1, qm=2, rv=1)
+    run.notes.append(
+        "the second payload beat of block 5 of job 0 fails while slow coded-bit writes hold the "
+        "payload reader back, so the end of block 5 is never requested and blocks 0 to 4 are written"
+    )
+
+
 def t_dl_out_err(run):
     desc = run.add_job(20496, qm=4, rate=0.6)
     run.fail_coded_write(0, (desc.g // 8) // 2 // 16 * 16)
@@ -457,6 +487,7 @@ TESTS = {
     "dl_mixed": t_dl_mixed,
     "dl_payload_straddle": t_dl_payload_straddle,
     "dl_payload_err_burst_edge": t_dl_payload_err_burst_edge,
+    "dl_payload_err_held": t_dl_payload_err_held,
     "dl_out_err": t_dl_out_err,
     "dl_cmpl_err": t_dl_cmpl_err,
     "dl_abort": t_dl_abort,
