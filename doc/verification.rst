@@ -379,7 +379,7 @@ taken. ``dl_payload_err_held`` uses it with ``sys_w_ready_pct``, which draws
 WREADY of the system memory a second time, so that coded-bit writes are slow
 and the encoder's buffer wait holds the payload reader back. At seeds 1 and 2
 the reader is held as far back with WREADY unthrottled (346 and 334 beats
-requested at the error response), so at this E the rate matcher's own pace
+requested at the error response), so at this E the downlink path's own pace
 already reaches the state, and the slow writes add margin.
 
 Downlink aborts
