@@ -228,20 +228,44 @@ unit's file list with the same configuration and SDC. A child module is laid
 out as its own top with the parameters it has in the unit. The decoder
 datapath runs at 32 lanes, the smallest lane count of the engine, as does the
 engine's remaining top (``syn/wz_engine_pnr_top.sv``). The others run at full
-size. The instances of a sub-unit in its unit share one layout.
+size, apart from three reduced layouts below. The instances of a sub-unit in
+its unit share one layout.
 
 The remaining top of a unit is the unit with the listed children cut out.
 ``syn/cut_children.tcl`` runs in the flow's canonicalize step and turns each
 instance of those children into ports of the top, so the children's ports
 take the same port delays as the unit's own. A child with children of its own
 is laid out like a unit, with those children cut out. Cutting out the table
-entries and the row queues turns their outputs into ports, so
-``wz_jobq_table_rest`` and ``wz_rr_rows_rest`` have many port bits for their
-cells, and their dies will be sized by the pins.
+entries and the row queues turns their outputs into ports, so a remaining
+top can end up with many port bits for its cells, a die sized by the pins and
+register-to-register paths timed as port-to-port paths against two port
+budgets. We therefore lay three such parents out whole at a reduced size
+instead, set in the flow's synthesis (``PNR_SYNTH_ONLY=1``):
+
+* ``wz_rr_rows`` whole at half its row queue depth (``QUEUE_DEPTH=32``),
+  34,277 cells and 1,788 port bits, in place of ``wz_rr_row`` and
+  ``wz_rr_rows_rest`` (8,052 port bits).
+* ``wz_rm`` without ``wz_rm_wr`` at 32 lanes (``syn/wz_rm_pnr_top.sv``),
+  30,230 cells and 1,520 port bits, in place of ``wz_rm_row`` and the full
+  remaining top (4,288 port bits).
+* ``wz_out`` without ``wz_out_cmpl`` at 32 lanes and one engine
+  (``syn/wz_out_pnr_top.sv``), 38,581 cells and 2,156 port bits, in place of
+  ``wz_out_rob``, ``wz_out_wr`` and the full remaining top (5,495 port bits).
+  Whole at 32 lanes and one engine it has 40,240 cells, just past the budget.
+
+``wz_rr`` has no parameter that shrinks its remaining top, and
+``wz_jobq_table`` is sized by the package's slot count, which the
+configuration struct does not set, so ``wz_jobq_table_rest`` keeps its
+15,547 port bits.
 
 ``PNR_UNITS`` takes a unit, which runs all of its sub-units, or single
 sub-units. ``scripts/pnr_report.py`` prints the rows of the sub-units under
-their unit, which counts as laid out only when every sub-unit is.
+their unit, which counts as laid out only when every sub-unit is. A row is
+stale, and fails, when a source file that the layout's top references (found
+by slang from the top and its parameters), ``syn/config.mk``,
+``syn/constraints.sdc`` or the layout's line of ``syn/pnr_split.txt`` differs
+between the row's commit and the commit reported, when the run had local
+changes under ``rtl`` or ``syn``, or when its commit is not in the history.
 ``PNR_SYNTH_ONLY=1`` stops each layout after synthesis and the size check, and
 ``scripts/pnr_report.py --plan`` lists the synthesized size of every sub-unit,
 and of every whole unit synthesized in the build folder, against the budget.
