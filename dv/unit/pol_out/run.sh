@@ -10,7 +10,7 @@ mkdir -p "$build"
 # shellcheck source=dv/unit/bench_lib.sh
 source dv/unit/bench_lib.sh
 
-sources=(rtl/common/wz_pkg.sv rtl/common/wz_fifo.sv rtl/common/wz_w_issue.sv $(cat rtl/uci/uci.f))
+sources=(rtl/common/wz_pkg.sv rtl/common/wz_ring_pkg.sv rtl/common/wz_fifo.sv rtl/common/wz_w_issue.sv $(cat rtl/uci/uci.f))
 
 # LINT
 verilator --lint-only -Wall lint/waivers.vlt dv/unit/pol_out/lint.vlt "${sources[@]}" \
