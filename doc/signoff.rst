@@ -455,6 +455,25 @@ the commit that brought that latency in.
      - +1,408.4 / +23.1 ps
      - 0
      - 4
+   * - ``wz_ldpc_cnu`` (sub-unit)
+     - 32 lanes
+     - cff727b
+     - routed
+     - 25,138
+     - +330.3 / +56.6 ps
+     - +1,081.4 / +22.9 ps
+     - 0
+     - 1
+   * - ``wz_ldpc_dp_rest`` (sub-unit, remaining top of ``wz_ldpc_dp``)
+     - 32 lanes
+     - cff727b
+     - macro placement failed at 40 % (MPL-0040, the 32 bank macros with
+       their halos took 24,691 of 29,991 um2)
+     - 28,228 after floorplan
+     -
+     -
+     -
+     -
    * - ``wz_rr_rest`` (sub-unit, remaining top of ``wz_rr``)
      - full
      - 69a2d58
@@ -794,14 +813,18 @@ Layout status
 * ``wz_harq``, ``wz_out``, ``wz_dispatch``, ``wz_rr``, ``wz_engine``,
   ``wz_enc`` and ``wz_rm`` have not been laid out whole on the context-port
   RTL.
+* ``wz_ldpc_cnu`` routed at its first attempt (cff727b, 140 minutes beside
+  a second layout, the CI runs and unit benches). ``wz_ldpc_dp_rest`` failed
+  macro placement at 40 % and runs at 20 % from ``syn/run_pnr.sh``.
 * Of the sub-units, ``wz_ldpc_ctl``, ``wz_rr_rest``, ``wz_rr_rmw``,
-  ``wz_jobq_regs``, ``wz_rm_row``, ``wz_jobq_hmask``, ``wz_out_cmpl`` and
-  ``wz_rr_row`` are routed with no DRC and positive slack at both corners,
-  with the notes above on their settings. Every sub-unit is within the
-  budget. ``wz_ldpc_cnu``, ``wz_ldpc_dp_rest``, ``wz_jobq_entry``,
-  ``wz_jobq_table_rest`` and ``wz_jobq_rest`` have not been placed, and
-  ``wz_jobq_table_rest`` has 15,547 port bits for 34,165 cells. The other
-  sub-units are synthesized only.
+  ``wz_jobq_regs``, ``wz_jobq_hmask`` and ``wz_out_cmpl`` are routed with no
+  DRC and positive slack at both corners, with the notes above on their
+  settings. ``wz_rm_row`` and ``wz_rr_row`` were routed too, but their units
+  are now laid out through the reduced whole layouts of ``wz_rm`` without its
+  write stage and of ``wz_rr_rows``. Every sub-unit is within the budget.
+  ``wz_jobq_entry``, ``wz_jobq_table_rest`` and ``wz_jobq_rest`` have not
+  been placed, and ``wz_jobq_table_rest`` has 15,547 port bits for 34,165
+  cells. The other sub-units are synthesized only.
 * ``wz_pol_cons`` has not been laid out on this RTL. It has 34,141 cells in
   the flow's synthesis against 11,033 in ``make synth``, probably from a
   different mapping of its constant tables, which was not investigated. The
