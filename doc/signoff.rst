@@ -455,6 +455,15 @@ the commit that brought that latency in.
      - +1,408.4 / +23.1 ps
      - 0
      - 4
+   * - ``wz_ingress``
+     - full
+     - cff727b
+     - routed
+     - 32,973
+     - +552.1 / +69.3 ps
+     - +1,200.3 / +26.3 ps
+     - 0
+     - 0
    * - ``wz_ldpc_cnu`` (sub-unit)
      - 32 lanes
      - cff727b
@@ -802,14 +811,17 @@ Layout status
 
 * Routed with no DRC and positive slack at both corners as whole units:
   ``wz_crc``, ``wz_seg``, ``wz_sys_arb``, ``wz_ucq``, ``wz_pol_src``,
-  ``wz_pol_chbuf`` and ``wz_pol_out``. No unit has been laid out whole with
-  the port delays from its own clock sinks.
+  ``wz_pol_chbuf``, ``wz_pol_out`` and ``wz_ingress``. Of these,
+  ``wz_ingress``, ``wz_ucq``, ``wz_pol_src``, ``wz_pol_chbuf`` and
+  ``wz_pol_out`` had the port delays from their own clock sinks. The rows of
+  ``wz_ucq``, ``wz_pol_src``, ``wz_pol_chbuf``, ``wz_pol_out``, ``wz_crc``,
+  ``wz_seg`` and ``wz_sys_arb`` predate the stale-row check and have not been
+  checked against this tree by it.
 * The whole ``wz_jobq`` is a miss (see above). ``wz_dlq`` (36,939 cells) and
   ``wz_enc_src`` (39,457) passed global routing with positive slack on earlier
   commits and were not rerun.
-* ``wz_ingress`` was routed on the decoder before the context ports (41,545
-  cells, WC +642.8 / +65.3 ps, BC +1,215.0 / +21.5 ps, no DRC) and was not
-  rerun.
+* ``wz_ingress`` routed whole on cff727b, whose ingress RTL this tree keeps
+  (164 minutes beside a second layout, the CI runs and unit benches).
 * ``wz_harq``, ``wz_out``, ``wz_dispatch``, ``wz_rr``, ``wz_engine``,
   ``wz_enc`` and ``wz_rm`` have not been laid out whole on the context-port
   RTL.

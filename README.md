@@ -158,12 +158,12 @@ figures under Unit benches.
 | Mutants (55 rows, 16 from UCI units, M31 gone with its line) | 30 faults, survivors killed or proved equivalent, at most two waived | 51 killed, 1 waived (M20), 3 proved equivalent by SymbiYosys (M42, M51, M55) | d985264 | `make mutants` |
 | CI time | about half an hour | 30 min 11 s on eight cores beside a layout (22 min on 2cb4036 with one synthesis process beside it) | d985264 | `.ci/run` |
 | Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | `wz_top` with the UCI path +472.8 ps, every unit meets (worst +468.6 ps, `wz_sys_arb`), no input-to-output path at `wz_top` or `wz_engine` | 483f98e (`wz_ingress` +840.3 ps on ef3bc3e) | `make synth` |
-| Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | routed clean: `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_ucq`, `wz_pol_src`, `wz_pol_chbuf`, `wz_pol_out` | per unit (Sign-off) | `make pnr` |
+| Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | routed clean whole: `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_ucq`, `wz_pol_src`, `wz_pol_chbuf`, `wz_pol_out`, `wz_ingress` (cff727b); sub-unit `wz_ldpc_cnu` at 32 lanes (cff727b) among others | per unit (Sign-off) | `make pnr` |
 | Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | reset check 832 of 832, `small_zc`, `dl_zc2` and `uci_n32` pass, cell models 192 of 192 | ef3bc3e | `make gl` |
 
 ## Known issues
 
-- Layout is complete for seven units only, so the tree is not a release. The
+- Layout is complete for eight units only, so the tree is not a release. The
   whole `wz_jobq` stopped twice in detailed routing, and the other units are
   stopped, of older RTL or settings, or not placed (Sign-off, Layout status).
 - The rate matcher's write FIFO (32 beats of 144 bits) is in flops, past the
