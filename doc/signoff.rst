@@ -811,9 +811,9 @@ Layout status
 
 * Routed with no DRC and positive slack at both corners as whole units:
   ``wz_crc``, ``wz_seg``, ``wz_sys_arb``, ``wz_ucq``, ``wz_pol_src``,
-  ``wz_pol_chbuf``, ``wz_pol_out`` and ``wz_ingress``. Of these,
-  ``wz_ingress``, ``wz_ucq``, ``wz_pol_src``, ``wz_pol_chbuf`` and
-  ``wz_pol_out`` had the port delays from their own clock sinks. The rows of
+  ``wz_pol_chbuf``, ``wz_pol_out`` and ``wz_ingress``. ``wz_ingress`` had
+  the port delays from its own clock sinks (177.4 ps at the inputs and
+  312.8 ps at the outputs, from ``port_clock.txt``). The rows of
   ``wz_ucq``, ``wz_pol_src``, ``wz_pol_chbuf``, ``wz_pol_out``, ``wz_crc``,
   ``wz_seg`` and ``wz_sys_arb`` predate the stale-row check and have not been
   checked against this tree by it.
