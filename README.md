@@ -130,10 +130,8 @@ other units whole (Sign-off, Layout conditions).
 
 Each figure is given as measured, with the commit it was measured on and the
 command that measured it. Targets are the requirements' figures. `.ci/run`
-passed on a clean clone of d985264. The commits after it change documents, the
-engine bench's choice of abort point (after which that bench passed again with
-116 checks on its own) and the polar decoder, whose `pol_pe` configuration
-field was removed with the elaboration check that held it at 16. The slot rows
+passed on a clean clone of 4ff7df0 pinned to two cores. The commits after it
+change documents, the layout scripts and one layout setting. The slot rows
 come from one run of `make slot` at 100-cycle memory latency. Top-level
 verification describes most of these runs and lists the unit throughput
 figures under Unit benches.
@@ -146,17 +144,17 @@ figures under Unit benches.
 | Downlink slot beside the uplink RV2 slot | both within 172,800 cycles | uplink 155,353, downlink 79,881 | ef3bc3e | `make slot` |
 | UCI slot of 24 jobs for eight UEs (HARQ-ACK, CSI parts 1 and 2) beside both slots | all three within 172,800 cycles | UCI 86,781, uplink 155,359, downlink 79,881 | ef3bc3e | `make slot` |
 | UCI job alone, first descriptor read to completion response, HARQ-ACK (A = 20, E_UCI 1,024) and largest (A = 1,706, E_UCI 16,384) | 4,000 and 24,000 cycles | 1,731 (1,307 for A = 12 with E_UCI 256) and 15,766 | ef3bc3e (in `make slot`), the same on 483f98e (`make slot` and `make uci-latency`) | `make uci-latency` |
-| Fault handling, 2,000 jobs with one injected fault each (1,600 uplink, 400 UCI) | 99 % with the model's status within the specified completion bound | 1,998 of 2,000 (99.90 %), every UCI job within its bound, no neighbour difference, two misses (Known issues) | c9d59c4, RTL as d985264 (the later model changes, to HARQ write errors and reserved meta words, are not injected) | `make faults` |
+| Fault handling, 2,000 jobs with one injected fault each (1,600 uplink, 400 UCI) | 99 % with the model's status within the specified completion bound | 1,998 of 2,000 (99.90 %), every UCI job within its bound, no neighbour difference, two misses (Known issues) | 010ad39, whose RTL is the tree's | `make faults` |
 | Fixed-point loss at 10 % BLER against the best py3gpp option (normalized min-sum), 2,000 blocks per point | at most 0.3 dB | 0.08 dB (BG1 rate 1/3), 0.02 dB (BG2 rate 1/5), 0.08 dB (RV0 plus RV2) | not rerun on this tree, decoder model files unchanged since | `make fxp` |
 | UCI fixed-point loss at 10 % BLER against the model's floating-point CA-SCL list 8 (A = 12 with E = 256, 64 with 2,048, 400 with 4,096), 4 LSBs per LLR unit | at most 0.3 dB | 0.03, 0.09 and 0.08 dB, 2,000 blocks per point after a 200-block pilot, 2 h 40 min on three processes | 369df3e, resuming 180 chunks (DTX cases, part of the pilot) of a run on 9cfe328 with the same decoding model, decoder model files unchanged since | `make fxp-uci` |
 | UCI DTX false successes, noise-only blocks, 2,000 per case, magnitude test off | near the CRC's rate (1 in 64 for CRC6, about 1 in 256 for CRC11 over eight paths) | CRC6 35 and 37 (A = 12, 16), CRC11 8 and 12 (A = 20, 400), each inside the binomial band at that rate | 9cfe328 | `make fxp-uci FXP_UCI_FLAGS="--configs= --resume"` |
-| Top-level suite | all pass | 149 of 149 runs, instrumented (19 downlink, 26 UCI runs of 21 `uci_*` tests, 4 one-engine), 478 s | d985264 | `make test-top` |
-| Unit benches (20 scripts) and reference model with its py3gpp cross-checks | all pass | 430,204 checks (one HARQ rate case listed as a known failure), model 111 of 111 | d985264 | `make test-unit`, `make test-model` |
-| Lint and elaboration | no unwaived warning, no latch, loop, undriven or multiply driven net | pass | d985264 | `make lint`, `make elab` |
-| Line and branch coverage of `rtl/`, test plan cover points | 90 %, every cover point hit | lines 98.9 % (3,082 of 3,117), branches 97.9 % (2,283 of 2,333), 115 of 115 cover points (24 UCI), 12 anchored exclusions with reasons, on the data of the test run | d985264 | `make ci` |
-| Formal proofs | all proved | 11 proofs hold (buffer ownership bounded at depth 20 with two engines, unbounded with one, the others unbounded), dispatch cover run and 3 random simulations pass, 15 passed | d985264 | `make formal` |
-| Mutants (55 rows, 16 from UCI units, M31 gone with its line) | 30 faults, survivors killed or proved equivalent, at most two waived | 51 killed, 1 waived (M20), 3 proved equivalent by SymbiYosys (M42, M51, M55) | d985264 | `make mutants` |
-| CI time | about half an hour | 30 min 11 s on eight cores beside a layout (22 min on 2cb4036 with one synthesis process beside it) | d985264 | `.ci/run` |
+| Top-level suite | all pass | 157 of 157 runs, instrumented (27 downlink, 26 UCI runs of 21 `uci_*` tests, 4 one-engine), 491 s on two cores | 4ff7df0 | `make test-top` |
+| Unit benches (20 scripts) and reference model with its py3gpp cross-checks | all pass | 430,242 checks (one HARQ rate case listed as a known failure), model 115 of 115 | 4ff7df0 | `make test-unit`, `make test-model` |
+| Lint and elaboration | no unwaived warning, no latch, loop, undriven or multiply driven net | pass | 4ff7df0 | `make lint`, `make elab` |
+| Line and branch coverage of `rtl/`, test plan cover points | 90 %, every cover point hit | lines 98.9 % (3,024 of 3,058), branches 97.8 % (2,226 of 2,276), 115 of 115 cover points (24 UCI), 12 anchored exclusions with reasons, on the data of the test run | 4ff7df0 | `make ci` |
+| Formal proofs | all proved | 14 proof files hold (buffer ownership bounded at depth 20 with two engines, unbounded with one; the whole survivor selection at four paths bounded at its pipeline depth; the others unbounded), dispatch cover run and 3 random simulations pass, 17 passed | 4ff7df0 | `make formal` |
+| Mutants (60 rows, deliberate test bugs; 16 from UCI units, 12 from the shared write and ring modules) | 30 faults, survivors killed or proved equivalent, at most two waived | 57 killed, 1 waived (M20), 2 proved equivalent by SymbiYosys (M51, M55) | 4ff7df0 | `make mutants` |
+| CI time | inside two hours on two cores, about half an hour wanted | 50 min 45 s pinned to two cores (`taskset -c 0,1`, layouts on the other six); 63 min on cff727b before the step packing and first-failure mutant runs; 30 min 11 s on eight cores on d985264 | 4ff7df0 | `.ci/run` |
 | Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | `wz_top` with the UCI path +472.8 ps, every unit meets (worst +468.6 ps, `wz_sys_arb`), no input-to-output path at `wz_top` or `wz_engine` | 483f98e (`wz_ingress` +840.3 ps on ef3bc3e) | `make synth` |
 | Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | routed clean whole: `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_ucq`, `wz_pol_src`, `wz_pol_chbuf`, `wz_pol_out`, `wz_ingress` (cff727b); sub-unit `wz_ldpc_cnu` at 32 lanes (cff727b) among others | per unit (Sign-off) | `make pnr` |
 | Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | reset check 832 of 832, `small_zc`, `dl_zc2` and `uci_n32` pass, cell models 192 of 192 | ef3bc3e | `make gl` |
@@ -181,8 +179,9 @@ figures under Unit benches.
 - The gate-level run is of ef3bc3e, before the changes to the ring completion
   writer, the downlink write stage and payload source and the queues. At 32 lanes only tests with lifting
   sizes up to 32 apply, and the cell models carry no timing.
-- `make ci` took 30 minutes on eight cores beside a layout, against about 30
-  wanted. On two cores it will take several times as long (not measured).
+- `.ci/run` takes 51 minutes on two cores, past the half hour wanted, because
+  the unit benches and the mutant rows need about 5,600 s of processor time.
+  The eight-core time of the present step order has not been measured.
 - The fault campaign's completion bound leaves out the wait of a foreign beat
   held at the input during validation, which is specified. A `foreign_tag` job
   misses it (batch 43, seed 1043, job 4, 2,184 cycles against 1,789).
