@@ -1536,13 +1536,12 @@ out counts as failed. ``pol_sel`` has its own limit of 600 seconds and
      - ``1 2 3``
      - Seeds of the random simulation
 
-The current result is ``11 passed, 0 failed`` in
-about two and a half minutes of proof time (the run of ``.ci/run`` on commit 2b79b25, with other jobs on the machine).
-With the three polar proofs the script gave ``14 passed, 0 failed`` in 11
-minutes on the commit that added them, with other jobs on the machine.
-These runs had the rank proof of ``pol_sel`` at eight paths alone, whose
-induction step took 7 minutes 14 seconds of processor time. It is kept as
-``pol_sel_rank`` beside the whole property at four paths.
+The current result is ``17 passed, 0 failed`` in 1,160 s, from the run of
+``.ci/run`` on commit 4ff7df0 pinned to two cores, where the proofs ran
+beside the unit benches. Before the whole selection property was added, the
+rank proof of ``pol_sel`` at eight paths stood alone, and its induction step
+took 7 minutes 14 seconds of processor time. It is kept as ``pol_sel_rank``
+beside the whole property at four paths.
 
 Coverage
 --------
@@ -2403,5 +2402,33 @@ the crc bench, came from the machine's slang binary, which was overwritten
 for about two minutes during the run and then restored. On eight cores,
 ``.ci/run`` on a clean clone of commit d985264 passed in 30 minutes 11
 seconds beside a layout. Of the mutant time, the jobq, seg, pol_dec
-and engine rows took two thirds. The present order has not been timed on two
-cores yet.
+and engine rows took two thirds.
+
+With the present order, ``.ci/run`` on a clean clone of commit 4ff7df0,
+pinned to two cores (``taskset -c 0,1``) while layouts ran on the other six,
+passed in 3,045 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Time
+     - Result
+   * - lint
+     - 15 s
+     - pass
+   * - test-unit (elab 706 s, test-model 543 s, top-build 795 s and formal
+       1,160 s beside it and after it)
+     - 1,635 s
+     - 430,242 passed, 0 failed
+   * - test-top
+     - 491 s
+     - 157 passed, 0 failed
+   * - coverage
+     - 13 s
+     - 182 passed, 0 failed
+   * - mutants
+     - 888 s
+     - 57 killed, 1 waived, 2 equivalent, 60 passed, 0 failed
+
+The eight-core time of this order has not been measured.
