@@ -464,6 +464,15 @@ the commit that brought that latency in.
      - +1,200.3 / +26.3 ps
      - 0
      - 0
+   * - ``wz_harq_pf`` (sub-unit)
+     - full
+     - cff727b
+     - routed
+     - 19,954
+     - +772.3 / +69.7 ps
+     - +947.3 / +26.2 ps
+     - 0
+     - 0
    * - ``wz_ldpc_cnu`` (sub-unit)
      - 32 lanes
      - cff727b
@@ -826,7 +835,8 @@ Layout status
   ``wz_enc`` and ``wz_rm`` have not been laid out whole on the context-port
   RTL.
 * ``wz_ldpc_cnu`` routed at its first attempt (cff727b, 140 minutes beside
-  a second layout, the CI runs and unit benches). ``wz_ldpc_dp_rest`` failed
+  a second layout, the CI runs and unit benches), and so did ``wz_harq_pf``
+  (cff727b, 60 minutes). Both keep the RTL of this tree. ``wz_ldpc_dp_rest`` failed
   macro placement at 40 % and runs at 20 % from ``syn/run_pnr.sh``.
 * Of the sub-units, ``wz_ldpc_ctl``, ``wz_rr_rest``, ``wz_rr_rmw``,
   ``wz_jobq_regs``, ``wz_jobq_hmask`` and ``wz_out_cmpl`` are routed with no

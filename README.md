@@ -156,7 +156,7 @@ figures under Unit benches.
 | Mutants (60 rows, deliberate test bugs; 16 from UCI units, 12 from the shared write and ring modules) | 30 faults, survivors killed or proved equivalent, at most two waived | 57 killed, 1 waived (M20), 2 proved equivalent by SymbiYosys (M51, M55) | 4ff7df0 | `make mutants` |
 | CI time | inside two hours on two cores, about half an hour wanted | 50 min 45 s pinned to two cores (`taskset -c 0,1`, layouts on the other six); 63 min on cff727b before the step packing and first-failure mutant runs; 30 min 11 s on eight cores on d985264 | 4ff7df0 | `.ci/run` |
 | Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | `wz_top` with the UCI path +472.8 ps, every unit meets (worst +468.6 ps, `wz_sys_arb`), no input-to-output path at `wz_top` or `wz_engine` | 483f98e (`wz_ingress` +840.3 ps on ef3bc3e) | `make synth` |
-| Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | routed clean whole: `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_ucq`, `wz_pol_src`, `wz_pol_chbuf`, `wz_pol_out`, `wz_ingress` (cff727b); sub-unit `wz_ldpc_cnu` at 32 lanes (cff727b) among others | per unit (Sign-off) | `make pnr` |
+| Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | routed clean whole: `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_ucq`, `wz_pol_src`, `wz_pol_chbuf`, `wz_pol_out`, `wz_ingress` (cff727b); sub-units `wz_ldpc_cnu` at 32 lanes and `wz_harq_pf` (cff727b) among others | per unit (Sign-off) | `make pnr` |
 | Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | reset check 832 of 832, `small_zc`, `dl_zc2` and `uci_n32` pass, cell models 192 of 192 | ef3bc3e | `make gl` |
 
 ## Known issues
