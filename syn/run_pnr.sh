@@ -20,6 +20,11 @@ max_utilization=${PNR_MAX_UTILIZATION:-40}
 declare -A layout_max_utilization=([wz_ldpc_ctl]=30 [wz_pol_chbuf]=20 [wz_ldpc_dp_rest]=20)
 # PNR_SYNTH_ONLY=1 stops each layout after synthesis and the size check.
 synth_only=${PNR_SYNTH_ONLY:-0}
+# PNR_RESUME=1 continues a stopped layout from the last stage result in its
+# build folder, with the commit, utilization and sources of its first start;
+# the flow's make reruns only the stages after that result. resumed.txt
+# records each resumption, and runtime_s.txt then holds the resumed part only.
+resume=${PNR_RESUME:-0}
 
 # SUB-UNIT TABLE
 # A unit named in syn/pnr_split.txt is laid out as the sub-units listed there,
@@ -150,38 +155,54 @@ run_flow() {
 status=0
 for layout in "${layouts[@]}"; do
   work="$root/build/pnr/$layout"
-  rm -rf "$work"
-  mkdir -p "$work"
   layout_sources "$layout"
-  git -C "$root" rev-parse --short HEAD > "$work/commit.txt"
-  git -C "$root" status --porcelain -- rtl syn >> "$work/commit.txt"
-  start=$(date +%s)
+  if (( resume )); then
+    if [[ ! -f $work/utilization.txt || ! -f $work/commit.txt ]]; then
+      echo "$layout: nothing to resume in $work"
+      status=1
+      continue
+    fi
+    if [[ $(head -1 "$work/commit.txt") != $(git -C "$root" rev-parse --short HEAD) ]]; then
+      echo "$layout: started on $(head -1 "$work/commit.txt"), not on this checkout's commit, not resumed"
+      status=1
+      continue
+    fi
+    utilization=$(cat "$work/utilization.txt")
+    echo "resumed $(date -u +%FT%TZ) after $(ls "$work/results/asap7/$layout/base" | grep -E '^[0-9]_[0-9]?_?[a-z_]*\.odb$' | sort | tail -1)" >> "$work/resumed.txt"
+    start=$(date +%s)
+  else
+    rm -rf "$work"
+    mkdir -p "$work"
+    git -C "$root" rev-parse --short HEAD > "$work/commit.txt"
+    git -C "$root" status --porcelain -- rtl syn >> "$work/commit.txt"
+    start=$(date +%s)
 
-  # SYNTHESIS AND SIZE CHECK
-  if ! run_flow synth; then
-    echo "$layout: synthesis failed, see $work/flow.log"
-    status=1
-    continue
+    # SYNTHESIS AND SIZE CHECK
+    if ! run_flow synth; then
+      echo "$layout: synthesis failed, see $work/flow.log"
+      status=1
+      continue
+    fi
+    stat="$work/reports/asap7/$layout/base/synth_stat.txt"
+    cells=$(awk '/ cells$/ {print $1; exit}' "$stat" 2> /dev/null || true)
+    port_bits=$(awk '/ port bits$/ {print $1; exit}' "$stat" 2> /dev/null || true)
+    if [[ -z $cells || -z $port_bits ]]; then
+      echo "$layout: no cell or port count in $stat"
+      status=1
+      continue
+    fi
+    if (( cells > max_cells )); then
+      echo "$layout: $cells cells, $port_bits port bits, over the layout budget of $max_cells, not placed"
+      status=1
+      continue
+    fi
+    if (( synth_only )); then
+      echo "$layout: $cells cells, $port_bits port bits, synthesized only"
+      continue
+    fi
+    utilization=$(core_utilization "$stat")
+    echo "$utilization" > "$work/utilization.txt"
   fi
-  stat="$work/reports/asap7/$layout/base/synth_stat.txt"
-  cells=$(awk '/ cells$/ {print $1; exit}' "$stat" 2> /dev/null || true)
-  port_bits=$(awk '/ port bits$/ {print $1; exit}' "$stat" 2> /dev/null || true)
-  if [[ -z $cells || -z $port_bits ]]; then
-    echo "$layout: no cell or port count in $stat"
-    status=1
-    continue
-  fi
-  if (( cells > max_cells )); then
-    echo "$layout: $cells cells, $port_bits port bits, over the layout budget of $max_cells, not placed"
-    status=1
-    continue
-  fi
-  if (( synth_only )); then
-    echo "$layout: $cells cells, $port_bits port bits, synthesized only"
-    continue
-  fi
-  utilization=$(core_utilization "$stat")
-  echo "$utilization" > "$work/utilization.txt"
 
   # LAYOUT
   if run_flow CORE_UTILIZATION="$utilization" finish &&
