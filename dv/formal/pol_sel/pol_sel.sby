@@ -14,4 +14,6 @@ prep -top wz_formal_pol_sel
 ../../../rtl/uci/wz_uci_pkg.sv
 ../../../rtl/uci/wz_pol_sel.sv
 wz_formal_pol_count.sv
+wz_formal_pol_sel_ports.svh
+wz_formal_pol_sel_dut.svh
 wz_formal_pol_sel.sv

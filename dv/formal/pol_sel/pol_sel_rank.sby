@@ -13,4 +13,6 @@ prep -top wz_formal_pol_sel_rank
 ../../../rtl/common/wz_pkg.sv
 ../../../rtl/uci/wz_uci_pkg.sv
 ../../../rtl/uci/wz_pol_sel.sv
+wz_formal_pol_sel_ports.svh
+wz_formal_pol_sel_dut.svh
 wz_formal_pol_sel_rank.sv

@@ -1,72 +1,10 @@
 // Rank proof of the 16-to-8 survivor selection at eight paths.
-module wz_formal_pol_sel_rank #(
-    parameter  int unsigned PATHS    = 8,
-    parameter  int unsigned METRIC_W = 4,
-    localparam int unsigned CANDS    = 2 * PATHS,
-    localparam int unsigned CAND_W   = $clog2(CANDS),
-    localparam int unsigned LAT      = 3
-) (
-    input logic                           clk_i,
-    // verilator lint_off SYNCASYNCNET
-    // The properties sample the reset in their disable condition.
-    input logic                           rst_ni,
-    // verilator lint_on SYNCASYNCNET
-    input logic                           in_valid_i,
-    input logic [CANDS-1:0]               in_active_i,
-    input logic [CANDS-1:0][METRIC_W-1:0] in_metric_i
-);
+module wz_formal_pol_sel_rank
+  `include "wz_formal_pol_sel_ports.svh"
 
-  // RESET
-  logic rst_n;
+  localparam int unsigned STAGES = 3;
 
-`ifdef FORMAL
-  logic init_q = 1'b0;
-
-  always_ff @(posedge clk_i) init_q <= 1'b1;
-
-  assign rst_n = rst_ni && init_q;
-`else
-  assign rst_n = rst_ni;
-`endif
-
-  // DUT
-  logic                           out_valid;
-  logic [PATHS-1:0]               out_keep;
-  logic [PATHS-1:0][  CAND_W-1:0] out_cand;
-  logic [PATHS-1:0][METRIC_W-1:0] out_metric;
-
-  wz_pol_sel #(
-      .PATHS   (PATHS),
-      .METRIC_W(METRIC_W)
-  ) u_sel (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .in_valid_i  (in_valid_i),
-      .in_active_i (in_active_i),
-      .in_metric_i (in_metric_i),
-      .out_valid_o (out_valid),
-      .out_keep_o  (out_keep),
-      .out_cand_o  (out_cand),
-      .out_metric_o(out_metric)
-  );
-
-  // CANDIDATES IN FLIGHT
-  logic [LAT-1:0]                          valid_q;
-  logic [LAT-1:0][CANDS-1:0]               active_q;
-  logic [LAT-1:0][CANDS-1:0][METRIC_W-1:0] metric_q;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[LAT-2:0], in_valid_i};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    active_q <= {active_q[LAT-2:0], in_active_i};
-    metric_q <= {metric_q[LAT-2:0], in_metric_i};
-  end
+  `include "wz_formal_pol_sel_dut.svh"
 
   // RANKS
   // Candidate j ranks ahead of c when it is active with a smaller metric, or
@@ -80,15 +18,6 @@ module wz_formal_pol_sel_rank #(
   // slot r holds the active candidate with r candidates ahead of it, and is
   // empty when there is none (slot_ok). The eight best are those of ranks 0
   // to 7.
-  typedef logic [CANDS-1:0] cands_t;
-  typedef logic [CANDS-1:0][METRIC_W-1:0] metrics_t;
-  typedef logic [CAND_W:0] count_t;
-
-  function automatic logic ranks_ahead(cands_t active, metrics_t metric, int unsigned j,
-                                       int unsigned c);
-    return active[j] && (metric[j] < metric[c] || (metric[j] == metric[c] && j < c));
-  endfunction
-
   cands_t                             active;
   metrics_t                           metric;
   logic                               ahead_ok;
@@ -106,8 +35,8 @@ module wz_formal_pol_sel_rank #(
   logic     [PATHS-1:0][METRIC_W-1:0] slot_out_metric_q;
   count_t                             count;
 
-  assign active = active_q[LAT-1];
-  assign metric = metric_q[LAT-1];
+  assign active = active_q[STAGES-1];
+  assign metric = metric_q[STAGES-1];
 
   always_comb begin
     ahead_ok  = 1'b1;
@@ -243,7 +172,7 @@ module wz_formal_pol_sel_rank #(
   // simulation only.
 `ifdef FORMAL
   assert property (@(posedge clk_i) disable iff (!rst_n) stages_ok);
-  assert property (@(posedge clk_i) disable iff (!rst_n) out_valid == valid_q[LAT-1]);
+  assert property (@(posedge clk_i) disable iff (!rst_n) out_valid == valid_q[STAGES-1]);
   assert property (@(posedge clk_i) disable iff (!rst_n) !valid_q[1] || ahead_ok);
   assert property (@(posedge clk_i) disable iff (!rst_n) !u_sel.cmp_q || nested_ok);
   assert property (@(posedge clk_i) disable iff (!rst_n) !out_valid || distinct_ok);
@@ -251,7 +180,7 @@ module wz_formal_pol_sel_rank #(
 `else
   assert property (@(posedge clk_i) disable iff (!rst_n) stages_ok)
   else $error("wz_formal_pol_sel: selector stages differ from the candidates in flight");
-  assert property (@(posedge clk_i) disable iff (!rst_n) out_valid == valid_q[LAT-1])
+  assert property (@(posedge clk_i) disable iff (!rst_n) out_valid == valid_q[STAGES-1])
   else $error("wz_formal_pol_sel: output valid out of step");
   assert property (@(posedge clk_i) disable iff (!rst_n) valid_q[1] |-> ahead_ok)
   else $error("wz_formal_pol_sel: pairwise rank bit differs from the tie rule");
