@@ -433,21 +433,21 @@ def abort_with_failed_beat(run, job, hold, failed):
     run.add_job(2000, bg2=1, qm=2)
 
 
-def t_dl_abort_payload_err(run):
-    desc = run.add_job(40016, qm=4, rate=0.8)
+def abort_at_block_end(run, qm, rate, block):
+    desc = run.add_job(40016, qm=qm, rate=rate)
     _, sg, _ = dl.validate(desc)
-    held = dl.block_beats(sg, desc.tbs, 1)
+    held = dl.block_beats(sg, desc.tbs, block)
     failed = dl.block_beats(sg, desc.tbs, 2)
     abort_with_failed_beat(run, 0, held[1] - 4, failed[0] + 1)
+
+
+def t_dl_abort_payload_err(run):
+    abort_at_block_end(run, qm=4, rate=0.8, block=1)
     run.notes.append("job 0 is aborted near the end of block 1 with a failed beat in block 2")
 
 
 def t_dl_abort_payload_err_drop(run):
-    desc = run.add_job(40016, qm=2, rate=0.7)
-    _, sg, _ = dl.validate(desc)
-    held = dl.block_beats(sg, desc.tbs, 0)
-    failed = dl.block_beats(sg, desc.tbs, 2)
-    abort_with_failed_beat(run, 0, held[1] - 4, failed[0] + 1)
+    abort_at_block_end(run, qm=2, rate=0.7, block=0)
     run.notes.append("job 0 is aborted near the end of block 0 and must drop its failed beat in block 2")
 
 
