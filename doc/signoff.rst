@@ -266,7 +266,9 @@ by slang from the top and its parameters), ``syn/config.mk``,
 ``syn/constraints.sdc`` or the layout's line of ``syn/pnr_split.txt`` differs
 between the row's commit and the commit reported, when the run had local
 changes under ``rtl`` or ``syn``, or when its commit is not in the history.
-``PNR_SYNTH_ONLY=1`` stops each layout after synthesis and the size check, and
+``PNR_RESUME=1`` continues a stopped layout from the last stage result in its
+build folder, on the commit it was started on, and notes each resumption in
+``resumed.txt``. ``PNR_SYNTH_ONLY=1`` stops each layout after synthesis and the size check, and
 ``scripts/pnr_report.py --plan`` lists the synthesized size of every sub-unit,
 and of every whole unit synthesized in the build folder, against the budget.
 
@@ -492,6 +494,43 @@ the commit that brought that latency in.
      -
      -
      -
+   * - ``wz_ldpc_dp_rest`` (sub-unit, remaining top of ``wz_ldpc_dp``)
+     - 32 lanes
+     - 8a09baa, 20 % utilization
+     - detailed route, killed by the kernel for memory at 17.3 GB a third of
+       the way through its first pass (1,948 violations)
+     - 50,204 after global route
+     - +522.8 / +20.1 ps after global route, worst of both corners
+     -
+     -
+     - 6,910
+   * - ``wz_pol_cons``
+     - full
+     - cff727b
+     - routed
+     - 33,988
+     - +725.1 / +57.5 ps
+     - +1,267.4 / +23.2 ps
+     - 0
+     - 0
+   * - ``wz_crc``
+     - full
+     - 9ff14ad
+     - routed
+     - 2,603
+     - +1,157.3 / +74.7 ps
+     - +1,488.6 / +28.2 ps
+     - 0
+     - 0
+   * - ``wz_seg``
+     - full
+     - 9ff14ad
+     - routed
+     - 11,499
+     - +945.8 / +72.8 ps
+     - +1,403.5 / +27.0 ps
+     - 0
+     - 0
    * - ``wz_rr_rest`` (sub-unit, remaining top of ``wz_rr``)
      - full
      - 69a2d58
@@ -611,6 +650,16 @@ Notes on the rows:
   utilization. The second run, with the port delays from its own sinks at
   30 %, routed clean. The decoder control has changed since in one term of
   its result's ABORTED flag and was not laid out again.
+* ``wz_ldpc_dp_rest`` failed macro placement at 40 %. At 20 % its 32 bank
+  macros fit, and it passed global routing with 6,910 hold buffers, which
+  were not traced to their paths. Its detailed
+  routing was stopped by hand once and resumed from the global-routing result
+  (``PNR_RESUME=1``), and the kernel then killed it for memory at 17.3 GB, a
+  third of the way through the first pass, beside a second layout in detailed
+  routing (6 GB) and two syntheses. With two attempts it is recorded as a
+  miss. At 20 % the die is large for its cells, so the router holds far more
+  than the 180 MB per thousand cells of the other layouts, and it would need
+  the machine to itself.
 * ``wz_ucq`` routed at its first attempt in 38 minutes, and ``wz_pol_out`` in
   32 minutes.
 * The first ``wz_pol_src`` run was stopped unfinished in detailed routing.
@@ -847,10 +896,12 @@ Layout status
   ``wz_jobq_entry``, ``wz_jobq_table_rest`` and ``wz_jobq_rest`` have not
   been placed, and ``wz_jobq_table_rest`` has 15,547 port bits for 34,165
   cells. The other sub-units are synthesized only.
-* ``wz_pol_cons`` has not been laid out on this RTL. It has 34,141 cells in
-  the flow's synthesis against 11,033 in ``make synth``, probably from a
-  different mapping of its constant tables, which was not investigated. The
-  other five UCI units fit whole.
+* ``wz_pol_cons`` routed whole at its first attempt on cff727b, whose
+  construction RTL this tree keeps. Its detailed routing was stopped by hand
+  once and resumed from the global-routing result, and the resumed part took
+  99 minutes. It has 33,988 cells in the layout against 11,033 in ``make
+  synth``, probably from a different mapping of its constant tables, which
+  was not investigated.
 
 Gate-level run
 --------------
