@@ -17,14 +17,14 @@ placement. The RAM wrappers are black boxes that carry the macro arcs. In the
 top row both engines are boxed with arcs from their own port slacks. Port bits
 count every port of the unit.
 
-The table is of commit 483f98e, on which ``wz_top`` with the UCI path took 58
-minutes, except ``wz_ingress``, which was synthesized again on ef3bc3e. Since
-483f98e the RTL has changed in ``wz_ingress`` (stream policing), in the
-decoder control (``wz_ldpc_ctl`` and ``wz_ldpc_term``, one term of the ABORTED
-flag each), in the completion writer of the downlink and UCI rings, in the
-downlink write stage (``wz_rm_wr``) and in the configuration struct, which lost
-the polar decoder's ``pol_pe`` field. Of these only ``wz_ingress`` has been
-synthesized again. ``wz_engine`` and ``wz_top`` were not.
+The rows of ``wz_engine``, ``wz_top``, ``wz_jobq``, ``wz_rm``, ``wz_out``,
+``wz_enc_src``, ``wz_dlq``, ``wz_ucq`` and ``wz_pol_out`` are of commit
+9ff14ad, whose RTL is the tree's, where ``wz_top`` with the UCI path took 58
+minutes. These are the units that the changes since 483f98e touch. The other
+rows are of 483f98e, except ``wz_ingress``, which was synthesized again on
+ef3bc3e. Their RTL has changed since only in the configuration struct, which
+lost the polar decoder's ``pol_pe`` field, and in an elaboration check of
+``wz_pol_dec`` on that field.
 
 .. list-table::
    :header-rows: 1
@@ -35,14 +35,14 @@ synthesized again. ``wz_engine`` and ``wz_top`` were not.
      - Worst setup slack
      - Worst path
    * - ``wz_engine`` (384 lanes)
-     - 602,634
+     - 601,806
      - 4,046
-     - +593.2 ps
+     - +569.6 ps
      - ``wr_bank_q`` to the column rotation register
    * - ``wz_top`` (engines boxed)
-     - 773,132
+     - 769,001
      - 1,410
-     - +472.8 ps
+     - +483.0 ps
      - rate matcher context register to a row queue
    * - ``wz_dispatch``
      - 134,072
@@ -55,19 +55,19 @@ synthesized again. ``wz_engine`` and ``wz_top`` were not.
      - +530.5 ps
      - context port to the repetition flag
    * - ``wz_jobq``
-     - 58,140
+     - 56,359
      - 2,664
-     - +674.1 ps
+     - +677.2 ps
      - completion done to the done counter
    * - ``wz_rm``
-     - 62,035
+     - 62,387
      - 1,322
-     - +590.6 ps
+     - +585.2 ps
      - row phase to a row queue
    * - ``wz_out``
-     - 61,592
+     - 60,595
      - 2,016
-     - +682.3 ps
+     - +698.0 ps
      - registers to completion start (port to port)
    * - ``wz_harq``
      - 59,082
@@ -80,19 +80,19 @@ synthesized again. ``wz_engine`` and ``wz_top`` were not.
      - +1,092.8 ps
      - context port to the parity span register
    * - ``wz_enc_src``
-     - 33,026
+     - 32,777
      - 1,025
-     - +830.1 ps
-     - system port ready to the held read count
+     - +834.0 ps
+     - system port response to the transport-block CRC word
    * - ``wz_ingress``
      - 29,732
      - 1,040
      - +840.3 ps
      - register port to the DTX threshold product
    * - ``wz_dlq``
-     - 26,106
+     - 25,652
      - 1,869
-     - +596.4 ps
+     - +606.7 ps
      - write response to the ring done counter
    * - ``wz_seg``
      - 9,791
@@ -110,14 +110,14 @@ synthesized again. ``wz_engine`` and ``wz_top`` were not.
      - +1,150.9 ps
      - stage-1 LLR pointer to a path metric
    * - ``wz_ucq``
-     - 14,736
+     - 14,291
      - 824
-     - +929.1 ps
-     - write response valid to the ring done counter
+     - +946.1 ps
+     - write response to the ring done counter
    * - ``wz_pol_out``
-     - 13,613
+     - 13,489
      - 778
-     - +1,237.4 ps
+     - +1,248.5 ps
      - done queue read pointer to ``done_o``
    * - ``wz_pol_src``
      - 12,006
@@ -531,6 +531,43 @@ the commit that brought that latency in.
      - +1,403.5 / +27.0 ps
      - 0
      - 0
+   * - ``wz_ldpc_ctl`` (sub-unit)
+     - full, RO_DEPTH 24
+     - 9ff14ad, 30 % utilization
+     - routed
+     - 39,082
+     - +214.1 / +65.3 ps
+     - +1,420.6 / +24.3 ps
+     - 0
+     - 6
+   * - ``wz_sys_arb``
+     - full
+     - 9ff14ad, 22 % utilization from its port bits
+     - routed
+     - 12,800
+     - +296.5 / +94.0 ps
+     - +690.7 / +36.7 ps
+     - 0
+     - 0
+   * - ``wz_engine_rest`` (sub-unit, remaining top of ``wz_engine``)
+     - 32 lanes
+     - 9ff14ad
+     - routed
+     - 11,788
+     - +871.6 / +54.7 ps
+     - +964.0 / +20.0 ps
+     - 0
+     - 1
+   * - ``wz_harq_rest`` (sub-unit, remaining top of ``wz_harq``)
+     - full
+     - 9ff14ad
+     - global route failed (GRT-0183, heap underflow in the 3D maze
+       routing of the port net ``pf_req_i[10]``)
+     - 9,173 after clock-tree synthesis
+     - +476.0 / +43.4 ps after clock-tree synthesis, worst of both corners
+     -
+     -
+     - 0
    * - ``wz_rr_rest`` (sub-unit, remaining top of ``wz_rr``)
      - full
      - 69a2d58
@@ -648,8 +685,9 @@ Notes on the rows:
   synthesis.
 * ``wz_ldpc_ctl`` was first run with the fixed 350 ps port latency at 40 %
   utilization. The second run, with the port delays from its own sinks at
-  30 %, routed clean. The decoder control has changed since in one term of
-  its result's ABORTED flag and was not laid out again.
+  30 %, routed clean. The decoder control then changed in one term of its
+  result's ABORTED flag, and the third run, on 9ff14ad at 30 %, routed clean
+  in 171 minutes on four threads beside a second layout and two syntheses.
 * ``wz_ldpc_dp_rest`` failed macro placement at 40 %. At 20 % its 32 bank
   macros fit, and it passed global routing with 6,910 hold buffers, which
   were not traced to their paths. Its detailed
@@ -660,6 +698,10 @@ Notes on the rows:
   miss. At 20 % the die is large for its cells, so the router holds far more
   than the 180 MB per thousand cells of the other layouts, and it would need
   the machine to itself.
+* ``wz_harq_rest`` stopped at its first attempt in global routing, seven
+  minutes after its start, on an internal error of the global router
+  (GRT-0183) on one of the ports that stand for ``wz_harq_pf``. The cause was
+  not investigated.
 * ``wz_ucq`` routed at its first attempt in 38 minutes, and ``wz_pol_out`` in
   32 minutes.
 * The first ``wz_pol_src`` run was stopped unfinished in detailed routing.
@@ -867,41 +909,50 @@ one ``wz_jobq_entry`` per slot.
 Layout status
 -------------
 
-* Routed with no DRC and positive slack at both corners as whole units:
-  ``wz_crc``, ``wz_seg``, ``wz_sys_arb``, ``wz_ucq``, ``wz_pol_src``,
-  ``wz_pol_chbuf``, ``wz_pol_out`` and ``wz_ingress``. ``wz_ingress`` had
-  the port delays from its own clock sinks (177.4 ps at the inputs and
-  312.8 ps at the outputs, from ``port_clock.txt``). The rows of
-  ``wz_ucq``, ``wz_pol_src``, ``wz_pol_chbuf``, ``wz_pol_out``, ``wz_crc``,
-  ``wz_seg`` and ``wz_sys_arb`` predate the stale-row check and have not been
-  checked against this tree by it.
-* The whole ``wz_jobq`` is a miss (see above). ``wz_dlq`` (36,939 cells) and
-  ``wz_enc_src`` (39,457) passed global routing with positive slack on earlier
-  commits and were not rerun.
-* ``wz_ingress`` routed whole on cff727b, whose ingress RTL this tree keeps
-  (164 minutes beside a second layout, the CI runs and unit benches).
-* ``wz_harq``, ``wz_out``, ``wz_dispatch``, ``wz_rr``, ``wz_engine``,
-  ``wz_enc`` and ``wz_rm`` have not been laid out whole on the context-port
+``scripts/pnr_report.py`` reads the rows below from their build folders and
+reports none of them stale against this tree. They are routed with no DRC
+and positive setup and hold slack at both corners:
+
+* whole units: ``wz_ingress`` and ``wz_pol_cons`` (cff727b), ``wz_crc``,
+  ``wz_seg`` and ``wz_sys_arb`` (9ff14ad)
+* sub-units of ``wz_engine``: ``wz_ldpc_cnu`` at 32 lanes (cff727b),
+  ``wz_ldpc_ctl`` (9ff14ad), and the remaining top
+  ``wz_engine_rest`` at 32 lanes (9ff14ad)
+* sub-unit of ``wz_harq``: ``wz_harq_pf`` (cff727b)
+
+``wz_ingress`` had the port delays from its own clock sinks (177.4 ps at the
+inputs and 312.8 ps at the outputs, from ``port_clock.txt``) and took 164
+minutes beside a second layout, the CI runs and unit benches.
+``wz_ldpc_cnu`` took 140 minutes and ``wz_harq_pf`` 60 minutes under the
+same load.
+
+Two layouts are misses after two attempts:
+
+* ``wz_ldpc_dp_rest`` failed macro placement at 40 % and was killed for
+  memory in detailed routing at 20 % (see the notes above). Its best figures
+  are those after global routing, +522.8 ps setup and +20.1 ps hold at the
+  worse corner.
+* The whole ``wz_jobq`` stopped twice in detailed routing (see above). It is
+  now laid out by sub-unit, and those sub-units have not been placed on this
   RTL.
-* ``wz_ldpc_cnu`` routed at its first attempt (cff727b, 140 minutes beside
-  a second layout, the CI runs and unit benches), and so did ``wz_harq_pf``
-  (cff727b, 60 minutes). Both keep the RTL of this tree. ``wz_ldpc_dp_rest`` failed
-  macro placement at 40 % and runs at 20 % from ``syn/run_pnr.sh``.
-* Of the sub-units, ``wz_ldpc_ctl``, ``wz_rr_rest``, ``wz_rr_rmw``,
-  ``wz_jobq_regs``, ``wz_jobq_hmask`` and ``wz_out_cmpl`` are routed with no
-  DRC and positive slack at both corners, with the notes above on their
-  settings. ``wz_rm_row`` and ``wz_rr_row`` were routed too, but their units
-  are now laid out through the reduced whole layouts of ``wz_rm`` without its
-  write stage and of ``wz_rr_rows``. Every sub-unit is within the budget.
-  ``wz_jobq_entry``, ``wz_jobq_table_rest`` and ``wz_jobq_rest`` have not
-  been placed, and ``wz_jobq_table_rest`` has 15,547 port bits for 34,165
-  cells. The other sub-units are synthesized only.
-* ``wz_pol_cons`` routed whole at its first attempt on cff727b, whose
-  construction RTL this tree keeps. Its detailed routing was stopped by hand
-  once and resumed from the global-routing result, and the resumed part took
-  99 minutes. It has 33,988 cells in the layout against 11,033 in ``make
-  synth``, probably from a different mapping of its constant tables, which
-  was not investigated.
+
+The other rows of the table are of older RTL or settings, or ran before the
+stale-row check and have no build folder left to check, so they do not count
+for this tree. The following have not been laid out on this RTL: the other
+UCI units (``wz_ucq``, ``wz_pol_src``, ``wz_pol_chbuf``, ``wz_pol_out``) and
+the sub-units of ``wz_pol_dec``, ``wz_dlq``, ``wz_enc_src``, ``wz_enc``,
+``wz_dispatch`` at 32 lanes, ``wz_harq_wb``, the three layouts of
+``wz_rr``, the two of ``wz_rm`` and of ``wz_out``, and the five sub-units of
+``wz_jobq``. ``wz_harq_rest`` has had one attempt, which stopped in global
+routing (see the notes above). Every sub-unit is within
+the budget. ``wz_jobq_table_rest`` has 15,547 port bits for 34,165 cells,
+because the job table's size is the package's slot count, which the
+configuration struct does not set. Its layout will be pin-bound.
+
+``wz_pol_cons`` has 33,988 cells in the layout against 11,033 in ``make
+synth``, probably from a different mapping of its constant tables, which was
+not investigated. Its detailed routing was stopped by hand once and resumed
+from the global-routing result, and the resumed part took 99 minutes.
 
 Gate-level run
 --------------
