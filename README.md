@@ -130,8 +130,8 @@ other units whole (Sign-off, Layout conditions).
 
 Each figure is given as measured, with the commit it was measured on and the
 command that measured it. Targets are the requirements' figures. `.ci/run`
-passed on a clean clone of 4ff7df0 pinned to two cores. The commits after it
-change documents, the layout scripts and one layout setting. The slot rows
+passed on a clean clone of d4b2969 pinned to four cores. The commits after it
+change documents only. The slot rows
 come from one run of `make slot` at 100-cycle memory latency. Top-level
 verification describes most of these runs and lists the unit throughput
 figures under Unit benches.
@@ -154,25 +154,36 @@ figures under Unit benches.
 | Line and branch coverage of `rtl/`, test plan cover points | 90 %, every cover point hit | lines 98.9 % (3,024 of 3,058), branches 97.8 % (2,226 of 2,276), 115 of 115 cover points (24 UCI), 12 anchored exclusions with reasons, on the data of the test run | 4ff7df0 | `make ci` |
 | Formal proofs | all proved | 14 proof files hold (buffer ownership bounded at depth 20 with two engines, unbounded with one; the whole survivor selection at four paths bounded at its pipeline depth; the others unbounded), dispatch cover run and 3 random simulations pass, 17 passed | 4ff7df0 | `make formal` |
 | Mutants (60 rows, deliberate test bugs; 16 from UCI units, 12 from the shared write and ring modules) | 30 faults, survivors killed or proved equivalent, at most two waived | 57 killed, 1 waived (M20), 2 proved equivalent by SymbiYosys (M51, M55) | 4ff7df0 | `make mutants` |
-| CI time | inside two hours on two cores, about half an hour wanted | 50 min 45 s pinned to two cores (`taskset -c 0,1`, layouts on the other six); 63 min on cff727b before the step packing and first-failure mutant runs; 30 min 11 s on eight cores on d985264 | 4ff7df0 | `.ci/run` |
-| Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | `wz_top` with the UCI path +472.8 ps, every unit meets (worst +468.6 ps, `wz_sys_arb`), no input-to-output path at `wz_top` or `wz_engine` | 483f98e (`wz_ingress` +840.3 ps on ef3bc3e) | `make synth` |
-| Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | routed clean whole: `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_ucq`, `wz_pol_src`, `wz_pol_chbuf`, `wz_pol_out`, `wz_ingress` (cff727b); sub-units `wz_ldpc_cnu` at 32 lanes and `wz_harq_pf` (cff727b) among others | per unit (Sign-off) | `make pnr` |
+| CI time | inside two hours on two cores, about half an hour wanted | 45 min 6 s pinned to four cores (`taskset -c 4-7`) beside a layout, a synthesis and the gate-level run on the other cores; 50 min 45 s pinned to two cores on 4ff7df0, which differs from the tree in two proof harnesses and one vector generator, rewritten with the same proofs and vectors | d4b2969 | `.ci/run` |
+| Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | `wz_top` with the UCI path +483.0 ps, `wz_engine` +569.6 ps, every unit meets (worst +468.6 ps, `wz_sys_arb`), no input-to-output path at `wz_top` or `wz_engine` | 9ff14ad for `wz_top`, `wz_engine` and the seven units the later changes touch, 483f98e for the others (`wz_ingress` on ef3bc3e), Sign-off | `make synth` |
+| Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | routed clean on this tree's RTL, none stale: `wz_ingress`, `wz_pol_cons` (cff727b), `wz_crc`, `wz_seg`, `wz_sys_arb` (9ff14ad) whole; sub-units `wz_ldpc_cnu` at 32 lanes, `wz_harq_pf` (cff727b), `wz_ldpc_ctl`, `wz_engine_rest` at 32 lanes (9ff14ad). Misses: `wz_ldpc_dp_rest`, the whole `wz_jobq`. The other units are not laid out on this RTL | per unit (Sign-off, Layout status) | `make pnr`, `make pnr-report` |
 | Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | reset check 832 of 832, `small_zc`, `dl_zc2` and `uci_n32` pass, cell models 192 of 192 | ef3bc3e | `make gl` |
 
 ## Known issues
 
-- Layout is complete for eight units only, so the tree is not a release. The
-  whole `wz_jobq` stopped twice in detailed routing, and the other units are
-  stopped, of older RTL or settings, or not placed (Sign-off, Layout status).
+- Layout is not complete, so the tree is not a release. On this RTL five
+  units are routed whole and four sub-units, which complete no split unit.
+  Most other units and sub-units have not been laid out on this RTL
+  (Sign-off, Layout status).
+- `wz_ldpc_dp_rest`, the decoder datapath without its check-node unit at 32
+  lanes, is a miss after two attempts. At 40 % utilization its 32 bank macros
+  left no room (MPL-0040). At 20 % it passed global routing (+522.8 ps setup,
+  +20.1 ps hold, 6,910 hold buffers) and was killed for memory at 17.3 GB in
+  detailed routing, beside other work. The whole `wz_jobq` is a miss from
+  before its split.
+- `wz_harq_rest` stopped at its first attempt in global routing on an internal
+  error of the router (GRT-0183) on one of its cut-out ports.
+- `wz_jobq_table` is sized by the package's slot count, which the
+  configuration struct does not set, so its remaining top keeps 15,547 port
+  bits and can only be laid out pin-bound.
 - The rate matcher's write FIFO (32 beats of 144 bits) is in flops, past the
   4,096 bits the layout flow takes for one array, so `syn/run_pnr.sh` raises
   the check to 4,608 bits for `wz_rm`, which would otherwise stop `wz_rm_wr`.
 - The engine keeps its four banks of finished check-node records in flops (4 x
   6,912 bits at 384 lanes), also past 4,096 bits.
-- `make synth` is of 483f98e. The later changes to the decoder's ABORTED flag,
-  the ring completion writer, the downlink write stage and payload source, the
-  queues' shared slot modules and the shared W issue module are not
-  synthesized, so their area and timing are not measured.
+- The slot and UCI latency figures are of ef3bc3e, before the changes to the
+  ring completion writer, the downlink write stage and payload source and the
+  queues. `make slot` was not run on this tree.
 - Synthesis timing is before placement, with the RAM wrappers and the engines
   boxed as timing arcs. The 1,472-deep sign RAM has no matching macro and is
   timed as a register-to-register bound with the same arcs.
