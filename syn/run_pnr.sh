@@ -156,6 +156,7 @@ status=0
 for layout in "${layouts[@]}"; do
   work="$root/build/pnr/$layout"
   layout_sources "$layout"
+  start=$(date +%s)
   if (( resume )); then
     if [[ ! -f $work/utilization.txt || ! -f $work/commit.txt ]]; then
       echo "$layout: nothing to resume in $work"
@@ -169,13 +170,11 @@ for layout in "${layouts[@]}"; do
     fi
     utilization=$(cat "$work/utilization.txt")
     echo "resumed $(date -u +%FT%TZ) after $(ls "$work/results/asap7/$layout/base" | grep -E '^[0-9]_[0-9]?_?[a-z_]*\.odb$' | sort | tail -1)" >> "$work/resumed.txt"
-    start=$(date +%s)
   else
     rm -rf "$work"
     mkdir -p "$work"
     git -C "$root" rev-parse --short HEAD > "$work/commit.txt"
     git -C "$root" status --porcelain -- rtl syn >> "$work/commit.txt"
-    start=$(date +%s)
 
     # SYNTHESIS AND SIZE CHECK
     if ! run_flow synth; then
