@@ -577,6 +577,15 @@ the commit that brought that latency in.
      - +752.3 / +26.8 ps
      - 0
      - 0
+   * - ``wz_jobq_regs`` (sub-unit)
+     - full
+     - 9ff14ad
+     - routed
+     - 3,127
+     - +609.8 / +73.7 ps
+     - +821.4 / +27.8 ps
+     - 0
+     - 0
    * - ``wz_rr_rest`` (sub-unit, remaining top of ``wz_rr``)
      - full
      - 69a2d58
@@ -929,6 +938,7 @@ and positive setup and hold slack at both corners:
   ``wz_engine_rest`` at 32 lanes (9ff14ad)
 * sub-unit of ``wz_harq``: ``wz_harq_pf`` (cff727b)
 * sub-unit of ``wz_out``: ``wz_out_cmpl`` (9ff14ad)
+* sub-unit of ``wz_jobq``: ``wz_jobq_regs`` (9ff14ad)
 
 ``wz_ingress`` had the port delays from its own clock sinks (177.4 ps at the
 inputs and 312.8 ps at the outputs, from ``port_clock.txt``) and took 164
@@ -952,8 +962,8 @@ for this tree. The following have not been laid out on this RTL: the other
 UCI units (``wz_ucq``, ``wz_pol_src``, ``wz_pol_chbuf``, ``wz_pol_out``) and
 the sub-units of ``wz_pol_dec``, ``wz_dlq``, ``wz_enc_src``, ``wz_enc``,
 ``wz_dispatch`` at 32 lanes, ``wz_harq_wb``, the three layouts of
-``wz_rr``, the two of ``wz_rm``, ``wz_out_rest``, and the five sub-units of
-``wz_jobq``. ``wz_harq_rest`` has had one attempt, which stopped in global
+``wz_rr``, the two of ``wz_rm``, ``wz_out_rest``, and the other four
+sub-units of ``wz_jobq``. ``wz_harq_rest`` has had one attempt, which stopped in global
 routing (see the notes above). Every sub-unit is within
 the budget. ``wz_jobq_table_rest`` has 15,547 port bits for 34,165 cells,
 because the job table's size is the package's slot count, which the
@@ -974,10 +984,10 @@ configuration of the top. Only tests whose lifting sizes are at most 32 apply
 ``uci_n32``, which the lane count does not limit. The cell models are written
 from the Liberty functions and carry no timing.
 
-The last run is of ef3bc3e, with the UCI path in the netlist (790,747 cells
-at 32 lanes). 192 of 192 cell models matched the PDK's, the
-reset check passed 832 of 832 (13 control outputs in each of 64 cycles), and
-``small_zc``, ``dl_zc2`` and ``uci_n32`` passed on the netlist, 1,027 passed
-in all, in 71 minutes beside a layout and other runs. The RTL has changed
-since in the completion writer of the downlink and UCI rings and in the
-downlink write stage, which the netlist does not have.
+The last run is of 9ff14ad, whose RTL is the tree's, with the UCI path in
+the netlist (791,249 cells at 32 lanes). 192 of 192 cell models matched the
+PDK's, the reset check passed 832 of 832 (13 control outputs in each of 64
+cycles), and ``small_zc``, ``dl_zc2`` and ``uci_n32`` passed on the netlist,
+1,027 passed in all. The run took 65 minutes on one or two cores beside
+layouts, syntheses and CI. Its reset check and netlist build had been killed
+for memory once before in the same build folder, and the netlist was reused.
