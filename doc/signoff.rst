@@ -586,6 +586,15 @@ the commit that brought that latency in.
      - +821.4 / +27.8 ps
      - 0
      - 0
+   * - ``wz_jobq_hmask`` (sub-unit)
+     - full
+     - 9ff14ad
+     - routed
+     - 634
+     - +806.7 / +85.2 ps
+     - +906.5 / +34.1 ps
+     - 0
+     - 0
    * - ``wz_rr_rest`` (sub-unit, remaining top of ``wz_rr``)
      - full
      - 69a2d58
@@ -938,7 +947,7 @@ and positive setup and hold slack at both corners:
   ``wz_engine_rest`` at 32 lanes (9ff14ad)
 * sub-unit of ``wz_harq``: ``wz_harq_pf`` (cff727b)
 * sub-unit of ``wz_out``: ``wz_out_cmpl`` (9ff14ad)
-* sub-unit of ``wz_jobq``: ``wz_jobq_regs`` (9ff14ad)
+* sub-units of ``wz_jobq``: ``wz_jobq_regs`` and ``wz_jobq_hmask`` (9ff14ad)
 
 ``wz_ingress`` had the port delays from its own clock sinks (177.4 ps at the
 inputs and 312.8 ps at the outputs, from ``port_clock.txt``) and took 164
@@ -962,7 +971,7 @@ for this tree. The following have not been laid out on this RTL: the other
 UCI units (``wz_ucq``, ``wz_pol_src``, ``wz_pol_chbuf``, ``wz_pol_out``) and
 the sub-units of ``wz_pol_dec``, ``wz_dlq``, ``wz_enc_src``, ``wz_enc``,
 ``wz_dispatch`` at 32 lanes, ``wz_harq_wb``, the three layouts of
-``wz_rr``, the two of ``wz_rm``, ``wz_out_rest``, and the other four
+``wz_rr``, the two of ``wz_rm``, ``wz_out_rest``, and the other three
 sub-units of ``wz_jobq``. ``wz_harq_rest`` has had one attempt, which stopped in global
 routing (see the notes above). Every sub-unit is within
 the budget. ``wz_jobq_table_rest`` has 15,547 port bits for 34,165 cells,
