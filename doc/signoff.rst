@@ -151,8 +151,9 @@ Layout conditions
 configuration (``syn/config.mk``) and one SDC (``syn/constraints.sdc``) for
 every layout. Setup and hold are reported at the slow corner (WC) and the fast
 corner (BC). Every port has a maximum delay of 30 % of the period and a
-minimum delay of 5 %. Core utilization is 40 %, except 30 % for ``wz_ldpc_ctl`` and 20 % for
-``wz_pol_chbuf``.
+minimum delay of 5 %. Core utilization is 40 %, except 30 % for
+``wz_ldpc_ctl`` and 20 % for ``wz_pol_chbuf`` and ``wz_ldpc_dp_rest``, and
+lower where the port bits need a longer die edge (22 % for ``wz_sys_arb``).
 
 Port delays
 ~~~~~~~~~~~
