@@ -131,7 +131,7 @@ other units whole (Sign-off, Layout conditions).
 Each figure is given as measured, with the commit it was measured on and the
 command that measured it. Targets are the requirements' figures. `.ci/run`
 passed on a clean clone of d4b2969 pinned to four cores. The commits after it
-change documents only. The slot rows
+change documents and the layout script, which CI does not run. The slot rows
 come from one run of `make slot` at 100-cycle memory latency. Top-level
 verification describes most of these runs and lists the unit throughput
 figures under Unit benches.
@@ -148,12 +148,12 @@ figures under Unit benches.
 | Fixed-point loss at 10 % BLER against the best py3gpp option (normalized min-sum), 2,000 blocks per point | at most 0.3 dB | 0.08 dB (BG1 rate 1/3), 0.02 dB (BG2 rate 1/5), 0.08 dB (RV0 plus RV2) | not rerun on this tree, decoder model files unchanged since | `make fxp` |
 | UCI fixed-point loss at 10 % BLER against the model's floating-point CA-SCL list 8 (A = 12 with E = 256, 64 with 2,048, 400 with 4,096), 4 LSBs per LLR unit | at most 0.3 dB | 0.03, 0.09 and 0.08 dB, 2,000 blocks per point after a 200-block pilot, 2 h 40 min on three processes | 369df3e, resuming 180 chunks (DTX cases, part of the pilot) of a run on 9cfe328 with the same decoding model, decoder model files unchanged since | `make fxp-uci` |
 | UCI DTX false successes, noise-only blocks, 2,000 per case, magnitude test off | near the CRC's rate (1 in 64 for CRC6, about 1 in 256 for CRC11 over eight paths) | CRC6 35 and 37 (A = 12, 16), CRC11 8 and 12 (A = 20, 400), each inside the binomial band at that rate | 9cfe328 | `make fxp-uci FXP_UCI_FLAGS="--configs= --resume"` |
-| Top-level suite | all pass | 157 of 157 runs, instrumented (27 downlink, 26 UCI runs of 21 `uci_*` tests, 4 one-engine), 491 s on two cores | 4ff7df0 | `make test-top` |
-| Unit benches (20 scripts) and reference model with its py3gpp cross-checks | all pass | 430,242 checks (one HARQ rate case listed as a known failure), model 115 of 115 | 4ff7df0 | `make test-unit`, `make test-model` |
-| Lint and elaboration | no unwaived warning, no latch, loop, undriven or multiply driven net | pass | 4ff7df0 | `make lint`, `make elab` |
-| Line and branch coverage of `rtl/`, test plan cover points | 90 %, every cover point hit | lines 98.9 % (3,024 of 3,058), branches 97.8 % (2,226 of 2,276), 115 of 115 cover points (24 UCI), 12 anchored exclusions with reasons, on the data of the test run | 4ff7df0 | `make ci` |
-| Formal proofs | all proved | 14 proof files hold (buffer ownership bounded at depth 20 with two engines, unbounded with one; the whole survivor selection at four paths bounded at its pipeline depth; the others unbounded), dispatch cover run and 3 random simulations pass, 17 passed | 4ff7df0 | `make formal` |
-| Mutants (60 rows, deliberate test bugs; 16 from UCI units, 12 from the shared write and ring modules) | 30 faults, survivors killed or proved equivalent, at most two waived | 57 killed, 1 waived (M20), 2 proved equivalent by SymbiYosys (M51, M55) | 4ff7df0 | `make mutants` |
+| Top-level suite | all pass | 157 of 157 runs, instrumented (27 downlink, 26 UCI runs of 21 `uci_*` tests, 4 one-engine), 474 s on four cores beside other work | d4b2969 | `make test-top` |
+| Unit benches (20 scripts) and reference model with its py3gpp cross-checks | all pass | 430,242 checks (one HARQ rate case listed as a known failure), model 115 of 115 | d4b2969 | `make test-unit`, `make test-model` |
+| Lint and elaboration | no unwaived warning, no latch, loop, undriven or multiply driven net | pass | d4b2969 | `make lint`, `make elab` |
+| Line and branch coverage of `rtl/`, test plan cover points | 90 %, every cover point hit | lines 98.9 % (3,024 of 3,058), branches 97.8 % (2,226 of 2,276), 115 of 115 cover points (24 UCI), 12 anchored exclusions with reasons, on the data of the test run | d4b2969 | `make ci` |
+| Formal proofs | all proved | 14 proof files hold (buffer ownership bounded at depth 20 with two engines, unbounded with one; the whole survivor selection at four paths bounded at its pipeline depth; the others unbounded), dispatch cover run and 3 random simulations pass, 17 passed | d4b2969 | `make formal` |
+| Mutants (60 rows, deliberate test bugs; 16 from UCI units, 12 from the shared write and ring modules) | 30 faults, survivors killed or proved equivalent, at most two waived | 57 killed, 1 waived (M20), 2 proved equivalent by SymbiYosys (M51, M55) | d4b2969 | `make mutants` |
 | CI time | inside two hours on two cores, about half an hour wanted | 45 min 6 s pinned to four cores (`taskset -c 4-7`) beside a layout, a synthesis and the gate-level run on the other cores; 50 min 45 s pinned to two cores on 4ff7df0, which differs from the tree in two proof harnesses and one vector generator, rewritten with the same proofs and vectors | d4b2969 | `.ci/run` |
 | Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | `wz_top` with the UCI path +483.0 ps, `wz_engine` +569.6 ps, every unit meets (worst +468.6 ps, `wz_sys_arb`), no input-to-output path at `wz_top` or `wz_engine` | 9ff14ad for `wz_top`, `wz_engine` and the seven units the later changes touch, 483f98e for the others (`wz_ingress` on ef3bc3e), Sign-off | `make synth` |
 | Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | routed clean on this tree's RTL, none stale: `wz_ingress`, `wz_pol_cons` (cff727b), `wz_crc`, `wz_seg`, `wz_sys_arb` (9ff14ad) whole; sub-units `wz_ldpc_cnu` at 32 lanes, `wz_harq_pf` (cff727b), `wz_ldpc_ctl`, `wz_engine_rest` at 32 lanes, `wz_out_cmpl`, `wz_jobq_regs`, `wz_jobq_hmask` (9ff14ad). Misses: `wz_ldpc_dp_rest`, the whole `wz_jobq`. The other units are not laid out on this RTL | per unit (Sign-off, Layout status) | `make pnr`, `make pnr-report` |
