@@ -596,6 +596,15 @@ the commit that brought that latency in.
      - +906.5 / +34.1 ps
      - 0
      - 0
+   * - ``wz_pol_src``
+     - full
+     - 9ff14ad
+     - routed
+     - 13,649
+     - +707.2 / +73.9 ps
+     - +1,290.1 / +22.4 ps
+     - 0
+     - 10
    * - ``wz_rr_rest`` (sub-unit, remaining top of ``wz_rr``)
      - full
      - 69a2d58
@@ -942,7 +951,7 @@ reports none of them stale against this tree. They are routed with no DRC
 and positive setup and hold slack at both corners:
 
 * whole units: ``wz_ingress`` and ``wz_pol_cons`` (cff727b), ``wz_crc``,
-  ``wz_seg`` and ``wz_sys_arb`` (9ff14ad)
+  ``wz_seg``, ``wz_sys_arb`` and ``wz_pol_src`` (9ff14ad)
 * sub-units of ``wz_engine``: ``wz_ldpc_cnu`` at 32 lanes (cff727b),
   ``wz_ldpc_ctl`` (9ff14ad), and the remaining top
   ``wz_engine_rest`` at 32 lanes (9ff14ad)
@@ -969,7 +978,7 @@ Two layouts are misses after two attempts:
 The other rows of the table are of older RTL or settings, or ran before the
 stale-row check and have no build folder left to check, so they do not count
 for this tree. The following have not been laid out on this RTL: the other
-UCI units (``wz_ucq``, ``wz_pol_src``, ``wz_pol_chbuf``, ``wz_pol_out``) and
+UCI units (``wz_ucq``, ``wz_pol_chbuf``, ``wz_pol_out``) and
 the sub-units of ``wz_pol_dec``, ``wz_dlq``, ``wz_enc_src``, ``wz_enc``,
 ``wz_dispatch`` at 32 lanes, ``wz_harq_wb``, the three layouts of
 ``wz_rr``, the two of ``wz_rm``, ``wz_out_rest``, and the other three
