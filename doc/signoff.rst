@@ -605,6 +605,24 @@ the commit that brought that latency in.
      - +1,290.1 / +22.4 ps
      - 0
      - 10
+   * - ``wz_rr_rmw`` (sub-unit)
+     - full
+     - 9ff14ad
+     - routed
+     - 8,382
+     - +1,104.9 / +51.2 ps
+     - +1,463.1 / +18.7 ps
+     - 0
+     - 24
+   * - ``wz_pol_ctl`` (sub-unit)
+     - full
+     - 9ff14ad
+     - routed
+     - 6,148
+     - +732.3 / +55.0 ps
+     - +877.8 / +18.6 ps
+     - 0
+     - 8
    * - ``wz_rr_rest`` (sub-unit, remaining top of ``wz_rr``)
      - full
      - 69a2d58
@@ -735,6 +753,11 @@ Notes on the rows:
   miss. At 20 % the die is large for its cells, so the router holds far more
   than the 180 MB per thousand cells of the other layouts, and it would need
   the machine to itself.
+* ``wz_rr_rmw`` on 9ff14ad was stopped by hand in detailed routing and
+  resumed from its global-routing result (``PNR_RESUME=1``). The resumed part
+  took 18 minutes. Its fast-corner hold slack, +18.7 ps, and that of
+  ``wz_pol_ctl``, +18.6 ps, are positive but under the 20 ps margin of the
+  hold repair, as on 1d15a28.
 * ``wz_harq_rest`` stopped at its first attempt in global routing, seven
   minutes after its start, on an internal error of the global router
   (GRT-0183) on one of the ports that stand for ``wz_harq_pf``. The cause was
@@ -956,6 +979,8 @@ and positive setup and hold slack at both corners:
   ``wz_ldpc_ctl`` (9ff14ad), and the remaining top
   ``wz_engine_rest`` at 32 lanes (9ff14ad)
 * sub-unit of ``wz_harq``: ``wz_harq_pf`` (cff727b)
+* sub-unit of ``wz_rr``: ``wz_rr_rmw`` (9ff14ad)
+* sub-unit of ``wz_pol_dec``: ``wz_pol_ctl`` (9ff14ad)
 * sub-unit of ``wz_out``: ``wz_out_cmpl`` (9ff14ad)
 * sub-units of ``wz_jobq``: ``wz_jobq_regs`` and ``wz_jobq_hmask`` (9ff14ad)
 
@@ -979,9 +1004,9 @@ The other rows of the table are of older RTL or settings, or ran before the
 stale-row check and have no build folder left to check, so they do not count
 for this tree. The following have not been laid out on this RTL: the other
 UCI units (``wz_ucq``, ``wz_pol_chbuf``, ``wz_pol_out``) and
-the sub-units of ``wz_pol_dec``, ``wz_dlq``, ``wz_enc_src``, ``wz_enc``,
-``wz_dispatch`` at 32 lanes, ``wz_harq_wb``, the three layouts of
-``wz_rr``, the two of ``wz_rm``, ``wz_out_rest``, and the other three
+the other sub-units of ``wz_pol_dec``, ``wz_dlq``, ``wz_enc_src``, ``wz_enc``,
+``wz_dispatch`` at 32 lanes, ``wz_harq_wb``, ``wz_rr_rows`` and
+``wz_rr_rest``, the two of ``wz_rm``, ``wz_out_rest``, and the other three
 sub-units of ``wz_jobq``. ``wz_harq_rest`` has had one attempt, which stopped in global
 routing (see the notes above). Every sub-unit is within
 the budget. ``wz_jobq_table_rest`` has 15,547 port bits for 34,165 cells,

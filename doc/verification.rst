@@ -1164,27 +1164,31 @@ Results
      - 1,731
      - 4,000
    * - ``uci_ack12``
-     - 1,306
+     - 1,307
      - 4,000
    * - ``uci_max``
-     - 15,765
+     - 15,766
      - 24,000
    * - ``uci_slot``, UCI slot of 24 jobs
-     - 86,802
+     - 86,781
      - 172,800
    * - ``uci_slot``, uplink RV2 slot beside it
-     - 155,358
+     - 155,359
      - 172,800
    * - ``uci_slot``, downlink slot beside it
-     - 79,886
+     - 79,881
      - 172,800
 
-Every case passed its checks. The figures are from one ``make slot`` run with
-``SLOT_JOBS=2`` (559 seconds of wall time), which also ran the cases
-``uci_ack``, ``uci_ack12`` and ``uci_max`` with the figures of
-``make uci-latency``. The other slot cases of that run gave RV0 83,559,
-RV1 149,950, RV2 155,003, RV3 105,446, ``low_rate`` 23,711, ``dl`` 79,884 and
-``dl_rv2`` 155,363 (uplink; downlink 79,881), all within 172,800.
+Every case passed its checks. The figures are from one ``make slot`` run
+with ``SLOT_JOBS=2`` on commit 8bb057e, whose RTL is the tree's (17 minutes of
+wall time with the top-level build, beside two layouts), which also ran the
+cases ``uci_ack``, ``uci_ack12`` and ``uci_max``. ``make uci-latency`` run
+after it gave the same three figures. The other slot cases of that run gave
+RV0 83,544, RV1 149,950, RV2 154,989, RV3 105,429, ``low_rate`` 23,701,
+``dl`` 79,883 and ``dl_rv2`` 155,353 (uplink; downlink 79,881), all within
+172,800. Every figure is the same as on ef3bc3e, before the changes to the
+ring completion writer, the downlink write stage and payload source and the
+queues.
 
 The UCI path decodes one segment at a time, so the UCI time is about the sum
 of the decode times. The sixteen HARQ-ACK and CSI part 1 jobs had completed

@@ -132,18 +132,19 @@ Each figure is given as measured, with the commit it was measured on and the
 command that measured it. Targets are the requirements' figures. `.ci/run`
 passed on a clean clone of d4b2969 pinned to four cores. The commits after it
 change documents and the layout script, which CI does not run. The slot rows
-come from one run of `make slot` at 100-cycle memory latency. Top-level
+come from one run of `make slot` at 100-cycle memory latency on 8bb057e,
+whose RTL is the tree's. Top-level
 verification describes most of these runs and lists the unit throughput
 figures under Unit benches.
 
 | Result | Target | Measured | Commit | Command |
 |---|---|---|---|---|
-| Uplink slot, worst of RV0 to RV3 (BG1 Zc 384, C = 141, 8 iterations, ET off) | 172,800 cycles | 154,989 at RV2 (RV0 83,544, RV1 149,950, RV3 105,429) | ef3bc3e | `make slot` |
-| Low-rate slot (BG1 Zc 384, QPSK, rate 0.1, C = 4, E about 3.2 times the buffer, flush) | 172,800 cycles | 23,701 | ef3bc3e | `make slot` |
-| Downlink slot (BG1 MCS 27, TBS 1,179,864, C = 141, G = 1,257,984, RV0), first descriptor read to last completion | 172,800 cycles | 79,883 | ef3bc3e | `make slot` |
-| Downlink slot beside the uplink RV2 slot | both within 172,800 cycles | uplink 155,353, downlink 79,881 | ef3bc3e | `make slot` |
-| UCI slot of 24 jobs for eight UEs (HARQ-ACK, CSI parts 1 and 2) beside both slots | all three within 172,800 cycles | UCI 86,781, uplink 155,359, downlink 79,881 | ef3bc3e | `make slot` |
-| UCI job alone, first descriptor read to completion response, HARQ-ACK (A = 20, E_UCI 1,024) and largest (A = 1,706, E_UCI 16,384) | 4,000 and 24,000 cycles | 1,731 (1,307 for A = 12 with E_UCI 256) and 15,766 | ef3bc3e (in `make slot`), the same on 483f98e (`make slot` and `make uci-latency`) | `make uci-latency` |
+| Uplink slot, worst of RV0 to RV3 (BG1 Zc 384, C = 141, 8 iterations, ET off) | 172,800 cycles | 154,989 at RV2 (RV0 83,544, RV1 149,950, RV3 105,429) | 8bb057e | `make slot` |
+| Low-rate slot (BG1 Zc 384, QPSK, rate 0.1, C = 4, E about 3.2 times the buffer, flush) | 172,800 cycles | 23,701 | 8bb057e | `make slot` |
+| Downlink slot (BG1 MCS 27, TBS 1,179,864, C = 141, G = 1,257,984, RV0), first descriptor read to last completion | 172,800 cycles | 79,883 | 8bb057e | `make slot` |
+| Downlink slot beside the uplink RV2 slot | both within 172,800 cycles | uplink 155,353, downlink 79,881 | 8bb057e | `make slot` |
+| UCI slot of 24 jobs for eight UEs (HARQ-ACK, CSI parts 1 and 2) beside both slots | all three within 172,800 cycles | UCI 86,781, uplink 155,359, downlink 79,881 | 8bb057e | `make slot` |
+| UCI job alone, first descriptor read to completion response, HARQ-ACK (A = 20, E_UCI 1,024) and largest (A = 1,706, E_UCI 16,384) | 4,000 and 24,000 cycles | 1,731 (1,307 for A = 12 with E_UCI 256) and 15,766 | 8bb057e (`make slot` and `make uci-latency`) | `make uci-latency` |
 | Fault handling, 2,000 jobs with one injected fault each (1,600 uplink, 400 UCI) | 99 % with the model's status within the specified completion bound | 1,998 of 2,000 (99.90 %), every UCI job within its bound, no neighbour difference, two misses (Known issues) | 010ad39, whose RTL is the tree's | `make faults` |
 | Fixed-point loss at 10 % BLER against the best py3gpp option (normalized min-sum), 2,000 blocks per point | at most 0.3 dB | 0.08 dB (BG1 rate 1/3), 0.02 dB (BG2 rate 1/5), 0.08 dB (RV0 plus RV2) | not rerun on this tree, decoder model files unchanged since | `make fxp` |
 | UCI fixed-point loss at 10 % BLER against the model's floating-point CA-SCL list 8 (A = 12 with E = 256, 64 with 2,048, 400 with 4,096), 4 LSBs per LLR unit | at most 0.3 dB | 0.03, 0.09 and 0.08 dB, 2,000 blocks per point after a 200-block pilot, 2 h 40 min on three processes | 369df3e, resuming 180 chunks (DTX cases, part of the pilot) of a run on 9cfe328 with the same decoding model, decoder model files unchanged since | `make fxp-uci` |
@@ -156,13 +157,13 @@ figures under Unit benches.
 | Mutants (60 rows, deliberate test bugs; 16 from UCI units, 12 from the shared write and ring modules) | 30 faults, survivors killed or proved equivalent, at most two waived | 57 killed, 1 waived (M20), 2 proved equivalent by SymbiYosys (M51, M55) | d4b2969 | `make mutants` |
 | CI time | inside two hours on two cores, about half an hour wanted | 45 min 6 s pinned to four cores (`taskset -c 4-7`) beside a layout, a synthesis and the gate-level run on the other cores; 50 min 45 s pinned to two cores on 4ff7df0, which differs from the tree in two proof harnesses and one vector generator, rewritten with the same proofs and vectors | d4b2969 | `.ci/run` |
 | Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | `wz_top` with the UCI path +483.0 ps, `wz_engine` +569.6 ps, every unit meets (worst +468.6 ps, `wz_sys_arb`), no input-to-output path at `wz_top` or `wz_engine` | 9ff14ad for `wz_top`, `wz_engine` and the seven units the later changes touch, 483f98e for the others (`wz_ingress` on ef3bc3e), Sign-off | `make synth` |
-| Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | routed clean on this tree's RTL, none stale: `wz_ingress`, `wz_pol_cons` (cff727b), `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_pol_src` (9ff14ad) whole; sub-units `wz_ldpc_cnu` at 32 lanes, `wz_harq_pf` (cff727b), `wz_ldpc_ctl`, `wz_engine_rest` at 32 lanes, `wz_out_cmpl`, `wz_jobq_regs`, `wz_jobq_hmask` (9ff14ad). Misses: `wz_ldpc_dp_rest`, the whole `wz_jobq`. The other units are not laid out on this RTL | per unit (Sign-off, Layout status) | `make pnr`, `make pnr-report` |
+| Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | routed clean on this tree's RTL, none stale: `wz_ingress`, `wz_pol_cons` (cff727b), `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_pol_src` (9ff14ad) whole; sub-units `wz_ldpc_cnu` at 32 lanes, `wz_harq_pf` (cff727b), `wz_ldpc_ctl`, `wz_engine_rest` at 32 lanes, `wz_out_cmpl`, `wz_jobq_regs`, `wz_jobq_hmask`, `wz_rr_rmw`, `wz_pol_ctl` (9ff14ad). Misses: `wz_ldpc_dp_rest`, the whole `wz_jobq`. The other units are not laid out on this RTL | per unit (Sign-off, Layout status) | `make pnr`, `make pnr-report` |
 | Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | reset check 832 of 832, `small_zc`, `dl_zc2` and `uci_n32` pass, cell models 192 of 192 | 9ff14ad | `make gl` |
 
 ## Known issues
 
 - Layout is not complete, so the tree is not a release. On this RTL six
-  units are routed whole and seven sub-units, which complete no split unit.
+  units are routed whole and nine sub-units, which complete no split unit.
   Most other units and sub-units have not been laid out on this RTL
   (Sign-off, Layout status).
 - `wz_ldpc_dp_rest`, the decoder datapath without its check-node unit at 32
@@ -181,9 +182,6 @@ figures under Unit benches.
   the check to 4,608 bits for `wz_rm`, which would otherwise stop `wz_rm_wr`.
 - The engine keeps its four banks of finished check-node records in flops (4 x
   6,912 bits at 384 lanes), also past 4,096 bits.
-- The slot and UCI latency figures are of ef3bc3e, before the changes to the
-  ring completion writer, the downlink write stage and payload source and the
-  queues. `make slot` was not run on this tree.
 - Synthesis timing is before placement, with the RAM wrappers and the engines
   boxed as timing arcs. The 1,472-deep sign RAM has no matching macro and is
   timed as a register-to-register bound with the same arcs.
