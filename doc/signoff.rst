@@ -623,6 +623,24 @@ the commit that brought that latency in.
      - +877.8 / +18.6 ps
      - 0
      - 8
+   * - ``wz_ucq``
+     - full
+     - 9ff14ad
+     - routed
+     - 16,919
+     - +870.8 / +66.6 ps
+     - +1,317.9 / +22.0 ps
+     - 0
+     - 0
+   * - ``wz_pol_out``
+     - full
+     - 9ff14ad
+     - routed
+     - 14,893
+     - +844.2 / +69.6 ps
+     - +1,315.7 / +25.8 ps
+     - 0
+     - 0
    * - ``wz_rr_rest`` (sub-unit, remaining top of ``wz_rr``)
      - full
      - 69a2d58
@@ -763,7 +781,7 @@ Notes on the rows:
   (GRT-0183) on one of the ports that stand for ``wz_harq_pf``. The cause was
   not investigated.
 * ``wz_ucq`` routed at its first attempt in 38 minutes, and ``wz_pol_out`` in
-  32 minutes.
+  32 minutes. On 9ff14ad they took 46 and 31 minutes beside a second layout.
 * The first ``wz_pol_src`` run was stopped unfinished in detailed routing.
   The first ``wz_pol_chbuf`` run failed macro placement, because at 40 % its
   die left no room for its cells beside the RAM macros. It routed at 20 %.
@@ -974,7 +992,8 @@ reports none of them stale against this tree. They are routed with no DRC
 and positive setup and hold slack at both corners:
 
 * whole units: ``wz_ingress`` and ``wz_pol_cons`` (cff727b), ``wz_crc``,
-  ``wz_seg``, ``wz_sys_arb`` and ``wz_pol_src`` (9ff14ad)
+  ``wz_seg``, ``wz_sys_arb``, ``wz_pol_src``, ``wz_ucq`` and ``wz_pol_out``
+  (9ff14ad)
 * sub-units of ``wz_engine``: ``wz_ldpc_cnu`` at 32 lanes (cff727b),
   ``wz_ldpc_ctl`` (9ff14ad), and the remaining top
   ``wz_engine_rest`` at 32 lanes (9ff14ad)
@@ -1002,8 +1021,7 @@ Two layouts are misses after two attempts:
 
 The other rows of the table are of older RTL or settings, or ran before the
 stale-row check and have no build folder left to check, so they do not count
-for this tree. The following have not been laid out on this RTL: the other
-UCI units (``wz_ucq``, ``wz_pol_chbuf``, ``wz_pol_out``) and
+for this tree. The following have not been laid out on this RTL: ``wz_pol_chbuf``,
 the other sub-units of ``wz_pol_dec``, ``wz_dlq``, ``wz_enc_src``, ``wz_enc``,
 ``wz_dispatch`` at 32 lanes, ``wz_harq_wb``, ``wz_rr_rows`` and
 ``wz_rr_rest``, the two of ``wz_rm``, ``wz_out_rest``, and the other three
