@@ -641,6 +641,15 @@ the commit that brought that latency in.
      - +1,315.7 / +25.8 ps
      - 0
      - 0
+   * - ``wz_pol_psum`` (sub-unit)
+     - full
+     - 9ff14ad
+     - routed
+     - 34,596
+     - +788.0 / +51.7 ps
+     - +1,296.1 / +19.9 ps
+     - 0
+     - 3
    * - ``wz_rr_rest`` (sub-unit, remaining top of ``wz_rr``)
      - full
      - 69a2d58
@@ -774,8 +783,9 @@ Notes on the rows:
 * ``wz_rr_rmw`` on 9ff14ad was stopped by hand in detailed routing and
   resumed from its global-routing result (``PNR_RESUME=1``). The resumed part
   took 18 minutes. Its fast-corner hold slack, +18.7 ps, and that of
-  ``wz_pol_ctl``, +18.6 ps, are positive but under the 20 ps margin of the
-  hold repair, as on 1d15a28.
+  ``wz_pol_ctl``, +18.6 ps, and of ``wz_pol_psum``, +19.9 ps, are positive
+  but under the 20 ps margin of the hold repair, as on 1d15a28.
+  ``wz_pol_psum`` has 34,596 cells and took 97 minutes beside a second layout.
 * ``wz_harq_rest`` stopped at its first attempt in global routing, seven
   minutes after its start, on an internal error of the global router
   (GRT-0183) on one of the ports that stand for ``wz_harq_pf``. The cause was
@@ -999,7 +1009,7 @@ and positive setup and hold slack at both corners:
   ``wz_engine_rest`` at 32 lanes (9ff14ad)
 * sub-unit of ``wz_harq``: ``wz_harq_pf`` (cff727b)
 * sub-unit of ``wz_rr``: ``wz_rr_rmw`` (9ff14ad)
-* sub-unit of ``wz_pol_dec``: ``wz_pol_ctl`` (9ff14ad)
+* sub-units of ``wz_pol_dec``: ``wz_pol_ctl`` and ``wz_pol_psum`` (9ff14ad)
 * sub-unit of ``wz_out``: ``wz_out_cmpl`` (9ff14ad)
 * sub-units of ``wz_jobq``: ``wz_jobq_regs`` and ``wz_jobq_hmask`` (9ff14ad)
 
