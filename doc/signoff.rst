@@ -997,8 +997,11 @@ one ``wz_jobq_entry`` per slot.
 Layout status
 -------------
 
-``scripts/pnr_report.py`` reads the rows below from their build folders and
-reports none of them stale against this tree. They are routed with no DRC
+``scripts/pnr_report.py`` read each row below from its build folder when the
+row was recorded and reported none of them stale. The unit sources,
+``syn/config.mk``, ``syn/constraints.sdc`` and ``syn/pnr_split.txt`` have not
+changed since 9ff14ad. The build folders are not kept with the repository and
+were not read again on the present commit. The rows are routed with no DRC
 and positive setup and hold slack at both corners:
 
 * whole units: ``wz_ingress`` and ``wz_pol_cons`` (cff727b), ``wz_crc``,
