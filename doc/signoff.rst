@@ -650,6 +650,15 @@ the commit that brought that latency in.
      - +1,296.1 / +19.9 ps
      - 0
      - 3
+   * - ``wz_jobq_entry`` (sub-unit, 8 instances)
+     - full
+     - ca1b9af
+     - routed
+     - 6,376
+     - +1,066.3 / +60.1 ps
+     - +1,451.1 / +21.6 ps
+     - 0
+     - 0
    * - ``wz_rr_rest`` (sub-unit, remaining top of ``wz_rr``)
      - full
      - 69a2d58
@@ -792,6 +801,9 @@ Notes on the rows:
   not investigated.
 * ``wz_ucq`` routed at its first attempt in 38 minutes, and ``wz_pol_out`` in
   32 minutes. On 9ff14ad they took 46 and 31 minutes beside a second layout.
+* The layouts on ca1b9af ran on three threads each, two side by side on an
+  eight-core machine, beside the CI run on two other cores.
+  ``wz_jobq_entry`` routed in 11 minutes.
 * The first ``wz_pol_src`` run was stopped unfinished in detailed routing.
   The first ``wz_pol_chbuf`` run failed macro placement, because at 40 % its
   die left no room for its cells beside the RAM macros. It routed at 20 %.
@@ -1014,7 +1026,8 @@ and positive setup and hold slack at both corners:
 * sub-unit of ``wz_rr``: ``wz_rr_rmw`` (9ff14ad)
 * sub-units of ``wz_pol_dec``: ``wz_pol_ctl`` and ``wz_pol_psum`` (9ff14ad)
 * sub-unit of ``wz_out``: ``wz_out_cmpl`` (9ff14ad)
-* sub-units of ``wz_jobq``: ``wz_jobq_regs`` and ``wz_jobq_hmask`` (9ff14ad)
+* sub-units of ``wz_jobq``: ``wz_jobq_regs`` and ``wz_jobq_hmask`` (9ff14ad),
+  ``wz_jobq_entry`` (ca1b9af)
 
 ``wz_ingress`` had the port delays from its own clock sinks (177.4 ps at the
 inputs and 312.8 ps at the outputs, from ``port_clock.txt``) and took 164
@@ -1037,7 +1050,7 @@ stale-row check and have no build folder left to check, so they do not count
 for this tree. The following have not been laid out on this RTL: ``wz_pol_chbuf``,
 the other sub-units of ``wz_pol_dec``, ``wz_dlq``, ``wz_enc_src``, ``wz_enc``,
 ``wz_dispatch`` at 32 lanes, ``wz_harq_wb``, ``wz_rr_rows`` and
-``wz_rr_rest``, the two of ``wz_rm``, ``wz_out_rest``, and the other three
+``wz_rr_rest``, the two of ``wz_rm``, ``wz_out_rest``, and the other two
 sub-units of ``wz_jobq``. ``wz_harq_rest`` has had one attempt, which stopped in global
 routing (see the notes above). Every sub-unit is within
 the budget. ``wz_jobq_table_rest`` has 15,547 port bits for 34,165 cells,

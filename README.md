@@ -157,13 +157,13 @@ figures under Unit benches.
 | Mutants (60 rows, deliberate test bugs; 16 from UCI units, 12 from the shared write and ring modules) | 30 faults, survivors killed or proved equivalent, at most two waived | 57 killed, 1 waived (M20), 2 proved equivalent by SymbiYosys (M51, M55) | d4b2969 | `make mutants` |
 | CI time | inside two hours on two cores, about half an hour wanted | 45 min 6 s pinned to four cores (`taskset -c 4-7`) beside a layout, a synthesis and the gate-level run on the other cores; 50 min 45 s pinned to two cores on 4ff7df0, which differs from the tree in two proof harnesses and one vector generator, rewritten with the same proofs and vectors | d4b2969 | `.ci/run` |
 | Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | `wz_top` with the UCI path +483.0 ps, `wz_engine` +569.6 ps, every unit meets (worst +468.6 ps, `wz_sys_arb`), no input-to-output path at `wz_top` or `wz_engine` | 9ff14ad for `wz_top`, `wz_engine` and the seven units the later changes touch, 483f98e for the others (`wz_ingress` on ef3bc3e), Sign-off | `make synth` |
-| Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | routed clean on this tree's RTL, none stale: `wz_ingress`, `wz_pol_cons` (cff727b), `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_pol_src`, `wz_ucq`, `wz_pol_out` (9ff14ad) whole; sub-units `wz_ldpc_cnu` at 32 lanes, `wz_harq_pf` (cff727b), `wz_ldpc_ctl`, `wz_engine_rest` at 32 lanes, `wz_out_cmpl`, `wz_jobq_regs`, `wz_jobq_hmask`, `wz_rr_rmw`, `wz_pol_ctl`, `wz_pol_psum` (9ff14ad). Misses: `wz_ldpc_dp_rest`, the whole `wz_jobq`. The other units are not laid out on this RTL | per unit (Sign-off, Layout status) | `make pnr`, `make pnr-report` |
+| Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | routed clean on this tree's RTL, none stale: `wz_ingress`, `wz_pol_cons` (cff727b), `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_pol_src`, `wz_ucq`, `wz_pol_out` (9ff14ad) whole; sub-units `wz_ldpc_cnu` at 32 lanes, `wz_harq_pf` (cff727b), `wz_ldpc_ctl`, `wz_engine_rest` at 32 lanes, `wz_out_cmpl`, `wz_jobq_regs`, `wz_jobq_hmask`, `wz_rr_rmw`, `wz_pol_ctl`, `wz_pol_psum` (9ff14ad), `wz_jobq_entry` (ca1b9af). Misses: `wz_ldpc_dp_rest`, the whole `wz_jobq`. The other units are not laid out on this RTL | per unit (Sign-off, Layout status) | `make pnr`, `make pnr-report` |
 | Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | reset check 832 of 832, `small_zc`, `dl_zc2` and `uci_n32` pass, cell models 192 of 192 | 9ff14ad | `make gl` |
 
 ## Known issues
 
 - Layout is not complete, so the tree is not a release. On this RTL eight
-  units are routed whole and ten sub-units, which complete no split unit.
+  units are routed whole and eleven sub-units, which complete no split unit.
   Most other units and sub-units have not been laid out on this RTL
   (Sign-off, Layout status).
 - `wz_ldpc_dp_rest`, the decoder datapath without its check-node unit at 32
