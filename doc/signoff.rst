@@ -152,7 +152,8 @@ configuration (``syn/config.mk``) and one SDC (``syn/constraints.sdc``) for
 every layout. Setup and hold are reported at the slow corner (WC) and the fast
 corner (BC). Every port has a maximum delay of 30 % of the period and a
 minimum delay of 5 %. Core utilization is 40 %, except 30 % for
-``wz_ldpc_ctl`` and 20 % for ``wz_pol_chbuf`` and ``wz_ldpc_dp_rest``, and
+``wz_ldpc_ctl`` and 20 % for ``wz_pol_chbuf``, ``wz_ldpc_dp_rest`` and
+``wz_harq_rest``, and
 lower where the port bits need a longer die edge (22 % for ``wz_sys_arb``).
 
 Port delays
@@ -659,6 +660,60 @@ the commit that brought that latency in.
      - +1,451.1 / +21.6 ps
      - 0
      - 0
+   * - ``wz_pol_chbuf``
+     - full
+     - ca1b9af, 20 % utilization
+     - routed
+     - 16,877
+     - +227.1 / +91.8 ps
+     - +987.0 / +37.5 ps
+     - 0
+     - 691
+   * - ``wz_pol_sel`` (sub-unit)
+     - full
+     - ca1b9af
+     - routed
+     - 9,955
+     - +1,278.9 / +87.2 ps
+     - +1,520.3 / +39.6 ps
+     - 0
+     - 0
+   * - ``wz_pol_trace`` (sub-unit)
+     - full
+     - ca1b9af
+     - routed
+     - 10,651
+     - +375.6 / +78.9 ps
+     - +931.9 / +18.2 ps
+     - 0
+     - 427
+   * - ``wz_pol_path`` (sub-unit)
+     - full
+     - ca1b9af
+     - routed
+     - 6,849
+     - +268.4 / +57.2 ps
+     - +665.8 / +20.5 ps
+     - 0
+     - 2
+   * - ``wz_harq_wb`` (sub-unit)
+     - full
+     - ca1b9af
+     - routed
+     - 37,703
+     - +877.7 / +54.0 ps
+     - +1,336.4 / +18.1 ps
+     - 0
+     - 3
+   * - ``wz_harq_rest`` (sub-unit, remaining top of ``wz_harq``)
+     - full
+     - ca1b9af, 20 % utilization
+     - routed
+     - 9,264
+     - +435.3 / +80.9 ps
+     - +698.2 / +41.5 ps
+     - 0
+     - 0
    * - ``wz_rr_rest`` (sub-unit, remaining top of ``wz_rr``)
      - full
      - 69a2d58
@@ -803,7 +858,15 @@ Notes on the rows:
   32 minutes. On 9ff14ad they took 46 and 31 minutes beside a second layout.
 * The layouts on ca1b9af ran on three threads each, two side by side on an
   eight-core machine, beside the CI run on two other cores.
-  ``wz_jobq_entry`` routed in 11 minutes.
+  ``wz_jobq_entry`` routed in 11 minutes, ``wz_pol_path`` in 9,
+  ``wz_harq_rest`` in 13, ``wz_pol_trace`` in 16, ``wz_pol_sel`` in 21,
+  ``wz_pol_chbuf`` in 28 and ``wz_harq_wb`` (37,703 cells) in 48.
+* ``wz_harq_rest`` routed clean at its second attempt, at 20 % utilization,
+  which ``syn/run_pnr.sh`` now sets for it; the first, at 24 %, had stopped in
+  global routing (below).
+* The fast-corner hold slack of ``wz_pol_trace``, +18.2 ps, and of
+  ``wz_harq_wb``, +18.1 ps, is positive but under the 20 ps margin of the
+  hold repair, as for the three sub-units named above.
 * The first ``wz_pol_src`` run was stopped unfinished in detailed routing.
   The first ``wz_pol_chbuf`` run failed macro placement, because at 40 % its
   die left no room for its cells beside the RAM macros. It routed at 20 %.
@@ -1018,13 +1081,15 @@ and positive setup and hold slack at both corners:
 
 * whole units: ``wz_ingress`` and ``wz_pol_cons`` (cff727b), ``wz_crc``,
   ``wz_seg``, ``wz_sys_arb``, ``wz_pol_src``, ``wz_ucq`` and ``wz_pol_out``
-  (9ff14ad)
+  (9ff14ad), ``wz_pol_chbuf`` (ca1b9af)
 * sub-units of ``wz_engine``: ``wz_ldpc_cnu`` at 32 lanes (cff727b),
   ``wz_ldpc_ctl`` (9ff14ad), and the remaining top
   ``wz_engine_rest`` at 32 lanes (9ff14ad)
-* sub-unit of ``wz_harq``: ``wz_harq_pf`` (cff727b)
+* all three sub-units of ``wz_harq``, which is thus laid out complete:
+  ``wz_harq_pf`` (cff727b), ``wz_harq_wb`` and ``wz_harq_rest`` (ca1b9af)
 * sub-unit of ``wz_rr``: ``wz_rr_rmw`` (9ff14ad)
-* sub-units of ``wz_pol_dec``: ``wz_pol_ctl`` and ``wz_pol_psum`` (9ff14ad)
+* sub-units of ``wz_pol_dec``: ``wz_pol_ctl`` and ``wz_pol_psum`` (9ff14ad),
+  ``wz_pol_sel``, ``wz_pol_trace`` and ``wz_pol_path`` (ca1b9af)
 * sub-unit of ``wz_out``: ``wz_out_cmpl`` (9ff14ad)
 * sub-units of ``wz_jobq``: ``wz_jobq_regs`` and ``wz_jobq_hmask`` (9ff14ad),
   ``wz_jobq_entry`` (ca1b9af)
@@ -1042,17 +1107,17 @@ Two layouts are misses after two attempts:
   are those after global routing, +522.8 ps setup and +20.1 ps hold at the
   worse corner.
 * The whole ``wz_jobq`` stopped twice in detailed routing (see above). It is
-  now laid out by sub-unit, and those sub-units have not been placed on this
-  RTL.
+  now laid out by sub-unit, of which three are routed on this RTL.
 
 The other rows of the table are of older RTL or settings, or ran before the
 stale-row check and have no build folder left to check, so they do not count
-for this tree. The following have not been laid out on this RTL: ``wz_pol_chbuf``,
-the other sub-units of ``wz_pol_dec``, ``wz_dlq``, ``wz_enc_src``, ``wz_enc``,
-``wz_dispatch`` at 32 lanes, ``wz_harq_wb``, ``wz_rr_rows`` and
-``wz_rr_rest``, the two of ``wz_rm``, ``wz_out_rest``, and the other two
-sub-units of ``wz_jobq``. ``wz_harq_rest`` has had one attempt, which stopped in global
-routing (see the notes above). Every sub-unit is within
+for this tree. The following have not been laid out on this RTL:
+``wz_pol_llr`` at list size 2, ``wz_pol_llr_ch``, ``wz_pol_llr_st`` and
+``wz_pol_dec_rest``, ``wz_dlq``, ``wz_enc_src``, ``wz_enc``,
+``wz_dispatch`` at 32 lanes, ``wz_rr_rows`` and ``wz_rr_rest``, the two of
+``wz_rm``, ``wz_out_rest``, and ``wz_jobq_table_rest`` and ``wz_jobq_rest``.
+Layouts of ``wz_pol_llr_ch`` and ``wz_rm_wr`` were started on ca1b9af and
+stopped unfinished to close the work. Every sub-unit is within
 the budget. ``wz_jobq_table_rest`` has 15,547 port bits for 34,165 cells,
 because the job table's size is the package's slot count, which the
 configuration struct does not set. Its layout will be pin-bound.

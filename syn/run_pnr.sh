@@ -16,8 +16,10 @@ max_utilization=${PNR_MAX_UTILIZATION:-40}
 # its cells beside its RAM macros and their halos (MPL-0065); it routed clean
 # at 20 %. The 32 bank macros of wz_ldpc_dp_rest took 24,691 of the 29,991 um2
 # of its 40 % floorplan with their halos, and the macro placer found no
-# placement (MPL-0040). PNR_MAX_UTILIZATION, where given, sets every layout.
-declare -A layout_max_utilization=([wz_ldpc_ctl]=30 [wz_pol_chbuf]=20 [wz_ldpc_dp_rest]=20)
+# placement (MPL-0040). wz_harq_rest stopped in global routing at 24 % on
+# an internal error of the router (GRT-0183) and routed clean at 20 %.
+# PNR_MAX_UTILIZATION, where given, sets every layout.
+declare -A layout_max_utilization=([wz_ldpc_ctl]=30 [wz_pol_chbuf]=20 [wz_ldpc_dp_rest]=20 [wz_harq_rest]=20)
 # PNR_SYNTH_ONLY=1 stops each layout after synthesis and the size check.
 synth_only=${PNR_SYNTH_ONLY:-0}
 # PNR_RESUME=1 continues a stopped layout from the last stage result in its

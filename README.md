@@ -130,7 +130,7 @@ other units whole (Sign-off, Layout conditions).
 
 Each figure is given as measured, with the commit it was measured on and the
 command that measured it. Targets are the requirements' figures. `.ci/run`
-passed on a clean clone of d4b2969 pinned to four cores. The commits after it
+passed on a clean clone of ca1b9af pinned to two cores. The commits after it
 change documents and the layout script, which CI does not run. The slot rows
 come from one run of `make slot` at 100-cycle memory latency on 8bb057e,
 whose RTL is the tree's. Top-level
@@ -155,15 +155,15 @@ figures under Unit benches.
 | Line and branch coverage of `rtl/`, test plan cover points | 90 %, every cover point hit | lines 98.9 % (3,024 of 3,058), branches 97.8 % (2,226 of 2,276), 115 of 115 cover points (24 UCI), 12 anchored exclusions with reasons, on the data of the test run | d4b2969 | `make ci` |
 | Formal proofs | all proved | 14 proof files hold (buffer ownership bounded at depth 20 with two engines, unbounded with one; the whole survivor selection at four paths bounded at its pipeline depth; the others unbounded), dispatch cover run and 3 random simulations pass, 17 passed | d4b2969 | `make formal` |
 | Mutants (60 rows, deliberate test bugs; 16 from UCI units, 12 from the shared write and ring modules) | 30 faults, survivors killed or proved equivalent, at most two waived | 57 killed, 1 waived (M20), 2 proved equivalent by SymbiYosys (M51, M55) | d4b2969 | `make mutants` |
-| CI time | inside two hours on two cores, about half an hour wanted | 45 min 6 s pinned to four cores (`taskset -c 4-7`) beside a layout, a synthesis and the gate-level run on the other cores; 50 min 45 s pinned to two cores on 4ff7df0, which differs from the tree in two proof harnesses and one vector generator, rewritten with the same proofs and vectors | d4b2969 | `.ci/run` |
+| CI time | inside two hours on two cores, about half an hour wanted | 27 min 34 s pinned to two cores (`taskset -c 6-7`) of an eight-core machine, beside two layouts on six other cores (unit benches 942 s, elaboration 445 s, model 318 s, top-level build 525 s, top-level suite 247 s, mutants 433 s, formal 683 s, steps partly side by side); earlier 45 min 6 s on four cores of d4b2969 and 50 min 45 s on two cores of 4ff7df0 | ca1b9af | `.ci/run` |
 | Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | `wz_top` with the UCI path +483.0 ps, `wz_engine` +569.6 ps, every unit meets (worst +468.6 ps, `wz_sys_arb`), no input-to-output path at `wz_top` or `wz_engine` | 9ff14ad for `wz_top`, `wz_engine` and the seven units the later changes touch, 483f98e for the others (`wz_ingress` on ef3bc3e), Sign-off | `make synth` |
-| Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | routed clean on this tree's RTL, none stale: `wz_ingress`, `wz_pol_cons` (cff727b), `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_pol_src`, `wz_ucq`, `wz_pol_out` (9ff14ad) whole; sub-units `wz_ldpc_cnu` at 32 lanes, `wz_harq_pf` (cff727b), `wz_ldpc_ctl`, `wz_engine_rest` at 32 lanes, `wz_out_cmpl`, `wz_jobq_regs`, `wz_jobq_hmask`, `wz_rr_rmw`, `wz_pol_ctl`, `wz_pol_psum` (9ff14ad), `wz_jobq_entry` (ca1b9af). Misses: `wz_ldpc_dp_rest`, the whole `wz_jobq`. The other units are not laid out on this RTL | per unit (Sign-off, Layout status) | `make pnr`, `make pnr-report` |
+| Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | routed clean on this tree's RTL, none stale: `wz_ingress`, `wz_pol_cons` (cff727b), `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_pol_src`, `wz_ucq`, `wz_pol_out` (9ff14ad), `wz_pol_chbuf` (ca1b9af) whole; `wz_harq` complete by sub-unit (`wz_harq_pf` cff727b, `wz_harq_wb` and `wz_harq_rest` ca1b9af); sub-units `wz_ldpc_cnu` at 32 lanes, `wz_ldpc_ctl`, `wz_engine_rest` at 32 lanes, `wz_out_cmpl`, `wz_jobq_regs`, `wz_jobq_hmask`, `wz_rr_rmw`, `wz_pol_ctl`, `wz_pol_psum` (9ff14ad), `wz_jobq_entry`, `wz_pol_sel`, `wz_pol_trace`, `wz_pol_path` (ca1b9af). Misses: `wz_ldpc_dp_rest`, the whole `wz_jobq`. The other units are not laid out on this RTL | per unit (Sign-off, Layout status) | `make pnr`, `make pnr-report` |
 | Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | reset check 832 of 832, `small_zc`, `dl_zc2` and `uci_n32` pass, cell models 192 of 192 | 9ff14ad | `make gl` |
 
 ## Known issues
 
-- Layout is not complete, so the tree is not a release. On this RTL eight
-  units are routed whole and eleven sub-units, which complete no split unit.
+- Layout is not complete, so the tree is not a release. On this RTL nine
+  units are routed whole, and sixteen sub-units, which complete `wz_harq`.
   Most other units and sub-units have not been laid out on this RTL
   (Sign-off, Layout status).
 - `wz_ldpc_dp_rest`, the decoder datapath without its check-node unit at 32
@@ -172,8 +172,6 @@ figures under Unit benches.
   +20.1 ps hold, 6,910 hold buffers) and was killed for memory at 17.3 GB in
   detailed routing, beside other work. The whole `wz_jobq` is a miss from
   before its split.
-- `wz_harq_rest` stopped at its first attempt in global routing on an internal
-  error of the router (GRT-0183) on one of its cut-out ports.
 - `wz_jobq_table` is sized by the package's slot count, which the
   configuration struct does not set, so its remaining top keeps 15,547 port
   bits and can only be laid out pin-bound.
@@ -187,9 +185,10 @@ figures under Unit benches.
   timed as a register-to-register bound with the same arcs.
 - The gate-level run is at 32 lanes, where only tests with lifting sizes up
   to 32 apply, and the cell models carry no timing.
-- `.ci/run` takes 51 minutes on two cores, past the half hour wanted, because
-  the unit benches and the mutant rows need about 5,600 s of processor time.
-  The eight-core time of the present step order has not been measured.
+- `.ci/run` on two cores took 27 min 34 s on ca1b9af and 50 min 45 s on
+  4ff7df0, on different machines. The cause of the spread was not
+  investigated, so the half hour wanted is not assured on every two-core
+  machine.
 - The fault campaign's completion bound leaves out the wait of a foreign beat
   held at the input during validation, which is specified. A `foreign_tag` job
   misses it (batch 43, seed 1043, job 4, 2,184 cycles against 1,789).
