@@ -863,7 +863,7 @@ Notes on the rows:
   ``wz_pol_chbuf`` in 28 and ``wz_harq_wb`` (37,703 cells) in 48.
 * ``wz_harq_rest`` routed clean at its second attempt, at 20 % utilization,
   which ``syn/run_pnr.sh`` now sets for it; the first, at 24 %, had stopped in
-  global routing (below).
+  global routing (above).
 * The fast-corner hold slack of ``wz_pol_trace``, +18.2 ps, and of
   ``wz_harq_wb``, +18.1 ps, is positive but under the 20 ps margin of the
   hold repair, as for the three sub-units named above.
