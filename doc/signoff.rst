@@ -848,7 +848,9 @@ Notes on the rows:
   resumed from its global-routing result (``PNR_RESUME=1``). The resumed part
   took 18 minutes. Its fast-corner hold slack, +18.7 ps, and that of
   ``wz_pol_ctl``, +18.6 ps, and of ``wz_pol_psum``, +19.9 ps, are positive
-  but under the 20 ps margin of the hold repair, as on 1d15a28.
+  but under the 20 ps margin of the hold repair, as on 1d15a28, and so are
+  those of ``wz_pol_trace``, +18.2 ps, and ``wz_harq_wb``, +18.1 ps, on
+  ca1b9af.
   ``wz_pol_psum`` has 34,596 cells and took 97 minutes beside a second layout.
 * ``wz_harq_rest`` stopped at its first attempt in global routing, seven
   minutes after its start, on an internal error of the global router
@@ -864,9 +866,6 @@ Notes on the rows:
 * ``wz_harq_rest`` routed clean at its second attempt, at 20 % utilization,
   which ``syn/run_pnr.sh`` now sets for it; the first, at 24 %, had stopped in
   global routing (above).
-* The fast-corner hold slack of ``wz_pol_trace``, +18.2 ps, and of
-  ``wz_harq_wb``, +18.1 ps, is positive but under the 20 ps margin of the
-  hold repair, as for the three sub-units named above.
 * The first ``wz_pol_src`` run was stopped unfinished in detailed routing.
   The first ``wz_pol_chbuf`` run failed macro placement, because at 40 % its
   die left no room for its cells beside the RAM macros. It routed at 20 %.
