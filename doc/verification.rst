@@ -1154,58 +1154,27 @@ The HARQ-ACK target of the interface specification is the A = 20 case.
 Results
 ~~~~~~~
 
-.. list-table::
-   :header-rows: 1
+The cycles of every slot case and of the three UCI latency cases are given,
+with the commit they were measured on, in the results table of the README
+(Measured results).
 
-   * - Case
-     - Cycles
-     - Bound
-   * - ``uci_ack``
-     - 1,731
-     - 4,000
-   * - ``uci_ack12``
-     - 1,307
-     - 4,000
-   * - ``uci_max``
-     - 15,766
-     - 24,000
-   * - ``uci_slot``, UCI slot of 24 jobs
-     - 86,781
-     - 172,800
-   * - ``uci_slot``, uplink RV2 slot beside it
-     - 155,359
-     - 172,800
-   * - ``uci_slot``, downlink slot beside it
-     - 79,881
-     - 172,800
-
-Every case passed its checks. The figures are from one ``make slot`` run
-with ``SLOT_JOBS=2`` on commit 8bb057e, whose RTL is the tree's (17 minutes of
-wall time with the top-level build, beside two layouts), which also ran the
-cases ``uci_ack``, ``uci_ack12`` and ``uci_max``. ``make uci-latency`` run
-after it gave the same three figures. The other slot cases of that run gave
-RV0 83,544, RV1 149,950, RV2 154,989, RV3 105,429, ``low_rate`` 23,701,
-``dl`` 79,883 and ``dl_rv2`` 155,353 (uplink; downlink 79,881), all within
-172,800. Every figure is the same as on ef3bc3e, before the changes to the
-ring completion writer, the downlink write stage and payload source and the
-queues.
-
-The UCI path decodes one segment at a time, so the UCI time is about the sum
-of the decode times. The sixteen HARQ-ACK and CSI part 1 jobs had completed
-about 31,700 cycles into the run, and the sixteen segments of the eight CSI
-part 2 jobs (N = 1,024 each) took the rest.
+The UCI path decodes one segment at a time, so the UCI time of ``uci_slot``
+is about the sum of the decode times. In an earlier run on commit 8bb057e, not
+rerun on the present tree, the sixteen HARQ-ACK and CSI part 1 jobs had
+completed about 31,700 cycles into the run, and the sixteen segments of the
+eight CSI part 2 jobs (N = 1,024 each) took the rest. That ``make slot`` run
+with ``SLOT_JOBS=2`` took 17 minutes of wall time with the top-level build,
+beside two layouts.
 
 Status
 ------
 
 ``dv/tb/run_suite.sh`` runs every generator test at seed 1 plus the runs of
-``dv/tests/cases/top_suite.txt``. That makes 149 runs, four of them on the
-one-engine build, 19 downlink runs and 26 UCI runs. The last full run gave
-``149 passed, 0 failed`` (the instrumented run of ``.ci/run`` on a clean
-clone of commit d985264, 478 seconds). Their instrumented runs hit all 115
-cover points, the 24 ``cover_uci_*`` points among them. Runs that are
-expected to fail are listed in ``dv/tests/cases/known_failures.txt``, which
-is empty.
+``dv/tests/cases/top_suite.txt``, a few of them on the one-engine build. The
+number of runs, the result of the last full run and the cover points that its
+instrumented runs hit are given in the results table of the README (Measured
+results). Runs that are expected to fail are listed in
+``dv/tests/cases/known_failures.txt``, which is empty.
 
 ``wz_dispatch`` indexes its buffer arrays at their own width, so the
 one-engine build uses the default warnings. Assertions in that build check
@@ -1238,12 +1207,14 @@ of the UCI checker (see below).
 The rm bench checks that only the last burst of a job stops short of both 16
 beats and the 4 KB boundary. This check kills mutant M35 (see Mutants).
 
-In the ``.ci/run`` of a clean clone of d985264 the 20 bench scripts passed
-430,204 checks: seg 400, jobq 888, crc 603, ingress 28, rr 615, harq 26,
-engine 116, out 35, dlq 10,702, enc 111, rm 77, sys_arb 12, dl_bfm 24,
-uci_bfm 42, pol_cons 405, pol_src 340, pol_out 9,614, ucq 399,607, pol_dec
-6,441 (list sizes 8, 4 and 2) and uci 118. The rr script runs the dispatch
-bench too. One HARQ rate case is listed as a known failure.
+The total of checks of the last run is given in the results table of the
+README (Measured results). The split by bench below is from an earlier run,
+the ``.ci/run`` of a clean clone of commit d985264, and was not rerun on the
+present tree: seg 400, jobq 888, crc 603, ingress 28, rr 615, harq 26, engine
+116, out 35, dlq 10,702, enc 111, rm 77, sys_arb 12, dl_bfm 24, uci_bfm 42,
+pol_cons 405, pol_src 340, pol_out 9,614, ucq 399,607, pol_dec 6,441 (list
+sizes 8, 4 and 2) and uci 118. The rr script runs the dispatch bench too. One
+HARQ rate case is listed as a known failure.
 
 The benches also measure the throughput of their units. Only the UCI rate
 recovery row names the commit it was measured on, and the others were recorded
@@ -1275,8 +1246,8 @@ without one.
        latency
      - at least 1 LLR per cycle
      - 1.976 to 1.997 LLRs per cycle on repetition blocks with E_r of 1,024
-       and more, 1.987 over all filled blocks, on the branch commit merged in
-       50f2bd5
+       and more, 1.987 over all filled blocks, from an earlier run on the
+       branch commit merged in 50f2bd5, not rerun on the present tree
      - ``dv/unit/pol_src/run.sh``
    * - Decoder cycles per iteration, BG1 Zc 384, RV2 (28 active rows) and all
        columns
@@ -1540,9 +1511,8 @@ out counts as failed. ``pol_sel`` has its own limit of 600 seconds and
      - ``1 2 3``
      - Seeds of the random simulation
 
-The current result is ``17 passed, 0 failed`` in 1,160 s, from the run of
-``.ci/run`` on commit 4ff7df0 pinned to two cores, where the proofs ran
-beside the unit benches. Before the whole selection property was added, the
+The result of the last run is given in the results table of the README
+(Measured results). Before the whole selection property was added, the
 rank proof of ``pol_sel`` at eight paths stood alone, and its induction step
 took 7 minutes 14 seconds of processor time. It is kept as ``pol_sel_rank``
 beside the whole property at four paths.
@@ -1570,7 +1540,7 @@ exclusions), ``build/cov/uncovered.txt`` and an annotated source tree in
 ``scripts/run_units.sh`` (into ``build/cov/<unit>``) and the top suite (into
 ``build/cov/top``) run on instrumented builds, and their pass and fail
 results are the test results of the run. After the formal proofs,
-``dv/cov/run.sh --reuse`` checks that each suite run and each of the thirteen
+``dv/cov/run.sh --reuse`` checks that each suite run and each of the eighteen
 units wrote coverage data and merges every ``.dat`` file under
 ``build/cov``. It fails when ``build/cov`` does not exist. Because it merges
 whatever data it finds, ``build/cov`` must be cleared before an instrumented
@@ -1731,8 +1701,7 @@ record. An abort point is hit when the abort flag of a slot rises while that
 job is in the phase named: queued (in the table, not yet taken by
 wz_pol_src), reading (taken, last block not yet handed on), decoding (one of
 its blocks in wz_pol_dec) or writing (output words taken by wz_pol_out, done
-record not yet sent). Only the top-level UCI tests can hit these points, so
-the coverage check fails on them until those tests are in the suite. The
+record not yet sent). Only the top-level UCI tests can hit these points. The
 subsystem bench of wz_uci reaches the code points, DTX by the threshold and
 the CRC failure, the all-zero DTX, an LLR read error, a payload write error
 and an abort while queued on its own, and checks that it does (see the wz_uci
@@ -1755,14 +1724,16 @@ channels have no back-pressure point.
 Results
 ~~~~~~~
 
-The figures below come from ``dv/cov/run.sh --reuse`` in ``make ci``, over
-the 99 top suite runs and the twelve units. It gave
-``116 passed, 0 failed`` on the data of the ``.ci/run`` test run of commit 2b79b25, merged again after the exclusions were moved to the lines they name (commit 9394388). Totals over ``rtl/`` are
-99.1 % (2,403 of 2,425) of line points and
-97.6 % (1,784 of 1,827) of branch points. That run used the former list of
-line ranges and had no downlink cover points. The whole suite has not been run
-instrumented since the exclusions became comments in the RTL, so no full
-figure exists for the current tree.
+The line and branch totals over ``rtl/``, the cover points hit and the
+exclusions of the last instrumented run are given in the results table of the
+README (Measured results).
+
+The split by unit below is from an earlier run and was not rerun on the
+present tree. It is ``dv/cov/run.sh --reuse`` on the data of the ``.ci/run``
+test run of commit 2b79b25 (99 top suite runs and twelve units), merged again
+at commit 9394388 after the exclusions were moved to the lines they name. That
+run used the former list of line ranges, and it predates the UCI units, the
+downlink cover points and the descrambling flag.
 
 .. list-table::
    :header-rows: 1
@@ -1807,34 +1778,22 @@ figure exists for the current tree.
      - none
      - none
 
-All of the 70 cover points are hit. The
-intended sources are these: ``harq_wr_err_line`` and ``harq_wr_err_header``
-reach ``cover_harq_wr_err``, ``combine_dtx`` reaches
-``cover_harq_combine_dtx``, and ``rob_full`` holds every reorder entry
+The intended sources of a few uplink points are these: ``harq_wr_err_line``
+and ``harq_wr_err_header`` reach ``cover_harq_wr_err``, ``combine_dtx``
+reaches ``cover_harq_combine_dtx``, and ``rob_full`` holds every reorder entry
 allocated (``cover_rob_full``). The one-engine runs record no points for the
 second engine, so ``cover_engine_1`` and ``cover_engines_together`` come from
 the default build.
 
-The downlink points were checked on a partial instrumented run: the 18
-downlink runs of ``top_suite.txt``, ``smoke``, ``qm_layers_rv``,
-``multi_block``, ``back_to_back`` and ``reject`` at seed 1, and the crc, rr,
-ingress and out benches, on the coverage build with two compile jobs. Every
-run passed. ``dv/cov/run.sh --reuse`` on that data hit all 19 downlink points,
-reported the ten exclusions without an error and found no point inside one. It
-failed as expected on the eight units without data and on the 19 uplink
-points that only the tests left out reach. Lines stood at 97.6 % (2,359 of
-2,417) and branches at 94.4 % (1,725 of 1,827) on that data, which is not a
-measure of the suite. The sources of the downlink points are ``dl_basic``
-(every QM, both graphs, every RV, limited-buffer rate matching),
-``dl_repeat`` (repetition), ``dl_crc16`` (C = 1 with CRC16), ``dl_zc2``
-(Zc 2), ``dl_payload_straddle`` (the shared beat), ``dl_abort`` (both aborted
-jobs stop after n + 1 blocks), ``dl_cmpl_err`` (ring halted) and ``dl_mixed``,
-``dl_reset`` and ``dl_loopback`` (uplink beside downlink).
+The sources of the downlink points are ``dl_basic`` (every QM, both graphs,
+every RV, limited-buffer rate matching), ``dl_repeat`` (repetition),
+``dl_crc16`` (C = 1 with CRC16), ``dl_zc2`` (Zc 2), ``dl_payload_straddle``
+(the shared beat), ``dl_abort`` (both aborted jobs stop after n + 1 blocks),
+``dl_cmpl_err`` (ring halted) and ``dl_mixed``, ``dl_reset`` and
+``dl_loopback`` (uplink beside downlink).
 
-The two descrambling points came after that run and are not in its 70. One
-instrumented run of ``dr19_uci_demux`` at seed 1 hits both (DESCR_OFF 0 on
-two jobs, DESCR_OFF 1 on one). The line and branch figures above do not
-include the flag's logic.
+``dr19_uci_demux`` hits both descrambling points (DESCR_OFF 0 on two jobs,
+DESCR_OFF 1 on one).
 
 ``build/cov/uncovered.txt`` lists the points left open. In the downlink units
 they are mostly default arms of case statements that list every state or Qm
@@ -2035,41 +1994,33 @@ BATCHES x 20 jobs are checked.
 Result
 ~~~~~~
 
-``make faults`` at the defaults with ``JOBS=2``, which ``make ci`` does not
-run, took 597 seconds of wall time (generation and simulation on two cores)
-and ends with ``1975 passed, 25 failed`` (98.75 %). The target of 99 % is
-missed. The model shows no neighbour difference.
+``make ci`` does not run the campaign. The result of the last ``make faults``
+at the defaults is given in the results table of the README (Measured
+results), and its misses are described there under Known issues.
 
-* 24 misses are UCI jobs of the ``uci_abort`` fault in the ``first_read``
-  variant (24 of 37). UCI_ABORT arrives after the job's first LLR burst was
-  requested, and the design ends the job before segment 0 (W = 0, METRIC_0 and
-  MAG_SUM_0 zero, no payload), where the interface specification writes the
-  segments whose reads had started. The unit notes of ``wz_pol_src`` explain
-  the difference: the reader requests a block's beats ahead of the sequencer,
-  which turns the block into an aborted marker when the abort bit is set as
-  the block starts. The 13 other ``first_read`` jobs and all 22 ``filling``
-  jobs pass. The first miss is batch 0 (seed 1000), job 18.
-* One miss is the ``foreign_tag`` job of batch 43 (seed 1043) described
-  below, 2,193 cycles after its input against a bound of 1,789.
-
-Every other UCI fault passed: 84 ``uci_payload_slverr``, 67
+An earlier run with ``JOBS=2``, whose commit was not recorded and which was not
+rerun on the present tree, took 597 seconds of wall time for generation and
+simulation on two cores. Its 400 UCI jobs were 59 ``uci_abort`` (37
+``first_read``, 22 ``filling``), 84 ``uci_payload_slverr``, 67
 ``uci_llr_slverr``, 66 ``uci_dtx``, 65 ``uci_cmpl_slverr`` and 59
 ``uci_desc_slverr`` jobs. The UCI job closest to its bound used 69 % of it (a
 ``uci_payload_slverr`` job of batch 45, 4,418 of 6,377 cycles), and the
-longest UCI tail beyond the allowance was 53 cycles, on a DESC_ERR job. The
-uplink jobs passed as before apart from the ``foreign_tag`` miss.
+longest UCI tail beyond the allowance was 53 cycles, on a DESC_ERR job.
 
 Before the UCI jobs were added, the campaign had 20 uplink jobs per batch.
-The figures below are from that campaign at the
-defaults. It ended with
-``1999 passed, 1 failed`` (99.95 %), measured with ``JOBS=3`` on a tree whose RTL, testbench and model equal commit 53defc2. The latency column is
-the largest completion time minus the allowance, that is the part of the fixed
-drain of 1,000 cycles that a job used, so a negative value means the job
-finished inside its allowance alone. The closest job used
-55 % of its bound (an ``early_tlast`` job of batch 36, 2,866 of 5,202 cycles),
-and the longest tail beyond the allowance was
-136 cycles among the passing jobs, on a DESC_ERR job. The one miss is job 4 of batch 43 (seed 1043), a ``foreign_tag`` fault of the ``tail`` variant, which completed 2,166 cycles after its input against a bound of 1,789 with the model's status and bytes, for the reason below. The model shows
-no neighbour difference.
+The figures below are from an earlier run of that campaign at the defaults,
+with ``JOBS=3`` on a tree whose RTL, testbench and model equal commit 53defc2,
+and were not rerun on the present tree. It ended with
+``1999 passed, 1 failed``. The latency column is the largest completion time
+minus the allowance, that is the part of the fixed drain of 1,000 cycles that
+a job used, so a negative value means the job finished inside its allowance
+alone. The closest job used 55 % of its bound (an ``early_tlast`` job of
+batch 36, 2,866 of 5,202 cycles), and the longest tail beyond the allowance
+was 136 cycles among the passing jobs, on a DESC_ERR job. The one miss was
+job 4 of batch 43 (seed 1043), a ``foreign_tag`` fault of the ``tail``
+variant, which completed 2,166 cycles after its input against a bound of 1,789
+with the model's status and bytes, for the reason below. The model showed no
+neighbour difference.
 
 The completion bound does not allow for one wait that the interface
 specification requires. A foreign beat at the head of the input buffer waits
@@ -2160,8 +2111,8 @@ against the bench of its own unit (``unit:rm``, ``unit:enc`` or
 eight from control lines and eight from the rest, and run against the UCI
 unit benches (seven ``unit:pol_cons``, four ``unit:pol_src``, four
 ``unit:pol_dec`` and one ``unit:pol_out``). The generated sequence table
-``wz_pol_seq_pkg.sv`` is not drawn from. Fourteen of them are killed by the
-benches as they were, and M51 and M55 are proved equivalent. M61 to M64
+``wz_pol_seq_pkg.sv`` is not drawn from. M51 and M55 are proved equivalent,
+and the benches kill the others without change. M61 to M64
 were drawn with seed 83 from ``wz_w_issue``, the W burst queue shared by the
 three write stages. All four are control lines, because the byte mirror has
 no operator to draw, and they run against ``unit:out``. M65 to M72 were
@@ -2201,13 +2152,9 @@ stops the runner.
 - M20 stays waived with its written reason. M31 was waived as well until its
   line went with the discard state (design review row R4-7).
 
-The last run gave ``37 killed, 2 waived, 1 equivalent`` and ``40 passed, 0 failed`` with six jobs on commit 9394388, then ``M42 PASS`` from the equivalence run. The whole runner has not been run since M31 left the table, and M07, whose context lines changed with it, was run alone.
-
-M45 to M60 were run on their own, given to ``--ids`` with ``--jobs 2``, and
-gave ``14 killed, 2 equivalent`` and ``16 passed, 0 failed`` in 10 min 46 s
-on a loaded machine, then ``M51 PASS`` and ``M55 PASS`` in 5 min 42 s. The
-whole ``make mutants`` has not been run with them. M61 to M64 were run the
-same way and gave ``4 killed`` and ``4 passed, 0 failed``.
+The outcome totals of the last ``make mutants`` are given in the results table
+of the README (Measured results). The seconds per row of M45 to M60, from an
+earlier run of those rows alone, are in the *Mutants* note.
 
 Fixed-point loss
 ----------------
@@ -2295,10 +2242,12 @@ and ``--from-chunks`` reports from the chunks alone.
 Result
 ~~~~~~
 
-With ``make fxp`` at 2,000 blocks per point the model is within the 0.3 dB
-target of the best reference, the normalized decoder, in every configuration.
-The default and offset options decode every block identically and need about
-0.9 dB more SNR than the model.
+The loss of each configuration against the best reference, the normalized
+decoder, is given in the results table of the README (Measured results). The
+crossings at 10 % BLER below are from an earlier ``make fxp`` run at 2,000
+blocks per point, whose commit was not recorded, and were not rerun on the
+present tree. In that run the default and offset options decoded every block
+identically and needed about 0.9 dB more SNR than the model.
 
 .. list-table::
    :header-rows: 1
@@ -2308,25 +2257,21 @@ The default and offset options decode every block identically and need about
      - Default (dB)
      - Normalized (dB)
      - Offset (dB)
-     - Loss to the best (dB)
    * - ``bg1_r13``
      - -0.26
      - 0.65
      - -0.34
      - 0.65
-     - 0.08
    * - ``bg2_r15``
      - -2.75
      - -1.86
      - -2.77
      - -1.86
-     - 0.02
    * - ``bg1_rv0_rv2``
      - -0.27
      - 0.64
      - -0.36
      - 0.64
-     - 0.08
 
 The points of every curve are listed in ``build/fxp/result.txt``, or in
 ``build/fxp/partial.txt`` when the report is made with ``--from-chunks``.
@@ -2375,7 +2320,7 @@ machine with two cores has no idle core while a bench simulates.
      - ``dv/cov/run.sh --reuse``
      - ``formal`` while it lasts
    * - ``mutants``
-     - ``make mutants``, ``JOBS`` rows at a time, with the three equivalence
+     - ``make mutants``, ``JOBS`` rows at a time, with the two equivalence
        proofs beside the runner
      - ``formal`` while it lasts
 
@@ -2398,41 +2343,9 @@ and the mutant copies read them. Verilator's C++ is compiled through ccache
 in ``build/ccache``. Neither cache changes a check, because a changed source
 or argument misses it.
 
-On two cores, ``.ci/run`` on a clean clone of commit cff727b, which ran
-formal beside the mutants and every mutant row's whole bench, took 3,776 s
-(lint 13 s, test-unit 1,275 s, test-top 1,010 s, coverage 10 s, mutants
-1,454 s with formal 753 s beside). Its one failed check, the slang step of
-the crc bench, came from the machine's slang binary, which was overwritten
-for about two minutes during the run and then restored. On eight cores,
-``.ci/run`` on a clean clone of commit d985264 passed in 30 minutes 11
-seconds beside a layout. Of the mutant time, the jobq, seg, pol_dec
-and engine rows took two thirds.
-
-With the present order, ``.ci/run`` on a clean clone of commit 4ff7df0,
-pinned to two cores (``taskset -c 0,1``) while layouts ran on the other six,
-passed in 3,045 s.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Time
-     - Result
-   * - lint
-     - 15 s
-     - pass
-   * - test-unit (elab 706 s, test-model 543 s, top-build 795 s and formal
-       1,160 s beside it and after it)
-     - 1,635 s
-     - 430,242 passed, 0 failed
-   * - test-top
-     - 491 s
-     - 157 passed, 0 failed
-   * - coverage
-     - 13 s
-     - 182 passed, 0 failed
-   * - mutants
-     - 888 s
-     - 57 killed, 1 waived, 2 equivalent, 60 passed, 0 failed
-
-The eight-core time of this order has not been measured.
+The time of the last ``.ci/run``, with the time of each step and the earlier
+runs it is compared with, is given in the results table of the README
+(Measured results). Before the present order, formal ran beside the mutants
+and every mutant row ran its whole bench. In an earlier two-core run of that
+order on commit cff727b, not rerun on the present tree, the jobq, seg, pol_dec
+and engine rows took two thirds of the mutant time.
