@@ -294,11 +294,11 @@ CMPL_BASE + 32 * (i mod size). While RUNNING, the block fetches descriptor
 DESC_HEAD when DESC_HEAD differs from DESC_TAIL, a job slot is free, and
 DESC_HEAD minus CMPL_TAIL (modulo 2^16) is below the ring size, so a completion
 never overwrites one that software has not consumed. Software must not write
-DESC_TAIL more than the ring size ahead of CMPL_TAIL. The job table has eight
-slots, and job *i* occupies slot *i* mod 8 from fetch until its completion is
-written with OKAY. Indices, slots and the job table are reset only by
-``rst_n``. Clearing RING_EN stops new fetches. Jobs already fetched run to
-completion.
+DESC_TAIL more than the ring size ahead of CMPL_TAIL. Job *i* occupies slot
+*i* mod the configured slot count, which is 8 in the delivered block, from
+fetch until its completion is written with OKAY. Indices, slots and the job
+table are reset only by ``rst_n``. Clearing RING_EN stops new fetches. Jobs
+already fetched run to completion.
 
 A completion write that returns SLVERR or DECERR does not advance CMPL_HEAD.
 It sets HALTED and IRQ_STATUS.FATAL and records the index in FATAL_INDEX.

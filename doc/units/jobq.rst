@@ -2,16 +2,16 @@ wz_jobq
 =======
 
 wz_jobq owns the software side of the block. It fetches descriptors from the
-ring, has them segmented by wz_seg, validates them and keeps the eight-slot job
-table. The table stays inside the unit. Other units see per-slot state vectors
-and read the fields they need through one context read port each. wz_jobq also
-holds the registers, the ring indices, the counters and the interrupt. The unit
-has five modules of its own and uses the shared ring modules (see Ring fetch
-and registers).
+ring, has them segmented by wz_seg, validates them and keeps the job table. The
+table stays inside the unit. Other units see per-slot state vectors and read
+the fields they need through one context read port each. wz_jobq also holds the
+registers, the ring indices, the counters and the interrupt. The unit has five
+modules of its own and uses the shared ring modules (see Ring fetch and
+registers).
 
 * ``wz_jobq`` holds the uplink rules, the slot state and the validation
   sequencer ``wz_seg_val``, and takes its descriptors from ``wz_ring_fetch``.
-* ``wz_jobq_table`` holds the eight table entries, the context read ports and
+* ``wz_jobq_table`` holds one table entry per slot, the context read ports and
   the same-page compare, and places ``wz_ring_jobs`` for the abort and
   duplicate-tag compares.
 * ``wz_jobq_entry`` is one table entry. It decodes a descriptor beat in place
@@ -26,6 +26,22 @@ and registers).
 
 Registers, descriptor and completion layouts follow the interface specification
 and ``include/wz_regs.h``.
+
+Slot count
+----------
+
+The number of job slots N is ``CFG.job_slots``. wz_top uses N = 8
+(``NUM_SLOTS``), and the unit is laid out at N = 4 (``wz_jobq_pnr_top``). The
+fetch takes the slot from the low bits of DESC_HEAD, so N must be 2, 4 or 8,
+and any other value stops elaboration with an error. The table, the same-page
+masks, ``wz_ring_fetch``, ``wz_ring_jobs`` and ``wz_seg_val`` are all built
+for N slots.
+
+The ports keep their ``NUM_SLOTS``-wide vectors and ``SLOT_W``-wide slot
+numbers, so the rest of the block does not depend on N. A slot at or past N
+has no entry and no flops. It is never busy, ready, accepted, aborted or
+closing, its tag and its ``harq_wait`` bit are 0, and a context read of it
+returns 0. The completion inputs must only name slots below N.
 
 Ports
 -----
@@ -80,7 +96,7 @@ Descriptor fetch
 ----------------
 
 A fetch starts when the rings are running, DESC_HEAD differs from DESC_TAIL,
-the slot DESC_HEAD mod 8 is free, and DESC_HEAD - CMPL_TAIL is below the ring
+the slot DESC_HEAD mod N is free, and DESC_HEAD - CMPL_TAIL is below the ring
 size. In that cycle the slot is cleared and marked busy with its ring index,
 DESC_HEAD advances and the read address DESC_BASE + 64 (DESC_HEAD mod size) is
 registered. The read is one INCR burst of four 16-byte beats with ID 0.
@@ -125,7 +141,7 @@ CNT_REJECTED. A descriptor error raises DESC_ERR and counts in CNT_REJECTED.
 Slot state
 ----------
 
-A slot holds the job whose ring index is equal to the slot modulo 8. Every
+A slot holds the job whose ring index is equal to the slot modulo N. Every
 vector in ``slots_o`` has one bit per slot and is valid in the same cycle as
 the table, so a consumer sees ``ready`` and ``harq_wait`` of a slot together.
 
@@ -145,7 +161,7 @@ the table, so a consumer sees ``ready`` and ``harq_wait`` of a slot together.
    * - ``closing``
      - wz_out has started the completion write
    * - ``lap``
-     - Bit 3 of the job's ring index
+     - Bit log2(N) of the job's ring index (bit 3 at eight slots)
    * - ``takes_beats``
      - The job is validated and its status is neither DESC_ERR nor DUP_TAG
    * - ``harq_wait``
@@ -154,11 +170,13 @@ the table, so a consumer sees ``ready`` and ``harq_wait`` of a slot together.
      - Not per slot: the ring index of the next fetch (DESC_HEAD), so every
        job before it has been fetched
 
-Jobs in flight span fewer than eight consecutive ring indices, so ``{lap,
-slot}`` compared with the low four bits of a sequence number tells which job a
-slot holds. The signed four-bit difference orders two jobs. All vectors come
-straight from flops, except ``takes_beats``, which is ``ready`` ANDed with a
-stored bit, and ``harq_wait``, which is an OR over one mask row.
+The ring indices of the jobs in flight differ by less than N. ``{lap, slot}``
+is the ring index modulo 2N, so compared with the same low bits of a sequence
+number it tells which job a slot holds, and the signed difference of two such
+values orders two jobs. The lap bit tells a job from the one N before it in the
+same slot. All vectors come straight from flops, except ``takes_beats``, which
+is ``ready`` ANDed with a stored bit, and ``harq_wait``, which is an OR over
+one mask row.
 Stream flags from wz_ingress carry the job's ring index and are applied only
 while the slot still holds that job.
 
@@ -167,8 +185,8 @@ Context reads
 
 A consumer drives a slot on its ``ctx_slot`` port in cycle t and gets the
 context of that slot, as the table stood in cycle t, from a register in cycle
-t+1. Each port has its own register and its own 8:1 mux of the fields it
-carries. The registers are reset to 0.
+t+1. Each port has its own register and its own mux over the slots of the
+fields it carries. The registers are reset to 0.
 
 .. list-table::
    :header-rows: 1
@@ -217,8 +235,8 @@ Same-page wait
 
 Two jobs on the same 4 KB HARQ page must not overlap their HARQ accesses, so
 the newer one waits until the older one has completed. wz_jobq_hmask keeps one
-8-bit mask per slot, and ``harq_wait[s]`` is the OR of mask row s ANDed with
-``busy``.
+N-bit mask per slot, and ``harq_wait[s]`` is the OR of mask row s ANDed with
+``busy``. Rows and columns at or past N are 0.
 
 * Row s is written when validation accepts job s. Bit j is set when slot j is
   busy, accepted, on the same page, and not completing with OKAY in that
@@ -297,6 +315,9 @@ Assertions
 * A set mask bit names a busy job that is older than the owner of the row, no
   slot waits on itself, the mask of a free slot is 0, and a row is only
   written for a busy slot that is not yet validated.
+* A fetch takes slot DESC_HEAD mod N, validation names a slot below N, a busy
+  entry holds a ring index equal to its slot modulo N, and no slot at or past N
+  is ever in use or has a tag.
 * PREADY only in the access phase, PSLVERR never, the APB setup phase is
   followed by its access phase.
 

@@ -57,6 +57,18 @@ module wz_jobq
     output logic                        irq_o
 );
 
+  // SLOT COUNT
+  // The fetch takes the slot from the low bits of DESC_HEAD, so the count
+  // must be a power of two. Any other count is elaborated at NUM_SLOTS, so
+  // that the error below is the only message about it.
+  localparam bit SLOTS_OK = CFG.job_slots inside {2, 4, NUM_SLOTS};
+  localparam int unsigned SLOTS = SLOTS_OK ? CFG.job_slots : NUM_SLOTS;
+  localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
+
+  if (!SLOTS_OK) begin : g_slot_check
+    $error("wz_jobq: job_slots must be 2, 4 or 8");
+  end
+
   // REGISTER FILE
   logic running;
   addr_t desc_base;
@@ -110,18 +122,18 @@ module wz_jobq
 
   // DESCRIPTOR FETCH
   logic [SLOT_W-1:0] head_slot;
-  logic [NUM_SLOTS-1:0] stored;  // descriptor fully received
-  logic [NUM_SLOTS-1:0] slot_desc_err;  // a beat of the descriptor returned an error
+  logic [SLOTS-1:0] stored;  // descriptor fully received
+  logic [SLOTS-1:0] slot_desc_err;  // a beat of the descriptor returned an error
   logic [RING_IDX_W-1:0] stored_idx;  // one past the last descriptor received
   logic beat_valid;
-  logic [SLOT_W-1:0] beat_slot;
+  logic [SLOT_IDX_W-1:0] beat_slot;
   logic [1:0] beat_idx;
   logic [SYS_DATA_W-1:0] beat_data;
   logic beat_last;
   logic beat_err;
 
   wz_ring_fetch #(
-      .SLOTS    (NUM_SLOTS),
+      .SLOTS    (SLOTS),
       .DESC_W   (DESC_BYTES * 8),
       .ID       (SYS_ID_JOBQ),
       .axi_req_t(axi_req_t),
@@ -135,9 +147,9 @@ module wz_jobq
       .desc_head_i (desc_head),
       .desc_tail_i (desc_tail),
       .cmpl_tail_i (cmpl_tail),
-      .busy_i      (busy),
+      .busy_i      (busy[SLOTS-1:0]),
       .fetch_o     (fetch),
-      .head_slot_o (head_slot),
+      .head_slot_o (head_slot[SLOT_IDX_W-1:0]),
       .axi_req_o   (axi_req_o),
       .axi_rsp_i   (axi_rsp_i),
       .beat_valid_o(beat_valid),
@@ -182,9 +194,15 @@ module wz_jobq
     else if (dup_tag) own_status = ST_DUP_TAG;
   end
 
+  // Slot number bits past the count
+  if (SLOTS < NUM_SLOTS) begin : g_slot_pad
+    assign head_slot[SLOT_W-1:SLOT_IDX_W] = '0;
+    assign val_slot[SLOT_W-1:SLOT_IDX_W]  = '0;
+  end
+
   wz_seg_val #(
       .CFG      (CFG),
-      .SLOTS    (NUM_SLOTS),
+      .SLOTS    (SLOTS),
       .seg_req_t(seg_req_t),
       .seg_rsp_t(seg_rsp_t)
   ) u_val (
@@ -193,8 +211,8 @@ module wz_jobq
       .stored_idx_i   (stored_idx),
       .stored_i       (stored),
       .desc_err_i     (slot_desc_err),
-      .busy_i         (busy),
-      .val_slot_o     (val_slot),
+      .busy_i         (busy[SLOTS-1:0]),
+      .val_slot_o     (val_slot[SLOT_IDX_W-1:0]),
       .desc_i         (desc),
       .own_status_i   (own_status),
       .seg_req_o      (seg_req_o),
@@ -222,7 +240,7 @@ module wz_jobq
   end
 
   // JOB TABLE
-  logic [NUM_SLOTS-1:0] same_page;
+  logic [SLOTS-1:0] same_page;
   logic [NUM_SLOTS-1:0] ready;
   logic [NUM_SLOTS-1:0] accepted;
   logic [NUM_SLOTS-1:0] abort;
@@ -236,12 +254,13 @@ module wz_jobq
   // verilator lint_on UNUSEDSIGNAL
 
   wz_jobq_table #(
-      .CFG(CFG)
+      .CFG  (CFG),
+      .SLOTS(SLOTS)
   ) u_table (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .fetch_i           (fetch),
-      .fetch_slot_i      (head_slot),
+      .fetch_slot_i      (head_slot[SLOT_IDX_W-1:0]),
       .fetch_idx_i       (desc_head),
       .beat_valid_i      (beat_valid),
       .beat_slot_i       (beat_slot),
@@ -251,7 +270,7 @@ module wz_jobq
       .beat_err_i        (beat_err),
       .stored_i          (stored),
       .desc_err_i        (slot_desc_err),
-      .val_slot_i        (val_slot),
+      .val_slot_i        (val_slot[SLOT_IDX_W-1:0]),
       .val_desc_o        (desc),
       .dup_tag_o         (dup_tag),
       .seg_valid_i       (seg_take),
@@ -264,9 +283,9 @@ module wz_jobq
       .abort_valid_i     (abort_valid),
       .abort_tag_i       (abort_tag),
       .abort_found_o     (abort_found),
-      .cmpl_start_slot_i (cmpl_start_slot_i),
+      .cmpl_start_slot_i (cmpl_start_slot_i[SLOT_IDX_W-1:0]),
       .cmpl_start_valid_i(cmpl_start_valid_i),
-      .cmpl_done_slot_i  (cmpl_done_i.slot),
+      .cmpl_done_slot_i  (cmpl_done_i.slot[SLOT_IDX_W-1:0]),
       .cmpl_ok_i         (cmpl_ok),
       .cmpl_idx_o        (cmpl_idx),
       .busy_count_o      (busy_count),
@@ -300,20 +319,22 @@ module wz_jobq
   // SAME-PAGE WAIT
   // Only an accepted job takes a mask, and only accepted jobs are named in one, because a
   // rejected or descriptor-error job makes no HARQ access and its HARQ base may be garbage.
-  wz_jobq_hmask u_hmask (
+  wz_jobq_hmask #(
+      .SLOTS(SLOTS)
+  ) u_hmask (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .busy_i       (busy),
-      .ready_i      (ready),
-      .accepted_i   (accepted),
-      .lap_i        (lap),
+      .busy_i       (busy[SLOTS-1:0]),
+      .ready_i      (ready[SLOTS-1:0]),
+      .accepted_i   (accepted[SLOTS-1:0]),
+      .lap_i        (lap[SLOTS-1:0]),
       .set_valid_i  (val_write && status_q == ST_OK),
-      .set_slot_i   (val_slot),
+      .set_slot_i   (val_slot[SLOT_IDX_W-1:0]),
       .same_page_i  (same_page),
       .fetch_valid_i(fetch),
-      .fetch_slot_i (head_slot),
+      .fetch_slot_i (head_slot[SLOT_IDX_W-1:0]),
       .done_valid_i (cmpl_ok),
-      .done_slot_i  (cmpl_done_i.slot),
+      .done_slot_i  (cmpl_done_i.slot[SLOT_IDX_W-1:0]),
       .mask_o       (harq_mask),
       .wait_o       (harq_wait)
   );
@@ -347,8 +368,21 @@ module wz_jobq
   assert property (@(posedge clk_i) disable iff (!rst_ni) ing_flags_valid_i |->
                    (flag_age != '0) && !flag_age[RING_IDX_W-1])
   else $error("wz_jobq: stream flags for a job not yet fetched");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) val_state_q != V_IDLE |-> busy[val_slot] && stored[val_slot])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) val_state_q != V_IDLE |-> busy[val_slot] &&
+                   stored[val_slot[SLOT_IDX_W-1:0]])
   else $error("wz_jobq: validating a slot without a stored descriptor");
+
+  // SLOTS PAST THE COUNT
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch |-> 32'(head_slot) < SLOTS &&
+                   head_slot == SLOT_W'(desc_head[SLOT_IDX_W-1:0]))
+  else $error("wz_jobq: fetch into slot %0d for ring index %0d", head_slot, desc_head);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(val_slot) < SLOTS)
+  else $error("wz_jobq: validation of slot %0d past the slot count", val_slot);
+  for (genvar s = SLOTS; s < NUM_SLOTS; s++) begin : g_idle_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(busy[s] || ready[s] || accepted[s] ||
+                     abort[s] || closing[s] || takes_beats[s] || harq_wait[s]) && tags_o[s] == '0)
+    else $error("wz_jobq: slot %0d past the slot count is in use", s);
+  end
 `endif
 
 endmodule

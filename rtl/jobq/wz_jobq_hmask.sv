@@ -1,33 +1,36 @@
 // Per-slot masks of the older jobs in flight on the same HARQ page.
 module wz_jobq_hmask
   import wz_pkg::*;
-(
-    input  logic                                clk_i,
+#(
+    parameter int unsigned SLOTS = NUM_SLOTS,
+    localparam int unsigned SLOT_IDX_W = $clog2(SLOTS)
+) (
+    input  logic                                 clk_i,
     // verilator lint_off SYNCASYNCNET
     // The assertions sample the reset synchronously in their disable condition.
-    input  logic                                rst_ni,
+    input  logic                                 rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic [NUM_SLOTS-1:0]                busy_i,
-    input  logic [NUM_SLOTS-1:0]                ready_i,
-    input  logic [NUM_SLOTS-1:0]                accepted_i,
-    input  logic [NUM_SLOTS-1:0]                lap_i,
-    input  logic                                set_valid_i,    // validation accepts set_slot_i
-    input  logic [   SLOT_W-1:0]                set_slot_i,
-    input  logic [NUM_SLOTS-1:0]                same_page_i,
-    input  logic                                fetch_valid_i,
-    input  logic [   SLOT_W-1:0]                fetch_slot_i,
-    input  logic                                done_valid_i,   // completion with OKAY
-    input  logic [   SLOT_W-1:0]                done_slot_i,
-    output logic [NUM_SLOTS-1:0][NUM_SLOTS-1:0] mask_o,
-    output logic [NUM_SLOTS-1:0]                wait_o
+    input  logic [     SLOTS-1:0]                busy_i,
+    input  logic [     SLOTS-1:0]                ready_i,
+    input  logic [     SLOTS-1:0]                accepted_i,
+    input  logic [     SLOTS-1:0]                lap_i,
+    input  logic                                 set_valid_i,    // validation accepts set_slot_i
+    input  logic [SLOT_IDX_W-1:0]                set_slot_i,
+    input  logic [     SLOTS-1:0]                same_page_i,
+    input  logic                                 fetch_valid_i,
+    input  logic [SLOT_IDX_W-1:0]                fetch_slot_i,
+    input  logic                                 done_valid_i,   // completion with OKAY
+    input  logic [SLOT_IDX_W-1:0]                done_slot_i,
+    output logic [ NUM_SLOTS-1:0][NUM_SLOTS-1:0] mask_o,
+    output logic [ NUM_SLOTS-1:0]                wait_o
 );
 
-  typedef logic [NUM_SLOTS-1:0] slot_vec_t;
+  typedef logic [SLOTS-1:0] slot_vec_t;
 
-  slot_vec_t [NUM_SLOTS-1:0] mask_q;
-  slot_vec_t                 set_row;
-  slot_vec_t                 done_col;
-  slot_vec_t                 fetch_col;
+  logic [NUM_SLOTS-1:0][NUM_SLOTS-1:0] mask_q;  // rows and columns past SLOTS stay zero
+  slot_vec_t set_row;
+  slot_vec_t done_col;
+  slot_vec_t fetch_col;
 
   always_comb begin
     done_col  = '0;
@@ -44,26 +47,33 @@ module wz_jobq_hmask
   end
 
   // MASK UPDATE
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mask_q <= '0;
-    end else begin
-      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-        if (set_valid_i && set_slot_i == SLOT_W'(s)) begin
-          mask_q[s] <= set_row & ~fetch_col;
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_row
+    if (s < SLOTS) begin : g_slot
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          mask_q[s][SLOTS-1:0] <= '0;
+        end else if (set_valid_i && set_slot_i == SLOT_IDX_W'(s)) begin
+          mask_q[s][SLOTS-1:0] <= set_row & ~fetch_col;
         end else if (done_col[s] || fetch_col[s]) begin
-          mask_q[s] <= '0;
+          mask_q[s][SLOTS-1:0] <= '0;
         end else begin
-          mask_q[s] <= mask_q[s] & ~done_col & ~fetch_col;
+          mask_q[s][SLOTS-1:0] <= mask_q[s][SLOTS-1:0] & ~done_col & ~fetch_col;
         end
       end
+
+      if (SLOTS < NUM_SLOTS) begin : g_unused_cols
+        assign mask_q[s][NUM_SLOTS-1:SLOTS] = '0;
+      end
+    end else begin : g_unused_row
+      assign mask_q[s] = '0;
     end
   end
 
   // WAIT VECTOR
   always_comb begin
-    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      wait_o[s] = |(mask_q[s] & busy_i);
+    wait_o = '0;
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      wait_o[s] = |(mask_q[s][SLOTS-1:0] & busy_i);
     end
   end
 
@@ -71,19 +81,21 @@ module wz_jobq_hmask
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  typedef logic [SLOT_W:0] seq_t;
+  typedef logic [SLOT_IDX_W:0] seq_t;
 
-  function automatic logic older(logic [SLOT_W-1:0] job, logic [SLOT_W-1:0] owner);
+  // Jobs in flight span at most SLOTS ring indices, so the signed difference
+  // of {lap, slot} orders any two of them.
+  function automatic logic older(logic [SLOT_IDX_W-1:0] job, logic [SLOT_IDX_W-1:0] owner);
     seq_t distance;
     distance = {lap_i[owner], owner} - {lap_i[job], job};
-    return !distance[SLOT_W] && distance != '0;
+    return !distance[SLOT_IDX_W] && distance != '0;
   endfunction
 
-  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_check
-    for (genvar j = 0; j < NUM_SLOTS; j++) begin : g_bit
+  for (genvar s = 0; s < SLOTS; s++) begin : g_check
+    for (genvar j = 0; j < SLOTS; j++) begin : g_bit
       assert property (@(posedge clk_i) disable iff (!rst_ni) mask_q[s][j] |-> busy_i[j] &&
                        accepted_i[j] && older(
-          SLOT_W'(j), SLOT_W'(s)
+          SLOT_IDX_W'(j), SLOT_IDX_W'(s)
       ))
       else $error("wz_jobq_hmask: slot %0d waits on slot %0d, not a busy older accepted job", s, j);
     end

@@ -3,7 +3,9 @@ module wz_jobq_table
   import wz_pkg::*;
   import wz_ring_pkg::*;
 #(
-    parameter wz_cfg_t CFG = WZ_CFG_DEFAULT
+    parameter wz_cfg_t CFG = WZ_CFG_DEFAULT,
+    parameter int unsigned SLOTS = NUM_SLOTS,
+    localparam int unsigned SLOT_IDX_W = $clog2(SLOTS)
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -12,35 +14,35 @@ module wz_jobq_table
     // verilator lint_on SYNCASYNCNET
 
     input logic                  fetch_i,
-    input logic [    SLOT_W-1:0] fetch_slot_i,
+    input logic [SLOT_IDX_W-1:0] fetch_slot_i,
     input logic [RING_IDX_W-1:0] fetch_idx_i,
 
     input logic                  beat_valid_i,
-    input logic [    SLOT_W-1:0] beat_slot_i,
+    input logic [SLOT_IDX_W-1:0] beat_slot_i,
     input logic [           1:0] beat_idx_i,
     input logic [SYS_DATA_W-1:0] beat_data_i,
     input logic                  beat_last_i,
     input logic                  beat_err_i,
-    input logic [ NUM_SLOTS-1:0] stored_i,      // descriptor fully received
-    input logic [ NUM_SLOTS-1:0] desc_err_i,    // a beat of the descriptor returned an error
+    input logic [     SLOTS-1:0] stored_i,      // descriptor fully received
+    input logic [     SLOTS-1:0] desc_err_i,    // a beat of the descriptor returned an error
 
-    input  logic        [SLOT_W-1:0] val_slot_i,
-    output wz_desc_t                 val_desc_o,
-    output logic                     dup_tag_o,
-    input  logic                     seg_valid_i,
-    input  wz_seg_rsp_t              seg_i,
-    input  logic                     val_write_i,
-    input  status_e                  val_status_i,
-    input  crc_sel_e                 val_crc_sel_i,
+    input  logic        [SLOT_IDX_W-1:0] val_slot_i,
+    output wz_desc_t                     val_desc_o,
+    output logic                         dup_tag_o,
+    input  logic                         seg_valid_i,
+    input  wz_seg_rsp_t                  seg_i,
+    input  logic                         val_write_i,
+    input  status_e                      val_status_i,
+    input  crc_sel_e                     val_crc_sel_i,
 
     input  wz_ing_flags_t                  ing_flags_i,
     input  logic                           ing_flags_valid_i,
     input  logic                           abort_valid_i,
     input  logic          [     TAG_W-1:0] abort_tag_i,
     output logic                           abort_found_o,
-    input  logic          [    SLOT_W-1:0] cmpl_start_slot_i,
+    input  logic          [SLOT_IDX_W-1:0] cmpl_start_slot_i,
     input  logic                           cmpl_start_valid_i,
-    input  logic          [    SLOT_W-1:0] cmpl_done_slot_i,
+    input  logic          [SLOT_IDX_W-1:0] cmpl_done_slot_i,
     input  logic                           cmpl_ok_i,
     output logic          [RING_IDX_W-1:0] cmpl_idx_o,
     output logic          [      SLOT_W:0] busy_count_o,
@@ -52,7 +54,7 @@ module wz_jobq_table
     output logic          [NUM_SLOTS-1:0] closing_o,
     output logic          [NUM_SLOTS-1:0] lap_o,
     output logic          [NUM_SLOTS-1:0] takes_beats_o,
-    output logic          [NUM_SLOTS-1:0] same_page_o,
+    output logic          [    SLOTS-1:0] same_page_o,
     output wz_slot_tags_t                 tags_o,
 
     input  logic         [SLOT_W-1:0] ing_ctx_slot_i,
@@ -73,32 +75,36 @@ module wz_jobq_table
     output wz_cmpl_ctx_t              cmpl_ctx_o
 );
 
+  // Entries at or past SLOTS are held at zero, so every vector and context
+  // read of those slots is zero.
   wz_job_t [NUM_SLOTS-1:0] entries;
-  logic [NUM_SLOTS-1:0] abort_match;
+  logic [SLOTS-1:0] abort_match;
   logic [NUM_SLOTS-1:0] flag_hit;
   wz_desc_t desc;
 
-  assign desc = entries[val_slot_i].desc;
+  assign desc = entries[SLOT_W'(val_slot_i)].desc;
   assign val_desc_o = desc;
-  assign cmpl_idx_o = entries[cmpl_done_slot_i].idx;
+  assign cmpl_idx_o = entries[SLOT_W'(cmpl_done_slot_i)].idx;
 
   // TAG COMPARES
-  wz_ring_state_t [NUM_SLOTS-1:0] state;
-  logic [NUM_SLOTS-1:0] closing_slot;
-  logic [NUM_SLOTS-1:0] done_slot;
+  wz_ring_state_t [SLOTS-1:0] state;
+  logic [SLOTS-1:0] busy;
+  logic [SLOT_IDX_W:0] busy_count;
+  logic [SLOTS-1:0] closing_slot;
+  logic [SLOTS-1:0] done_slot;
 
   wz_ring_jobs #(
-      .SLOTS(NUM_SLOTS),
+      .SLOTS(SLOTS),
       .ISSUE(1'b0)
   ) u_jobs (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .state_i      (state),
-      .tags_i       (tags_o),
+      .tags_i       (tags_o[SLOTS-1:0]),
       .stored_i     (stored_i),
       .desc_err_i   (desc_err_i),
-      .busy_o       (busy_o),
-      .busy_count_o (busy_count_o),
+      .busy_o       (busy),
+      .busy_count_o (busy_count),
       .val_slot_i   (val_slot_i),
       .dup_tag_o    (dup_tag_o),
       .abort_valid_i(abort_valid_i),
@@ -128,6 +134,9 @@ module wz_jobq_table
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  assign busy_o = NUM_SLOTS'(busy);
+  assign busy_count_o = (SLOT_W + 1)'(busy_count);
+
   // STREAM FLAGS
   // A flag names its job by ring index, so a late one of a job that has left its slot is dropped.
 
@@ -140,45 +149,50 @@ module wz_jobq_table
 
   // ENTRIES
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_entry
-    wz_jobq_entry u_entry (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .fetch_i         (fetch_i && fetch_slot_i == SLOT_W'(s)),
-        .fetch_idx_i     (fetch_idx_i),
-        .beat_i          (beat_valid_i && beat_slot_i == SLOT_W'(s)),
-        .beat_idx_i      (beat_idx_i),
-        .beat_data_i     (beat_data_i),
-        .beat_last_i     (beat_last_i),
-        .beat_err_i      (beat_err_i),
-        .seg_i           (seg_valid_i && val_slot_i == SLOT_W'(s)),
-        .seg_data_i      (seg_i),
-        .val_write_i     (val_write_i && val_slot_i == SLOT_W'(s)),
-        .val_status_i    (val_status_i),
-        .val_crc_sel_i   (val_crc_sel_i),
-        .flag_i          (flag_hit[s]),
-        .flag_truncated_i(ing_flags_i.truncated),
-        .flag_overrun_i  (ing_flags_i.overrun),
-        .flag_timeout_i  (ing_flags_i.timeout),
-        .abort_i         (abort_match[s]),
-        .closing_i       (closing_slot[s]),
-        .done_i          (done_slot[s]),
-        .state_o         (state[s]),
-        .job_o           (entries[s]),
-        .takes_beats_o   (takes_beats_o[s])
-    );
+    if (s < SLOTS) begin : g_slot
+      wz_jobq_entry u_entry (
+          .clk_i           (clk_i),
+          .rst_ni          (rst_ni),
+          .fetch_i         (fetch_i && fetch_slot_i == SLOT_IDX_W'(s)),
+          .fetch_idx_i     (fetch_idx_i),
+          .beat_i          (beat_valid_i && beat_slot_i == SLOT_IDX_W'(s)),
+          .beat_idx_i      (beat_idx_i),
+          .beat_data_i     (beat_data_i),
+          .beat_last_i     (beat_last_i),
+          .beat_err_i      (beat_err_i),
+          .seg_i           (seg_valid_i && val_slot_i == SLOT_IDX_W'(s)),
+          .seg_data_i      (seg_i),
+          .val_write_i     (val_write_i && val_slot_i == SLOT_IDX_W'(s)),
+          .val_status_i    (val_status_i),
+          .val_crc_sel_i   (val_crc_sel_i),
+          .flag_i          (flag_hit[s]),
+          .flag_truncated_i(ing_flags_i.truncated),
+          .flag_overrun_i  (ing_flags_i.overrun),
+          .flag_timeout_i  (ing_flags_i.timeout),
+          .abort_i         (abort_match[s]),
+          .closing_i       (closing_slot[s]),
+          .done_i          (done_slot[s]),
+          .state_o         (state[s]),
+          .job_o           (entries[s]),
+          .takes_beats_o   (takes_beats_o[s])
+      );
+    end else begin : g_unused
+      assign entries[s] = '0;
+      assign takes_beats_o[s] = 1'b0;
+    end
   end
 
   // SAME-PAGE COMPARE
   // The page compare is registered every cycle. At the validation write it
   // holds the previous cycle, which is the same job and the same pages for
   // every slot that is still validated.
-  logic [NUM_SLOTS-1:0] same_page_q;
+  logic [SLOTS-1:0] same_page_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       same_page_q <= '0;
     end else begin
-      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      for (int unsigned s = 0; s < SLOTS; s++) begin
         same_page_q[s] <= entries[s].desc.harq_base[ADDR_W-1:12] == desc.harq_base[ADDR_W-1:12];
       end
     end
@@ -193,7 +207,7 @@ module wz_jobq_table
       accepted_o[s] = entries[s].accepted;
       abort_o[s]    = entries[s].abort;
       closing_o[s]  = entries[s].closing;
-      lap_o[s]      = entries[s].idx[SLOT_W];
+      lap_o[s]      = entries[s].idx[SLOT_IDX_W];
       tags_o[s]     = entries[s].desc.tag;
     end
   end
@@ -348,6 +362,13 @@ module wz_jobq_table
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !tag_twice)
   else $error("wz_jobq_table: two accepted jobs with one tag");
+
+  // SLOT MAPPING
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) entries[s].busy |->
+                     entries[s].idx[SLOT_IDX_W-1:0] == SLOT_IDX_W'(s))
+    else $error("wz_jobq_table: slot %0d holds job %0d of another slot", s, entries[s].idx);
+  end
 `endif
 
 endmodule
