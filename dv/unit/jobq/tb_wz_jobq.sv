@@ -7,10 +7,17 @@ module tb_wz_jobq;
 `else
   localparam int unsigned LANES = 384;
 `endif
+`ifdef JOB_SLOTS
+  localparam int unsigned JOB_SLOTS = `JOB_SLOTS;
+`else
+  localparam int unsigned JOB_SLOTS = NUM_SLOTS;
+`endif
+  localparam int unsigned LAP_BIT = $clog2(JOB_SLOTS);  // ring index bit of slots_o.lap
+  localparam logic [NUM_SLOTS-1:0] CONFIGURED = NUM_SLOTS'((64'd1 << JOB_SLOTS) - 1);
   localparam wz_cfg_t CFG = '{
       lanes: LANES,
       engines: 2,
-      job_slots: NUM_SLOTS,
+      job_slots: JOB_SLOTS,
       rob_entries: ROB_ENTRIES,
       max_cb: MAX_CB,
       tag_w: TAG_W,
@@ -21,6 +28,11 @@ module tb_wz_jobq;
       pol_list: 8
   };
   localparam longint unsigned WATCHDOG = 200_000;
+
+  // The directed cases keep up to four jobs in flight.
+  if (JOB_SLOTS < 4) begin : g_slots_check
+    $error("tb_wz_jobq: the directed cases need at least 4 job slots");
+  end
 
   // REGISTER OFFSETS
   localparam logic [11:0] R_ID = 12'h000;
@@ -218,6 +230,15 @@ module tb_wz_jobq;
     end
   endtask
 
+  // RING BOOKKEEPING
+  function automatic int unsigned slot_of(int unsigned index);
+    return index % JOB_SLOTS;
+  endfunction
+
+  function automatic logic lap_of(int unsigned index);
+    return 1'((index >> LAP_BIT) & 1);
+  endfunction
+
   // CONTEXT READ PORTS
   // Every port reads a random slot each cycle and must return that slot's
   // fields, as the table stood in the cycle of the read, one cycle later.
@@ -341,6 +362,9 @@ module tb_wz_jobq;
   int unsigned fetch_count;
   int unsigned wait_cycles;
   int unsigned mask_errors;
+  int unsigned ring_errors;
+  int unsigned idle_errors;
+  int unsigned idle_cycles;
   logic edge_done;
   logic [SLOT_W-1:0] edge_done_slot;
   wz_ing_flags_t edge_flags;
@@ -369,7 +393,7 @@ module tb_wz_jobq;
 
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
       if (slots.busy[s] && !busy_seen[s]) begin
-        if (fetch_count % NUM_SLOTS != s) begin
+        if (slot_of(fetch_count) != s) begin
           failed++;
           $display("FAIL fetch %0d landed in slot %0d", fetch_count, s);
         end
@@ -379,9 +403,9 @@ module tb_wz_jobq;
     end
 
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      if (validated_now[s] && slots.accepted[s]) begin
+      if (s < JOB_SLOTS && validated_now[s] && slots.accepted[s]) begin
         row = '0;
-        for (int unsigned j = 0; j < NUM_SLOTS; j++) begin
+        for (int unsigned j = 0; j < JOB_SLOTS; j++) begin
           row[j] = (j != s) && busy_seen[j] && accepted_seen[j] &&
               !(edge_done && edge_done_slot == SLOT_W'(j)) &&
               job_page(slot_job[j]) == job_page(slot_job[s]);
@@ -413,6 +437,39 @@ module tb_wz_jobq;
     accepted_seen = slots.accepted;
   endtask
 
+  // SLOT OCCUPANCY
+  // A busy slot holds the job that the fetch count placed there, and the slots
+  // past the configured count stay empty.
+  task automatic step_ring_checks();
+    logic [NUM_SLOTS-1:0] column;
+
+    for (int unsigned s = 0; s < JOB_SLOTS; s++) begin
+      if (slots.busy[s] &&
+          (job_table[s].idx !== 16'(slot_job[s]) || slots.lap[s] !== lap_of(slot_job[s]))) begin
+        ring_errors++;
+        failed++;
+        if (ring_errors <= 10) begin
+          $display("FAIL slot %0d idx 0x%0h lap %0b, expected job %0d lap %0b at cycle %0d", s,
+                   job_table[s].idx, slots.lap[s], slot_job[s], lap_of(slot_job[s]), cycle);
+        end
+      end
+    end
+
+    for (int unsigned s = JOB_SLOTS; s < NUM_SLOTS; s++) begin
+      for (int unsigned r = 0; r < NUM_SLOTS; r++) column[r] = dut.u_hmask.mask_q[r][s];
+      if ({slots.busy[s], slots.ready[s], slots.accepted[s], slots.abort[s], slots.closing[s],
+           slots.takes_beats[s], slots.harq_wait[s]} !== '0 || tags[s] !== '0 ||
+          job_table[s] !== '0 || dut.u_hmask.mask_q[s] !== '0 || column !== '0) begin
+        idle_errors++;
+        failed++;
+        if (idle_errors <= 10) begin
+          $display("FAIL unconfigured slot %0d not idle at cycle %0d", s, cycle);
+        end
+      end
+    end
+    if (JOB_SLOTS < NUM_SLOTS) idle_cycles++;
+  endtask
+
   // The checks run at the falling edge, where the table and the ports are stable.
   initial begin
     wz_ing_ctx_t want_ing_ctx;
@@ -433,6 +490,9 @@ module tb_wz_jobq;
     ctx_errors = 0;
     slot_errors = 0;
     mask_errors = 0;
+    ring_errors = 0;
+    idle_errors = 0;
+    idle_cycles = 0;
     wait_cycles = 0;
     fetch_count = 0;
     busy_seen = '0;
@@ -472,7 +532,8 @@ module tb_wz_jobq;
         for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
           if (slots.busy[s] !== job_table[s].busy || slots.ready[s] !== job_table[s].ready ||
               slots.accepted[s] !== job_table[s].accepted || slots.abort[s] !== job_table[s].abort ||
-              slots.closing[s] !== job_table[s].closing || slots.lap[s] !== job_table[s].idx[3] ||
+              slots.closing[s] !== job_table[s].closing ||
+              slots.lap[s] !== job_table[s].idx[LAP_BIT] ||
               slots.takes_beats[s] !== (job_table[s].ready && job_table[s].status != ST_DESC_ERR &&
                                         job_table[s].status != ST_DUP_TAG) ||
               tags[s] !== job_table[s].desc.tag) begin
@@ -492,6 +553,7 @@ module tb_wz_jobq;
         for (int unsigned s = 0; s < NUM_SLOTS; s++) model_mask[s] = '0;
       end else begin
         step_mask_model();
+        step_ring_checks();
       end
 
       // next reads
@@ -766,7 +828,7 @@ module tb_wz_jobq;
   task automatic wait_validated(int unsigned index);
     int unsigned slot;
     int unsigned limit;
-    slot  = index % NUM_SLOTS;
+    slot  = slot_of(index);
     limit = 0;
     while (!(job_table[slot].busy && job_table[slot].ready && job_table[slot].idx == 16'(index))) begin
       @(negedge clk);
@@ -782,7 +844,7 @@ module tb_wz_jobq;
   task automatic expect_job(int unsigned index, status_e want, logic [15:0] tag);
     wz_job_t entry;
     wait_validated(index);
-    entry = job_table[index%NUM_SLOTS];
+    entry = job_table[slot_of(index)];
     check($sformatf("job %0d status", index), 64'(entry.status), 64'(want));
     check($sformatf("job %0d accepted", index), 64'(entry.accepted), 64'(want == ST_OK));
     check($sformatf("job %0d tag", index), 64'(entry.desc.tag), 64'(tag));
@@ -841,13 +903,60 @@ module tb_wz_jobq;
     end else begin
       wait_validated(done_count);
     end
-    complete(done_count % NUM_SLOTS, 1'b1);
+    complete(slot_of(done_count), 1'b1);
     done_count++;
     apb_write(R_CMPL_TAIL, 32'(done_count));
   endtask
 
   task automatic complete_all_until(int unsigned index);
     while (done_count < index) retire_one();
+  endtask
+
+  task automatic post_want(desc_t d, status_e want);
+    want_status[next_index] = want;
+    want_tag[next_index] = d.tag;
+    post(d);
+  endtask
+
+  // Older accepted jobs in flight on the page of a job, as slot bits.
+  function automatic logic [NUM_SLOTS-1:0] older_on_page(int unsigned index);
+    logic [NUM_SLOTS-1:0] mask;
+    mask = '0;
+    for (int unsigned i = done_count; i < index; i++) begin
+      if (want_status[i] == ST_OK && job_page(i) == job_page(index)) mask[slot_of(i)] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  // Once every fetched job is validated, the table must match the ring bookkeeping. Every job
+  // in the posted batch needs an entry in want_status.
+  task automatic check_table(string what);
+    int unsigned last;
+    logic [NUM_SLOTS-1:0] busy;
+    logic [NUM_SLOTS-1:0] mask;
+
+    last = next_index - done_count < JOB_SLOTS ? next_index : done_count + JOB_SLOTS;
+    for (int unsigned i = done_count; i < last; i++) wait_validated(i);
+    expect_reg(R_DESC_HEAD, last);
+    expect_reg(R_CMPL_HEAD, done_count);
+    expect_reg(R_STATUS, {24'd0, 4'(last - done_count), 1'b0, last == done_count, 2'b01});
+
+    busy = '0;
+    for (int unsigned i = done_count; i < last; i++) begin
+      busy[slot_of(i)] = 1'b1;
+      mask = want_status[i] == ST_OK ? older_on_page(i) : '0;
+      check($sformatf("%s, job %0d lap", what, i), 64'(slots.lap[slot_of(i)]), 64'(lap_of(i)));
+      check($sformatf("%s, job %0d mask", what, i), 64'(dut.u_hmask.mask_q[slot_of(i)]),
+            64'(mask));
+      check($sformatf("%s, job %0d wait", what, i), 64'(slots.harq_wait[slot_of(i)]),
+            64'(|mask));
+      ctx_held_slot = SLOT_W'(slot_of(i));
+      ctx_hold = 1'b1;
+      repeat (3) @(negedge clk);
+      check($sformatf("%s, job %0d completion read", what, i), 64'(cmpl_ctx.idx), 64'(16'(i)));
+      ctx_hold = 1'b0;
+    end
+    check($sformatf("%s, busy slots", what), 64'(slots.busy), 64'(busy));
   endtask
 
   task automatic run_batch(desc_t list[$], status_e want[$]);
@@ -869,7 +978,11 @@ module tb_wz_jobq;
     desc_t list[$];
     status_e want[$];
     int unsigned base_index;
+    int unsigned in_flight;
     int unsigned rejected;
+    int unsigned total;
+    int unsigned step;
+    int unsigned position;
     logic [11:0] zero_regs[$] = '{
         R_DESC_BASE_LO,
         R_DESC_BASE_HI,
@@ -1107,8 +1220,9 @@ module tb_wz_jobq;
     ctx_hold  = 1'b0;
     ing_flags = '{slot: 3'd0, idx: 16'd0, truncated: 1'b0, overrun: 1'b0, timeout: 1'b1};
     @(negedge clk);
-    // a late flag of the job eight before, which has left the slot, is dropped
-    ing_flags = '{slot: 3'd0, idx: 16'hFFF8, truncated: 1'b0, overrun: 1'b1, timeout: 1'b0};
+    // a late flag of the job one lap before, which has left the slot, is dropped
+    ing_flags = '{slot: 3'd0, idx: 16'(32'h1_0000 - JOB_SLOTS), truncated: 1'b0, overrun: 1'b1,
+                  timeout: 1'b0};
     @(negedge clk);
     ing_flags_valid = 1'b0;
     check("ingress flags", 64'({
@@ -1153,21 +1267,25 @@ module tb_wz_jobq;
     list.push_back(d);
     want.push_back(ST_OK);
     base_index = next_index;
-    foreach (list[i]) post(list[i]);
+    foreach (list[i]) post_want(list[i], want[i]);
     ring_doorbell();
-    // the later descriptors are read while the first job is still in segmentation
+    in_flight = list.size() < JOB_SLOTS ? list.size() : JOB_SLOTS;
+    // The later descriptors are read while the first job is still in segmentation, up to a
+    // full table. Past that the fetch waits for the slot of the oldest job.
     wait_validated(base_index);
-    check("fetch runs ahead of validation", 64'(ar_seen.size()), 7);
-    for (int unsigned i = 1; i < 6; i++) wait_validated(base_index + i);
-    for (int unsigned i = 0; i < 6; i++) begin
-      check($sformatf("read address %0d", i), 64'(ar_seen[1+i]),
-            64'(DESC_BASE) + 64 * ((base_index + i) % 8));
+    check("fetch runs ahead of validation", 64'(ar_seen.size()), 64'(1 + in_flight));
+    for (int unsigned i = 1; i < in_flight; i++) wait_validated(base_index + i);
+    expect_reg(R_DESC_HEAD, base_index + in_flight);
+    expect_reg(R_STATUS, {24'd0, 4'(in_flight), 4'b0001});
+    foreach (list[i]) begin
+      if (i >= in_flight) retire_one();
       expect_job(base_index + i, want[i], list[i].tag);
-      check($sformatf("descr_off %0d", i), 64'(job_table[(base_index+i)%8].desc.descr_off),
+      check($sformatf("read address %0d", i), 64'(ar_seen[1+i]),
+            64'(DESC_BASE) + 64 * ((base_index + i) % ring_size));
+      check($sformatf("descr_off %0d", i), 64'(job_table[slot_of(base_index + i)].desc.descr_off),
             64'(list[i].descr_off));
     end
-    check("BG2 block CRC", 64'(job_table[(base_index+5)%8].cb_crc_sel), 64'(CRC_SEL_16));
-    expect_reg(R_STATUS, {24'd0, 4'd6, 4'b0001});
+    check("BG2 block CRC", 64'(job_table[slot_of(base_index + 5)].cb_crc_sel), 64'(CRC_SEL_16));
     complete_all_until(next_index);
 
     // VALIDATION RULES
@@ -1331,9 +1449,9 @@ module tb_wz_jobq;
     expect_job(next_index - 3, ST_OK, 16'h0400);
     expect_job(next_index - 2, ST_DUP_TAG, 16'h0400);
     check("duplicate tag takes no beats", 64'({
-          slots.ready[(next_index-2)%8],
-          slots.accepted[(next_index-2)%8],
-          slots.takes_beats[(next_index-2)%8]
+          slots.ready[slot_of(next_index - 2)],
+          slots.accepted[slot_of(next_index - 2)],
+          slots.takes_beats[slot_of(next_index - 2)]
           }), 64'b100);
     expect_job(next_index - 1, ST_OK, 16'h0401);
     complete_all_until(next_index);
@@ -1344,7 +1462,7 @@ module tb_wz_jobq;
     // DESCRIPTOR READ ERROR
     base_index = next_index;
     post(good(16'h0500));
-    error_beat[((longint'(DESC_BASE)+64*(base_index%8))>>4)+2] = 1'b1;
+    error_beat[((longint'(DESC_BASE)+64*(base_index%ring_size))>>4)+2] = 1'b1;
     post(good(16'h0501));
     begin
       int unsigned requests_before;
@@ -1352,7 +1470,9 @@ module tb_wz_jobq;
       ring_doorbell();
       expect_job(base_index, ST_DESC_ERR, 16'h0000);
       check("read error takes no beats", 64'({
-            slots.ready[base_index%8], slots.accepted[base_index%8], slots.takes_beats[base_index%8]
+            slots.ready[slot_of(base_index)],
+            slots.accepted[slot_of(base_index)],
+            slots.takes_beats[slot_of(base_index)]
             }), 64'b100);
       expect_job(base_index + 1, ST_OK, 16'h0501);
       check("no segmentation for a read error", 64'(seg_requests - requests_before), 1);
@@ -1376,24 +1496,24 @@ module tb_wz_jobq;
     expect_job(base_index + 1, ST_OK, 16'h0601);
     apb_write(R_ABORT, 32'h8000_0601);
     expect_reg(R_ABORT_STATUS, 1);
-    check("abort bit set", 64'(job_table[(base_index+1)%8].abort), 1);
-    check("other job untouched", 64'(job_table[base_index%8].abort), 0);
+    check("abort bit set", 64'(job_table[slot_of(base_index + 1)].abort), 1);
+    check("other job untouched", 64'(job_table[slot_of(base_index)].abort), 0);
     apb_write(R_ABORT, 32'h8000_0601);
     expect_reg(R_ABORT_STATUS, 1);
     apb_write(R_ABORT, 32'h8000_0999);
     expect_reg(R_ABORT_STATUS, 2);
     apb_write(R_ABORT, 32'h0000_0600);
     expect_reg(R_ABORT_STATUS, 2);
-    check("abort without go", 64'(job_table[base_index%8].abort), 0);
+    check("abort without go", 64'(job_table[slot_of(base_index)].abort), 0);
     // once the completion write has started the abort is ignored
     @(negedge clk);
-    cmpl_start_slot  = SLOT_W'(base_index % 8);
+    cmpl_start_slot  = SLOT_W'(slot_of(base_index));
     cmpl_start_valid = 1'b1;
     @(negedge clk);
     cmpl_start_valid = 1'b0;
     apb_write(R_ABORT, 32'h8000_0600);
     expect_reg(R_ABORT_STATUS, 2);
-    check("abort while closing", 64'(job_table[base_index%8].abort), 0);
+    check("abort while closing", 64'(job_table[slot_of(base_index)].abort), 0);
     complete_all_until(next_index);
 
     // ABORT AND COMPLETION START TOGETHER
@@ -1403,15 +1523,15 @@ module tb_wz_jobq;
     post(good(16'h0612));
     ring_doorbell();
     expect_job(base_index + 2, ST_OK, 16'h0612);
-    abort_at_start(base_index % 8, 16'h0610);
+    abort_at_start(slot_of(base_index), 16'h0610);
     expect_reg(R_ABORT_STATUS, 2);
-    check("abort at its own completion start", 64'(job_table[base_index%8].abort), 0);
-    complete_done(base_index % 8, 1'b1);
-    abort_at_start((base_index + 1) % 8, 16'h0612);
+    check("abort at its own completion start", 64'(job_table[slot_of(base_index)].abort), 0);
+    complete_done(slot_of(base_index), 1'b1);
+    abort_at_start(slot_of(base_index + 1), 16'h0612);
     expect_reg(R_ABORT_STATUS, 1);
-    check("abort beside a completion start", 64'(job_table[(base_index+2)%8].abort), 1);
-    check("job at completion start untouched", 64'(job_table[(base_index+1)%8].abort), 0);
-    complete_done((base_index + 1) % 8, 1'b1);
+    check("abort beside a completion start", 64'(job_table[slot_of(base_index + 2)].abort), 1);
+    check("job at completion start untouched", 64'(job_table[slot_of(base_index + 1)].abort), 0);
+    complete_done(slot_of(base_index + 1), 1'b1);
     done_count += 2;
     apb_write(R_CMPL_TAIL, done_count);
     complete_all_until(next_index);
@@ -1422,12 +1542,12 @@ module tb_wz_jobq;
     post(good(16'h0700));
     ring_doorbell();
     expect_job(base_index, ST_OK, 16'h0700);
-    complete(base_index % 8, 1'b0);
+    complete(slot_of(base_index), 1'b0);
     expect_reg(R_STATUS, {24'd0, 4'd1, 4'b0010});
     expect_reg(R_FATAL_INDEX, base_index);
     expect_reg(R_CMPL_HEAD, base_index);
     expect_reg(R_IRQ_STATUS, 32'h4);
-    check("slot stays busy", 64'(job_table[base_index%8].busy), 1);
+    check("slot stays busy", 64'(job_table[slot_of(base_index)].busy), 1);
     check("rings_running while halted", 64'(regs.rings_running), 0);
     post(good(16'h0701));
     ring_doorbell();
@@ -1436,7 +1556,7 @@ module tb_wz_jobq;
     apb_write(R_RESTART, 1);
     expect_job(base_index + 1, ST_OK, 16'h0701);
     expect_reg(R_STATUS, {24'd0, 4'd2, 4'b0001});
-    complete(base_index % 8, 1'b1);
+    complete(slot_of(base_index), 1'b1);
     done_count++;
     expect_reg(R_CMPL_HEAD, base_index + 1);
     complete_all_until(next_index);
@@ -1458,18 +1578,19 @@ module tb_wz_jobq;
       logic [NUM_SLOTS-1:0] second;
       logic [NUM_SLOTS-1:0] third;
       logic [NUM_SLOTS-1:0] fourth;
-      first  = NUM_SLOTS'(1) << (base_index % 8);
-      second = NUM_SLOTS'(1) << ((base_index + 1) % 8);
-      third  = NUM_SLOTS'(1) << ((base_index + 2) % 8);
-      fourth = NUM_SLOTS'(1) << ((base_index + 3) % 8);
+      first  = NUM_SLOTS'(1) << slot_of(base_index);
+      second = NUM_SLOTS'(1) << slot_of(base_index + 1);
+      third  = NUM_SLOTS'(1) << slot_of(base_index + 2);
+      fourth = NUM_SLOTS'(1) << slot_of(base_index + 3);
       check("wait with three jobs on a page",
             64'(slots.harq_wait & (first | second | third | fourth)), 64'(second | third));
-      check("mask of the second job", 64'(dut.u_hmask.mask_q[(base_index+1)%8]), 64'(first));
-      check("mask of the third job", 64'(dut.u_hmask.mask_q[(base_index+2)%8]),
+      check("mask of the second job", 64'(dut.u_hmask.mask_q[slot_of(base_index + 1)]), 64'(first));
+      check("mask of the third job", 64'(dut.u_hmask.mask_q[slot_of(base_index + 2)]),
             64'(first | second));
-      check("mask on another page", 64'(dut.u_hmask.mask_q[(base_index+3)%8]), 0);
+      check("mask on another page", 64'(dut.u_hmask.mask_q[slot_of(base_index + 3)]), 0);
       retire_one();
-      check("column cleared by completion", 64'(dut.u_hmask.mask_q[(base_index+2)%8]), 64'(second));
+      check("column cleared by completion", 64'(dut.u_hmask.mask_q[slot_of(base_index + 2)]),
+            64'(second));
       check("wait after the first completion", 64'(slots.harq_wait & (second | third | fourth)),
             64'(third));
       retire_one();
@@ -1479,7 +1600,7 @@ module tb_wz_jobq;
     // A job validated in the cycle that the older job on its page completes gets no bit for it.
     post(good(16'h0904));
     @(negedge clk);
-    cmpl_start_slot  = SLOT_W'((base_index + 2) % 8);
+    cmpl_start_slot  = SLOT_W'(slot_of(base_index + 2));
     cmpl_start_valid = 1'b1;
     @(negedge clk);
     cmpl_start_valid = 1'b0;
@@ -1488,23 +1609,24 @@ module tb_wz_jobq;
       int unsigned limit;
       limit = 0;
       // state 6 is V_WRITE, whose table write happens at the next rising edge
-      while (!(dut.val_state_q == 3'd6 && dut.val_slot == SLOT_W'((base_index + 4) % 8))) begin
+      while (!(dut.val_state_q == 3'd6 && dut.val_slot == SLOT_W'(slot_of(base_index + 4)))) begin
         @(negedge clk);
         limit++;
         if (limit > 5000) break;
       end
       check("validation write of the last job seen", 64'(limit <= 5000), 1);
     end
-    cmpl_done.slot = SLOT_W'((base_index + 2) % 8);
+    cmpl_done.slot = SLOT_W'(slot_of(base_index + 2));
     cmpl_done.ok = 1'b1;
     cmpl_done_valid = 1'b1;
     @(negedge clk);
     cmpl_done_valid = 1'b0;
-    check("older job completed", 64'(slots.busy[(base_index+2)%8]), 0);
-    check("last job validated", 64'(slots.ready[(base_index+4)%8]), 1);
-    check("no bit for a job completing at validation", 64'(dut.u_hmask.mask_q[(base_index+4)%8]),
-          0);
-    check("no wait for a job completing at validation", 64'(slots.harq_wait[(base_index+4)%8]), 0);
+    check("older job completed", 64'(slots.busy[slot_of(base_index + 2)]), 0);
+    check("last job validated", 64'(slots.ready[slot_of(base_index + 4)]), 1);
+    check("no bit for a job completing at validation",
+          64'(dut.u_hmask.mask_q[slot_of(base_index + 4)]), 0);
+    check("no wait for a job completing at validation",
+          64'(slots.harq_wait[slot_of(base_index + 4)]), 0);
     done_count++;
     apb_write(R_CMPL_TAIL, done_count);
     complete_all_until(next_index);
@@ -1516,18 +1638,129 @@ module tb_wz_jobq;
     d.qm = 4'd3;
     post(d);
     post(good(16'h0911));
-    error_beat[((longint'(DESC_BASE)+64*((base_index+1)%8))>>4)+2] = 1'b1;
+    error_beat[((longint'(DESC_BASE)+64*((base_index+1)%ring_size))>>4)+2] = 1'b1;
     post(good(16'h0912));
     ring_doorbell();
     expect_job(base_index, ST_BAD_QM, 16'h0910);
     expect_job(base_index + 1, ST_DESC_ERR, 16'h0000);
     expect_job(base_index + 2, ST_OK, 16'h0912);
-    check("no mask for a rejected job", 64'(dut.u_hmask.mask_q[base_index%8]), 0);
-    check("no mask for a descriptor-error job", 64'(dut.u_hmask.mask_q[(base_index+1)%8]), 0);
-    check("no bit for rejected jobs on the page", 64'(dut.u_hmask.mask_q[(base_index+2)%8]), 0);
-    check("no wait behind rejected jobs", 64'(slots.harq_wait[(base_index+2)%8]), 0);
+    check("no mask for a rejected job", 64'(dut.u_hmask.mask_q[slot_of(base_index)]), 0);
+    check("no mask for a descriptor-error job",
+          64'(dut.u_hmask.mask_q[slot_of(base_index + 1)]), 0);
+    check("no bit for rejected jobs on the page",
+          64'(dut.u_hmask.mask_q[slot_of(base_index + 2)]), 0);
+    check("no wait behind rejected jobs", 64'(slots.harq_wait[slot_of(base_index + 2)]), 0);
     rejected += 2;
     complete_all_until(next_index);
+
+    // FULL TABLE
+    // With a ring of two laps the fetch stops at a busy slot, not at the completion ring.
+    apb_write(R_RING_LOG2, LAP_BIT + 1);
+    ring_size  = 2 * JOB_SLOTS;
+    base_index = next_index;
+    for (int unsigned i = 0; i < JOB_SLOTS; i++) post_want(good(16'h0A00 + 16'(i)), ST_OK);
+    post_want(good(16'h0A00), ST_OK);
+    post_want(good(16'h0A00 + 16'(JOB_SLOTS - 1)), ST_DUP_TAG);
+    ring_doorbell();
+    check_table("full table");
+    repeat (60) @(negedge clk);
+    expect_reg(R_DESC_HEAD, base_index + JOB_SLOTS);
+    check("full table accepted", 64'(slots.accepted), 64'(CONFIGURED));
+
+    // the tag of the job that left the slot is free again, the tag of a job in flight is not
+    retire_one();
+    expect_job(base_index + JOB_SLOTS, ST_OK, 16'h0A00);
+    check_table("tag of a departed job");
+    retire_one();
+    expect_job(base_index + JOB_SLOTS + 1, ST_DUP_TAG, 16'h0A00 + 16'(JOB_SLOTS - 1));
+    check("duplicate in a full table takes no beats", 64'({
+          slots.ready[slot_of(base_index + 1)],
+          slots.accepted[slot_of(base_index + 1)],
+          slots.takes_beats[slot_of(base_index + 1)]
+          }), 64'b100);
+    check_table("duplicate tag in a full table");
+    complete_all_until(next_index);
+    rejected++;
+
+    // ABORT ACROSS A LAP
+    // The aborted job completes before the next job of its slot is rung in, to show that the
+    // abort bit stays until that fetch.
+    base_index = next_index;
+    for (int unsigned i = 0; i < JOB_SLOTS; i++) post_want(good(16'h0B00 + 16'(i)), ST_OK);
+    ring_doorbell();
+    check_table("table before the abort");
+    apb_write(R_ABORT, 32'h8000_0B00);
+    expect_reg(R_ABORT_STATUS, 1);
+    check("abort of the oldest job", 64'(slots.abort), 64'(NUM_SLOTS'(1) << slot_of(base_index)));
+    retire_one();
+    check("abort kept after the completion", 64'({
+          slots.busy[slot_of(base_index)], slots.abort[slot_of(base_index)]}), 64'b01);
+    post_want(good(16'h0B00 + 16'(JOB_SLOTS)), ST_OK);
+    ring_doorbell();
+    expect_job(base_index + JOB_SLOTS, ST_OK, 16'h0B00 + 16'(JOB_SLOTS));
+    check("abort cleared by the next fetch", 64'(slots.abort), 0);
+    check("lap of the reused slot", 64'(slots.lap[slot_of(base_index)]),
+          64'(lap_of(base_index + JOB_SLOTS)));
+    apb_write(R_ABORT, 32'h8000_0B00);
+    expect_reg(R_ABORT_STATUS, 2);
+    check("abort of a departed job", 64'(slots.abort), 0);
+    apb_write(R_ABORT, 32'h8000_0000 | 32'(16'h0B00 + 16'(JOB_SLOTS)));
+    expect_reg(R_ABORT_STATUS, 1);
+    check("abort in the reused slot", 64'(slots.abort), 64'(NUM_SLOTS'(1) << slot_of(base_index)));
+    check_table("table after the abort");
+    complete_all_until(next_index);
+
+    // SAME-PAGE CHAIN ACROSS A SLOT REUSE
+    // Every job is on one page, so the job in a reused slot waits on every other slot and no
+    // older job waits on it.
+    base_index = next_index;
+    for (int unsigned i = 0; i < JOB_SLOTS + 2; i++) post_want(good(16'h0D00 + 16'(i)), ST_OK);
+    ring_doorbell();
+    check_table("chain in a full table");
+    for (int unsigned i = 0; i < 2; i++) begin
+      retire_one();
+      check_table($sformatf("chain after slot reuse %0d", i + 1));
+      check($sformatf("chain, mask of reused slot %0d", i + 1),
+            64'(dut.u_hmask.mask_q[slot_of(base_index + i)]),
+            64'(CONFIGURED & ~(NUM_SLOTS'(1) << slot_of(base_index + i))));
+      check($sformatf("chain, oldest job free %0d", i + 1), 64'(slots.harq_wait),
+            64'(CONFIGURED & ~(NUM_SLOTS'(1) << slot_of(done_count))));
+    end
+    complete_all_until(next_index);
+
+    // LAPS
+    // More than two laps from a first slot other than 0, so the completions wrap the slot
+    // numbers. The batch mixes two pages and rejects every fifth job.
+    if (slot_of(next_index) == 0) begin
+      list.delete();
+      want.delete();
+      list.push_back(good(16'h0E00));
+      want.push_back(ST_OK);
+      run_batch(list, want);
+    end
+    base_index = next_index;
+    total = 3 * JOB_SLOTS + 2;
+    step = 0;
+    while (done_count < base_index + total) begin
+      for (int unsigned k = 0; k <= step % 3; k++) begin
+        if (next_index == base_index + total || next_index - done_count == ring_size) break;
+        position = next_index - base_index;
+        d = good(16'h0E10 + 16'(position));
+        if (position % 3 == 0) d.harq_base = 64'h0000_0010_0000_2000;
+        if (position % 5 == 4) begin
+          d.qm = 4'd3;
+          rejected++;
+        end
+        post_want(d, position % 5 == 4 ? ST_BAD_QM : ST_OK);
+      end
+      ring_doorbell();
+      check_table($sformatf("lap step %0d", step));
+      retire_one();
+      step++;
+    end
+    expect_reg(R_CMPL_HEAD, next_index);
+    expect_reg(R_CNT_DONE, next_index);
+    expect_reg(R_CNT_REJECTED, rejected);
 
     standalone_mask_checks();
 
@@ -1547,7 +1780,7 @@ module tb_wz_jobq;
     expect_reg(R_DESC_HEAD, base_index + 2);
     post(good(16'h0802));
     post(good(16'h0803));
-    complete(base_index % 8, 1'b1);
+    complete(slot_of(base_index), 1'b1);
     done_count++;
     repeat (60) @(negedge clk);
     expect_reg(R_DESC_HEAD, base_index + 2);
@@ -1592,6 +1825,9 @@ module tb_wz_jobq;
     check("context reads compared", 64'(ctx_reads > 10000), 1);
     check("cycles with a same-page wait", 64'(wait_cycles > 100), 1);
     check("jobs fetched", 64'(fetch_count), 64'(next_index));
+    if (JOB_SLOTS < NUM_SLOTS) begin
+      check("cycles with unused slots checked", 64'(idle_cycles > 10000), 1);
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
