@@ -27,6 +27,9 @@ synth_only=${PNR_SYNTH_ONLY:-0}
 # the flow's make reruns only the stages after that result. resumed.txt
 # records each resumption, and runtime_s.txt then holds the resumed part only.
 resume=${PNR_RESUME:-0}
+# PNR_BUILD holds the build folders, one per layout, so a layout built in
+# another worktree can be read.
+build=$(realpath -m "${PNR_BUILD:-$root/build/pnr}")
 
 # SUB-UNIT TABLE
 # A unit named in syn/pnr_split.txt is laid out as the sub-units listed there,
@@ -151,12 +154,53 @@ run_flow() {
   mapfile -t args < <(unit_args "$unit"; layout_args "$layout")
   (cd "$work" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
     DESIGN_NAME="$top" DESIGN_NICKNAME="$layout" VERILOG_FILES="$files" WORK_HOME="$work" \
-    WZ_ROOT="$root" WZ_PORT_CLOCK_FILE="$work/port_clock.txt" NUM_CORES="$cores" "${args[@]}" "$@" ${PNR_FLOW_ARGS:-} >> "$work/flow.log" 2>&1)
+    WZ_ROOT="$root" WZ_PORT_CLOCK_FILE="$work/port_clock.txt" NUM_CORES="$cores" "${args[@]}" "$@" ${PNR_FLOW_ARGS:-} >> "$log" 2>&1)
 }
+
+# --hold LAYOUT reports the hold paths of a built layout in hold_paths.rpt
+# (before repair, on its placement) and hold_buffers.rpt (after repair, on its
+# clock tree) of its build folder. Nothing else there is written, because the
+# folder may belong to a layout still in progress. The rebuilt clock tree
+# records its port clock in hold_port_clock.txt, and the logs go to a scratch
+# folder that is kept only when a step fails.
+if [[ ${1:-} == --hold ]]; then
+  [[ -n ${2:-} ]] || { echo "usage: $0 --hold LAYOUT" >&2; exit 1; }
+  layout=$2
+  work="$build/$layout"
+  results="$work/results/asap7/$layout/base"
+  for file in "$work/utilization.txt" "$results/3_place.odb" "$results/3_place.sdc" \
+    "$results/4_1_cts.odb" "$results/4_cts.sdc"; do
+    if [[ ! -f $file ]]; then
+      echo "$layout: no $file, hold not reported"
+      exit 1
+    fi
+  done
+  layout_sources "$layout"
+  utilization=$(cat "$work/utilization.txt")
+  scratch=$(mktemp -d)
+  log="$scratch/flow.log"
+  hold_args=(CORE_UTILIZATION="$utilization" LOG_DIR="$scratch" WZ_PORT_CLOCK_FILE="$work/hold_port_clock.txt")
+
+  # Reports go to the scratch folder first, so a failed step leaves the
+  # reports of an earlier run in place.
+  if run_flow "${hold_args[@]}" run RUN_SCRIPT="$root/syn/hold_paths.tcl" RUN_LOG_NAME_STEM=hold_paths \
+    HOLD_PATHS_FILE="$scratch/hold_paths.rpt" &&
+    run_flow "${hold_args[@]}" run RUN_SCRIPT="$root/syn/hold_buffers.tcl" RUN_LOG_NAME_STEM=hold_buffers \
+      HOLD_BUFFERS_FILE="$scratch/hold_buffers.rpt" &&
+    [[ -s $scratch/hold_paths.rpt && -s $scratch/hold_buffers.rpt ]]; then
+    mv "$scratch/hold_paths.rpt" "$scratch/hold_buffers.rpt" "$work/"
+    rm -rf "$scratch"
+    echo "$layout: hold reported in $work/hold_paths.rpt and $work/hold_buffers.rpt"
+    exit 0
+  fi
+  echo "$layout: hold report failed, see $log"
+  exit 1
+fi
 
 status=0
 for layout in "${layouts[@]}"; do
-  work="$root/build/pnr/$layout"
+  work="$build/$layout"
+  log="$work/flow.log"
   layout_sources "$layout"
   start=$(date +%s)
   if (( resume )); then
@@ -180,7 +224,7 @@ for layout in "${layouts[@]}"; do
 
     # SYNTHESIS AND SIZE CHECK
     if ! run_flow synth; then
-      echo "$layout: synthesis failed, see $work/flow.log"
+      echo "$layout: synthesis failed, see $log"
       status=1
       continue
     fi
@@ -211,7 +255,7 @@ for layout in "${layouts[@]}"; do
       CORNER_SLACK_FILE="$work/corner_slack.txt"; then
     echo "$layout: flow finished at $utilization % utilization"
   else
-    echo "$layout: flow failed, see $work/flow.log"
+    echo "$layout: flow failed, see $log"
     status=1
   fi
   echo "$(($(date +%s) - start))" > "$work/runtime_s.txt"

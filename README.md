@@ -119,8 +119,9 @@ Other targets:
 - `make test`, `make lint`, `make elab`, `make coverage` (the suites again,
   instrumented)
 - `make slot`, `make uci-latency`, `make faults`, `make fxp`, `make fxp-uci`
-- `make synth` (more than an hour), `make pnr`, `make pnr-report` and `make
-  gl`, which need the OpenROAD flow in `$FLOW_HOME` and OpenSTA
+- `make synth` (more than an hour), `make pnr`, `make pnr-report`, `make
+  pnr-hold LAYOUT=<layout>` (hold paths of a layout before and after repair)
+  and `make gl`, which need the OpenROAD flow in `$FLOW_HOME` and OpenSTA
 
 `make pnr` lays out `wz_dispatch` whole at 32 lanes, `wz_engine`, `wz_rr`,
 `wz_harq`, `wz_rm`, `wz_jobq`, `wz_out` and `wz_pol_dec` by sub-unit, and the
