@@ -18,8 +18,12 @@ max_utilization=${PNR_MAX_UTILIZATION:-40}
 # of its 40 % floorplan with their halos, and the macro placer found no
 # placement (MPL-0040). wz_harq_rest stopped in global routing at 24 % on
 # an internal error of the router (GRT-0183) and routed clean at 20 %.
+# wz_pol_llr_st, 23 register-file macros and two tie cells, stopped at 40 % on
+# MPL-0065 like wz_pol_chbuf. At 20 % it placed and stopped in the hold repair
+# after clock-tree synthesis (RSZ-0060), with its input ports wired straight
+# to macro write pins.
 # PNR_MAX_UTILIZATION, where given, sets every layout.
-declare -A layout_max_utilization=([wz_ldpc_ctl]=30 [wz_pol_chbuf]=20 [wz_ldpc_dp_rest]=20 [wz_harq_rest]=20)
+declare -A layout_max_utilization=([wz_ldpc_ctl]=30 [wz_pol_chbuf]=20 [wz_ldpc_dp_rest]=20 [wz_harq_rest]=20 [wz_pol_llr_st]=20)
 # PNR_SYNTH_ONLY=1 stops each layout after synthesis and the size check.
 synth_only=${PNR_SYNTH_ONLY:-0}
 # PNR_RESUME=1 continues a stopped layout from the last stage result in its
