@@ -360,6 +360,15 @@ page.
 
 With 256 lanes the jobs that need Zc 384 must fail BAD_ZC instead.
 
+The bench also runs at four slots (``JOB_SLOTS=4``), where the same cases run
+with the slot taken modulo four. Further cases run at both counts: a full
+table with the fetch stopped on a busy slot and a tag reused once its job has
+left, an abort across a lap, a same-page chain across a reused slot, and
+several laps over two pages with every fifth job rejected. Every cycle the
+bench checks that each busy slot holds the ring index and lap bit of its
+fetch, and that the slots past the count stay idle with zero tags, entries
+and mask rows and columns.
+
 The proof ``dv/formal/hmask`` places wz_jobq_hmask in an abstract ring with
 in-order fetch and validation and completions in any order. It proves with
 PDR, unbounded, that every set bit names a busy, older, accepted job, that only
@@ -373,9 +382,11 @@ simulation of ``dv/formal/run.sh``.
 
    * - Run
      - Result
-   * - ``dv/unit/jobq/run.sh``, 384 lanes
-     - 437 passed, 0 failed
-   * - ``dv/unit/jobq/run.sh``, 256 lanes
-     - 437 passed, 0 failed
+   * - ``dv/unit/jobq/run.sh``, 384 lanes, eight slots
+     - 1728 passed, 0 failed
+   * - ``dv/unit/jobq/run.sh``, 256 lanes, eight slots
+     - 1728 passed, 0 failed
+   * - ``dv/unit/jobq/run.sh``, 384 lanes, four slots
+     - 1021 passed, 0 failed
    * - ``dv/formal/hmask``, abc pdr
      - PASS, unbounded
