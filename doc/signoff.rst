@@ -17,10 +17,13 @@ placement. The RAM wrappers are black boxes that carry the macro arcs. In the
 top row both engines are boxed with arcs from their own port slacks. Port bits
 count every port of the unit.
 
-The rows of ``wz_engine``, ``wz_top``, ``wz_jobq``, ``wz_rm``, ``wz_out``,
-``wz_enc_src``, ``wz_dlq``, ``wz_ucq`` and ``wz_pol_out`` are of commit
-9ff14ad, whose RTL is the tree's, where ``wz_top`` with the UCI path took 58
-minutes. These are the units that the changes since 483f98e touch. The other
+The row of ``wz_jobq`` is of commit 61cfbbf, whose RTL is the tree's, after
+the job queue took its slot count from ``wz_cfg_t``. The rows of
+``wz_engine``, ``wz_top``, ``wz_rm``, ``wz_out``, ``wz_enc_src``, ``wz_dlq``,
+``wz_ucq`` and ``wz_pol_out`` are of commit 9ff14ad, where ``wz_top`` with the
+UCI path took 58 minutes. Their RTL is the tree's, except that the ``wz_top``
+row predates that change to ``wz_jobq``, so it has not been synthesized on
+this RTL. These are the units that the changes since 483f98e touch. The other
 rows are of 483f98e, except ``wz_ingress``, which was synthesized again on
 ef3bc3e. Their RTL has changed since only in the configuration struct, which
 lost the polar decoder's ``pol_pe`` field, and in an elaboration check of
@@ -55,9 +58,9 @@ lost the polar decoder's ``pol_pe`` field, and in an elaboration check of
      - +530.5 ps
      - context port to the repetition flag
    * - ``wz_jobq``
-     - 56,359
+     - 54,711
      - 2,664
-     - +677.2 ps
+     - +680.1 ps
      - completion done to the done counter
    * - ``wz_rm``
      - 62,387
@@ -152,8 +155,8 @@ configuration (``syn/config.mk``) and one SDC (``syn/constraints.sdc``) for
 every layout. Setup and hold are reported at the slow corner (WC) and the fast
 corner (BC). Every port has a maximum delay of 30 % of the period and a
 minimum delay of 5 %. Core utilization is 40 %, except 30 % for
-``wz_ldpc_ctl`` and 20 % for ``wz_pol_chbuf``, ``wz_ldpc_dp_rest`` and
-``wz_harq_rest``, and
+``wz_ldpc_ctl`` and 20 % for ``wz_pol_chbuf``, ``wz_ldpc_dp_rest``,
+``wz_harq_rest`` and ``wz_pol_llr_st``, and
 lower where the port bits need a longer die edge (22 % for ``wz_sys_arb``).
 
 Port delays
@@ -202,6 +205,63 @@ fast one. With the port delays from the unit's own sinks, routing took 3.2 to
 +48.9 to +44.8 ps, ``wz_out_cmpl`` +41.0 to +37.8 ps, ``wz_rr_row`` +42.5 to
 +39.0 ps), which the 20 ps margin covers.
 
+Hold buffers of the decoder datapath
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``wz_ldpc_dp_rest`` takes 6,900 hold buffers after clock-tree synthesis and
+10 more after global routing, against none to a few hundred in the other
+layouts. ``make pnr-hold LAYOUT=wz_ldpc_dp_rest`` rebuilds the clock tree on
+the placed layout, reports the hold paths before repair (``hold_paths.rpt``)
+and counts which worst paths run through the buffers of the repaired tree
+(``hold_buffers.rpt``). On the build folder of 51d10b7 it gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Worst hold before repair
+     - Endpoints under 20 ps
+     - Under 0 ps
+     - Under 0 ps without the macro hold time
+     - Buffers on a worst path
+   * - WC
+     - -53.7 ps
+     - 651
+     - 647
+     - 37
+     - 5,631 of 6,900
+   * - BC
+     - -119.9 ps
+     - 1,348
+     - 1,196
+     - 408
+     - 6,350 of 6,900
+
+At the fast corner 3,613 of the buffers sit on paths from the input ports
+that stand for the check-node unit's accumulator outputs to the write data of
+the nine record RAM tiles, 2,429 on paths from the unit's own flops to RAM
+write data, 105 on RAM addresses and enables, and 66 only on paths between
+the unit's own flops. No output port needs a buffer. The buffers therefore
+repair macro input pins, for three reasons:
+
+* The clock tree reaches the 64 macro clock pins through a net of their own
+  with long sink wires (386.5 um on average against 120.8 um for the flops),
+  so the macro clocks arrive up to about 140 ps (BC) and 160 ps (WC) after
+  the launching flops' clocks. This is the larger part, and it comes from
+  the flow's clock-tree synthesis, not from the design.
+* The platform's placeholder macro models have a flat 50 ps hold time on
+  every input at both corners. Without it, 408 instead of 1,196 endpoints
+  would fail before repair at the fast corner.
+* The input ports take their minimum delay (130.2 ps) from the earliest flop
+  sink, which is 150 to 163 ps ahead of the latest macro clock. These 588
+  endpoints stand for real paths in the whole datapath, where the
+  accumulator registers of ``wz_ldpc_cnu`` drive the record RAM directly.
+
+None of the three is a fault of the RTL, and we changed neither the
+constraints nor the macro models, because the repair met hold (+20.1 ps
+after global routing) and the layout failed on memory in detailed routing,
+not on timing.
+
 Cell budget
 ~~~~~~~~~~~
 
@@ -216,8 +276,10 @@ At full size ``wz_engine``, ``wz_dispatch``, ``wz_rr``, ``wz_jobq``,
 ``wz_rm``, ``wz_out``, ``wz_harq`` and ``wz_pol_dec`` are past that budget.
 ``wz_dispatch`` is laid out whole at 32 lanes (24,298 cells in the flow's
 synthesis), because at full size its control alone, without the soft
-buffers, has 107,961 cells. The others are laid out by sub-unit, ``wz_out``
-too, which has 42,177 cells at 32 lanes. ``wz_pol_dec`` (143,971 cells) has
+buffers, has 107,961 cells. ``wz_jobq`` is laid out whole at four job slots
+(``syn/wz_jobq_pnr_top.sv``, 32,819 cells in the flow's synthesis). The
+others are laid out by sub-unit, ``wz_out`` too, which has 42,177 cells at 32
+lanes. ``wz_pol_dec`` (143,971 cells) has
 its LLR unit ``wz_pol_llr`` laid out at list size 2, because at list size 8 it
 alone has 153,903 cells and at list size 4 still 40,051 without its banks. Its
 datapath would need a split by lanes to be laid out at list size 8.
@@ -241,7 +303,7 @@ is laid out like a unit, with those children cut out. Cutting out the table
 entries and the row queues turns their outputs into ports, so a remaining
 top can end up with many port bits for its cells, a die sized by the pins and
 register-to-register paths timed as port-to-port paths against two port
-budgets. We therefore lay three such parents out whole at a reduced size
+budgets. We therefore lay four such parents out whole at a reduced size
 instead, set in the flow's synthesis (``PNR_SYNTH_ONLY=1``):
 
 * ``wz_rr_rows`` whole at half its row queue depth (``QUEUE_DEPTH=32``),
@@ -254,11 +316,14 @@ instead, set in the flow's synthesis (``PNR_SYNTH_ONLY=1``):
   (``syn/wz_out_pnr_top.sv``), 38,581 cells and 2,156 port bits, in place of
   ``wz_out_rob``, ``wz_out_wr`` and the full remaining top (5,495 port bits).
   Whole at 32 lanes and one engine it has 40,240 cells, just past the budget.
+* ``wz_jobq`` whole at four job slots (``JOB_SLOTS=4``,
+  ``syn/wz_jobq_pnr_top.sv``), 32,819 cells and 2,664 port bits, in place of
+  ``wz_jobq_regs``, ``wz_jobq_hmask``, ``wz_jobq_entry`` and the remaining
+  tops of ``wz_jobq_table`` (15,547 port bits) and ``wz_jobq``. The unit
+  takes its slot count from ``wz_cfg_t``, and its bench runs at four slots as
+  well as at eight.
 
-``wz_rr`` has no parameter that shrinks its remaining top, and
-``wz_jobq_table`` is sized by the package's slot count, which the
-configuration struct does not set, so ``wz_jobq_table_rest`` keeps its
-15,547 port bits.
+``wz_rr`` has no parameter that shrinks its remaining top.
 
 ``PNR_UNITS`` takes a unit, which runs all of its sub-units, or single
 sub-units. ``scripts/pnr_report.py`` prints the rows of the sub-units under
@@ -796,6 +861,65 @@ the commit that brought that latency in.
      -
      - 5 after global route
 
+   * - ``wz_ldpc_dp_rest`` (sub-unit, remaining top of ``wz_ldpc_dp``)
+     - 32 lanes
+     - 51d10b7, 20 % utilization, six threads
+     - detailed route, killed by the kernel for memory at 23.2 GB peak early
+       in its second pass (9,977 violations after the first); resumed from
+       global routing on two threads and stopped by hand at 15.1 GB a fifth
+       of the way through the first pass
+     - 50,204 after global route
+     - +522.8 / +20.1 ps after global route, worst of both corners
+     -
+     -
+     - 6,910
+   * - ``wz_pol_llr_ch`` (sub-unit, 2 instances)
+     - WIDTH 128, DEPTH 32
+     - 584b6f3
+     - routed
+     - 22,898
+     - +711.0 / +93.9 ps
+     - +1,243.4 / +41.5 ps
+     - 0
+     - 0
+   * - ``wz_pol_llr_st`` (sub-unit, 2 instances)
+     - WIDTH 1,024, DEPTH 31
+     - 584b6f3
+     - macro placement failed at 40 % (MPL-0065)
+     - 25 after synthesis (23 macros)
+     -
+     -
+     -
+     -
+   * - ``wz_pol_llr_st`` (sub-unit, 2 instances)
+     - WIDTH 1,024, DEPTH 31
+     - 584b6f3, 20 % utilization
+     - clock-tree step stopped in hold repair (RSZ-0060, buffer limit), hold
+       -36.6 ps at the stop
+     - 7,940 after placement
+     - +1,259.7 / +88.2 ps after placement, worst of both corners
+     -
+     -
+     - 1,595 at the stop
+   * - ``wz_rm_wr`` (sub-unit)
+     - full
+     - 584b6f3
+     - routed
+     - 29,114
+     - +469.6 / +73.0 ps
+     - +821.3 / +27.7 ps
+     - 0
+     - 0
+   * - ``wz_jobq``
+     - four job slots
+     - e430129
+     - routed
+     - 37,150
+     - +571.5 / +70.7 ps
+     - +1,224.5 / +23.9 ps
+     - 0
+     - 0
+
 Notes on the rows:
 
 * ``wz_crc``, ``wz_seg``, ``wz_sys_arb`` and ``wz_enc_src`` ran with the
@@ -869,6 +993,32 @@ Notes on the rows:
 * The first ``wz_pol_src`` run was stopped unfinished in detailed routing.
   The first ``wz_pol_chbuf`` run failed macro placement, because at 40 % its
   die left no room for its cells beside the RAM macros. It routed at 20 %.
+* The third ``wz_ldpc_dp_rest`` run, on 51d10b7 at 20 %, was started first
+  in the session with six threads, beside unit benches and, for part of the
+  time, a whole-design elaboration of about 1.6 GB. It reached detailed
+  routing 21 minutes after its start, held 10.5 GB a tenth of the way
+  through the first pass and 21.6 GB at its end (9,977 violations, mostly
+  M2 end-of-line keep-out, spacing and shorts), and the kernel killed it
+  early in the second pass at 23.2 GB. Resumed from its global-routing
+  result on two threads with ``MALLOC_ARENA_MAX=2``, it held 9.9 GB a tenth
+  and 15.1 GB a fifth of the way through the first pass, the same as on six
+  threads, so the thread count is not what fills the memory. It was stopped
+  by hand there and is a miss after three attempts. Its global route uses
+  8.6 % of the routing resources with no overflow, so the memory does not
+  come from congestion. The cause was not found.
+* ``wz_pol_llr_st``, two banks of 1,024-bit words built from 23
+  ``fakeregfile_32x46`` macros, failed macro placement at 40 % (MPL-0065)
+  and, at 20 %, stopped in the hold repair after clock-tree synthesis when the
+  repair reached its buffer limit (RSZ-0060) with -36.6 ps left. Its input
+  ports drive the macros' write pins directly, so each hold path is a port
+  minimum delay against a macro's 50 ps hold time and the macro clock's
+  insertion delay (see Hold buffers of the decoder datapath). It is a miss
+  after two attempts. ``wz_pol_llr_ch``, the same wrapper at 128 bits,
+  routed clean.
+* ``wz_pol_llr_ch`` took 32 minutes and ``wz_rm_wr`` 40, side by side on
+  three threads each. ``wz_jobq`` at four slots took 48 minutes on four
+  threads beside ``wz_rm_wr`` and, for part of the time, ``wz_rm_rest``,
+  which was stopped in detailed routing to keep the memory for ``wz_jobq``.
 
 Sub-unit sizes
 --------------
@@ -1072,9 +1222,9 @@ Layout status
 -------------
 
 ``scripts/pnr_report.py`` read each row below from its build folder when the
-row was recorded and reported none of them stale. The unit sources,
-``syn/config.mk``, ``syn/constraints.sdc`` and ``syn/pnr_split.txt`` have not
-changed since 9ff14ad. The build folders are not kept with the repository and
+row was recorded and reported none of them stale. The sources of these
+units, ``syn/config.mk``, ``syn/constraints.sdc`` and their lines of
+``syn/pnr_split.txt`` have not changed since 9ff14ad. The build folders are not kept with the repository and
 were not read again on the present commit. The rows are routed with no DRC
 and positive setup and hold slack at both corners:
 
@@ -1090,8 +1240,16 @@ and positive setup and hold slack at both corners:
 * sub-units of ``wz_pol_dec``: ``wz_pol_ctl`` and ``wz_pol_psum`` (9ff14ad),
   ``wz_pol_sel``, ``wz_pol_trace`` and ``wz_pol_path`` (ca1b9af)
 * sub-unit of ``wz_out``: ``wz_out_cmpl`` (9ff14ad)
-* sub-units of ``wz_jobq``: ``wz_jobq_regs`` and ``wz_jobq_hmask`` (9ff14ad),
-  ``wz_jobq_entry`` (ca1b9af)
+
+The rows laid out on 584b6f3 and e430129 were read by
+``scripts/pnr_report.py`` on 6c06f49, none stale:
+
+* ``wz_jobq`` whole at four job slots (e430129)
+* sub-unit of ``wz_pol_dec``: ``wz_pol_llr_ch`` (584b6f3)
+* sub-unit of ``wz_rm``: ``wz_rm_wr`` (584b6f3)
+
+The sub-unit rows of ``wz_jobq`` on 9ff14ad and ca1b9af no longer count,
+because the unit is now laid out whole and its RTL has changed.
 
 ``wz_ingress`` had the port delays from its own clock sinks (177.4 ps at the
 inputs and 312.8 ps at the outputs, from ``port_clock.txt``) and took 164
@@ -1099,27 +1257,26 @@ minutes beside a second layout, the CI runs and unit benches.
 ``wz_ldpc_cnu`` took 140 minutes and ``wz_harq_pf`` 60 minutes under the
 same load.
 
-Two layouts are misses after two attempts:
+Two layouts are misses:
 
 * ``wz_ldpc_dp_rest`` failed macro placement at 40 % and was killed for
-  memory in detailed routing at 20 % (see the notes above). Its best figures
-  are those after global routing, +522.8 ps setup and +20.1 ps hold at the
-  worse corner.
-* The whole ``wz_jobq`` stopped twice in detailed routing (see above). It is
-  now laid out by sub-unit, of which three are routed on this RTL.
+  memory in detailed routing at 20 % twice, the second time nearly alone on
+  the machine, and its memory did not fall with fewer threads (see the notes
+  above). Its best figures are those after global routing, +522.8 ps setup
+  and +20.1 ps hold at the worse corner.
+* ``wz_pol_llr_st`` failed macro placement at 40 % and stopped in the hold
+  repair after clock-tree synthesis at 20 %, with -36.6 ps hold left.
+
+The whole ``wz_jobq`` at eight slots, a miss from before, is replaced by the
+whole unit at four slots, which routed.
 
 The other rows of the table are of older RTL or settings, or ran before the
 stale-row check and have no build folder left to check, so they do not count
 for this tree. The following have not been laid out on this RTL:
-``wz_pol_llr`` at list size 2, ``wz_pol_llr_ch``, ``wz_pol_llr_st`` and
-``wz_pol_dec_rest``, ``wz_dlq``, ``wz_enc_src``, ``wz_enc``,
-``wz_dispatch`` at 32 lanes, ``wz_rr_rows`` and ``wz_rr_rest``, the two of
-``wz_rm``, ``wz_out_rest``, and ``wz_jobq_table_rest`` and ``wz_jobq_rest``.
-Layouts of ``wz_pol_llr_ch`` and ``wz_rm_wr`` were started on ca1b9af and
-stopped unfinished to close the work. Every sub-unit is within
-the budget. ``wz_jobq_table_rest`` has 15,547 port bits for 34,165 cells,
-because the job table's size is the package's slot count, which the
-configuration struct does not set. Its layout will be pin-bound.
+``wz_pol_llr`` at list size 2 and ``wz_pol_dec_rest``, ``wz_dlq``,
+``wz_enc_src``, ``wz_enc``, ``wz_dispatch`` at 32 lanes, ``wz_rr_rows`` and
+``wz_rr_rest``, ``wz_rm_rest`` and ``wz_out_rest``. Every sub-unit is within
+the budget.
 
 ``wz_pol_cons`` has 33,988 cells in the layout against 11,033 in ``make
 synth``, probably from a different mapping of its constant tables, which was

@@ -123,59 +123,79 @@ Other targets:
   pnr-hold LAYOUT=<layout>` (hold paths of a layout before and after repair)
   and `make gl`, which need the OpenROAD flow in `$FLOW_HOME` and OpenSTA
 
-`make pnr` lays out `wz_dispatch` whole at 32 lanes, `wz_engine`, `wz_rr`,
-`wz_harq`, `wz_rm`, `wz_jobq`, `wz_out` and `wz_pol_dec` by sub-unit, and the
-other units whole (Sign-off, Layout conditions).
+`make pnr` lays out `wz_dispatch` whole at 32 lanes and `wz_jobq` whole at
+four job slots, `wz_engine`, `wz_rr`, `wz_harq`, `wz_rm`, `wz_out` and
+`wz_pol_dec` by sub-unit, and the other units whole (Sign-off, Layout
+conditions).
 
 ## Measured results
 
 Each figure is given as measured, with the commit it was measured on and the
 command that measured it. Targets are the requirements' figures. `.ci/run`
-passed on a clean clone of ca1b9af pinned to two cores. The commits after it
-change documents and the layout script, which CI does not run. The slot rows
-come from one run of `make slot` at 100-cycle memory latency on 8bb057e,
-whose RTL is the tree's. Top-level
+passed on a clean clone of 6c06f49 with an empty HOME. The commits after it
+change documents only. The slot rows come from one run of `make slot` at
+100-cycle memory latency on 6c06f49. Top-level
 verification describes most of these runs and lists the unit throughput
 figures under Unit benches.
 
 | Result | Target | Measured | Commit | Command |
 |---|---|---|---|---|
-| Uplink slot, worst of RV0 to RV3 (BG1 Zc 384, C = 141, 8 iterations, ET off) | 172,800 cycles | 154,989 at RV2 (RV0 83,544, RV1 149,950, RV3 105,429) | 8bb057e | `make slot` |
-| Low-rate slot (BG1 Zc 384, QPSK, rate 0.1, C = 4, E about 3.2 times the buffer, flush) | 172,800 cycles | 23,701 | 8bb057e | `make slot` |
-| Downlink slot (BG1 MCS 27, TBS 1,179,864, C = 141, G = 1,257,984, RV0), first descriptor read to last completion | 172,800 cycles | 79,883 | 8bb057e | `make slot` |
-| Downlink slot beside the uplink RV2 slot | both within 172,800 cycles | uplink 155,353, downlink 79,881 | 8bb057e | `make slot` |
-| UCI slot of 24 jobs for eight UEs (HARQ-ACK, CSI parts 1 and 2) beside both slots | all three within 172,800 cycles | UCI 86,781, uplink 155,359, downlink 79,881 | 8bb057e | `make slot` |
-| UCI job alone, first descriptor read to completion response, HARQ-ACK (A = 20, E_UCI 1,024) and largest (A = 1,706, E_UCI 16,384) | 4,000 and 24,000 cycles | 1,731 (1,307 for A = 12 with E_UCI 256) and 15,766 | 8bb057e (`make slot` and `make uci-latency`) | `make uci-latency` |
-| Fault handling, 2,000 jobs with one injected fault each (1,600 uplink, 400 UCI) | 99 % with the model's status within the specified completion bound | 1,998 of 2,000 (99.90 %), every UCI job within its bound, no neighbour difference, two misses (Known issues) | 010ad39, whose RTL is the tree's | `make faults` |
+| Uplink slot, worst of RV0 to RV3 (BG1 Zc 384, C = 141, 8 iterations, ET off) | 172,800 cycles | 154,989 at RV2 (RV0 83,544, RV1 149,950, RV3 105,429) | 6c06f49 | `make slot` |
+| Low-rate slot (BG1 Zc 384, QPSK, rate 0.1, C = 4, E about 3.2 times the buffer, flush) | 172,800 cycles | 23,701 | 6c06f49 | `make slot` |
+| Downlink slot (BG1 MCS 27, TBS 1,179,864, C = 141, G = 1,257,984, RV0), first descriptor read to last completion | 172,800 cycles | 79,883 | 6c06f49 | `make slot` |
+| Downlink slot beside the uplink RV2 slot | both within 172,800 cycles | uplink 155,353, downlink 79,881 | 6c06f49 | `make slot` |
+| UCI slot of 24 jobs for eight UEs (HARQ-ACK, CSI parts 1 and 2) beside both slots | all three within 172,800 cycles | UCI 86,781, uplink 155,359, downlink 79,881 | 6c06f49 | `make slot` |
+| UCI job alone, first descriptor read to completion response, HARQ-ACK (A = 20, E_UCI 1,024) and largest (A = 1,706, E_UCI 16,384) | 4,000 and 24,000 cycles | 1,731 (1,307 for A = 12 with E_UCI 256) and 15,766 | 6c06f49 (`make slot` and `make uci-latency`) | `make uci-latency` |
+| Fault handling, 2,000 jobs with one injected fault each (1,600 uplink, 400 UCI) | 99 % with the model's status within the specified completion bound | 1,998 of 2,000 (99.90 %), every UCI job within its bound, no neighbour difference, two misses (Known issues) | e430129, whose RTL is the tree's | `make faults` |
 | Fixed-point loss at 10 % BLER against the best py3gpp option (normalized min-sum), 2,000 blocks per point | at most 0.3 dB | 0.08 dB (BG1 rate 1/3), 0.02 dB (BG2 rate 1/5), 0.08 dB (RV0 plus RV2) | not rerun on this tree, decoder model files unchanged since | `make fxp` |
 | UCI fixed-point loss at 10 % BLER against the model's floating-point CA-SCL list 8 (A = 12 with E = 256, 64 with 2,048, 400 with 4,096), 4 LSBs per LLR unit | at most 0.3 dB | 0.03, 0.09 and 0.08 dB, 2,000 blocks per point after a 200-block pilot, 2 h 40 min on three processes | 369df3e, resuming 180 chunks (DTX cases, part of the pilot) of a run on 9cfe328 with the same decoding model, decoder model files unchanged since | `make fxp-uci` |
 | UCI DTX false successes, noise-only blocks, 2,000 per case, magnitude test off | near the CRC's rate (1 in 64 for CRC6, about 1 in 256 for CRC11 over eight paths) | CRC6 35 and 37 (A = 12, 16), CRC11 8 and 12 (A = 20, 400), each inside the binomial band at that rate | 9cfe328 | `make fxp-uci FXP_UCI_FLAGS="--configs= --resume"` |
-| Top-level suite | all pass | 157 of 157 runs, instrumented (27 downlink, 26 UCI runs of 21 `uci_*` tests, 4 one-engine), 474 s on four cores beside other work | d4b2969 | `make test-top` |
-| Unit benches (20 scripts) and reference model with its py3gpp cross-checks | all pass | 430,242 checks (one HARQ rate case listed as a known failure), model 115 of 115 | d4b2969 | `make test-unit`, `make test-model` |
-| Lint and elaboration | no unwaived warning, no latch, loop, undriven or multiply driven net | pass | d4b2969 | `make lint`, `make elab` |
-| Line and branch coverage of `rtl/`, test plan cover points | 90 %, every cover point hit | lines 98.9 % (3,024 of 3,058), branches 97.8 % (2,226 of 2,276), 115 of 115 cover points (24 UCI), 12 anchored exclusions with reasons, on the data of the test run | d4b2969 | `make ci` |
-| Formal proofs | all proved | 14 proof files hold (buffer ownership bounded at depth 20 with two engines, unbounded with one; the whole survivor selection at four paths bounded at its pipeline depth; the others unbounded), dispatch cover run and 3 random simulations pass, 17 passed | d4b2969 | `make formal` |
-| Mutants (60 rows, deliberate test bugs; 16 from UCI units, 12 from the shared write and ring modules) | 30 faults, survivors killed or proved equivalent, at most two waived | 57 killed, 1 waived (M20), 2 proved equivalent by SymbiYosys (M51, M55) | d4b2969 | `make mutants` |
-| CI time | inside two hours on two cores, about half an hour wanted | 27 min 34 s pinned to two cores (`taskset -c 6-7`) of an eight-core machine, beside two layouts on six other cores (unit benches 942 s, elaboration 445 s, model 318 s, top-level build 525 s, top-level suite 247 s, mutants 433 s, formal 683 s, steps partly side by side); earlier 45 min 6 s on four cores of d4b2969 and 50 min 45 s on two cores of 4ff7df0 | ca1b9af | `.ci/run` |
-| Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | `wz_top` with the UCI path +483.0 ps, `wz_engine` +569.6 ps, every unit meets (worst +468.6 ps, `wz_sys_arb`), no input-to-output path at `wz_top` or `wz_engine` | 9ff14ad for `wz_top`, `wz_engine` and the seven units the later changes touch, 483f98e for the others (`wz_ingress` on ef3bc3e), Sign-off | `make synth` |
-| Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | routed clean on this tree's RTL, none stale: `wz_ingress`, `wz_pol_cons` (cff727b), `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_pol_src`, `wz_ucq`, `wz_pol_out` (9ff14ad), `wz_pol_chbuf` (ca1b9af) whole; `wz_harq` complete by sub-unit (`wz_harq_pf` cff727b, `wz_harq_wb` and `wz_harq_rest` ca1b9af); sub-units `wz_ldpc_cnu` at 32 lanes, `wz_ldpc_ctl`, `wz_engine_rest` at 32 lanes, `wz_out_cmpl`, `wz_jobq_regs`, `wz_jobq_hmask`, `wz_rr_rmw`, `wz_pol_ctl`, `wz_pol_psum` (9ff14ad), `wz_jobq_entry`, `wz_pol_sel`, `wz_pol_trace`, `wz_pol_path` (ca1b9af). Misses: `wz_ldpc_dp_rest`, the whole `wz_jobq`. The other units are not laid out on this RTL | per unit (Sign-off, Layout status) | `make pnr`, `make pnr-report` |
-| Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | reset check 832 of 832, `small_zc`, `dl_zc2` and `uci_n32` pass, cell models 192 of 192 | 9ff14ad | `make gl` |
+| Top-level suite | all pass | 157 of 157 runs, instrumented (27 downlink, 26 UCI runs of 21 `uci_*` tests, 4 one-engine) | 6c06f49 | `make test-top` |
+| Unit benches (20 scripts) and reference model with its py3gpp cross-checks | all pass | 433,831 checks (one HARQ rate case listed as a known failure; the job queue bench at eight and four slots), model 115 of 115 | 6c06f49 | `make test-unit`, `make test-model` |
+| Lint and elaboration | no unwaived warning, no latch, loop, undriven or multiply driven net | pass | 6c06f49 | `make lint`, `make elab` |
+| Line and branch coverage of `rtl/`, test plan cover points | 90 %, every cover point hit | lines 98.9 % (3,028 of 3,062), branches 97.8 % (2,224 of 2,274), 115 of 115 cover points (24 UCI), 12 anchored exclusions with reasons, on the data of the test run | 6c06f49 | `make ci` |
+| Formal proofs | all proved | 14 proof files hold (buffer ownership bounded at depth 20 with two engines, unbounded with one; the whole survivor selection at four paths bounded at its pipeline depth; the others unbounded), dispatch cover run and 3 random simulations pass, 17 passed | 6c06f49 | `make formal` |
+| Mutants (60 rows, deliberate test bugs; 16 from UCI units, 12 from the shared write and ring modules) | 30 faults, survivors killed or proved equivalent, at most two waived | 57 killed, 1 waived (M20), 2 proved equivalent by SymbiYosys (M51, M55) | 6c06f49 | `make mutants` |
+| CI time | inside two hours on two cores, about half an hour wanted | 11 min 15 s on eight cores beside two layouts on eight threads (unit benches 344 s, elaboration 204 s, model 175 s, top-level build 176 s, top-level suite 109 s, mutants 200 s, formal 330 s, steps partly side by side); earlier 27 min 34 s pinned to two cores of ca1b9af and 50 min 45 s on two cores of 4ff7df0 | 6c06f49 | `.ci/run` |
+| Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | `wz_top` with the UCI path +483.0 ps, `wz_engine` +569.6 ps, every unit meets (worst +468.6 ps, `wz_sys_arb`), `wz_jobq` +680.1 ps, no input-to-output path at `wz_top` or `wz_engine` | 61cfbbf for `wz_jobq`, 9ff14ad for `wz_top` (before the job queue's change, not rerun), `wz_engine` and six other units, 483f98e for the others (`wz_ingress` on ef3bc3e), Sign-off | `make synth` |
+| Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | routed clean on this tree's RTL: `wz_ingress`, `wz_pol_cons` (cff727b), `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_pol_src`, `wz_ucq`, `wz_pol_out` (9ff14ad), `wz_pol_chbuf` (ca1b9af) whole, `wz_jobq` whole at four job slots (e430129); `wz_harq` complete by sub-unit (`wz_harq_pf` cff727b, `wz_harq_wb` and `wz_harq_rest` ca1b9af); sub-units `wz_ldpc_cnu` at 32 lanes, `wz_ldpc_ctl`, `wz_engine_rest` at 32 lanes, `wz_out_cmpl`, `wz_rr_rmw`, `wz_pol_ctl`, `wz_pol_psum` (9ff14ad), `wz_pol_sel`, `wz_pol_trace`, `wz_pol_path` (ca1b9af), `wz_pol_llr_ch`, `wz_rm_wr` (584b6f3). Misses: `wz_ldpc_dp_rest`, `wz_pol_llr_st`. The other units are not laid out on this RTL | per unit (Sign-off, Layout status) | `make pnr`, `make pnr-report` |
+| Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | reset check 832 of 832, `small_zc`, `dl_zc2` and `uci_n32` pass, cell models 192 of 192 | 9ff14ad, before the job queue's change, not rerun | `make gl` |
 
 ## Known issues
 
-- Layout is not complete, so the tree is not a release. On this RTL nine
-  units are routed whole, and sixteen sub-units, which complete `wz_harq`.
+- Layout is not complete, so the tree is not a release. On this RTL ten
+  units are routed whole, and fifteen sub-units, which complete `wz_harq`.
   Most other units and sub-units have not been laid out on this RTL
   (Sign-off, Layout status).
 - `wz_ldpc_dp_rest`, the decoder datapath without its check-node unit at 32
-  lanes, is a miss after two attempts. At 40 % utilization its 32 bank macros
-  left no room (MPL-0040). At 20 % it passed global routing (+522.8 ps setup,
-  +20.1 ps hold, 6,910 hold buffers) and was killed for memory at 17.3 GB in
-  detailed routing, beside other work. The whole `wz_jobq` is a miss from
-  before its split.
-- `wz_jobq_table` is sized by the package's slot count, which the
-  configuration struct does not set, so its remaining top keeps 15,547 port
-  bits and can only be laid out pin-bound.
+  lanes, is a miss after three attempts. At 40 % utilization its 32 bank
+  macros left no room (MPL-0040). At 20 % it passes global routing (+522.8 ps
+  setup, +20.1 ps hold, 6,910 hold buffers) and detailed routing runs out of
+  memory: killed at 17.3 GB beside other work, then at 23.2 GB nearly alone
+  on six threads, and at two threads it held about the same 15 GB a fifth of the
+  way through its first pass. The cause of that memory was not found. The
+  hold buffers repair macro input pins, mostly write data, because the flow's
+  clock tree brings the macro clocks up to 140 to 160 ps after the flops' and
+  the platform's macro models have a flat 50 ps hold time (`make pnr-hold`,
+  Sign-off, Hold buffers of the decoder datapath). Neither was changed.
+- `wz_pol_llr_st`, the polar LLR store banks (23 register-file macros, no
+  logic), is a miss after two attempts: macro placement failed at 40 %
+  (MPL-0065), and at 20 % the hold repair after clock-tree synthesis stopped at
+  its buffer limit (RSZ-0060) with -36.6 ps left, on input ports wired
+  straight to macro write pins.
+- `wz_top` has not been synthesized, and the gate-level checks have not run,
+  since `wz_jobq` took its slot count from the configuration struct. Their
+  rows are of 9ff14ad.
+- `wz_jobq` accepts 2, 4 or 8 job slots, because the shared descriptor fetch
+  takes the slot from the low bits of the ring index. Its bench runs at 8 and
+  4 slots only, because its older cases need four jobs in flight.
+- The job queue bench with `+verilator+rand+reset+2` stops at every seed tried
+  on the assertion that PREADY and `irq_o` are low in reset, at 4 and 8 slots.
+  The normal runs do not randomize initial values. The cause was not
+  investigated.
+- Verilator reports an elaboration `$error` as a warning under `-Wno-fatal`.
+  Only the job queue bench counts it as a failure, so an unsupported
+  configuration would build in the other benches.
 - The rate matcher's write FIFO (32 beats of 144 bits) is in flops, past the
   4,096 bits the layout flow takes for one array, so `syn/run_pnr.sh` raises
   the check to 4,608 bits for `wz_rm`, which would otherwise stop `wz_rm_wr`.
@@ -187,9 +207,9 @@ figures under Unit benches.
 - The gate-level run is at 32 lanes, where only tests with lifting sizes up
   to 32 apply, and the cell models carry no timing.
 - `.ci/run` on two cores took 27 min 34 s on ca1b9af and 50 min 45 s on
-  4ff7df0, on different machines. The cause of the spread was not
-  investigated, so the half hour wanted is not assured on every two-core
-  machine.
+  4ff7df0, on different machines, and has not been timed on two cores since.
+  The cause of the spread was not investigated, so the half hour wanted is not
+  assured on every two-core machine.
 - The fault campaign's completion bound leaves out the wait of a foreign beat
   held at the input during validation, which is specified. A `foreign_tag` job
   misses it (batch 43, seed 1043, job 4, 2,184 cycles against 1,789).
@@ -218,7 +238,9 @@ figures under Unit benches.
   reading, left the table with its line, the ingress discard state.
 - Mutants M65 and M67 are killed only by assertions on outputs that the uplink
   queue leaves unconnected, and M66 and M72 only by the free-slot assertions
-  of `wz_ring_slot`. No bench output would show those four faults.
+  of `wz_ring_slot`. No bench output would show those four faults. The
+  downlink and UCI queues build `wz_ring_jobs` with `ISSUE` set, so no bench
+  elaborates the lines of M65 and M67 and checks their outputs.
 - `wz_seg` takes 361 cycles per job, one job at a time, by round robin between
   the queues, so a downlink validation can delay an uplink one by one job.
 - A block offered to an idle engine waits two cycles for its context (offer to
