@@ -919,6 +919,24 @@ the commit that brought that latency in.
      - +1,224.5 / +23.9 ps
      - 0
      - 0
+   * - ``wz_dlq``
+     - full
+     - 584b6f3
+     - routed
+     - 31,659
+     - +457.5 / +71.3 ps
+     - +1,194.8 / +27.1 ps
+     - 0
+     - 0
+   * - ``wz_rm_rest`` (sub-unit, remaining top of ``wz_rm``)
+     - 32 lanes
+     - 584b6f3
+     - routed
+     - 32,508
+     - +44.1 / +57.3 ps
+     - +1,012.8 / +20.2 ps
+     - 0
+     - 15
 
 Notes on the rows:
 
@@ -1019,6 +1037,10 @@ Notes on the rows:
   three threads each. ``wz_jobq`` at four slots took 48 minutes on four
   threads beside ``wz_rm_wr`` and, for part of the time, ``wz_rm_rest``,
   which was stopped in detailed routing to keep the memory for ``wz_jobq``.
+  Run again after it, ``wz_rm_rest`` routed in 43 minutes beside ``wz_dlq``
+  (38 minutes), on four threads each. Its slow-corner setup slack, +44.1 ps,
+  is the smallest of the routed layouts, and its fast-corner hold, +20.2 ps,
+  is just over the repair margin.
 
 Sub-unit sizes
 --------------
@@ -1246,7 +1268,9 @@ The rows laid out on 584b6f3 and e430129 were read by
 
 * ``wz_jobq`` whole at four job slots (e430129)
 * sub-unit of ``wz_pol_dec``: ``wz_pol_llr_ch`` (584b6f3)
-* sub-unit of ``wz_rm``: ``wz_rm_wr`` (584b6f3)
+* ``wz_dlq`` whole (584b6f3)
+* both sub-units of ``wz_rm``, which is thus laid out complete: ``wz_rm_wr``
+  and ``wz_rm_rest`` at 32 lanes (584b6f3)
 
 The sub-unit rows of ``wz_jobq`` on 9ff14ad and ca1b9af no longer count,
 because the unit is now laid out whole and its RTL has changed.
@@ -1273,9 +1297,9 @@ whole unit at four slots, which routed.
 The other rows of the table are of older RTL or settings, or ran before the
 stale-row check and have no build folder left to check, so they do not count
 for this tree. The following have not been laid out on this RTL:
-``wz_pol_llr`` at list size 2 and ``wz_pol_dec_rest``, ``wz_dlq``,
-``wz_enc_src``, ``wz_enc``, ``wz_dispatch`` at 32 lanes, ``wz_rr_rows`` and
-``wz_rr_rest``, ``wz_rm_rest`` and ``wz_out_rest``. Every sub-unit is within
+``wz_pol_llr`` at list size 2 and ``wz_pol_dec_rest``, ``wz_enc_src``,
+``wz_enc``, ``wz_dispatch`` at 32 lanes, ``wz_rr_rows`` and ``wz_rr_rest``,
+and ``wz_out_rest``. Every sub-unit is within
 the budget.
 
 ``wz_pol_cons`` has 33,988 cells in the layout against 11,033 in ``make
