@@ -937,6 +937,16 @@ the commit that brought that latency in.
      - +1,012.8 / +20.2 ps
      - 0
      - 15
+   * - ``wz_dispatch``
+     - 32 lanes
+     - 584b6f3
+     - detailed route, stopped by hand half way through its first pass (10.3
+       GB, 5,462 violations) to keep the memory for ``wz_out_rest``
+     - 34,387
+     -
+     -
+     -
+     -
 
 Notes on the rows:
 
