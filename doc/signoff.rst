@@ -947,6 +947,15 @@ the commit that brought that latency in.
      -
      -
      -
+   * - ``wz_out_rest`` (sub-unit, remaining top of ``wz_out``)
+     - 32 lanes, one engine
+     - 584b6f3
+     - routed, fast-corner hold negative
+     - 40,669
+     - +341.0 / +34.8 ps
+     - +705.5 / -4.5 ps
+     - 0
+     - 56
 
 Notes on the rows:
 
@@ -1051,6 +1060,9 @@ Notes on the rows:
   (38 minutes), on four threads each. Its slow-corner setup slack, +44.1 ps,
   is the smallest of the routed layouts, and its fast-corner hold, +20.2 ps,
   is just over the repair margin.
+* ``wz_out_rest`` routed without DRC in 49 minutes on four threads, but with
+  -4.5 ps hold at the fast corner after routing, so it does not pass. The
+  failing path was not examined. It has had one attempt.
 
 Sub-unit sizes
 --------------
@@ -1308,8 +1320,9 @@ The other rows of the table are of older RTL or settings, or ran before the
 stale-row check and have no build folder left to check, so they do not count
 for this tree. The following have not been laid out on this RTL:
 ``wz_pol_llr`` at list size 2 and ``wz_pol_dec_rest``, ``wz_enc_src``,
-``wz_enc``, ``wz_dispatch`` at 32 lanes, ``wz_rr_rows`` and ``wz_rr_rest``,
-and ``wz_out_rest``. Every sub-unit is within
+``wz_enc``, ``wz_dispatch`` at 32 lanes (stopped unfinished), ``wz_rr_rows``
+and ``wz_rr_rest``. ``wz_out_rest`` routed on 584b6f3 with -4.5 ps hold at
+the fast corner and does not pass. Every sub-unit is within
 the budget.
 
 ``wz_pol_cons`` has 33,988 cells in the layout against 11,033 in ``make
