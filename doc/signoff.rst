@@ -1286,7 +1286,7 @@ and positive setup and hold slack at both corners:
 * sub-unit of ``wz_out``: ``wz_out_cmpl`` (9ff14ad)
 
 The rows laid out on 584b6f3 and e430129 were read by
-``scripts/pnr_report.py`` on 6c06f49, none stale:
+``scripts/pnr_report.py`` on ce00ea5, none stale:
 
 * ``wz_jobq`` whole at four job slots (e430129)
 * sub-unit of ``wz_pol_dec``: ``wz_pol_llr_ch`` (584b6f3)
