@@ -68,17 +68,18 @@ foreach corner $::env(CORNERS) {
       }
       lassign $capture($end_kind) earliest latest
       set capture($end_kind) [list [expr {min($earliest, $arrival)}] [expr {max($latest, $arrival)}]]
-    }
-    if {[string match macro* $end_kind]} {
-      set name [get_full_name [get_cells -of_objects [$end pin]]]
-      if {![info exists macro($name)]} {
-        set macro($name) [list $arrival $slack 0]
+      if {[string match macro* $end_kind]} {
+        set name [get_full_name [get_cells -of_objects [$end pin]]]
+        if {![info exists macro($name)]} {
+          set macro($name) [list $arrival $slack 0]
+        }
+        lassign $macro($name) latest worst_slack under_margin
+        if {$slack < $margin} {
+          incr under_margin
+        }
+        set macro($name) [list [expr {max($latest, $arrival)}] [expr {min($worst_slack, $slack)}] \
+          $under_margin]
       }
-      lassign $macro($name) latest worst_slack under_margin
-      if {$slack < $margin} {
-        incr under_margin
-      }
-      set macro($name) [list [expr {max($latest, $arrival)}] [expr {min($worst_slack, $slack)}] $under_margin]
     }
     if {$slack >= $margin} {
       continue
