@@ -24,6 +24,13 @@ max_utilization=${PNR_MAX_UTILIZATION:-40}
 # to macro write pins.
 # PNR_MAX_UTILIZATION, where given, sets every layout.
 declare -A layout_max_utilization=([wz_ldpc_ctl]=30 [wz_pol_chbuf]=20 [wz_ldpc_dp_rest]=20 [wz_harq_rest]=20 [wz_pol_llr_st]=20)
+# Layouts whose fast-corner hold repair needs more margin than the 20 ps of
+# syn/config.mk. wz_out_rest routed at 20 ps with -4.5 ps fast-corner hold
+# after detailed routing, on reorder-buffer write address and data paths from
+# flops to the register-file macros: the routed clock net to the macros was
+# slower than its global-routing estimate, and that path lost 24.5 ps.
+# PNR_FLOW_ARGS, given after these, can set the margin for a run.
+declare -A layout_hold_margin=([wz_out_rest]=40)
 # PNR_SYNTH_ONLY=1 stops each layout after synthesis and the size check.
 synth_only=${PNR_SYNTH_ONLY:-0}
 # PNR_RESUME=1 continues a stopped layout from the last stage result in its
@@ -149,6 +156,7 @@ unit_args() {
 layout_args() {
   local layout=$1 params=${layout_params[$1]:-} cut=${layout_cut[$1]:-}
   [[ -n $params ]] && echo "VERILOG_TOP_PARAMS=${params//=/ }"
+  [[ -n ${layout_hold_margin[$1]:-} ]] && echo "HOLD_SLACK_MARGIN=${layout_hold_margin[$1]}"
   [[ -n $cut ]] && printf '%s\n' "WZ_CUT_MODULES=$cut" "SYNTH_CANONICALIZE_TCL=$root/syn/cut_children.tcl"
   return 0
 }
