@@ -91,7 +91,9 @@ module tb_wz_jobq;
   } desc_t;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  // Reset starts high and falls before the first clock edge, so that the
+  // asynchronous reset of every flop sees its falling edge.
+  logic rst_n = 1'b1;
 
   apb_req_t apb_req;
   apb_rsp_t apb_rsp;
@@ -1033,6 +1035,7 @@ module tb_wz_jobq;
     ring_size = 8;
 
     // reset
+    #100ps rst_n = 1'b0;
     repeat (3) @(negedge clk);
     check("reset pready", 64'(apb_rsp.pready), 0);
     check("reset ar_valid", 64'(axi_req.ar_valid), 0);

@@ -190,10 +190,12 @@ figures under Unit benches.
 - `wz_jobq` accepts 2, 4 or 8 job slots, because the shared descriptor fetch
   takes the slot from the low bits of the ring index. Its bench runs at 8 and
   4 slots only, because its older cases need four jobs in flight.
-- The job queue bench with `+verilator+rand+reset+2` stops at every seed tried
-  on the assertion that PREADY and `irq_o` are low in reset, at 4 and 8 slots.
-  The normal runs do not randomize initial values. The cause was not
-  investigated.
+- Only the job queue bench and the top-level suite start flops from random
+  values (`+verilator+rand+reset+2`). The other unit benches start from zero
+  and hold reset low from time zero, so an asynchronous reset there never
+  sees a falling edge; under random values they would stop on reset
+  assertions before the first clock edge, as the job queue bench did until
+  its reset was made to fall after time zero.
 - Verilator reports an elaboration `$error` as a warning under `-Wno-fatal`.
   Only the job queue bench counts it as a failure, so an unsupported
   configuration would build in the other benches.
