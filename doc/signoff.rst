@@ -939,14 +939,13 @@ the commit that brought that latency in.
      - 15
    * - ``wz_dispatch``
      - 32 lanes
-     - 584b6f3
-     - detailed route, stopped by hand half way through its first pass (10.3
-       GB, 5,462 violations) to keep the memory for ``wz_out_rest``
-     - 34,387
-     -
-     -
-     -
-     -
+     - 584b6f3, resumed from global routing
+     - routed
+     - 34,371
+     - +385.3 / +57.3 ps
+     - +726.7 / +20.7 ps
+     - 0
+     - 6
    * - ``wz_out_rest`` (sub-unit, remaining top of ``wz_out``)
      - 32 lanes, one engine
      - 584b6f3
@@ -1061,8 +1060,20 @@ Notes on the rows:
   is the smallest of the routed layouts, and its fast-corner hold, +20.2 ps,
   is just over the repair margin.
 * ``wz_out_rest`` routed without DRC in 49 minutes on four threads, but with
-  -4.5 ps hold at the fast corner after routing, so it does not pass. The
-  failing path was not examined. It has had one attempt.
+  -4.5 ps hold at the fast corner after routing, so it does not pass. Read
+  from its routed result with the SPEF at the fast corner, the failing paths
+  run from the reorder buffer's write address and data flops to its
+  register-file macros: the flop's clock arrives at 152.2 ps and the macro's
+  write clock at 157.3 ps, against 51.6 ps clock-to-output, 9.0 ps of wire,
+  10 ps uncertainty and the macro model's 50 ps hold time. The repair after
+  global routing had met the 20 ps margin on those paths, so routing took
+  about 24.5 ps from them, mostly on the slower routed clock net to the
+  macros. ``syn/run_pnr.sh`` therefore gives this layout a 40 ps margin.
+* ``wz_dispatch`` at 32 lanes had been stopped by hand half way through the
+  first pass of detailed routing (10.3 GB, 5,462 violations) to keep the
+  memory for ``wz_out_rest``. Resumed from its global-routing result
+  (``PNR_RESUME=1``) on four threads beside ``wz_rr_rest``, it routed clean;
+  the resumed part took 32 minutes and peaked at 11.3 GB.
 
 Sub-unit sizes
 --------------
@@ -1291,6 +1302,7 @@ The rows laid out on 584b6f3 and e430129 were read by
 * ``wz_jobq`` whole at four job slots (e430129)
 * sub-unit of ``wz_pol_dec``: ``wz_pol_llr_ch`` (584b6f3)
 * ``wz_dlq`` whole (584b6f3)
+* ``wz_dispatch`` whole at 32 lanes (584b6f3, read on 3054acd)
 * both sub-units of ``wz_rm``, which is thus laid out complete: ``wz_rm_wr``
   and ``wz_rm_rest`` at 32 lanes (584b6f3)
 
@@ -1320,8 +1332,7 @@ The other rows of the table are of older RTL or settings, or ran before the
 stale-row check and have no build folder left to check, so they do not count
 for this tree. The following have not been laid out on this RTL:
 ``wz_pol_llr`` at list size 2 and ``wz_pol_dec_rest``, ``wz_enc_src``,
-``wz_enc``, ``wz_dispatch`` at 32 lanes (stopped unfinished), ``wz_rr_rows``
-and ``wz_rr_rest``. ``wz_out_rest`` routed on 584b6f3 with -4.5 ps hold at
+``wz_enc``, ``wz_rr_rows`` and ``wz_rr_rest``. ``wz_out_rest`` routed on 584b6f3 with -4.5 ps hold at
 the fast corner and does not pass. Every sub-unit is within
 the budget.
 
