@@ -781,7 +781,7 @@ the commit that brought that latency in.
      - 0
    * - ``wz_rr_rest`` (sub-unit, remaining top of ``wz_rr``)
      - full
-     - 69a2d58
+     - a3609f6 (earlier 69a2d58, same figures)
      - routed
      - 36,866
      - +142.9 / +79.3 ps
@@ -988,7 +988,9 @@ Notes on the rows:
   die is sized by its 8,052 port bits.
 * ``wz_rr_rest`` routed at its first attempt in 103 minutes, alone on the
   machine apart from unit benches, top-level runs and single-thread
-  synthesis.
+  synthesis. Run again on a3609f6, whose RTL is the tree's, it routed clean
+  in 47 minutes on four threads beside ``wz_dispatch`` and then
+  ``wz_out_rest``, with the same cells and slacks as on 69a2d58.
 * ``wz_ldpc_ctl`` was first run with the fixed 350 ps port latency at 40 %
   utilization. The second run, with the port delays from its own sinks at
   30 %, routed clean. The decoder control then changed in one term of its
@@ -1302,7 +1304,8 @@ The rows laid out on 584b6f3 and e430129 were read by
 * ``wz_jobq`` whole at four job slots (e430129)
 * sub-unit of ``wz_pol_dec``: ``wz_pol_llr_ch`` (584b6f3)
 * ``wz_dlq`` whole (584b6f3)
-* ``wz_dispatch`` whole at 32 lanes (584b6f3, read on 3054acd)
+* ``wz_dispatch`` whole at 32 lanes (584b6f3) and the remaining top of
+  ``wz_rr``, ``wz_rr_rest`` (a3609f6), read on 3054acd
 * both sub-units of ``wz_rm``, which is thus laid out complete: ``wz_rm_wr``
   and ``wz_rm_rest`` at 32 lanes (584b6f3)
 
@@ -1332,7 +1335,7 @@ The other rows of the table are of older RTL or settings, or ran before the
 stale-row check and have no build folder left to check, so they do not count
 for this tree. The following have not been laid out on this RTL:
 ``wz_pol_llr`` at list size 2 and ``wz_pol_dec_rest``, ``wz_enc_src``,
-``wz_enc``, ``wz_rr_rows`` and ``wz_rr_rest``. ``wz_out_rest`` routed on 584b6f3 with -4.5 ps hold at
+``wz_enc`` and ``wz_rr_rows``. ``wz_out_rest`` routed on 584b6f3 with -4.5 ps hold at
 the fast corner and does not pass. Every sub-unit is within
 the budget.
 
