@@ -203,7 +203,10 @@ flow's hold repair has no corner setting and works at the worst corner, the
 fast one. With the port delays from the unit's own sinks, routing took 3.2 to
 4.1 ps of hold slack from the global-routing estimate (``wz_jobq_hmask``
 +48.9 to +44.8 ps, ``wz_out_cmpl`` +41.0 to +37.8 ps, ``wz_rr_row`` +42.5 to
-+39.0 ps), which the 20 ps margin covers.
++39.0 ps), which the 20 ps margin covers. On paths into register-file
+macros it can take far more. In ``wz_out_rest`` routing took about 25 ps from
+the reorder buffer's write paths, so that layout is repaired to 40 ps (a
+table in ``syn/run_pnr.sh``).
 
 Hold buffers of the decoder datapath
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -955,6 +958,15 @@ the commit that brought that latency in.
      - +705.5 / -4.5 ps
      - 0
      - 56
+   * - ``wz_out_rest`` (sub-unit, remaining top of ``wz_out``)
+     - 32 lanes, one engine
+     - 3054acd, 40 ps hold margin
+     - routed
+     - 40,906
+     - +342.0 / +84.9 ps
+     - +706.5 / +14.9 ps
+     - 0
+     - 293
 
 Notes on the rows:
 
@@ -1071,6 +1083,10 @@ Notes on the rows:
   global routing had met the 20 ps margin on those paths, so routing took
   about 24.5 ps from them, mostly on the slower routed clock net to the
   macros. ``syn/run_pnr.sh`` therefore gives this layout a 40 ps margin.
+  At its second attempt, on 3054acd with that margin, it routed clean in 43
+  minutes on four threads beside ``wz_rr_rest`` and the gate-level run, with
+  293 hold buffers. Routing again took about 25 ps from the repaired fast-corner
+  hold, which ended at +14.9 ps.
 * ``wz_dispatch`` at 32 lanes had been stopped by hand half way through the
   first pass of detailed routing (10.3 GB, 5,462 violations) to keep the
   memory for ``wz_out_rest``. Resumed from its global-routing result
@@ -1306,6 +1322,9 @@ The rows laid out on 584b6f3 and e430129 were read by
 * ``wz_dlq`` whole (584b6f3)
 * ``wz_dispatch`` whole at 32 lanes (584b6f3) and the remaining top of
   ``wz_rr``, ``wz_rr_rest`` (a3609f6), read on 3054acd
+* the remaining top of ``wz_out``, ``wz_out_rest`` at 32 lanes and one
+  engine with a 40 ps hold margin (3054acd), which with ``wz_out_cmpl``
+  completes ``wz_out``
 * both sub-units of ``wz_rm``, which is thus laid out complete: ``wz_rm_wr``
   and ``wz_rm_rest`` at 32 lanes (584b6f3)
 
@@ -1335,8 +1354,7 @@ The other rows of the table are of older RTL or settings, or ran before the
 stale-row check and have no build folder left to check, so they do not count
 for this tree. The following have not been laid out on this RTL:
 ``wz_pol_llr`` at list size 2 and ``wz_pol_dec_rest``, ``wz_enc_src``,
-``wz_enc`` and ``wz_rr_rows``. ``wz_out_rest`` routed on 584b6f3 with -4.5 ps hold at
-the fast corner and does not pass. Every sub-unit is within
+``wz_enc`` and ``wz_rr_rows``. Every sub-unit is within
 the budget.
 
 ``wz_pol_cons`` has 33,988 cells in the layout against 11,033 in ``make
