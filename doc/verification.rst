@@ -1204,6 +1204,13 @@ own bench, and the UCI benches share their result counting in
 testbench parts described under Downlink reset and loopback, and uci_bfm that
 of the UCI checker (see below).
 
+Every unit bench starts its flops and its own variables from random values
+(``+verilator+rand+reset+2``), as the top-level suite does, and its reset
+starts high and falls before the first clock edge, so that each asynchronous
+reset sees a falling edge. Benches that take a seed use it for these values
+too. The sys_arb formal harness, run there in simulation, still starts from
+zero.
+
 The rm bench checks that only the last burst of a job stops short of both 16
 beats and the 4 KB boundary. This check kills mutant M35 (see Mutants).
 

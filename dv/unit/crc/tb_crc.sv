@@ -9,7 +9,7 @@ module tb_crc;
   localparam int unsigned WATCHDOG = 4_000_000;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;  // the asynchronous resets need a falling edge
 
   always #5 clk = ~clk;
 
@@ -265,6 +265,7 @@ module tb_crc;
     if (streams.size() == 0) $fatal(1, "no streams in %s", path);
     crc_sel = streams[0].sel;
 
+    #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     check(!in_ready && !out_valid, "handshake active in reset");
     rst_n <= 1'b1;

@@ -1,5 +1,6 @@
 // Self-test of the memory model features and the checker used by the downlink top-level tests.
 module tb_dl_bfm;
+  timeprecision 100fs;  // room for the reset edge before the first clock edge at 1 ps
 
   import wz_pkg::*;
   import wz_tb_pkg::*;
@@ -8,7 +9,7 @@ module tb_dl_bfm;
   localparam addr_t CODED = 48'h0000_6000_0000;
 
   logic         clk = 1'b0;
-  logic         rst_n = 1'b0;
+  logic         rst_n = 1'b1;  // the asynchronous resets need a falling edge
   axi_sys_req_t req;
   axi_sys_rsp_t rsp;
   int           passed = 0;
@@ -268,6 +269,7 @@ module tb_dl_bfm;
     req = '0;
     if (!$value$plusargs("dir=%s", vector_dir)) $fatal(1, "no +dir= given");
     if (!$value$plusargs("loopback_dir=%s", loopback_dir)) $fatal(1, "no +loopback_dir= given");
+    #100fs rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     test_memory();

@@ -40,7 +40,8 @@ if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j
   echo "$passed passed, $failed failed"
   exit 1
 fi
-timeout 600 "$build/obj/tb_enc" +cases="$build/cases.txt" +verilator+seed+"$seed" \
+# Flops and bench variables start from random values, as on the netlist.
+timeout 600 "$build/obj/tb_enc" +cases="$build/cases.txt" +verilator+rand+reset+2 +verilator+seed+"$seed" \
   ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage.dat"} >"$build/sim.log" 2>&1
 rc=$?
 grep "^FAIL\|^measure\|%Error\|Assert" "$build/sim.log" | head -40

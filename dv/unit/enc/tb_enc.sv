@@ -1,5 +1,6 @@
 // Bench for wz_enc_src and wz_enc together, against codewords from the Python model.
 module tb_enc;
+  timeprecision 100fs;  // room for the reset edge before the first clock edge at 1 ps
   import wz_pkg::*;
 
   localparam int unsigned MAX_CASES = 32;
@@ -7,7 +8,7 @@ module tb_enc;
   localparam int READ_REACTION = 4;  // cycles from a failed beat to the last AR it may see
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;  // the asynchronous resets need a falling edge
   always #1 clk = ~clk;
 
   // CASE DATA
@@ -507,6 +508,7 @@ module tb_enc;
     slots = '0;
     axi_rsp = '0;
     job = '0;
+    #100fs rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);

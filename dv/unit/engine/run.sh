@@ -38,7 +38,9 @@ fi
 
 if [ "$mode" = measure ]; then
   python3 dv/unit/engine/gen_measure.py --out "$build/measure" || exit 1
-  timeout 600 "$build/obj/tb_engine" +dir="$build/measure" +measure >"$build/measure.log" 2>&1
+  # Flops and bench variables start from random values, as on the netlist.
+  timeout 600 "$build/obj/tb_engine" +verilator+rand+reset+2 +verilator+seed+1 +dir="$build/measure" +measure \
+    >"$build/measure.log" 2>&1
   rc=$?
   grep "^measure\|^case" "$build/measure.log"
   tally_log "$build/measure.log" "measurement run" "$rc"
@@ -84,7 +86,8 @@ simulate() {
   local name=$1
   local log=$build/$1.log
   shift
-  timeout 3600 "$build/obj/tb_engine" +dir="$vectors" +verilator+seed+"$seed" "$@" \
+  # Flops and bench variables start from random values, as on the netlist.
+  timeout 3600 "$build/obj/tb_engine" +dir="$vectors" +verilator+rand+reset+2 +verilator+seed+"$seed" "$@" \
     >"$log" 2>&1
   local rc=$?
   grep -v "passed, .* failed" "$log" | grep -i "fail\|error\|case .*:" | grep -v PASS

@@ -9,7 +9,7 @@ module tb_engine;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;  // the asynchronous resets need a falling edge
 
   always #5 clk = ~clk;
 
@@ -870,6 +870,7 @@ module tb_engine;
     if ($value$plusargs("ready=%d", ready_pct)) begin
     end
     clear_monitors();
+    #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
     #1;
     rst_n = 1'b1;

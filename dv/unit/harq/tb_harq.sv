@@ -11,7 +11,7 @@ module tb_harq;
   localparam int unsigned NUM_BUFS = 4;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;  // the asynchronous resets need a falling edge
   int unsigned cycle = 0;
 
   always #1 clk = ~clk;
@@ -858,6 +858,7 @@ module tb_harq;
     wb_req       = '0;
     clear_table();
     if (!$value$plusargs("cases=%s", path)) path = "cases.txt";
+    #100ps rst_n = 1'b0;
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;

@@ -48,7 +48,8 @@ for run in random:0 random:1 random:2 fast:0; do
     cat "$dir/gen.log"
     continue
   fi
-  timeout 600 "$build/obj/tb_out" +cases="$dir/cases.txt" +verilator+seed+"$run_seed" "${extra[@]}" \
+  # Flops and bench variables start from random values, as on the netlist.
+  timeout 600 "$build/obj/tb_out" +cases="$dir/cases.txt" +verilator+rand+reset+2 +verilator+seed+"$run_seed" "${extra[@]}" \
     ${WZ_COVERAGE:+"+verilator+coverage+file+$dir/coverage.dat"} \
     >"$dir/sim.log" 2>&1
   rc=$?

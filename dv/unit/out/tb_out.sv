@@ -8,7 +8,7 @@ module tb_out;
   localparam longint WATCHDOG = 400_000;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;  // the asynchronous resets need a falling edge
 
   always #5 clk = ~clk;
 
@@ -622,6 +622,7 @@ module tb_out;
     regs.ring_mask = RING_IDX_W'(ring_mask);
     regs.rings_running = 1'b1;
 
+    #1 rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);

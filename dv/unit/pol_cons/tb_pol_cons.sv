@@ -1,5 +1,6 @@
 // Unit testbench of wz_pol_cons against the model's construction vectors, both buffers in turn.
 module tb_pol_cons;
+  timeprecision 100fs;  // room for the reset edge before the first clock edge at 1 ps
   import wz_pkg::*;
   import wz_uci_pkg::*;
 
@@ -8,7 +9,7 @@ module tb_pol_cons;
   localparam int unsigned TIMEOUT = 4_000_000;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;  // the asynchronous resets need a falling edge
 
   always #1 clk = !clk;
 
@@ -208,6 +209,7 @@ module tb_pol_cons;
     $display("tb_pol_cons: %0d cases", num_cases);
     buf_busy = '{default: 1'b0};
     build_start = '{default: 0};
+    #100fs rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);

@@ -77,15 +77,16 @@ fi
 # RUN
 # The default run stalls the block hand-over and the output at random and
 # puts a marker block after every seventh block. The heavy run stalls harder,
-# puts a marker after every third block and starts from random flop values.
+# puts a marker after every third block.
 # The measure run has no stalls and no markers, and prints the cycles from
 # each block's hand-over to its last output word.
 simulate() {
   local list=$1 name=$2
   shift 2
   local log=$build/$name.log
+  # Flops and bench variables start from random values, as on the netlist.
   timeout 1800 "$build/obj_list$list/tb_pol_dec" +dir="$build/vectors_list${list}_s$seed" \
-    +verilator+seed+"$seed" ${WZ_COVERAGE:+"+verilator+coverage+file+$build/$name.dat"} "$@" >"$log" 2>&1
+    +verilator+rand+reset+2 +verilator+seed+"$seed" ${WZ_COVERAGE:+"+verilator+coverage+file+$build/$name.dat"} "$@" >"$log" 2>&1
   local rc=$?
   grep "^FAIL\|%Error\|Assert" "$log" | head -30
   tally_log "$log" "$name" "$rc"
@@ -93,7 +94,7 @@ simulate() {
 
 if finish 8; then
   simulate 8 sim
-  simulate 8 heavy +gap_pct=60 +ready_pct=30 +marker_every=3 +verilator+rand+reset+2
+  simulate 8 heavy +gap_pct=60 +ready_pct=30 +marker_every=3
   simulate 8 measure +gap_pct=0 +ready_pct=100 +marker_every=0
   python3 dv/unit/pol_dec/cycles.py "$build/vectors_list8_s$seed/dec_cases.txt" "$build/measure.log"
   count $? "cycle summary (see $build/measure.log)"

@@ -5,6 +5,7 @@ module tb_pol_dec
 #(
     parameter int unsigned POL_LIST = 8  // paths of the decoder under test
 );
+  timeprecision 100fs;  // room for the reset edge before the first clock edge at 1 ps
 
   function automatic wz_cfg_t list_cfg();
     wz_cfg_t cfg = WZ_CFG_DEFAULT;
@@ -16,7 +17,7 @@ module tb_pol_dec
   localparam int unsigned MAX_WORDS = POL_N_MAX / POL_OUT_W;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;  // the asynchronous resets need a falling edge
   always #1 clk = ~clk;
 
   // BLOCK DATA
@@ -350,6 +351,7 @@ module tb_pol_dec
     for (int b = 0; b < POL_BUFS; b++) begin
       buf_owned[b] = 1'b0;
     end
+    #100fs rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     limit = 0;

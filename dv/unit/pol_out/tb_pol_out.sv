@@ -6,7 +6,7 @@ module tb_pol_out;
   localparam longint CYCLE_LIMIT = 4_000_000;
 
   logic         clk = 1'b0;
-  logic         rst_n = 1'b0;
+  logic         rst_n = 1'b1;  // the asynchronous resets need a falling edge
   wz_pol_dout_t dout;
   logic         dout_valid = 1'b0;
   logic         dout_ready;
@@ -344,6 +344,7 @@ module tb_pol_out;
     mem.configure(1, lat_max, mem_ready);
     read_cases(path);
     dout = '0;
+    #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;

@@ -1,5 +1,6 @@
 // Unit testbench of wz_pol_src with the channel buffers and the construction, an AXI read slave and a decoder model.
 module tb_pol_src;
+  timeprecision 100fs;  // room for the reset edge before the first clock edge at 1 ps
   import wz_pkg::*;
   import wz_uci_pkg::*;
   import wz_pol_src_pkg::*;
@@ -12,7 +13,7 @@ module tb_pol_src;
   localparam int unsigned TIMEOUT = 20_000_000;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;  // the asynchronous resets need a falling edge
 
   always #1 clk = !clk;
 
@@ -461,7 +462,7 @@ module tb_pol_src;
   bit          decoder_busy = 1'b0;
 
   initial begin : drive_jobs
-    wait (rst_n);
+    @(posedge rst_n);
     for (int j = 0; j < num_jobs; j++) begin
       repeat ($urandom_range(job_gap_max)) @(negedge clk);
       // With +serial each job finds the path idle, so its time is its own.
@@ -616,7 +617,7 @@ module tb_pol_src;
   endtask
 
   initial begin : decoder
-    wait (rst_n);
+    @(posedge rst_n);
     while (blk_seen < num_blks) begin
       blk_ready = ($urandom_range(99) < blk_ready_pct);
       @(posedge clk);
@@ -698,6 +699,7 @@ module tb_pol_src;
     end
     $display("tb_pol_src: %0d jobs, %0d blocks", num_jobs, num_blks);
     job_bad = '{default: 1'b0};
+    #100fs rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
 

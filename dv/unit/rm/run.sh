@@ -47,7 +47,8 @@ simulate() {
   local log=$build/$1.log
   local data=$build/$1.dat
   shift
-  timeout 1800 "$build/obj/tb_rm" +dir="$vectors" +verilator+seed+"$seed" \
+  # Flops and bench variables start from random values, as on the netlist.
+  timeout 1800 "$build/obj/tb_rm" +dir="$vectors" +verilator+rand+reset+2 +verilator+seed+"$seed" \
     ${WZ_COVERAGE:+"+verilator+coverage+file+$data"} "$@" >"$log" 2>&1
   local rc=$?
   grep "^FAIL\|^ERROR\|^case" "$log"

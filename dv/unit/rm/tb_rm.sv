@@ -1,5 +1,6 @@
 // Unit testbench of wz_rm against model vectors, with a codeword-buffer owner and an AXI write slave.
 module tb_rm;
+  timeprecision 100fs;  // room for the reset edge before the first clock edge at 1 ps
   import wz_pkg::*;
 
   localparam int unsigned MAX_JOBS = 64;
@@ -7,7 +8,7 @@ module tb_rm;
   localparam int unsigned TIMEOUT = 2_000_000;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;  // the asynchronous resets need a falling edge
 
   always #1 clk = !clk;
 
@@ -248,7 +249,7 @@ module tb_rm;
     cw = '0;
     for (int s = 0; s < DL_SLOTS; s++) slot_job[s] = -1;
     for (int b = 0; b < CW_BUFS; b++) buf_owned[b] = 1'b0;
-    wait (rst_n);
+    @(posedge rst_n);
     // The encoder side is driven and sampled at the falling edge, where every
     // DUT output has settled.
     @(negedge clk);
@@ -449,6 +450,7 @@ module tb_rm;
     if (!$value$plusargs("b_delay=%d", b_delay_max)) b_delay_max = 40;
     if (!$value$plusargs("done_ready=%d", done_ready_pct)) done_ready_pct = 50;
     load_vectors();
+    #100fs rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 

@@ -10,7 +10,7 @@ module tb_dispatch;
 
   // CLOCK, RESET, WATCHDOG
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;  // the asynchronous resets need a falling edge
   int unsigned cycle = 0;
   int errors = 0;
   int checks = 0;
@@ -402,6 +402,7 @@ module tb_dispatch;
     job_blocks = '0;
     for (int g = 0; g < MAX_BLOCKS; g++) finished[g] = 0;
     add_job(-6, 1'b1, 4);
+    #1 rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     add_job(0, 1'b0, 0);

@@ -1,5 +1,6 @@
 // Unit testbench of wz_rr against rate-recovery vector files.
 module tb_rr;
+  timeprecision 100fs;  // room for the reset edge before the first clock edge at 1 ps
   import wz_pkg::*;
 
   localparam wz_cfg_t CFG = WZ_CFG_DEFAULT;
@@ -9,7 +10,7 @@ module tb_rr;
 
   // CLOCK, RESET, WATCHDOG
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;  // the asynchronous resets need a falling edge
   longint unsigned cycle = 0;
   longint unsigned deadline = 1000;
 
@@ -525,6 +526,7 @@ module tb_rr;
     blk_valid = 1'b0;
     done_ready = 1'b0;
     write_count = 0;
+    #100fs rst_n = 1'b0;
     repeat (5) @(posedge clk);
     if (beat_ready || blk_ready || done_valid || sb_rd_valid || sb_wr_valid) begin
       $display("FAIL handshake output high during reset");

@@ -13,7 +13,7 @@ module tb_wz_seg;
   typedef field_t case_t[NUM_FIELDS];
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;  // the asynchronous resets need a falling edge
 
   wz_seg_req_t req;
   logic req_valid;
@@ -191,6 +191,7 @@ module tb_wz_seg;
       $finish;
     end
 
+    #100ps rst_n = 1'b0;
     repeat (5) @(posedge clk);
     if (req_ready || rsp_valid) begin
       $display("ready or valid high during reset");

@@ -1,11 +1,12 @@
 // Unit testbench of wz_seg_arb with two random requesters and a stand-in segmentation engine.
 module tb_seg_arb;
+  timeprecision 100fs;  // room for the reset edge before the first clock edge at 1 ps
   import wz_pkg::*;
 
   localparam int unsigned REQUESTS = 2000;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;  // the asynchronous resets need a falling edge
 
   always #1 clk = !clk;
 
@@ -123,6 +124,7 @@ module tb_seg_arb;
 
   initial begin
     contend = 1'b0;
+    #100fs rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     while (answered[0] + answered[1] < REQUESTS) @(posedge clk);

@@ -1,5 +1,6 @@
 // Unit testbench of wz_sys_arb: eight random requesters, the UCI ones included, and a reordering AXI slave.
 module tb_sys_arb;
+  timeprecision 100fs;  // room for the reset edge before the first clock edge at 1 ps
   import wz_pkg::*;
   import wz_uci_pkg::*;
 
@@ -8,7 +9,7 @@ module tb_sys_arb;
   localparam int unsigned TIMEOUT = 2_000_000;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;  // the asynchronous resets need a falling edge
 
   always #1 clk = !clk;
 
@@ -360,6 +361,7 @@ module tb_sys_arb;
         wr_beats_total += wr_len[k][s] + 1;
       end
     end
+    #100fs rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     first_cycle = cycle;

@@ -58,7 +58,7 @@ module tb_uci;
   bit reach[string];  // cases the run must reach
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;  // the asynchronous resets need a falling edge
 
   always #1ns clk = ~clk;
 
@@ -485,6 +485,7 @@ module tb_uci;
     map_memory();
     u_mem.configure(4, 40, 70);
 
+    #100ps rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);

@@ -70,7 +70,7 @@ module tb_ucq;
   group_case_t groups[$];
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;  // the asynchronous resets need a falling edge
 
   always #1ns clk = ~clk;
 
@@ -722,6 +722,7 @@ module tb_ucq;
     if (!$value$plusargs("cases=%s", path)) path = "cases.txt";
     load_cases(path);
 
+    #100ps rst_n = 1'b0;
     repeat (3) @(negedge clk);
     check("reset pready", 64'(apb_rsp.pready), 0);
     check("reset AXI", 64'({axi_req.ar_valid, axi_req.aw_valid, axi_req.w_valid}), 0);

@@ -5,7 +5,7 @@ module tb_ucq_code;
   import wz_tb_pkg::*;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;  // the asynchronous resets need a falling edge
 
   always #1ns clk = ~clk;
 
@@ -70,6 +70,7 @@ module tb_ucq_code;
       $display("0 passed, 1 failed");
       $finish;
     end
+    #100ps rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     while ($fgets(
