@@ -1372,10 +1372,11 @@ configuration of the top. Only tests whose lifting sizes are at most 32 apply
 ``uci_n32``, which the lane count does not limit. The cell models are written
 from the Liberty functions and carry no timing.
 
-The last run is of 9ff14ad, whose RTL is the tree's, with the UCI path in
-the netlist (791,249 cells at 32 lanes). 192 of 192 cell models matched the
-PDK's, the reset check passed 832 of 832 (13 control outputs in each of 64
-cycles), and ``small_zc``, ``dl_zc2`` and ``uci_n32`` passed on the netlist,
-1,027 passed in all. The run took 65 minutes on one or two cores beside
-layouts, syntheses and CI. Its reset check and netlist build had been killed
-for memory once before in the same build folder, and the netlist was reused.
+The last run is of 49398be, whose RTL is the tree's (790,918 cells at 32
+lanes). 192 of 192 cell models matched the PDK's, the reset check passed 832
+of 832 (13 control outputs in each of 64 cycles), and ``small_zc``,
+``dl_zc2`` and ``uci_n32`` passed on the netlist, 1,027 passed in all. The
+run took about 40 minutes from synthesis, with the netlist testbench built
+on two jobs, beside two layouts and the mutant run. The run before it, on
+9ff14ad before the job queue's change, gave the same counts on 791,249
+cells.
