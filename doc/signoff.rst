@@ -863,6 +863,15 @@ the commit that brought that latency in.
      -
      -
      - 5 after global route
+   * - ``wz_enc_src``
+     - full
+     - a3609f6
+     - routed
+     - 37,352
+     - +446.8 / +65.6 ps
+     - +990.1 / +14.9 ps
+     - 0
+     - 59
 
    * - ``wz_ldpc_dp_rest`` (sub-unit, remaining top of ``wz_ldpc_dp``)
      - 32 lanes
@@ -1087,6 +1096,10 @@ Notes on the rows:
   minutes on four threads beside ``wz_rr_rest`` and the gate-level run, with
   293 hold buffers. Routing again took about 25 ps from the repaired fast-corner
   hold, which ended at +14.9 ps.
+* ``wz_enc_src`` routed clean on a3609f6 in 46 minutes on four threads beside
+  ``wz_rr_rows`` and a CI run pinned to two cores. Its detailed routing
+  peaked at about 11.3 GB. The fast-corner hold, +14.9 ps, is under the 20 ps
+  repair margin but positive.
 * ``wz_dispatch`` at 32 lanes had been stopped by hand half way through the
   first pass of detailed routing (10.3 GB, 5,462 violations) to keep the
   memory for ``wz_out_rest``. Resumed from its global-routing result
@@ -1322,6 +1335,7 @@ The rows laid out on 584b6f3 and e430129 were read by
 * ``wz_dlq`` whole (584b6f3)
 * ``wz_dispatch`` whole at 32 lanes (584b6f3) and the remaining top of
   ``wz_rr``, ``wz_rr_rest`` (a3609f6), read on 3054acd
+* ``wz_enc_src`` whole (a3609f6)
 * the remaining top of ``wz_out``, ``wz_out_rest`` at 32 lanes and one
   engine with a 40 ps hold margin (3054acd), which with ``wz_out_cmpl``
   completes ``wz_out``
@@ -1353,8 +1367,8 @@ whole unit at four slots, which routed.
 The other rows of the table are of older RTL or settings, or ran before the
 stale-row check and have no build folder left to check, so they do not count
 for this tree. The following have not been laid out on this RTL:
-``wz_pol_llr`` at list size 2 and ``wz_pol_dec_rest``, ``wz_enc_src``,
-``wz_enc`` and ``wz_rr_rows``. Every sub-unit is within
+``wz_pol_llr`` at list size 2 and ``wz_pol_dec_rest``, ``wz_enc`` and
+``wz_rr_rows``. Every sub-unit is within
 the budget.
 
 ``wz_pol_cons`` has 33,988 cells in the layout against 11,033 in ``make
