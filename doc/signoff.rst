@@ -872,6 +872,17 @@ the commit that brought that latency in.
      - +990.1 / +14.9 ps
      - 0
      - 59
+   * - ``wz_rr_rows``
+     - queue depth 32
+     - a3609f6
+     - detailed route, stopped by hand at the start of its second pass (5,622
+       violations after the first), because setup had failed at global
+       routing
+     - 38,046
+     - -390.7 / +27.6 ps after global route
+     -
+     -
+     - 0
 
    * - ``wz_ldpc_dp_rest`` (sub-unit, remaining top of ``wz_ldpc_dp``)
      - 32 lanes
@@ -1100,6 +1111,21 @@ Notes on the rows:
   ``wz_rr_rows`` and a CI run pinned to two cores. Its detailed routing
   peaked at about 11.3 GB. The fast-corner hold, +14.9 ps, is under the 20 ps
   repair margin but positive.
+* ``wz_rr_rows`` at queue depth 32 left global routing with -390.7 ps setup
+  at the slow corner, which the repair there could not fix (553 endpoints,
+  -419.0 ps before it). The worst path runs from the allowance input
+  (``allow_i``) through the row pick and the word gather to the word output
+  (``word_llr_o``), port to port, with 1,402 ps of logic between the two port
+  budgets of 781.2 ps each. In ``wz_rr`` that path runs from the allowance
+  register to the first stage register of ``wz_rr_rmw``, a whole cycle, and
+  the synthesis of ``wz_rr`` at full size leaves no path under +530.5 ps. A
+  layout of the row streams alone therefore cannot meet it under the shared
+  SDC. ``wz_rr`` cannot be laid out whole at a reduced size either, because
+  its queue depth is a local parameter and it has no lane count to reduce.
+  The first attempt was stopped by hand in detailed routing to free the
+  machine for the polar layouts. A second attempt needs a register at the
+  word output or a queue depth that the parent can take from its parameters,
+  both RTL changes.
 * ``wz_dispatch`` at 32 lanes had been stopped by hand half way through the
   first pass of detailed routing (10.3 GB, 5,462 violations) to keep the
   memory for ``wz_out_rest``. Resumed from its global-routing result
@@ -1367,8 +1393,9 @@ whole unit at four slots, which routed.
 The other rows of the table are of older RTL or settings, or ran before the
 stale-row check and have no build folder left to check, so they do not count
 for this tree. The following have not been laid out on this RTL:
-``wz_pol_llr`` at list size 2 and ``wz_pol_dec_rest``, ``wz_enc`` and
-``wz_rr_rows``. Every sub-unit is within
+``wz_pol_llr`` at list size 2 and ``wz_pol_dec_rest`` and ``wz_enc``.
+``wz_rr_rows`` at queue depth 32 failed setup at global routing on its first
+attempt (see the notes above). Every sub-unit is within
 the budget.
 
 ``wz_pol_cons`` has 33,988 cells in the layout against 11,033 in ``make

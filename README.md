@@ -167,6 +167,15 @@ figures under Unit benches.
   units are routed whole, and eighteen sub-units, which complete `wz_harq`,
   `wz_rm` and `wz_out`. The units and sub-units left have not been laid out
   on this RTL (Sign-off, Layout status).
+- `wz_rr_rows`, laid out whole at queue depth 32, failed setup by -390.7 ps
+  at global routing on its first attempt. The path runs from the allowance
+  input through the row pick and word gather to the word output, port to
+  port, with 1,402 ps of logic between two port budgets of 30 % of the
+  period. In `wz_rr` it is a register-to-register path with a whole cycle
+  (`make synth` leaves no path of `wz_rr` under +530.5 ps), so the miss comes
+  from laying the row streams out alone. A second attempt needs an RTL
+  change: a register at the word output, or a queue depth that `wz_rr` takes
+  from its parameters so that the unit can be laid out whole.
 - `wz_ldpc_dp_rest`, the decoder datapath without its check-node unit at 32
   lanes, is a miss after three attempts. At 40 % utilization its 32 bank
   macros left no room (MPL-0040). At 20 % it passes global routing (+522.8 ps
