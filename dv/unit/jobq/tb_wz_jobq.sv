@@ -91,9 +91,7 @@ module tb_wz_jobq;
   } desc_t;
 
   logic clk = 1'b0;
-  // Reset starts high and falls before the first clock edge, so that the
-  // asynchronous reset of every flop sees its falling edge.
-  logic rst_n = 1'b1;
+  logic rst_n = 1'b1;  // the asynchronous resets need a falling edge
 
   apb_req_t apb_req;
   apb_rsp_t apb_rsp;
