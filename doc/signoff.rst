@@ -896,6 +896,15 @@ the commit that brought that latency in.
      -
      -
      - 6,910
+   * - ``wz_pol_llr`` (sub-unit of ``wz_pol_dec``, without its banks)
+     - list size 2
+     - a3609f6
+     - routed
+     - 17,442
+     - +110.5 / +90.4 ps
+     - +598.8 / +37.2 ps
+     - 0
+     - 0
    * - ``wz_pol_llr_ch`` (sub-unit, 2 instances)
      - WIDTH 128, DEPTH 32
      - 584b6f3
@@ -1111,6 +1120,8 @@ Notes on the rows:
   ``wz_rr_rows`` and a CI run pinned to two cores. Its detailed routing
   peaked at about 11.3 GB. The fast-corner hold, +14.9 ps, is under the 20 ps
   repair margin but positive.
+* ``wz_pol_llr`` at list size 2 routed clean in 21 minutes on four threads
+  beside ``wz_enc``, with no hold buffers.
 * ``wz_rr_rows`` at queue depth 32 left global routing with -390.7 ps setup
   at the slow corner, which the repair there could not fix (553 endpoints,
   -419.0 ps before it). The worst path runs from the allowance input
@@ -1362,6 +1373,7 @@ The rows laid out on 584b6f3 and e430129 were read by
 * ``wz_dispatch`` whole at 32 lanes (584b6f3) and the remaining top of
   ``wz_rr``, ``wz_rr_rest`` (a3609f6), read on 3054acd
 * ``wz_enc_src`` whole (a3609f6)
+* sub-unit of ``wz_pol_dec``: ``wz_pol_llr`` at list size 2 (a3609f6)
 * the remaining top of ``wz_out``, ``wz_out_rest`` at 32 lanes and one
   engine with a 40 ps hold margin (3054acd), which with ``wz_out_cmpl``
   completes ``wz_out``
@@ -1393,7 +1405,7 @@ whole unit at four slots, which routed.
 The other rows of the table are of older RTL or settings, or ran before the
 stale-row check and have no build folder left to check, so they do not count
 for this tree. The following have not been laid out on this RTL:
-``wz_pol_llr`` at list size 2 and ``wz_pol_dec_rest`` and ``wz_enc``.
+``wz_pol_dec_rest`` and ``wz_enc``.
 ``wz_rr_rows`` at queue depth 32 failed setup at global routing on its first
 attempt (see the notes above). Every sub-unit is within
 the budget.
