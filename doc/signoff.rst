@@ -905,6 +905,15 @@ the commit that brought that latency in.
      - +598.8 / +37.2 ps
      - 0
      - 0
+   * - ``wz_pol_dec_rest`` (sub-unit, remaining top of ``wz_pol_dec``)
+     - list size 8
+     - a3609f6
+     - routed
+     - 13,840
+     - +517.8 / +50.7 ps
+     - +785.4 / +15.9 ps
+     - 0
+     - 1
    * - ``wz_pol_llr_ch`` (sub-unit, 2 instances)
      - WIDTH 128, DEPTH 32
      - 584b6f3
@@ -1121,7 +1130,9 @@ Notes on the rows:
   peaked at about 11.3 GB. The fast-corner hold, +14.9 ps, is under the 20 ps
   repair margin but positive.
 * ``wz_pol_llr`` at list size 2 routed clean in 21 minutes on four threads
-  beside ``wz_enc``, with no hold buffers.
+  beside ``wz_enc``, with no hold buffers. ``wz_pol_dec_rest`` (3,492 port
+  bits in the flow's synthesis) routed clean after it in 28 minutes, also
+  beside ``wz_enc``.
 * ``wz_rr_rows`` at queue depth 32 left global routing with -390.7 ps setup
   at the slow corner, which the repair there could not fix (553 endpoints,
   -419.0 ps before it). The worst path runs from the allowance input
@@ -1405,7 +1416,7 @@ whole unit at four slots, which routed.
 The other rows of the table are of older RTL or settings, or ran before the
 stale-row check and have no build folder left to check, so they do not count
 for this tree. The following have not been laid out on this RTL:
-``wz_pol_dec_rest`` and ``wz_enc``.
+``wz_enc``.
 ``wz_rr_rows`` at queue depth 32 failed setup at global routing on its first
 attempt (see the notes above). Every sub-unit is within
 the budget.
