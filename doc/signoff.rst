@@ -906,7 +906,7 @@ the commit that brought that latency in.
      - 0
      - 0
    * - ``wz_pol_dec_rest`` (sub-unit, remaining top of ``wz_pol_dec``)
-     - list size 8
+     - full
      - a3609f6
      - routed
      - 13,840
