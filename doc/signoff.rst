@@ -1375,21 +1375,21 @@ and positive setup and hold slack at both corners:
   ``wz_pol_sel``, ``wz_pol_trace`` and ``wz_pol_path`` (ca1b9af)
 * sub-unit of ``wz_out``: ``wz_out_cmpl`` (9ff14ad)
 
-The rows laid out on 584b6f3 and e430129 were read by
-``scripts/pnr_report.py`` on ce00ea5, none stale:
+The rows laid out on 584b6f3, e430129, 3054acd and a3609f6 were read by
+``scripts/pnr_report.py`` on b115eed, none stale:
 
 * ``wz_jobq`` whole at four job slots (e430129)
-* sub-unit of ``wz_pol_dec``: ``wz_pol_llr_ch`` (584b6f3)
-* ``wz_dlq`` whole (584b6f3)
-* ``wz_dispatch`` whole at 32 lanes (584b6f3) and the remaining top of
-  ``wz_rr``, ``wz_rr_rest`` (a3609f6), read on 3054acd
-* ``wz_enc_src`` whole (a3609f6)
-* sub-unit of ``wz_pol_dec``: ``wz_pol_llr`` at list size 2 (a3609f6)
+* ``wz_dlq`` whole and ``wz_dispatch`` whole at 32 lanes (584b6f3),
+  ``wz_enc_src`` whole (a3609f6)
+* both sub-units of ``wz_rm``, which is thus laid out complete: ``wz_rm_wr``
+  and ``wz_rm_rest`` at 32 lanes (584b6f3)
 * the remaining top of ``wz_out``, ``wz_out_rest`` at 32 lanes and one
   engine with a 40 ps hold margin (3054acd), which with ``wz_out_cmpl``
   completes ``wz_out``
-* both sub-units of ``wz_rm``, which is thus laid out complete: ``wz_rm_wr``
-  and ``wz_rm_rest`` at 32 lanes (584b6f3)
+* the remaining top of ``wz_rr``, ``wz_rr_rest`` (a3609f6)
+* sub-units of ``wz_pol_dec``: ``wz_pol_llr_ch`` (584b6f3), ``wz_pol_llr``
+  at list size 2 and the remaining top ``wz_pol_dec_rest`` (a3609f6), which
+  leave only the miss ``wz_pol_llr_st`` in that unit
 
 The sub-unit rows of ``wz_jobq`` on 9ff14ad and ca1b9af no longer count,
 because the unit is now laid out whole and its RTL has changed.
