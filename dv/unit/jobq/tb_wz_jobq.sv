@@ -757,7 +757,7 @@ module tb_wz_jobq;
 
   initial begin
     axi_rsp = '0;
-    wait (rst_n);
+    @(posedge rst_n);
     forever begin
       longint unsigned line;
       @(negedge clk);
