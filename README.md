@@ -133,11 +133,11 @@ conditions).
 Each figure is given as measured, with the commit it was measured on and the
 command that measured it. Targets are the requirements' figures. `.ci/run`
 passed on a clean clone of 833d90e with an empty HOME, pinned to two cores.
-The commits after it change documents and the job queue bench (a comment, and its AXI read slave now waits for the rising edge of reset), which passes 4,477 of 4,477. The slot rows come from one run
-of `make slot` at 100-cycle memory latency on 6c06f49, whose RTL is the
-tree's. Top-level
-verification describes most of these runs and lists the unit throughput
-figures under Unit benches.
+The commits after it change documents and the job queue bench (a comment, and
+its AXI read slave now waits for the rising edge of reset), which passes 4,477
+of 4,477. The slot rows come from one run of `make slot` at 100-cycle memory
+latency on 6c06f49, whose RTL is the tree's. Top-level verification describes
+most of these runs and lists the unit throughput figures under Unit benches.
 
 | Result | Target | Measured | Commit | Command |
 |---|---|---|---|---|
