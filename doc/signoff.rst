@@ -872,6 +872,15 @@ the commit that brought that latency in.
      - +990.1 / +14.9 ps
      - 0
      - 59
+   * - ``wz_enc``
+     - full
+     - a3609f6
+     - routed
+     - 40,855
+     - +879.8 / +52.6 ps
+     - +1,325.7 / +16.7 ps
+     - 0
+     - 8
    * - ``wz_rr_rows``
      - queue depth 32
      - a3609f6
@@ -1129,6 +1138,12 @@ Notes on the rows:
   ``wz_rr_rows`` and a CI run pinned to two cores. Its detailed routing
   peaked at about 11.3 GB. The fast-corner hold, +14.9 ps, is under the 20 ps
   repair margin but positive.
+* ``wz_enc`` routed clean in 78 minutes on four threads beside
+  ``wz_rr_rows`` and then the two polar layouts. Its detailed routing took 62
+  minutes and peaked at 14.5 GB, the most of the layouts that routed, and
+  needed four passes to fall under 200 violations (18,972, 4,820 and 4,086
+  after the first three), although global routing used 21 % of the
+  resources with no overflow.
 * ``wz_pol_llr`` at list size 2 routed clean in 21 minutes on four threads
   beside ``wz_enc``, with no hold buffers. ``wz_pol_dec_rest`` (3,492 port
   bits in the flow's synthesis) routed clean after it in 28 minutes, also
@@ -1380,7 +1395,7 @@ The rows laid out on 584b6f3, e430129, 3054acd and a3609f6 were read by
 
 * ``wz_jobq`` whole at four job slots (e430129)
 * ``wz_dlq`` whole and ``wz_dispatch`` whole at 32 lanes (584b6f3),
-  ``wz_enc_src`` whole (a3609f6)
+  ``wz_enc_src`` and ``wz_enc`` whole (a3609f6)
 * both sub-units of ``wz_rm``, which is thus laid out complete: ``wz_rm_wr``
   and ``wz_rm_rest`` at 32 lanes (584b6f3)
 * the remaining top of ``wz_out``, ``wz_out_rest`` at 32 lanes and one
@@ -1415,11 +1430,9 @@ whole unit at four slots, which routed.
 
 The other rows of the table are of older RTL or settings, or ran before the
 stale-row check and have no build folder left to check, so they do not count
-for this tree. The following have not been laid out on this RTL:
-``wz_enc``.
-``wz_rr_rows`` at queue depth 32 failed setup at global routing on its first
-attempt (see the notes above). Every sub-unit is within
-the budget.
+for this tree. Every unit and sub-unit has now been laid out at least once on
+this RTL. ``wz_rr_rows`` at queue depth 32 failed setup at global routing on
+its first attempt (see the notes above). Every sub-unit is within the budget.
 
 ``wz_pol_cons`` has 33,988 cells in the layout against 11,033 in ``make
 synth``, probably from a different mapping of its constant tables, which was
