@@ -1391,7 +1391,7 @@ and positive setup and hold slack at both corners:
 * sub-unit of ``wz_out``: ``wz_out_cmpl`` (9ff14ad)
 
 The rows laid out on 584b6f3, e430129, 3054acd and a3609f6 were read by
-``scripts/pnr_report.py`` on b115eed, none stale:
+``scripts/pnr_report.py`` on 24458cf, none stale:
 
 * ``wz_jobq`` whole at four job slots (e430129)
 * ``wz_dlq`` whole and ``wz_dispatch`` whole at 32 lanes (584b6f3),
