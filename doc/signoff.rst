@@ -1157,12 +1157,14 @@ Notes on the rows:
   register to the first stage register of ``wz_rr_rmw``, a whole cycle, and
   the synthesis of ``wz_rr`` at full size leaves no path under +530.5 ps. A
   layout of the row streams alone therefore cannot meet it under the shared
-  SDC. ``wz_rr`` cannot be laid out whole at a reduced size either, because
-  its queue depth is a local parameter and it has no lane count to reduce.
-  The first attempt was stopped by hand in detailed routing to free the
-  machine for the polar layouts. A second attempt needs a register at the
-  word output or a queue depth that the parent can take from its parameters,
-  both RTL changes.
+  SDC. ``wz_rr`` cannot be laid out whole at a reduced size either. Its
+  queue depth is a local parameter, it has no lane count to reduce, and even
+  at queue depth 32 its three parts add up to about 76,700 cells in the flow's
+  synthesis (34,277, 7,092 and 35,303). The first attempt was
+  stopped by hand in detailed routing to free the machine for the polar
+  layouts. A second attempt needs a register at the word output, an RTL
+  change, or port budgets for that path taken from the synthesis of
+  ``wz_rr``, a timing exception with that reason.
 * ``wz_dispatch`` at 32 lanes had been stopped by hand half way through the
   first pass of detailed routing (10.3 GB, 5,462 violations) to keep the
   memory for ``wz_out_rest``. Resumed from its global-routing result
