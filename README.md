@@ -169,17 +169,17 @@ most of these runs and lists the unit throughput figures under Unit benches.
   `wz_harq`, `wz_rm` and `wz_out`. Left are `wz_rr_rows` (below, one attempt)
   and the two misses below, `wz_ldpc_dp_rest` and `wz_pol_llr_st` (Sign-off,
   Layout status).
-- `wz_rr_rows`, laid out whole at queue depth 32, failed setup by -390.7 ps
-  at global routing on its first attempt. The path runs from the allowance
-  input through the row pick and word gather to the word output, port to
-  port, with 1,402 ps of logic between two port budgets of 30 % of the
-  period. In `wz_rr` it is a register-to-register path with a whole cycle
-  (`make synth` leaves no path of `wz_rr` under +530.5 ps), so the miss comes
-  from laying the row streams out alone. `wz_rr` itself cannot be laid out
-  whole, because even at queue depth 32 its three parts add up to about
-  76,700 cells in the flow's synthesis. A second attempt needs a register at the word
-  output (an RTL change) or port budgets for that path taken from the
-  synthesis of `wz_rr` (a timing exception with that reason).
+- `wz_rr_rows`, laid out whole at queue depth 32, failed setup by -390.7 ps at
+  global routing on its first attempt. The path runs from the allowance input
+  through the row pick and word gather to the word output, port to port, with
+  1,402 ps of logic between two port budgets of 30 % of the period. In `wz_rr`
+  it is a register-to-register path with a whole cycle (`make synth` leaves no
+  path of `wz_rr` under +530.5 ps), so the miss comes from laying the row
+  streams out alone. `wz_rr` itself cannot be laid out whole, because even at
+  queue depth 32 its three parts add up to about 76,700 cells in the flow's
+  synthesis. A second attempt needs a register at the word output (an RTL
+  change) or port budgets for that path taken from the synthesis of `wz_rr` (a
+  timing exception with that reason).
 - `wz_ldpc_dp_rest`, the decoder datapath without its check-node unit at 32
   lanes, is a miss after three attempts. At 40 % utilization its 32 bank
   macros left no room (MPL-0040). At 20 % it passes global routing (+522.8 ps
