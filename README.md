@@ -132,10 +132,11 @@ conditions).
 
 Each figure is given as measured, with the commit it was measured on and the
 command that measured it. Targets are the requirements' figures. `.ci/run`
-passed on a clean clone of 833d90e with an empty HOME, pinned to two cores.
-The commits after it change documents and the job queue bench (a comment, and
-its AXI read slave now waits for the rising edge of reset), which passes 4,477
-of 4,477. The slot rows come from one run of `make slot` at 100-cycle memory
+passed on clean clones of 833d90e, pinned to two cores, and of 606ab03, on
+eight cores, each with an empty HOME and with the same counts. Between the
+two, the job queue bench changed (a comment, and its AXI read slave now waits
+for the rising edge of reset). The commits after 606ab03 change documents
+only. The slot rows come from one run of `make slot` at 100-cycle memory
 latency on 6c06f49, whose RTL is the tree's. Top-level verification describes
 most of these runs and lists the unit throughput figures under Unit benches.
 
@@ -157,7 +158,7 @@ most of these runs and lists the unit throughput figures under Unit benches.
 | Line and branch coverage of `rtl/`, test plan cover points | 90 %, every cover point hit | lines 98.9 % (3,028 of 3,062), branches 97.8 % (2,224 of 2,274), 115 of 115 cover points (24 UCI), 12 anchored exclusions with reasons, on the data of the test run | 833d90e | `make ci` |
 | Formal proofs | all proved | 14 proof files hold (buffer ownership bounded at depth 20 with two engines, unbounded with one; the whole survivor selection at four paths bounded at its pipeline depth; the others unbounded), dispatch cover run and 3 random simulations pass, 17 passed | 833d90e | `make formal` |
 | Mutants (60 rows, deliberate test bugs; 16 from UCI units, 12 from the shared write and ring modules) | 30 faults, survivors killed or proved equivalent, at most two waived | 57 killed, 1 waived (M20), 2 proved equivalent by SymbiYosys (M51, M55) | 833d90e | `make mutants` |
-| CI time | inside two hours on two cores, about half an hour wanted | 26 min 35 s pinned to two cores beside two layouts on the other six (unit benches 898 s, elaboration 356 s, model 252 s, top-level build 443 s, top-level suite 237 s, mutants 443 s, formal 601 s, steps partly side by side); earlier 11 min 15 s on eight cores of 6c06f49, 27 min 34 s on two cores of ca1b9af and 50 min 45 s on two cores of 4ff7df0 | 833d90e | `.ci/run` |
+| CI time | inside two hours on two cores, about half an hour wanted | 26 min 35 s pinned to two cores of 833d90e beside two layouts on the other six (unit benches 898 s, elaboration 356 s, model 252 s, top-level build 443 s, top-level suite 237 s, mutants 443 s, formal 601 s, steps partly side by side); 9 min 37 s on eight cores of 606ab03 with the machine otherwise idle; earlier 27 min 34 s on two cores of ca1b9af and 50 min 45 s on two cores of 4ff7df0 | 833d90e, 606ab03 | `.ci/run` |
 | Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | `wz_top` with the UCI path +483.0 ps, `wz_engine` +569.6 ps, every unit meets (worst +468.6 ps, `wz_sys_arb`), `wz_jobq` +680.1 ps, no input-to-output path at `wz_top` or `wz_engine` | 61cfbbf for `wz_jobq`, 9ff14ad for `wz_top` (before the job queue's change, not rerun), `wz_engine` and six other units, 483f98e for the others (`wz_ingress` on ef3bc3e), Sign-off | `make synth` |
 | Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | routed clean on this tree's RTL: `wz_ingress`, `wz_pol_cons` (cff727b), `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_pol_src`, `wz_ucq`, `wz_pol_out` (9ff14ad), `wz_pol_chbuf` (ca1b9af), `wz_dlq` (584b6f3) whole, `wz_dispatch` whole at 32 lanes (584b6f3), `wz_enc_src` and `wz_enc` (a3609f6), `wz_jobq` whole at four job slots (e430129); `wz_harq` complete by sub-unit (`wz_harq_pf` cff727b, `wz_harq_wb` and `wz_harq_rest` ca1b9af), `wz_rm` complete by sub-unit (`wz_rm_wr`, `wz_rm_rest` at 32 lanes, 584b6f3); `wz_out` complete by sub-unit (`wz_out_cmpl` 9ff14ad, `wz_out_rest` at 32 lanes and one engine with a 40 ps hold margin, 3054acd); sub-units `wz_ldpc_cnu` at 32 lanes, `wz_ldpc_ctl`, `wz_engine_rest` at 32 lanes, `wz_rr_rmw`, `wz_pol_ctl`, `wz_pol_psum` (9ff14ad), `wz_pol_sel`, `wz_pol_trace`, `wz_pol_path` (ca1b9af), `wz_pol_llr_ch` (584b6f3), `wz_rr_rest`, `wz_pol_llr` at list size 2, `wz_pol_dec_rest` (a3609f6). Misses: `wz_ldpc_dp_rest`, `wz_pol_llr_st`. `wz_rr_rows` at queue depth 32 (a3609f6) failed setup at global routing, first attempt. Every unit and sub-unit has been laid out on this RTL | per unit (Sign-off, Layout status) | `make pnr`, `make pnr-report` |
 | Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | reset check 832 of 832, `small_zc`, `dl_zc2` and `uci_n32` pass, cell models 192 of 192 (790,918 cells) | 49398be, whose RTL is the tree's | `make gl` |
