@@ -4,6 +4,9 @@
 passed=0
 failed=0
 
+# Flops and bench variables start from random values, as on the netlist.
+random_start=+verilator+rand+reset+2
+
 # One check from an exit status: 0 passes, anything else fails with a reason.
 count() {
   if [ "$1" -eq 0 ]; then

@@ -37,8 +37,7 @@ for in_w in 384 48; do
     tail -20 "$dir/build.log"
     continue
   fi
-  # Flops and bench variables start from random values, as on the netlist.
-  timeout 600 "$dir/obj/tb_crc" +cases="$dir/cases.txt" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+  timeout 600 "$dir/obj/tb_crc" +cases="$dir/cases.txt" "$random_start" +verilator+seed+"$seed" \
     ${WZ_COVERAGE:+"+verilator+coverage+file+$dir/coverage.dat"} >"$dir/sim.log" 2>&1
   rc=$?
   grep "FAIL\|Error\|Assert" "$dir/sim.log" | head -20

@@ -28,8 +28,7 @@ if ! verilator --binary --timing --assert -Wno-SYMRSVDWORD -j 2 -Mdir "$build/ob
   echo "$passed passed, $failed failed"
   exit 1
 fi
-# Flops and bench variables start from random values, as on the netlist.
-"$build/obj/Vtb_dl_bfm" +verilator+rand+reset+2 +verilator+seed+1 +dir="$build/vec" +loopback_dir="$build/loopback" > "$build/run.log" 2>&1
+"$build/obj/Vtb_dl_bfm" "$random_start" +verilator+seed+1 +dir="$build/vec" +loopback_dir="$build/loopback" > "$build/run.log" 2>&1
 status=$?
 grep -E '^FAIL' "$build/run.log" | head -10
 # The self-test provokes the checkers' ERROR lines on purpose, so the error

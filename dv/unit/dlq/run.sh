@@ -24,8 +24,7 @@ for lanes in 384 256; do
     count 1 "lanes $lanes: build (see $build/build_$lanes.log)"
     continue
   fi
-  # Flops and bench variables start from random values, as on the netlist.
-  timeout 600 "$obj/Vtb_dlq" +verilator+rand+reset+2 +verilator+seed+1 +cases="$cases" ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage_$lanes.dat"} > "$log" 2>&1
+  timeout 600 "$obj/Vtb_dlq" "$random_start" +verilator+seed+1 +cases="$cases" ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage_$lanes.dat"} > "$log" 2>&1
   timeout_check $? "lanes $lanes"
   grep -E '^(FAIL|ERROR|%Error|watchdog)' "$log" | head -40
   tally_log "$log" "lanes $lanes"

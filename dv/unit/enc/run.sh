@@ -40,8 +40,7 @@ if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j
   echo "$passed passed, $failed failed"
   exit 1
 fi
-# Flops and bench variables start from random values, as on the netlist.
-timeout 600 "$build/obj/tb_enc" +cases="$build/cases.txt" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+timeout 600 "$build/obj/tb_enc" +cases="$build/cases.txt" "$random_start" +verilator+seed+"$seed" \
   ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage.dat"} >"$build/sim.log" 2>&1
 rc=$?
 grep "^FAIL\|^measure\|%Error\|Assert" "$build/sim.log" | head -40

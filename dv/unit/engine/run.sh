@@ -38,8 +38,7 @@ fi
 
 if [ "$mode" = measure ]; then
   python3 dv/unit/engine/gen_measure.py --out "$build/measure" || exit 1
-  # Flops and bench variables start from random values, as on the netlist.
-  timeout 600 "$build/obj/tb_engine" +verilator+rand+reset+2 +verilator+seed+1 +dir="$build/measure" +measure \
+  timeout 600 "$build/obj/tb_engine" "$random_start" +verilator+seed+1 +dir="$build/measure" +measure \
     >"$build/measure.log" 2>&1
   rc=$?
   grep "^measure\|^case" "$build/measure.log"
@@ -86,8 +85,7 @@ simulate() {
   local name=$1
   local log=$build/$1.log
   shift
-  # Flops and bench variables start from random values, as on the netlist.
-  timeout 3600 "$build/obj/tb_engine" +dir="$vectors" +verilator+rand+reset+2 +verilator+seed+"$seed" "$@" \
+  timeout 3600 "$build/obj/tb_engine" +dir="$vectors" "$random_start" +verilator+seed+"$seed" "$@" \
     >"$log" 2>&1
   local rc=$?
   grep -v "passed, .* failed" "$log" | grep -i "fail\|error\|case .*:" | grep -v PASS

@@ -28,8 +28,7 @@ if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style ${WZ_C
   exit 1
 fi
 
-# Flops and bench variables start from random values, as on the netlist.
-timeout 600 "$out/obj/Vtb_harq" +verilator+rand+reset+2 +verilator+seed+1 +cases="$out/cases.txt" \
+timeout 600 "$out/obj/Vtb_harq" "$random_start" +verilator+seed+1 +cases="$out/cases.txt" \
   ${WZ_COVERAGE:+"+verilator+coverage+file+$out/coverage.dat"} > "$out/sim.log" 2>&1
 status=$?
 cat "$out/sim.log"

@@ -36,8 +36,7 @@ fi
 while read -r name; do
   [[ -z "${name}" ]] && continue
   log="${out}/${name}.log"
-  # Flops and bench variables start from random values, as on the netlist.
-  timeout 600 "${out}/obj/tb_ingress" +verilator+rand+reset+2 +verilator+seed+1 +case="${name}" +dir="${cases}" \
+  timeout 600 "${out}/obj/tb_ingress" "$random_start" +verilator+seed+1 +case="${name}" +dir="${cases}" \
     ${WZ_COVERAGE:+"+verilator+coverage+file+${out}/${name}.dat"} > "${log}" 2>&1
   status=$?
   timeout_check "${status}" "${name}"

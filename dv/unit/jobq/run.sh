@@ -31,8 +31,7 @@ for run in 384:8 256:8 384:4; do
     count 1 "$what: elaboration error (see $build/build_$name.log)"
     continue
   fi
-  # Flops and bench variables start from random values, as on the netlist.
-  timeout 120 "$obj/Vtb_wz_jobq" +verilator+rand+reset+2 +verilator+seed+1 ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage_$name.dat"} > "$log" 2>&1
+  timeout 120 "$obj/Vtb_wz_jobq" "$random_start" +verilator+seed+1 ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage_$name.dat"} > "$log" 2>&1
   timeout_check $? "$what"
   grep -E '^(FAIL|%Error|watchdog)' "$log"
   tally_log "$log" "$what"

@@ -48,8 +48,7 @@ for run in random:0 random:1 random:2 fast:0; do
     cat "$dir/gen.log"
     continue
   fi
-  # Flops and bench variables start from random values, as on the netlist.
-  timeout 600 "$build/obj/tb_out" +cases="$dir/cases.txt" +verilator+rand+reset+2 +verilator+seed+"$run_seed" "${extra[@]}" \
+  timeout 600 "$build/obj/tb_out" +cases="$dir/cases.txt" "$random_start" +verilator+seed+"$run_seed" "${extra[@]}" \
     ${WZ_COVERAGE:+"+verilator+coverage+file+$dir/coverage.dat"} \
     >"$dir/sim.log" 2>&1
   rc=$?

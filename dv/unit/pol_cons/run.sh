@@ -56,8 +56,7 @@ simulate() {
   local log=$build/$1.log
   local data=$build/$1.dat
   shift
-  # Flops and bench variables start from random values, as on the netlist.
-  timeout 1200 "$build/obj/tb_pol_cons" +dir="$vectors" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+  timeout 1200 "$build/obj/tb_pol_cons" +dir="$vectors" "$random_start" +verilator+seed+"$seed" \
     ${WZ_COVERAGE:+"+verilator+coverage+file+$data"} "$@" >"$log" 2>&1
   local rc=$?
   grep "^FAIL\|^ERROR\|^measure" "$log" | head -20

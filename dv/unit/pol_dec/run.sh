@@ -84,9 +84,8 @@ simulate() {
   local list=$1 name=$2
   shift 2
   local log=$build/$name.log
-  # Flops and bench variables start from random values, as on the netlist.
   timeout 1800 "$build/obj_list$list/tb_pol_dec" +dir="$build/vectors_list${list}_s$seed" \
-    +verilator+rand+reset+2 +verilator+seed+"$seed" ${WZ_COVERAGE:+"+verilator+coverage+file+$build/$name.dat"} "$@" >"$log" 2>&1
+    "$random_start" +verilator+seed+"$seed" ${WZ_COVERAGE:+"+verilator+coverage+file+$build/$name.dat"} "$@" >"$log" 2>&1
   local rc=$?
   grep "^FAIL\|%Error\|Assert" "$log" | head -30
   tally_log "$log" "$name" "$rc"

@@ -50,8 +50,7 @@ for run in fast:0 random:1 random:2 slow:3; do
     continue
   fi
   cat "$dir/gen.log"
-  # Flops and bench variables start from random values, as on the netlist.
-  timeout 600 "$build/obj/tb_pol_out" +cases="$dir/cases.txt" +verilator+rand+reset+2 +verilator+seed+"$run_seed" \
+  timeout 600 "$build/obj/tb_pol_out" +cases="$dir/cases.txt" "$random_start" +verilator+seed+"$run_seed" \
     +gap="$gap" +done_ready="$done_ready" +mem_ready="$mem_ready" +lat_max="$lat_max" \
     ${WZ_COVERAGE:+"+verilator+coverage+file+$dir/coverage.dat"} \
     >"$dir/sim.log" 2>&1

@@ -47,8 +47,7 @@ simulate() {
   local log=$build/$1.log
   local data=$build/$1.dat
   shift
-  # Flops and bench variables start from random values, as on the netlist.
-  timeout 1800 "$build/obj/tb_rm" +dir="$vectors" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+  timeout 1800 "$build/obj/tb_rm" +dir="$vectors" "$random_start" +verilator+seed+"$seed" \
     ${WZ_COVERAGE:+"+verilator+coverage+file+$data"} "$@" >"$log" 2>&1
   local rc=$?
   grep "^FAIL\|^ERROR\|^case" "$log"

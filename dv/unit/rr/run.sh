@@ -38,15 +38,13 @@ fi
 run() {
   local name=$1
   shift
-  # Flops and bench variables start from random values, as on the netlist.
-  "$build/obj/tb_rr" +verilator+rand+reset+2 +verilator+seed+1 "$@" ${WZ_COVERAGE:+"+verilator+coverage+file+$build/$name.dat"} > "$build/$name.log" 2>&1
+  "$build/obj/tb_rr" "$random_start" +verilator+seed+1 "$@" ${WZ_COVERAGE:+"+verilator+coverage+file+$build/$name.dat"} > "$build/$name.log" 2>&1
   local status=$?
   grep -E '^FAIL' "$build/$name.log" | head -n 20
   tally_log "$build/$name.log" "$name" "$status"
 }
 
-# Flops and bench variables start from random values, as on the netlist.
-"$build/obj_dispatch/tb_dispatch" +verilator+rand+reset+2 +verilator+seed+1 ${WZ_COVERAGE:+"+verilator+coverage+file+$build/dispatch.dat"} > "$build/dispatch.log" 2>&1
+"$build/obj_dispatch/tb_dispatch" "$random_start" +verilator+seed+1 ${WZ_COVERAGE:+"+verilator+coverage+file+$build/dispatch.dat"} > "$build/dispatch.log" 2>&1
 status=$?
 grep -E '^FAIL' "$build/dispatch.log" | head -n 20
 tally_log "$build/dispatch.log" dispatch "$status"

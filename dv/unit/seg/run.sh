@@ -22,8 +22,7 @@ if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style ${WZ_C
   exit 1
 fi
 
-# Flops and bench variables start from random values, as on the netlist.
-timeout 300 "$build/obj/Vtb_wz_seg" +verilator+rand+reset+2 +verilator+seed+1 +cases="$build/cases.txt" ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage.dat"} > "$build/sim.log" 2>&1
+timeout 300 "$build/obj/Vtb_wz_seg" "$random_start" +verilator+seed+1 +cases="$build/cases.txt" ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage.dat"} > "$build/sim.log" 2>&1
 timeout_check $? "simulation"
 grep -vE '^(- |[0-9]+ passed, [0-9]+ failed$)' "$build/sim.log"
 tally_log "$build/sim.log" "simulation"

@@ -70,8 +70,7 @@ simulate() {
   local log=$build/$1.log
   local data=$build/$1.dat
   shift
-  # Flops and bench variables start from random values, as on the netlist.
-  timeout 900 "$build/obj/tb_sys_arb" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+  timeout 900 "$build/obj/tb_sys_arb" "$random_start" +verilator+seed+"$seed" \
     ${WZ_COVERAGE:+"+verilator+coverage+file+$data"} "$@" >"$log" 2>&1
   local rc=$?
   grep "^ERROR\|^transfers\|^measure" "$log"
@@ -82,8 +81,7 @@ simulate() {
 if verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
   ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_seg_arb -Mdir "$build/obj_seg" -o tb_seg_arb rtl/common/wz_pkg.sv rtl/seg/wz_seg_arb.sv \
   dv/unit/sys_arb/tb_seg_arb.sv >"$build/build_seg.log" 2>&1; then
-  # Flops and bench variables start from random values, as on the netlist.
-  timeout 300 "$build/obj_seg/tb_seg_arb" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+  timeout 300 "$build/obj_seg/tb_seg_arb" "$random_start" +verilator+seed+"$seed" \
     ${WZ_COVERAGE:+"+verilator+coverage+file+$build/seg_arb.dat"} >"$build/seg_arb.log" 2>&1
   rc=$?
   grep "^seg_arb\|^ERROR" "$build/seg_arb.log"

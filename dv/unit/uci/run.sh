@@ -41,8 +41,7 @@ for run in ${RUNS:-plain:1 plain:2 errors:1}; do
   fi
   cat "$build/gen_${set_name}_$seed.log"
   log="$build/sim_${set_name}_$seed.log"
-  # Flops and bench variables start from random values, as on the netlist.
-  timeout 900 "$build/obj/Vtb_uci" +dir="$cases" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+  timeout 900 "$build/obj/Vtb_uci" +dir="$cases" "$random_start" +verilator+seed+"$seed" \
     ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage_${set_name}_$seed.dat"} > "$log" 2>&1
   timeout_check $? "$set_name seed $seed"
   grep -E '^(batch|jobs|bursts|cover|finished)' "$log"

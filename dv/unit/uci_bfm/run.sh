@@ -29,8 +29,7 @@ if ! verilator --binary --timing --assert -Wno-SYMRSVDWORD -j 2 -Mdir "$build/ob
   echo "$passed passed, $failed failed"
   exit 1
 fi
-# Flops and bench variables start from random values, as on the netlist.
-"$build/obj/Vtb_uci_bfm" +verilator+rand+reset+2 +verilator+seed+1 +reuse_dir="$build/reuse" +segments_dir="$build/segments" \
+"$build/obj/Vtb_uci_bfm" "$random_start" +verilator+seed+1 +reuse_dir="$build/reuse" +segments_dir="$build/segments" \
   +errors_dir="$build/errors" > "$build/run.log" 2>&1
 status=$?
 grep -E '^FAIL' "$build/run.log" | head -10

@@ -27,8 +27,7 @@ elif ! verilator --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-style
   count 1 "code bench build (see $build/build_code.log)"
 else
   cat "$build/gen_code.log"
-  # Flops and bench variables start from random values, as on the netlist.
-  timeout 600 "$build/obj_code/Vtb_ucq_code" +verilator+rand+reset+2 +verilator+seed+1 +cases="$build/code_cases.txt" \
+  timeout 600 "$build/obj_code/Vtb_ucq_code" "$random_start" +verilator+seed+1 +cases="$build/code_cases.txt" \
     ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage_code.dat"} > "$build/sim_code.log" 2>&1
   timeout_check $? "code sweep"
   grep -E '^[0-9]+ cases' "$build/sim_code.log"
@@ -50,8 +49,7 @@ else
       continue
     fi
     cat "$build/gen_$seed.log"
-    # Flops and bench variables start from random values, as on the netlist.
-    timeout 600 "$build/obj/Vtb_ucq" +cases="$cases" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    timeout 600 "$build/obj/Vtb_ucq" +cases="$cases" "$random_start" +verilator+seed+"$seed" \
       ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage_$seed.dat"} > "$build/sim_$seed.log" 2>&1
     timeout_check $? "queue seed $seed"
     grep -E '^(FAIL|ERROR|%Error|watchdog)' "$build/sim_$seed.log" | head -40
