@@ -135,10 +135,12 @@ command that measured it. Targets are the requirements' figures. `.ci/run`
 passed on clean clones of 833d90e, pinned to two cores, and of 606ab03, on
 eight cores, each with an empty HOME and with the same counts. Between the
 two, the job queue bench changed (a comment, and its AXI read slave now waits
-for the rising edge of reset). The commits after 606ab03 change documents
-only. The slot rows come from one run of `make slot` at 100-cycle memory
-latency on 6c06f49, whose RTL is the tree's. Top-level verification describes
-most of these runs and lists the unit throughput figures under Unit benches.
+for the rising edge of reset). The commits after 606ab03 change documents and
+move the unit benches' random-start flag into their shared script library,
+after which `make test-unit` gave the same 433,831 checks. The slot rows come
+from one run of `make slot` at 100-cycle memory latency on 6c06f49, whose RTL
+is the tree's. Top-level verification describes most of these runs and lists
+the unit throughput figures under Unit benches.
 
 | Result | Target | Measured | Commit | Command |
 |---|---|---|---|---|
