@@ -265,6 +265,22 @@ def split_row(commit, layout):
     return next((row for rows in table.values() for row in rows if row["layout"] == layout), None)
 
 
+def budget_rows(commit, layout):
+    """The layout's rows in the port budget table of a commit."""
+    if not git("ls-tree", "--name-only", commit, "--", "syn/port_budgets.txt").strip():
+        return []
+    rows = []
+    for number, line in enumerate(git("show", f"{commit}:syn/port_budgets.txt").splitlines(), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        fields = line.split()
+        if len(fields) != 4:
+            raise ReportError(f"unparsed line {number} in syn/port_budgets.txt of {commit}")
+        if fields[0] == layout:
+            rows.append(fields[1:])
+    return rows
+
+
 def stale(work, layout):
     """Why a layout row does not stand for HEAD, None when it does."""
     lines = (work / "commit.txt").read_text().splitlines()
@@ -278,6 +294,8 @@ def stale(work, layout):
     changed = git("diff", "--name-only", commit, "HEAD", "--", *layout_files(layout)).split()
     if split_row(commit, layout) != split_row("HEAD", layout):
         changed.append(f"row of {layout} in syn/pnr_split.txt")
+    if budget_rows(commit, layout) != budget_rows("HEAD", layout):
+        changed.append(f"port budgets of {layout} in syn/port_budgets.txt")
     if changed:
         return f"sources changed since {commit} (files changed: {', '.join(changed)})"
     return None

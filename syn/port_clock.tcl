@@ -34,6 +34,9 @@ proc wz_reference_tree {} {
 
   wz_input_delays [wz_timed_inputs] $earliest
   wz_output_delays [all_outputs] $latest
+  foreach budget [wz_port_budgets $earliest $latest] {
+    puts $record "budget $budget"
+  }
   puts $record [format "sinks %d" [llength $sinks]]
   puts $record [format "inputs %s %.1f" [get_full_name $earliest] $earliest_arrival]
   puts $record [format "outputs %s %.1f" [get_full_name $latest] $latest_arrival]

@@ -18,6 +18,54 @@ proc wz_output_delays {ports reference} {
   set_output_delay -min [expr {$clk_period * 0.05}] {*}[wz_port_clock $reference] $ports
 }
 
+# Maximum delays of the ports named for this layout in syn/port_budgets.txt,
+# with the inputs taken from one clock pin and the outputs from another
+proc wz_port_budgets {input_reference output_reference} {
+  set clk_period [get_property [get_clocks core_clock] period]
+  set table [open [file join $::env(WZ_ROOT) syn port_budgets.txt]]
+  set applied {}
+  while {[gets $table line] >= 0} {
+    if {[regexp {^\s*(#|$)} $line]} {
+      continue
+    }
+    if {[llength $line] != 4} {
+      close $table
+      error "unparsed line '$line' in syn/port_budgets.txt"
+    }
+    lassign $line layout name direction fraction
+    if {$layout ne $::env(DESIGN_NICKNAME)} {
+      continue
+    }
+    set ports {}
+    foreach port [concat [all_inputs] [all_outputs]] {
+      set port_name [get_full_name $port]
+      if {$port_name eq $name || [string match "$name\\\[*" $port_name]} {
+        lappend ports $port
+      }
+    }
+    if {[llength $ports] == 0} {
+      close $table
+      error "no port $name in $layout for syn/port_budgets.txt"
+    }
+    set delay [expr {$clk_period * $fraction}]
+    switch -- $direction {
+      input {
+        set_input_delay -max $delay {*}[wz_port_clock $input_reference] $ports
+      }
+      output {
+        set_output_delay -max $delay {*}[wz_port_clock $output_reference] $ports
+      }
+      default {
+        close $table
+        error "bad direction $direction in syn/port_budgets.txt"
+      }
+    }
+    lappend applied [format "%s %s %.1f" $name $direction $delay]
+  }
+  close $table
+  return $applied
+}
+
 # Timed inputs, the unit's reset included but not the top's
 proc wz_timed_inputs {} {
   delete_from_list [all_inputs -no_clocks] [get_ports -quiet rst_n]

@@ -7,3 +7,6 @@ if {[llength $unit_reset] > 0} {
   unset_path_exceptions -from $unit_reset
   wz_input_delays $unit_reset [lindex [all_registers -clock_pins] 0]
 }
+
+set port_reference [lindex [all_registers -clock_pins] 0]
+wz_port_budgets $port_reference $port_reference
