@@ -55,19 +55,24 @@ def port_clock(path):
     if lines == ["no clock sinks"]:
         return "no sinks"
     found = {}
+    budgets = 0
     for line in lines:
         sinks = re.fullmatch(r"sinks (\d+)", line)
         side = re.fullmatch(r"(inputs|outputs) \S+ (-?[0-9.]+)", line)
+        budget = re.fullmatch(r"budget \S+ (input|output) [0-9.]+", line)
         if sinks:
             found["sinks"] = int(sinks.group(1))
         elif side:
             found[side.group(1)] = float(side.group(2))
+        elif budget:
+            budgets += 1
         else:
             raise ReportError(f"unparsed line '{line}' in {path}")
     for key in ("sinks", "inputs", "outputs"):
         if key not in found:
             raise ReportError(f"no {key} in {path}")
-    return f"{found['inputs']:.1f} / {found['outputs']:.1f}"
+    text = f"{found['inputs']:.1f} / {found['outputs']:.1f}"
+    return f"{text}, {budgets} port budgets" if budgets else text
 
 
 def unit_row(work, unit, corners):
