@@ -5,8 +5,8 @@ A release passes ``make synth``, ``make pnr`` and ``make gl``, which run
 outside CI. Every unit is synthesized and timed at full size, every unit is
 laid out with the stock OpenROAD flow on ASAP7, whole or by sub-unit, and the
 synthesized top is simulated at gate level at 32 lanes. Each figure below
-names the commit it was measured on. The tree is not a release, because
-layout is not complete (see Layout status).
+names the commit it was measured on. The tree is not a release, because two
+sub-units missed their layout (see Layout status).
 
 Synthesis
 ---------
@@ -17,17 +17,18 @@ placement. The RAM wrappers are black boxes that carry the macro arcs. In the
 top row both engines are boxed with arcs from their own port slacks. Port bits
 count every port of the unit.
 
-The row of ``wz_jobq`` is of commit 61cfbbf, whose RTL is the tree's, after
-the job queue took its slot count from ``wz_cfg_t``. The rows of
-``wz_engine``, ``wz_top``, ``wz_rm``, ``wz_out``, ``wz_enc_src``, ``wz_dlq``,
-``wz_ucq`` and ``wz_pol_out`` are of commit 9ff14ad, where ``wz_top`` with the
-UCI path took 58 minutes. Their RTL is the tree's, except that the ``wz_top``
-row predates that change to ``wz_jobq``, so it has not been synthesized on
-this RTL. These are the units that the changes since 483f98e touch. The other
-rows are of 483f98e, except ``wz_ingress``, which was synthesized again on
-ef3bc3e. Their RTL has changed since only in the configuration struct, which
-lost the polar decoder's ``pol_pe`` field, and in an elaboration check of
-``wz_pol_dec`` on that field.
+The rows of ``wz_engine`` and ``wz_top`` are of commit e58a5a1, whose RTL is
+the tree's. ``wz_top`` with the UCI path took 24 minutes of synthesis and 4.2
+GB, and ``wz_engine`` 9 minutes and 4.3 GB, on a machine with nothing else
+large running. ``wz_engine`` gave the same figures as on 9ff14ad. The row of
+``wz_jobq`` is of commit 61cfbbf, whose RTL is the tree's, after the job queue
+took its slot count from ``wz_cfg_t``. The rows of ``wz_rm``, ``wz_out``,
+``wz_enc_src``, ``wz_dlq``, ``wz_ucq`` and ``wz_pol_out`` are of commit
+9ff14ad, whose RTL is the tree's. These are the units that the changes since
+483f98e touch. The other rows are of 483f98e, except ``wz_ingress``, which
+was synthesized again on ef3bc3e. Their RTL has changed since only in the
+configuration struct, which lost the polar decoder's ``pol_pe`` field, and in
+an elaboration check of ``wz_pol_dec`` on that field.
 
 .. list-table::
    :header-rows: 1
@@ -43,9 +44,9 @@ lost the polar decoder's ``pol_pe`` field, and in an elaboration check of
      - +569.6 ps
      - ``wr_bank_q`` to the column rotation register
    * - ``wz_top`` (engines boxed)
-     - 769,001
+     - 769,223
      - 1,410
-     - +483.0 ps
+     - +434.3 ps
      - rate matcher context register to a row queue
    * - ``wz_dispatch``
      - 134,072
@@ -154,7 +155,8 @@ Layout conditions
 configuration (``syn/config.mk``) and one SDC (``syn/constraints.sdc``) for
 every layout. Setup and hold are reported at the slow corner (WC) and the fast
 corner (BC). Every port has a maximum delay of 30 % of the period and a
-minimum delay of 5 %. Core utilization is 40 %, except 30 % for
+minimum delay of 5 %, except the ports of ``wz_rr_rows`` listed under Port
+delays, whose maximum delay is 10 %. Core utilization is 40 %, except 30 % for
 ``wz_ldpc_ctl`` and 20 % for ``wz_pol_chbuf``, ``wz_ldpc_dp_rest``,
 ``wz_harq_rest`` and ``wz_pol_llr_st``, and
 lower where the port bits need a longer die edge (22 % for ``wz_sys_arb``).
@@ -190,6 +192,22 @@ the slow corner were:
    * - ``wz_rr_rmw``
      - 105.9 ps
      - 205.2 ps
+
+One layout has smaller maximum delays on some ports, a timing exception
+listed with its reason in ``syn/port_budgets.txt``. ``wz_rr_rows`` is cut out
+of ``wz_rr``, where its allowance, beat and block parameter inputs come
+straight from registers or from a decode of the state register, and its word
+outputs go straight into the first stage registers of ``wz_rr_rmw``. The row
+pick and word gather between them have a whole cycle in ``wz_rr``, but only
+40 % of the period between two 30 % budgets. Those ports take 10 % of the
+period, which covers a register's clock-to-output or setup time, a gate of
+decode and a wire across ``wz_rr``. The start points (behind the start
+position multiplier of ``wz_rr``), the counts and the pops keep 30 %, and
+every minimum delay stays 5 %. ``syn/time_reset.tcl`` applies the table
+after the floorplan and ``syn/port_clock.tcl`` again after clock-tree
+synthesis, which records each budget in ``port_clock.txt``. The floorplan's
+own timing repair still sees the 30 % budgets. Layouts without a line in the
+table are constrained as before.
 
 Two earlier forms appear in the layout table. The first was an ideal latency
 on a virtual clock, which the flow drops when it propagates the clock. The
@@ -333,7 +351,8 @@ sub-units. ``scripts/pnr_report.py`` prints the rows of the sub-units under
 their unit, which counts as laid out only when every sub-unit is. A row is
 stale, and fails, when a source file that the layout's top references (found
 by slang from the top and its parameters), ``syn/config.mk``,
-``syn/constraints.sdc`` or the layout's line of ``syn/pnr_split.txt`` differs
+``syn/constraints.sdc``, the layout's line of ``syn/pnr_split.txt`` or its
+lines of ``syn/port_budgets.txt`` differ
 between the row's commit and the commit reported, when the run had local
 changes under ``rtl`` or ``syn``, or when its commit is not in the history.
 ``PNR_RESUME=1`` continues a stopped layout from the last stage result in its
@@ -892,6 +911,15 @@ the commit that brought that latency in.
      -
      -
      - 0
+   * - ``wz_rr_rows``
+     - queue depth 32, port budgets
+     - 19509d7
+     - routed
+     - 36,100
+     - +114.1 / +75.3 ps
+     - +939.2 / +27.1 ps
+     - 0
+     - 0
 
    * - ``wz_ldpc_dp_rest`` (sub-unit, remaining top of ``wz_ldpc_dp``)
      - 32 lanes
@@ -1162,9 +1190,20 @@ Notes on the rows:
   at queue depth 32 its three parts add up to about 76,700 cells in the flow's
   synthesis (34,277, 7,092 and 35,303). The first attempt was
   stopped by hand in detailed routing to free the machine for the polar
-  layouts. A second attempt needs a register at the word output, an RTL
-  change, or port budgets for that path taken from the synthesis of
-  ``wz_rr``, a timing exception with that reason.
+  layouts.
+* ``wz_rr_rows`` at its second attempt, on 19509d7, had 10 % port budgets on
+  the ports that face registers of ``wz_rr`` directly (Port delays), a timing
+  exception, and routed clean in 31 minutes on six threads beside the
+  synthesis of ``wz_top``, with no hold buffers. The RTL is that of the first
+  attempt. Applied to the first attempt's global-routing result before its
+  repair, the budgets alone turned -390.7 ps into +197.7 ps. Budgets on the
+  allowance and word ports only left -309.4 ps, from the flush input through
+  the row pick into the row position registers, so every input that comes
+  straight from a register or a state decode of ``wz_rr`` takes one. With
+  ``wz_rr_rmw`` and ``wz_rr_rest`` this completes ``wz_rr`` by sub-unit.
+* ``wz_crc`` was laid out again on 19509d7, the commit that brought in the
+  port budget table, and gave the same cells, slacks and port clock as on
+  9ff14ad, so a layout without a line in the table is constrained as before.
 * ``wz_dispatch`` at 32 lanes had been stopped by hand half way through the
   first pass of detailed routing (10.3 GB, 5,462 violations) to keep the
   memory for ``wz_out_rest``. Resumed from its global-routing result
@@ -1434,7 +1473,8 @@ The other rows of the table are of older RTL or settings, or ran before the
 stale-row check and have no build folder left to check, so they do not count
 for this tree. Every unit and sub-unit has now been laid out at least once on
 this RTL. ``wz_rr_rows`` at queue depth 32 failed setup at global routing on
-its first attempt (see the notes above). Every sub-unit is within the budget.
+its first attempt and routed clean on its second with port budgets (see the
+notes above). Every sub-unit is within the budget.
 
 ``wz_pol_cons`` has 33,988 cells in the layout against 11,033 in ``make
 synth``, probably from a different mapping of its constant tables, which was

@@ -126,7 +126,9 @@ Other targets:
 `make pnr` lays out `wz_dispatch` whole at 32 lanes and `wz_jobq` whole at
 four job slots, `wz_engine`, `wz_rr`, `wz_harq`, `wz_rm`, `wz_out` and
 `wz_pol_dec` by sub-unit, and the other units whole (Sign-off, Layout
-conditions).
+conditions). The row streams of `wz_rr` take smaller budgets on the ports
+that face registers of `wz_rr`, a timing exception listed with its reason in
+`syn/port_budgets.txt`.
 
 ## Measured results
 
@@ -161,28 +163,31 @@ the unit throughput figures under Unit benches.
 | Formal proofs | all proved | 14 proof files hold (buffer ownership bounded at depth 20 with two engines, unbounded with one; the whole survivor selection at four paths bounded at its pipeline depth; the others unbounded), dispatch cover run and 3 random simulations pass, 17 passed | 833d90e | `make formal` |
 | Mutants (60 rows, deliberate test bugs; 16 from UCI units, 12 from the shared write and ring modules) | 30 faults, survivors killed or proved equivalent, at most two waived | 57 killed, 1 waived (M20), 2 proved equivalent by SymbiYosys (M51, M55) | 833d90e | `make mutants` |
 | CI time | inside two hours on two cores, about half an hour wanted | 26 min 35 s pinned to two cores of 833d90e beside two layouts on the other six (unit benches 898 s, elaboration 356 s, model 252 s, top-level build 443 s, top-level suite 237 s, mutants 443 s, formal 601 s, steps partly side by side); 9 min 37 s on eight cores of 606ab03 with the machine otherwise idle; earlier 27 min 34 s on two cores of ca1b9af and 50 min 45 s on two cores of 4ff7df0 | 833d90e, 606ab03 | `.ci/run` |
-| Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | `wz_top` with the UCI path +483.0 ps, `wz_engine` +569.6 ps, every unit meets (worst +468.6 ps, `wz_sys_arb`), `wz_jobq` +680.1 ps, no input-to-output path at `wz_top` or `wz_engine` | 61cfbbf for `wz_jobq`, 9ff14ad for `wz_top` (before the job queue's change, not rerun), `wz_engine` and six other units, 483f98e for the others (`wz_ingress` on ef3bc3e), Sign-off | `make synth` |
-| Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | routed clean on this tree's RTL: `wz_ingress`, `wz_pol_cons` (cff727b), `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_pol_src`, `wz_ucq`, `wz_pol_out` (9ff14ad), `wz_pol_chbuf` (ca1b9af), `wz_dlq` (584b6f3) whole, `wz_dispatch` whole at 32 lanes (584b6f3), `wz_enc_src` and `wz_enc` (a3609f6), `wz_jobq` whole at four job slots (e430129); `wz_harq` complete by sub-unit (`wz_harq_pf` cff727b, `wz_harq_wb` and `wz_harq_rest` ca1b9af), `wz_rm` complete by sub-unit (`wz_rm_wr`, `wz_rm_rest` at 32 lanes, 584b6f3); `wz_out` complete by sub-unit (`wz_out_cmpl` 9ff14ad, `wz_out_rest` at 32 lanes and one engine with a 40 ps hold margin, 3054acd); sub-units `wz_ldpc_cnu` at 32 lanes, `wz_ldpc_ctl`, `wz_engine_rest` at 32 lanes, `wz_rr_rmw`, `wz_pol_ctl`, `wz_pol_psum` (9ff14ad), `wz_pol_sel`, `wz_pol_trace`, `wz_pol_path` (ca1b9af), `wz_pol_llr_ch` (584b6f3), `wz_rr_rest`, `wz_pol_llr` at list size 2, `wz_pol_dec_rest` (a3609f6). Misses: `wz_ldpc_dp_rest`, `wz_pol_llr_st`. `wz_rr_rows` at queue depth 32 (a3609f6) failed setup at global routing, first attempt. Every unit and sub-unit has been laid out on this RTL | per unit (Sign-off, Layout status) | `make pnr`, `make pnr-report` |
+| Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | `wz_top` with the UCI path +434.3 ps, `wz_engine` +569.6 ps, every unit meets (worst +468.6 ps, `wz_sys_arb`), `wz_jobq` +680.1 ps, no input-to-output path at `wz_top` or `wz_engine` | e58a5a1 for `wz_top` and `wz_engine`, 61cfbbf for `wz_jobq`, 9ff14ad for six other units, 483f98e for the others (`wz_ingress` on ef3bc3e), Sign-off | `make synth` |
+| Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | routed clean on this tree's RTL: `wz_ingress`, `wz_pol_cons` (cff727b), `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_pol_src`, `wz_ucq`, `wz_pol_out` (9ff14ad), `wz_pol_chbuf` (ca1b9af), `wz_dlq` (584b6f3) whole, `wz_dispatch` whole at 32 lanes (584b6f3), `wz_enc_src` and `wz_enc` (a3609f6), `wz_jobq` whole at four job slots (e430129); `wz_harq` complete by sub-unit (`wz_harq_pf` cff727b, `wz_harq_wb` and `wz_harq_rest` ca1b9af), `wz_rm` complete by sub-unit (`wz_rm_wr`, `wz_rm_rest` at 32 lanes, 584b6f3); `wz_out` complete by sub-unit (`wz_out_cmpl` 9ff14ad, `wz_out_rest` at 32 lanes and one engine with a 40 ps hold margin, 3054acd); sub-units `wz_ldpc_cnu` at 32 lanes, `wz_ldpc_ctl`, `wz_engine_rest` at 32 lanes, `wz_pol_ctl`, `wz_pol_psum` (9ff14ad), `wz_pol_sel`, `wz_pol_trace`, `wz_pol_path` (ca1b9af), `wz_pol_llr_ch` (584b6f3), `wz_rr_rest`, `wz_pol_llr` at list size 2, `wz_pol_dec_rest` (a3609f6); `wz_rr` complete by sub-unit (`wz_rr_rmw` 9ff14ad, `wz_rr_rest` a3609f6, `wz_rr_rows` at queue depth 32 with port budgets 19509d7, a timing exception). Misses: `wz_ldpc_dp_rest`, `wz_pol_llr_st`, so `wz_engine` and `wz_pol_dec` are not complete | per unit (Sign-off, Layout status) | `make pnr`, `make pnr-report` |
 | Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | reset check 832 of 832, `small_zc`, `dl_zc2` and `uci_n32` pass, cell models 192 of 192 (790,918 cells) | 49398be, whose RTL is the tree's | `make gl` |
 
 ## Known issues
 
-- Layout is not complete, so the tree is not a release. On this RTL
-  fourteen units are routed whole, and twenty sub-units, which complete
-  `wz_harq`, `wz_rm` and `wz_out`. Left are `wz_rr_rows` (below, one attempt)
-  and the two misses below, `wz_ldpc_dp_rest` and `wz_pol_llr_st` (Sign-off,
-  Layout status).
-- `wz_rr_rows`, laid out whole at queue depth 32, failed setup by -390.7 ps at
-  global routing on its first attempt. The path runs from the allowance input
-  through the row pick and word gather to the word output, port to port, with
-  1,402 ps of logic between two port budgets of 30 % of the period. In `wz_rr`
-  it is a register-to-register path with a whole cycle (`make synth` leaves no
-  path of `wz_rr` under +530.5 ps), so the miss comes from laying the row
-  streams out alone. `wz_rr` itself cannot be laid out whole, because even at
-  queue depth 32 its three parts add up to about 76,700 cells in the flow's
-  synthesis. A second attempt needs a register at the word output (an RTL
-  change) or port budgets for that path taken from the synthesis of `wz_rr` (a
-  timing exception with that reason).
+- Two sub-units missed their layout, so the tree is not a release. On this
+  RTL fourteen units are routed whole, and twenty-one sub-units, which
+  complete `wz_harq`, `wz_rm`, `wz_out` and `wz_rr`. The misses are
+  `wz_ldpc_dp_rest` in `wz_engine` and `wz_pol_llr_st` in `wz_pol_dec`
+  (below, and Sign-off, Layout status).
+- `wz_rr_rows` routed only with a timing exception. Laid out on its own at
+  queue depth 32 under the default 30 % port budgets, it failed setup by
+  -390.7 ps at global routing, on paths from its inputs through the row pick
+  and word gather, with 40 % of the period left between the two budgets. In
+  `wz_rr` these inputs come straight from registers or a state decode and the
+  word outputs go straight into registers of `wz_rr_rmw`, so the paths have a
+  whole cycle there (`make synth` leaves no path of `wz_rr` under +530.5 ps).
+  The second attempt gave those ports 10 % budgets (`syn/port_budgets.txt`)
+  and routed clean (WC +114.1 ps, BC hold +27.1 ps). `wz_rr` itself has not
+  been laid out whole, because even at queue depth 32 its three parts add up
+  to about 76,700 cells, so the paths between the row streams and the rest of
+  `wz_rr` are timed against these budgets only. That the rest of `wz_rr`
+  meets them, with no logic on its side but a state decode, was read in the
+  RTL, not timed.
 - `wz_ldpc_dp_rest`, the decoder datapath without its check-node unit at 32
   lanes, is a miss after three attempts. At 40 % utilization its 32 bank
   macros left no room (MPL-0040). At 20 % it passes global routing (+522.8 ps
@@ -199,9 +204,6 @@ the unit throughput figures under Unit benches.
   (MPL-0065), and at 20 % the hold repair after clock-tree synthesis stopped at
   its buffer limit (RSZ-0060) with -36.6 ps left, on input ports wired
   straight to macro write pins.
-- `wz_top` has not been synthesized at full size since `wz_jobq` took its
-  slot count from the configuration struct. Its row is of 9ff14ad. The
-  gate-level run at 32 lanes is of this RTL.
 - `wz_jobq` accepts 2, 4 or 8 job slots, because the shared descriptor fetch
   takes the slot from the low bits of the ring index. Its bench runs at 8 and
   4 slots only, because its older cases need four jobs in flight.
