@@ -23,46 +23,49 @@ proc wz_output_delays {ports reference} {
 proc wz_port_budgets {input_reference output_reference} {
   set clk_period [get_property [get_clocks core_clock] period]
   set table [open [file join $::env(WZ_ROOT) syn port_budgets.txt]]
+  set lines [split [read $table] "\n"]
+  close $table
   set applied {}
-  while {[gets $table line] >= 0} {
+  foreach line $lines {
     if {[regexp {^\s*(#|$)} $line]} {
       continue
     }
     if {[llength $line] != 4} {
-      close $table
       error "unparsed line '$line' in syn/port_budgets.txt"
     }
     lassign $line layout name direction fraction
     if {$layout ne $::env(DESIGN_NICKNAME)} {
       continue
     }
+    switch -- $direction {
+      input {
+        set candidates [all_inputs]
+      }
+      output {
+        set candidates [all_outputs]
+      }
+      default {
+        error "bad direction $direction in syn/port_budgets.txt"
+      }
+    }
     set ports {}
-    foreach port [concat [all_inputs] [all_outputs]] {
+    foreach port $candidates {
       set port_name [get_full_name $port]
       if {$port_name eq $name || [string match "$name\\\[*" $port_name]} {
         lappend ports $port
       }
     }
     if {[llength $ports] == 0} {
-      close $table
-      error "no port $name in $layout for syn/port_budgets.txt"
+      error "no $direction $name in $layout for syn/port_budgets.txt"
     }
     set delay [expr {$clk_period * $fraction}]
-    switch -- $direction {
-      input {
-        set_input_delay -max $delay {*}[wz_port_clock $input_reference] $ports
-      }
-      output {
-        set_output_delay -max $delay {*}[wz_port_clock $output_reference] $ports
-      }
-      default {
-        close $table
-        error "bad direction $direction in syn/port_budgets.txt"
-      }
+    if {$direction eq "input"} {
+      set_input_delay -max $delay {*}[wz_port_clock $input_reference] $ports
+    } else {
+      set_output_delay -max $delay {*}[wz_port_clock $output_reference] $ports
     }
     lappend applied [format "%s %s %.1f" $name $direction $delay]
   }
-  close $table
   return $applied
 }
 
