@@ -134,15 +134,11 @@ that face registers of `wz_rr`, a timing exception listed with its reason in
 
 Each figure is given as measured, with the commit it was measured on and the
 command that measured it. Targets are the requirements' figures. `.ci/run`
-passed on clean clones of 833d90e, pinned to two cores, and of 606ab03, on
-eight cores, each with an empty HOME and with the same counts. Between the
-two, the job queue bench changed (a comment, and its AXI read slave now waits
-for the rising edge of reset). The commits after 606ab03 change documents and
-move the unit benches' random-start flag into their shared script library,
-after which `make test-unit` gave the same 433,831 checks. The slot rows come
-from one run of `make slot` at 100-cycle memory latency on 6c06f49, whose RTL
-is the tree's. Top-level verification describes most of these runs and lists
-the unit throughput figures under Unit benches.
+passed on a clean clone of 716e57f with an empty HOME, pinned to two cores
+beside three layouts. The commits after it change documents only. The slot
+rows come from one run of `make slot` at 100-cycle memory latency on 6c06f49,
+whose RTL is the tree's. Top-level verification describes most of these runs
+and lists the unit throughput figures under Unit benches.
 
 | Result | Target | Measured | Commit | Command |
 |---|---|---|---|---|
@@ -156,13 +152,13 @@ the unit throughput figures under Unit benches.
 | Fixed-point loss at 10 % BLER against the best py3gpp option (normalized min-sum), 2,000 blocks per point | at most 0.3 dB | 0.08 dB (BG1 rate 1/3), 0.02 dB (BG2 rate 1/5), 0.08 dB (RV0 plus RV2) | not rerun on this tree, decoder model files unchanged since | `make fxp` |
 | UCI fixed-point loss at 10 % BLER against the model's floating-point CA-SCL list 8 (A = 12 with E = 256, 64 with 2,048, 400 with 4,096), 4 LSBs per LLR unit | at most 0.3 dB | 0.03, 0.09 and 0.08 dB, 2,000 blocks per point after a 200-block pilot, 2 h 40 min on three processes | 369df3e, resuming 180 chunks (DTX cases, part of the pilot) of a run on 9cfe328 with the same decoding model, decoder model files unchanged since | `make fxp-uci` |
 | UCI DTX false successes, noise-only blocks, 2,000 per case, magnitude test off | near the CRC's rate (1 in 64 for CRC6, about 1 in 256 for CRC11 over eight paths) | CRC6 35 and 37 (A = 12, 16), CRC11 8 and 12 (A = 20, 400), each inside the binomial band at that rate | 9cfe328 | `make fxp-uci FXP_UCI_FLAGS="--configs= --resume"` |
-| Top-level suite | all pass | 157 of 157 runs, instrumented (27 downlink, 26 UCI runs of 21 `uci_*` tests, 4 one-engine) | 833d90e | `make test-top` |
-| Unit benches (20 scripts) and reference model with its py3gpp cross-checks | all pass | 433,831 checks (one HARQ rate case listed as a known failure; the job queue bench at eight and four slots; every bench from random flop values), model 115 of 115 | 833d90e | `make test-unit`, `make test-model` |
-| Lint and elaboration | no unwaived warning, no latch, loop, undriven or multiply driven net | pass | 833d90e | `make lint`, `make elab` |
-| Line and branch coverage of `rtl/`, test plan cover points | 90 %, every cover point hit | lines 98.9 % (3,028 of 3,062), branches 97.8 % (2,224 of 2,274), 115 of 115 cover points (24 UCI), 12 anchored exclusions with reasons, on the data of the test run | 833d90e | `make ci` |
-| Formal proofs | all proved | 14 proof files hold (buffer ownership bounded at depth 20 with two engines, unbounded with one; the whole survivor selection at four paths bounded at its pipeline depth; the others unbounded), dispatch cover run and 3 random simulations pass, 17 passed | 833d90e | `make formal` |
-| Mutants (60 rows, deliberate test bugs; 16 from UCI units, 12 from the shared write and ring modules) | 30 faults, survivors killed or proved equivalent, at most two waived | 57 killed, 1 waived (M20), 2 proved equivalent by SymbiYosys (M51, M55) | 833d90e | `make mutants` |
-| CI time | inside two hours on two cores, about half an hour wanted | 26 min 35 s pinned to two cores of 833d90e beside two layouts on the other six (unit benches 898 s, elaboration 356 s, model 252 s, top-level build 443 s, top-level suite 237 s, mutants 443 s, formal 601 s, steps partly side by side); 9 min 37 s on eight cores of 606ab03 with the machine otherwise idle; earlier 27 min 34 s on two cores of ca1b9af and 50 min 45 s on two cores of 4ff7df0 | 833d90e, 606ab03 | `.ci/run` |
+| Top-level suite | all pass | 157 of 157 runs, instrumented (27 downlink, 26 UCI runs of 21 `uci_*` tests, 4 one-engine) | 716e57f | `make test-top` |
+| Unit benches (20 scripts) and reference model with its py3gpp cross-checks | all pass | 433,831 checks (one HARQ rate case listed as a known failure; the job queue bench at eight and four slots; every bench from random flop values), model 115 of 115 | 716e57f | `make test-unit`, `make test-model` |
+| Lint and elaboration | no unwaived warning, no latch, loop, undriven or multiply driven net | pass | 716e57f | `make lint`, `make elab` |
+| Line and branch coverage of `rtl/`, test plan cover points | 90 %, every cover point hit | lines 98.9 % (3,028 of 3,062), branches 97.8 % (2,224 of 2,274), 115 of 115 cover points (24 UCI), 12 anchored exclusions with reasons, on the data of the test run | 716e57f | `make ci` |
+| Formal proofs | all proved | 14 proof files hold (buffer ownership bounded at depth 20 with two engines, unbounded with one; the whole survivor selection at four paths bounded at its pipeline depth; the others unbounded), dispatch cover run and 3 random simulations pass, 17 passed | 716e57f | `make formal` |
+| Mutants (60 rows, deliberate test bugs; 16 from UCI units, 12 from the shared write and ring modules) | 30 faults, survivors killed or proved equivalent, at most two waived | 57 killed, 1 waived (M20), 2 proved equivalent by SymbiYosys (M51, M55) | 716e57f | `make mutants` |
+| CI time | inside two hours on two cores, about half an hour wanted | 28 min 46 s pinned to two cores of 716e57f beside three layouts on the other six (unit benches 977 s, elaboration 345 s, model 259 s, top-level build 457 s, top-level suite 252 s, mutants 482 s, formal 683 s, steps partly side by side); 9 min 37 s on eight cores of 606ab03 with the machine otherwise idle; earlier 26 min 35 s on two cores of 833d90e and 50 min 45 s on two cores of 4ff7df0 | 716e57f, 606ab03 | `.ci/run` |
 | Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | `wz_top` with the UCI path +434.3 ps, `wz_engine` +569.6 ps, every unit meets (worst +468.6 ps, `wz_sys_arb`), `wz_jobq` +680.1 ps, no input-to-output path at `wz_top` or `wz_engine` | e58a5a1 for `wz_top` and `wz_engine`, 61cfbbf for `wz_jobq`, 9ff14ad for six other units, 483f98e for the others (`wz_ingress` on ef3bc3e), Sign-off | `make synth` |
 | Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | routed clean on this tree's RTL: `wz_ingress`, `wz_pol_cons` (cff727b), `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_pol_src`, `wz_ucq`, `wz_pol_out` (9ff14ad), `wz_pol_chbuf` (ca1b9af), `wz_dlq` (584b6f3) whole, `wz_dispatch` whole at 32 lanes (584b6f3), `wz_enc_src` and `wz_enc` (a3609f6), `wz_jobq` whole at four job slots (e430129); `wz_harq` complete by sub-unit (`wz_harq_pf` cff727b, `wz_harq_wb` and `wz_harq_rest` ca1b9af), `wz_rm` complete by sub-unit (`wz_rm_wr`, `wz_rm_rest` at 32 lanes, 584b6f3); `wz_out` complete by sub-unit (`wz_out_cmpl` 9ff14ad, `wz_out_rest` at 32 lanes and one engine with a 40 ps hold margin, 3054acd); sub-units `wz_ldpc_cnu` at 32 lanes, `wz_ldpc_ctl`, `wz_engine_rest` at 32 lanes, `wz_pol_ctl`, `wz_pol_psum` (9ff14ad), `wz_pol_sel`, `wz_pol_trace`, `wz_pol_path` (ca1b9af), `wz_pol_llr_ch` (584b6f3), `wz_rr_rest`, `wz_pol_llr` at list size 2, `wz_pol_dec_rest` (a3609f6); `wz_rr` complete by sub-unit (`wz_rr_rmw` 9ff14ad, `wz_rr_rest` a3609f6, `wz_rr_rows` at queue depth 32 with port budgets 19509d7, a timing exception). Misses: `wz_ldpc_dp_rest`, `wz_pol_llr_st`, so `wz_engine` and `wz_pol_dec` are not complete | per unit (Sign-off, Layout status) | `make pnr`, `make pnr-report` |
 | Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | reset check 832 of 832, `small_zc`, `dl_zc2` and `uci_n32` pass, cell models 192 of 192 (790,918 cells) | 49398be, whose RTL is the tree's | `make gl` |
@@ -220,10 +216,10 @@ the unit throughput figures under Unit benches.
   timed as a register-to-register bound with the same arcs.
 - The gate-level run is at 32 lanes, where only tests with lifting sizes up
   to 32 apply, and the cell models carry no timing.
-- `.ci/run` on two cores took 26 min 35 s on 833d90e, 27 min 34 s on ca1b9af
-  and 50 min 45 s on 4ff7df0, not all on the same machine. The cause of that
-  spread was not investigated, so the half hour wanted is not assured on
-  every two-core machine.
+- `.ci/run` on two cores took 28 min 46 s on 716e57f, 26 min 35 s on 833d90e
+  and 50 min 45 s on 4ff7df0, not all on the same machine or load. The cause
+  of that spread was not investigated, so the half hour wanted is not assured
+  on every two-core machine.
 - The fault campaign's completion bound leaves out the wait of a foreign beat
   held at the input during validation, which is specified. A `foreign_tag` job
   misses it (batch 43, seed 1043, job 4, 2,184 cycles against 1,789).
