@@ -368,9 +368,11 @@ Units were run several side by side, each from a worktree of the commit in its
 row. The whole ``wz_jobq`` ran beside small unit benches and the small
 sub-units only. A row whose commit reads *earlier* was run on a commit that is
 not kept in this history, with the port delays from the unit's own sinks and,
-where the row gives one, its own hold margin. Rows on 4ce9083 and 369df3e, and the whole
-``wz_jobq``, had the fixed 350 ps source latency. ``wz_dlq`` ran on 82c719b,
-the commit that brought that latency in.
+where the row gives one, its own hold margin. Rows on 4ce9083 and 369df3e, and
+the whole ``wz_jobq``, had the fixed 350 ps source latency. ``wz_dlq`` ran on
+82c719b, the commit that brought that latency in. Where the commit reads
+*again on*, the layout was run a second time on the later commit, with the
+same cells, slacks, DRC count and hold buffers.
 
 .. list-table::
    :header-rows: 1
@@ -557,7 +559,7 @@ the commit that brought that latency in.
      - 0
    * - ``wz_harq_pf`` (sub-unit)
      - full
-     - cff727b
+     - cff727b, again on 716e57f
      - routed
      - 19,954
      - +772.3 / +69.7 ps
@@ -566,7 +568,7 @@ the commit that brought that latency in.
      - 0
    * - ``wz_ldpc_cnu`` (sub-unit)
      - 32 lanes
-     - cff727b
+     - cff727b, again on 716e57f
      - routed
      - 25,138
      - +330.3 / +56.6 ps
@@ -604,7 +606,7 @@ the commit that brought that latency in.
      - 0
    * - ``wz_crc``
      - full
-     - 9ff14ad
+     - 9ff14ad, again on 19509d7
      - routed
      - 2,603
      - +1,157.3 / +74.7 ps
@@ -613,7 +615,7 @@ the commit that brought that latency in.
      - 0
    * - ``wz_seg``
      - full
-     - 9ff14ad
+     - 9ff14ad, again on 19509d7
      - routed
      - 11,499
      - +945.8 / +72.8 ps
@@ -631,7 +633,7 @@ the commit that brought that latency in.
      - 6
    * - ``wz_sys_arb``
      - full
-     - 9ff14ad, 22 % utilization from its port bits
+     - 9ff14ad, 22 % utilization from its port bits, again on 716e57f
      - routed
      - 12,800
      - +296.5 / +94.0 ps
@@ -640,7 +642,7 @@ the commit that brought that latency in.
      - 0
    * - ``wz_engine_rest`` (sub-unit, remaining top of ``wz_engine``)
      - 32 lanes
-     - 9ff14ad
+     - 9ff14ad, again on 19509d7
      - routed
      - 11,788
      - +871.6 / +54.7 ps
@@ -659,7 +661,7 @@ the commit that brought that latency in.
      - 0
    * - ``wz_out_cmpl`` (sub-unit)
      - full
-     - 9ff14ad
+     - 9ff14ad, again on 19509d7
      - routed
      - 3,459
      - +472.1 / +71.2 ps
@@ -686,7 +688,7 @@ the commit that brought that latency in.
      - 0
    * - ``wz_pol_src``
      - full
-     - 9ff14ad
+     - 9ff14ad, again on 716e57f
      - routed
      - 13,649
      - +707.2 / +73.9 ps
@@ -695,7 +697,7 @@ the commit that brought that latency in.
      - 10
    * - ``wz_rr_rmw`` (sub-unit)
      - full
-     - 9ff14ad
+     - 9ff14ad, again on 19509d7
      - routed
      - 8,382
      - +1,104.9 / +51.2 ps
@@ -704,7 +706,7 @@ the commit that brought that latency in.
      - 24
    * - ``wz_pol_ctl`` (sub-unit)
      - full
-     - 9ff14ad
+     - 9ff14ad, again on 19509d7
      - routed
      - 6,148
      - +732.3 / +55.0 ps
@@ -713,7 +715,7 @@ the commit that brought that latency in.
      - 8
    * - ``wz_ucq``
      - full
-     - 9ff14ad
+     - 9ff14ad, again on 716e57f
      - routed
      - 16,919
      - +870.8 / +66.6 ps
@@ -722,7 +724,7 @@ the commit that brought that latency in.
      - 0
    * - ``wz_pol_out``
      - full
-     - 9ff14ad
+     - 9ff14ad, again on 716e57f
      - routed
      - 14,893
      - +844.2 / +69.6 ps
@@ -749,7 +751,7 @@ the commit that brought that latency in.
      - 0
    * - ``wz_pol_chbuf``
      - full
-     - ca1b9af, 20 % utilization
+     - ca1b9af, 20 % utilization, again on 716e57f
      - routed
      - 16,877
      - +227.1 / +91.8 ps
@@ -758,7 +760,7 @@ the commit that brought that latency in.
      - 691
    * - ``wz_pol_sel`` (sub-unit)
      - full
-     - ca1b9af
+     - ca1b9af, again on 19509d7
      - routed
      - 9,955
      - +1,278.9 / +87.2 ps
@@ -767,7 +769,7 @@ the commit that brought that latency in.
      - 0
    * - ``wz_pol_trace`` (sub-unit)
      - full
-     - ca1b9af
+     - ca1b9af, again on 716e57f
      - routed
      - 10,651
      - +375.6 / +78.9 ps
@@ -776,7 +778,7 @@ the commit that brought that latency in.
      - 427
    * - ``wz_pol_path`` (sub-unit)
      - full
-     - ca1b9af
+     - ca1b9af, again on 19509d7
      - routed
      - 6,849
      - +268.4 / +57.2 ps
@@ -794,7 +796,7 @@ the commit that brought that latency in.
      - 3
    * - ``wz_harq_rest`` (sub-unit, remaining top of ``wz_harq``)
      - full
-     - ca1b9af, 20 % utilization
+     - ca1b9af, 20 % utilization, again on 19509d7
      - routed
      - 9,264
      - +435.3 / +80.9 ps
@@ -1194,16 +1196,14 @@ Notes on the rows:
 * ``wz_rr_rows`` at its second attempt, on 19509d7, had 10 % port budgets on
   the ports that face registers of ``wz_rr`` directly (Port delays), a timing
   exception, and routed clean in 31 minutes on six threads beside the
-  synthesis of ``wz_top``, with no hold buffers. The RTL is that of the first
-  attempt. Applied to the first attempt's global-routing result before its
-  repair, the budgets alone turned -390.7 ps into +197.7 ps. Budgets on the
-  allowance and word ports only left -309.4 ps, from the flush input through
-  the row pick into the row position registers, so every input that comes
-  straight from a register or a state decode of ``wz_rr`` takes one. With
-  ``wz_rr_rmw`` and ``wz_rr_rest`` this completes ``wz_rr`` by sub-unit.
-* ``wz_crc`` was laid out again on 19509d7, the commit that brought in the
-  port budget table, and gave the same cells, slacks and port clock as on
-  9ff14ad, so a layout without a line in the table is constrained as before.
+  synthesis of ``wz_top`` and a layout of ``wz_crc``, with no hold buffers.
+  The RTL is that of the first attempt. Applied to the first attempt's
+  global-routing result before its repair, the budgets alone turned -390.7 ps
+  into +197.7 ps. Budgets on the allowance and word ports only left -309.4 ps,
+  from the flush input through the row pick into the row position registers,
+  so every input that comes straight from a register or a state decode of
+  ``wz_rr`` takes one. With ``wz_rr_rmw`` and ``wz_rr_rest`` this completes
+  ``wz_rr`` by sub-unit.
 * ``wz_dispatch`` at 32 lanes had been stopped by hand half way through the
   first pass of detailed routing (10.3 GB, 5,462 violations) to keep the
   memory for ``wz_out_rest``. Resumed from its global-routing result
@@ -1411,41 +1411,55 @@ one ``wz_jobq_entry`` per slot.
 Layout status
 -------------
 
-``scripts/pnr_report.py`` read each row below from its build folder when the
-row was recorded and reported none of them stale. The sources of these
-units, ``syn/config.mk``, ``syn/constraints.sdc`` and their lines of
-``syn/pnr_split.txt`` have not changed since 9ff14ad. The build folders are not kept with the repository and
-were not read again on the present commit. The rows are routed with no DRC
-and positive setup and hold slack at both corners:
+The rows below are routed with no DRC and positive setup and hold slack at
+both corners. Their sources, ``syn/config.mk``, ``syn/constraints.sdc`` and
+their lines of ``syn/pnr_split.txt`` have not changed since the row's commit,
+and only ``wz_rr_rows`` has lines in ``syn/port_budgets.txt``.
 
-* whole units: ``wz_ingress`` and ``wz_pol_cons`` (cff727b), ``wz_crc``,
-  ``wz_seg``, ``wz_sys_arb``, ``wz_pol_src``, ``wz_ucq`` and ``wz_pol_out``
-  (9ff14ad), ``wz_pol_chbuf`` (ca1b9af)
-* sub-units of ``wz_engine``: ``wz_ldpc_cnu`` at 32 lanes (cff727b),
-  ``wz_ldpc_ctl`` (9ff14ad), and the remaining top
-  ``wz_engine_rest`` at 32 lanes (9ff14ad)
-* all three sub-units of ``wz_harq``, which is thus laid out complete:
-  ``wz_harq_pf`` (cff727b), ``wz_harq_wb`` and ``wz_harq_rest`` (ca1b9af)
-* sub-unit of ``wz_rr``: ``wz_rr_rmw`` (9ff14ad)
-* sub-units of ``wz_pol_dec``: ``wz_pol_ctl`` and ``wz_pol_psum`` (9ff14ad),
-  ``wz_pol_sel``, ``wz_pol_trace`` and ``wz_pol_path`` (ca1b9af)
-* sub-unit of ``wz_out``: ``wz_out_cmpl`` (9ff14ad)
+``scripts/pnr_report.py`` read the following rows on RE_READ from build
+folders on one machine and reported none of them stale:
 
-The rows laid out on 584b6f3, e430129, 3054acd and a3609f6 were read by
-``scripts/pnr_report.py`` on 24458cf, none stale:
-
-* ``wz_jobq`` whole at four job slots (e430129)
-* ``wz_dlq`` whole and ``wz_dispatch`` whole at 32 lanes (584b6f3),
-  ``wz_enc_src`` and ``wz_enc`` whole (a3609f6)
+* whole units: ``wz_crc``, ``wz_seg``, ``wz_sys_arb``, ``wz_pol_src``,
+  ``wz_ucq``, ``wz_pol_out`` and ``wz_pol_chbuf`` (the first two on 19509d7,
+  the others on 716e57f), ``wz_dlq`` and ``wz_dispatch`` at 32 lanes
+  (584b6f3), ``wz_enc_src`` and ``wz_enc`` (a3609f6), ``wz_jobq`` at four job
+  slots (e430129)
+* sub-units of ``wz_engine``: ``wz_engine_rest`` at 32 lanes (19509d7) and
+  ``wz_ldpc_cnu`` at 32 lanes (716e57f)
+* sub-units of ``wz_harq``: ``wz_harq_rest`` (19509d7) and ``wz_harq_pf``
+  (716e57f)
+* all three sub-units of ``wz_rr``, which is thus laid out complete:
+  ``wz_rr_rows`` at queue depth 32 with port budgets and ``wz_rr_rmw``
+  (19509d7), ``wz_rr_rest`` (a3609f6)
 * both sub-units of ``wz_rm``, which is thus laid out complete: ``wz_rm_wr``
   and ``wz_rm_rest`` at 32 lanes (584b6f3)
-* the remaining top of ``wz_out``, ``wz_out_rest`` at 32 lanes and one
-  engine with a 40 ps hold margin (3054acd), which with ``wz_out_cmpl``
-  completes ``wz_out``
-* the remaining top of ``wz_rr``, ``wz_rr_rest`` (a3609f6)
-* sub-units of ``wz_pol_dec``: ``wz_pol_llr_ch`` (584b6f3), ``wz_pol_llr``
-  at list size 2 and the remaining top ``wz_pol_dec_rest`` (a3609f6), which
-  leave only the miss ``wz_pol_llr_st`` in that unit
+* both sub-units of ``wz_out``, which is thus laid out complete:
+  ``wz_out_cmpl`` (19509d7) and ``wz_out_rest`` at 32 lanes and one engine
+  with a 40 ps hold margin (3054acd)
+* sub-units of ``wz_pol_dec``: ``wz_pol_ctl``, ``wz_pol_path`` and
+  ``wz_pol_sel`` (19509d7), ``wz_pol_trace`` (716e57f), ``wz_pol_llr_ch``
+  (584b6f3), ``wz_pol_llr`` at list size 2 and the remaining top
+  ``wz_pol_dec_rest`` (a3609f6)
+
+Every layout run again on 19509d7 or 716e57f, where it had a row on this RTL
+before, gave the same cells, slacks, DRC count and hold buffers as that row
+(``again on`` in the table), and ``wz_out_cmpl`` and ``wz_rr_rmw`` the same
+port clock as under Port delays. The port budget table and the change to the
+port delay scripts that came with it therefore leave the other layouts as
+they were.
+
+The build folders of the following rows are not on that machine, so they
+were not read again. ``scripts/pnr_report.py`` read them when they were
+recorded and reported none of them stale:
+
+* whole units: ``wz_ingress`` and ``wz_pol_cons`` (cff727b)
+* sub-unit of ``wz_engine``: ``wz_ldpc_ctl`` (9ff14ad)
+* sub-unit of ``wz_harq``: ``wz_harq_wb`` (ca1b9af), which with the two
+  above completes ``wz_harq``
+* sub-units of ``wz_pol_dec``: ``wz_pol_psum`` (9ff14ad)
+
+A rerun of ``wz_pol_psum`` on 716e57f was stopped in detailed routing by a
+memory guard beside three other layouts, and is not a layout attempt.
 
 The sub-unit rows of ``wz_jobq`` on 9ff14ad and ca1b9af no longer count,
 because the unit is now laid out whole and its RTL has changed.
@@ -1471,10 +1485,12 @@ whole unit at four slots, which routed.
 
 The other rows of the table are of older RTL or settings, or ran before the
 stale-row check and have no build folder left to check, so they do not count
-for this tree. Every unit and sub-unit has now been laid out at least once on
-this RTL. ``wz_rr_rows`` at queue depth 32 failed setup at global routing on
-its first attempt and routed clean on its second with port budgets (see the
-notes above). Every sub-unit is within the budget.
+for this tree. Every unit and sub-unit has been laid out on this RTL. Apart
+from the two misses, every unit is routed whole or complete by sub-unit,
+except that ``wz_engine`` and ``wz_pol_dec`` lack the missed sub-unit.
+``wz_rr_rows`` at queue depth 32 failed setup at global routing on its first
+attempt and routed clean on its second with port budgets (see the notes
+above). Every sub-unit is within the budget.
 
 ``wz_pol_cons`` has 33,988 cells in the layout against 11,033 in ``make
 synth``, probably from a different mapping of its constant tables, which was

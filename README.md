@@ -160,7 +160,7 @@ and lists the unit throughput figures under Unit benches.
 | Mutants (60 rows, deliberate test bugs; 16 from UCI units, 12 from the shared write and ring modules) | 30 faults, survivors killed or proved equivalent, at most two waived | 57 killed, 1 waived (M20), 2 proved equivalent by SymbiYosys (M51, M55) | 716e57f | `make mutants` |
 | CI time | inside two hours on two cores, about half an hour wanted | 28 min 46 s pinned to two cores of 716e57f beside three layouts on the other six (unit benches 977 s, elaboration 345 s, model 259 s, top-level build 457 s, top-level suite 252 s, mutants 482 s, formal 683 s, steps partly side by side); 9 min 37 s on eight cores of 606ab03 with the machine otherwise idle; earlier 26 min 35 s on two cores of 833d90e and 50 min 45 s on two cores of 4ff7df0 | 716e57f, 606ab03 | `.ci/run` |
 | Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | `wz_top` with the UCI path +434.3 ps, `wz_engine` +569.6 ps, every unit meets (worst +468.6 ps, `wz_sys_arb`), `wz_jobq` +680.1 ps, no input-to-output path at `wz_top` or `wz_engine` | e58a5a1 for `wz_top` and `wz_engine`, 61cfbbf for `wz_jobq`, 9ff14ad for six other units, 483f98e for the others (`wz_ingress` on ef3bc3e), Sign-off | `make synth` |
-| Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | routed clean on this tree's RTL: `wz_ingress`, `wz_pol_cons` (cff727b), `wz_crc`, `wz_seg`, `wz_sys_arb`, `wz_pol_src`, `wz_ucq`, `wz_pol_out` (9ff14ad), `wz_pol_chbuf` (ca1b9af), `wz_dlq` (584b6f3) whole, `wz_dispatch` whole at 32 lanes (584b6f3), `wz_enc_src` and `wz_enc` (a3609f6), `wz_jobq` whole at four job slots (e430129); `wz_harq` complete by sub-unit (`wz_harq_pf` cff727b, `wz_harq_wb` and `wz_harq_rest` ca1b9af), `wz_rm` complete by sub-unit (`wz_rm_wr`, `wz_rm_rest` at 32 lanes, 584b6f3); `wz_out` complete by sub-unit (`wz_out_cmpl` 9ff14ad, `wz_out_rest` at 32 lanes and one engine with a 40 ps hold margin, 3054acd); sub-units `wz_ldpc_cnu` at 32 lanes, `wz_ldpc_ctl`, `wz_engine_rest` at 32 lanes, `wz_pol_ctl`, `wz_pol_psum` (9ff14ad), `wz_pol_sel`, `wz_pol_trace`, `wz_pol_path` (ca1b9af), `wz_pol_llr_ch` (584b6f3), `wz_rr_rest`, `wz_pol_llr` at list size 2, `wz_pol_dec_rest` (a3609f6); `wz_rr` complete by sub-unit (`wz_rr_rmw` 9ff14ad, `wz_rr_rest` a3609f6, `wz_rr_rows` at queue depth 32 with port budgets 19509d7, a timing exception). Misses: `wz_ldpc_dp_rest`, `wz_pol_llr_st`, so `wz_engine` and `wz_pol_dec` are not complete | per unit (Sign-off, Layout status) | `make pnr`, `make pnr-report` |
+| Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | routed clean on this tree's RTL: fourteen units whole (`wz_dispatch` at 32 lanes, `wz_jobq` at four job slots, the others at full size), `wz_harq`, `wz_rm` (`wz_rm_rest` at 32 lanes), `wz_out` (`wz_out_rest` at 32 lanes and one engine, 40 ps hold margin) and `wz_rr` (`wz_rr_rows` at queue depth 32 with port budgets, a timing exception) complete by sub-unit, and every other sub-unit of `wz_engine` (32 lanes) and `wz_pol_dec` (`wz_pol_llr` at list size 2). Misses: `wz_ldpc_dp_rest` and `wz_pol_llr_st`, so `wz_engine` and `wz_pol_dec` are not complete. Worst slow-corner setup +44.1 ps (`wz_rm_rest`), worst fast-corner hold +14.9 ps (`wz_enc_src`, `wz_out_rest`), no DRC | per row, from cff727b to 716e57f (Sign-off, Layout status) | `make pnr`, `make pnr-report` |
 | Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | reset check 832 of 832, `small_zc`, `dl_zc2` and `uci_n32` pass, cell models 192 of 192 (790,918 cells) | 49398be, whose RTL is the tree's | `make gl` |
 
 ## Known issues
