@@ -1416,7 +1416,7 @@ both corners. Their sources, ``syn/config.mk``, ``syn/constraints.sdc`` and
 their lines of ``syn/pnr_split.txt`` have not changed since the row's commit,
 and only ``wz_rr_rows`` has lines in ``syn/port_budgets.txt``.
 
-``scripts/pnr_report.py`` read the following rows on RE_READ from build
+``scripts/pnr_report.py`` read the following rows on 1e747eb from build
 folders on one machine and reported none of them stale:
 
 * whole units: ``wz_crc``, ``wz_seg``, ``wz_sys_arb``, ``wz_pol_src``,
