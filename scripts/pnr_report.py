@@ -188,15 +188,23 @@ SPLIT_TABLE = ROOT / "syn" / "pnr_split.txt"
 FLOW_SETUP = ["syn/config.mk", "syn/constraints.sdc"]
 
 
-def read_split(path, text=None):
-    """Layouts of the units laid out by sub-unit, by unit, in table order."""
-    split = {}
-    text = path.read_text() if text is None else text
+def table_rows(text, width, name):
+    """Fields of each row of a whitespace table, without blank and comment lines."""
     for number, line in enumerate(text.splitlines(), 1):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
         fields = line.split()
-        if len(fields) != 6 or not fields[3].isdigit():
+        if len(fields) != width:
+            raise ReportError(f"unparsed line {number} in {name}")
+        yield number, fields
+
+
+def read_split(path, text=None):
+    """Layouts of the units laid out by sub-unit, by unit, in table order."""
+    split = {}
+    text = path.read_text() if text is None else text
+    for number, fields in table_rows(text, 6, path):
+        if not fields[3].isdigit():
             raise ReportError(f"unparsed line {number} in {path}")
         unit, layout, top, count, params, cut = fields
         split.setdefault(unit, []).append({
@@ -274,16 +282,9 @@ def budget_rows(commit, layout):
     """The layout's rows in the port budget table of a commit."""
     if not git("ls-tree", "--name-only", commit, "--", "syn/port_budgets.txt").strip():
         return []
-    rows = []
-    for number, line in enumerate(git("show", f"{commit}:syn/port_budgets.txt").splitlines(), 1):
-        if not line.strip() or line.lstrip().startswith("#"):
-            continue
-        fields = line.split()
-        if len(fields) != 4:
-            raise ReportError(f"unparsed line {number} in syn/port_budgets.txt of {commit}")
-        if fields[0] == layout:
-            rows.append(fields[1:])
-    return rows
+    text = git("show", f"{commit}:syn/port_budgets.txt")
+    return [fields[1:] for _, fields in table_rows(text, 4, f"syn/port_budgets.txt of {commit}")
+            if fields[0] == layout]
 
 
 def stale(work, layout):
