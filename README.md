@@ -135,10 +135,12 @@ that face registers of `wz_rr`, a timing exception listed with its reason in
 Each figure is given as measured, with the commit it was measured on and the
 command that measured it. Targets are the requirements' figures. `.ci/run`
 passed on a clean clone of 716e57f with an empty HOME, pinned to two cores
-beside three layouts. The commits after it change documents only. The slot
-rows come from one run of `make slot` at 100-cycle memory latency on 6c06f49,
-whose RTL is the tree's. Top-level verification describes most of these runs
-and lists the unit throughput figures under Unit benches.
+beside three layouts. The commits after it change documents and, in the layout
+report (`make pnr-report`, which CI does not run), how its two tables are
+parsed, with the same report before and after. The slot rows come from one run
+of `make slot` at 100-cycle memory latency on 6c06f49, whose RTL is the
+tree's. Top-level verification describes most of these runs and lists the unit
+throughput figures under Unit benches.
 
 | Result | Target | Measured | Commit | Command |
 |---|---|---|---|---|
