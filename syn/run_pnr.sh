@@ -16,14 +16,13 @@ max_utilization=${PNR_MAX_UTILIZATION:-40}
 # its cells beside its RAM macros and their halos (MPL-0065); it routed clean
 # at 20 %. The 32 bank macros of wz_ldpc_dp_rest took 24,691 of the 29,991 um2
 # of its 40 % floorplan with their halos, and the macro placer found no
-# placement (MPL-0040). wz_harq_rest stopped in global routing at 24 % on
-# an internal error of the router (GRT-0183) and routed clean at 20 %.
-# wz_pol_llr_st, 23 register-file macros and two tie cells, stopped at 40 % on
-# MPL-0065 like wz_pol_chbuf. At 20 % it placed and stopped in the hold repair
-# after clock-tree synthesis (RSZ-0060), with its input ports wired straight
-# to macro write pins.
+# placement (MPL-0040); the whole datapath, which has the same banks, starts
+# at 20 %. wz_harq_rest stopped in global routing at 24 % on an internal
+# error of the router (GRT-0183) and routed clean at 20 %. The polar LLR
+# store banks alone, 23 register-file macros, stopped at 40 % on MPL-0065
+# like wz_pol_chbuf, so the LLR unit with its banks starts at 20 %.
 # PNR_MAX_UTILIZATION, where given, sets every layout.
-declare -A layout_max_utilization=([wz_ldpc_ctl]=30 [wz_pol_chbuf]=20 [wz_ldpc_dp_rest]=20 [wz_harq_rest]=20 [wz_pol_llr_st]=20)
+declare -A layout_max_utilization=([wz_ldpc_ctl]=30 [wz_pol_chbuf]=20 [wz_ldpc_dp]=20 [wz_harq_rest]=20 [wz_pol_llr]=20)
 # Layouts whose fast-corner hold repair needs more margin than the 20 ps of
 # syn/config.mk. wz_out_rest routed at 20 ps with -4.5 ps fast-corner hold
 # after detailed routing, on reorder-buffer write address and data paths from
