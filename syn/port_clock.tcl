@@ -46,8 +46,13 @@ proc wz_reference_tree {} {
 # Hold repair follows clock-tree synthesis in the same step, with no hook
 # between them, so the flow's repair helper is wrapped to move the delays
 # first.
+# A layout listed in syn/run_pnr.sh with a hold buffer share passes it to
+# the repair as its buffer cap.
 rename repair_timing_helper wz_flow_repair_timing_helper
 proc repair_timing_helper {args} {
   wz_reference_tree
+  if {[env_var_exists_and_non_empty WZ_HOLD_BUFFER_PERCENT]} {
+    lappend args -max_buffer_percent $::env(WZ_HOLD_BUFFER_PERCENT)
+  }
   uplevel 1 [list wz_flow_repair_timing_helper {*}$args]
 }

@@ -20,9 +20,9 @@ max_utilization=${PNR_MAX_UTILIZATION:-40}
 # at 20 %. wz_harq_rest stopped in global routing at 24 % on an internal
 # error of the router (GRT-0183) and routed clean at 20 %. The polar LLR
 # store banks alone, 23 register-file macros, stopped at 40 % on MPL-0065
-# like wz_pol_chbuf, so the LLR unit with its banks starts at 20 %.
+# like wz_pol_chbuf and routes at 20 %.
 # PNR_MAX_UTILIZATION, where given, sets every layout.
-declare -A layout_max_utilization=([wz_ldpc_ctl]=30 [wz_pol_chbuf]=20 [wz_ldpc_dp]=20 [wz_harq_rest]=20 [wz_pol_llr]=20)
+declare -A layout_max_utilization=([wz_ldpc_ctl]=30 [wz_pol_chbuf]=20 [wz_ldpc_dp]=20 [wz_harq_rest]=20 [wz_pol_llr_st]=20)
 # Layouts whose fast-corner hold repair needs more margin than the 20 ps of
 # syn/config.mk. wz_out_rest routed at 20 ps with -4.5 ps fast-corner hold
 # after detailed routing, on reorder-buffer write address and data paths from
@@ -30,6 +30,12 @@ declare -A layout_max_utilization=([wz_ldpc_ctl]=30 [wz_pol_chbuf]=20 [wz_ldpc_d
 # slower than its global-routing estimate, and that path lost 24.5 ps.
 # PNR_FLOW_ARGS, given after these, can set the margin for a run.
 declare -A layout_hold_margin=([wz_out_rest]=40)
+# Hold repair inserts at most a share of the layout's instances as buffers.
+# The polar LLR store banks are register-file macros with their write pins
+# on the input ports and almost no cells of their own, so at the default 20 %
+# the repair after clock-tree synthesis stopped at the cap (RSZ-0060) with
+# -36.6 ps left. Their layout takes the whole share the tool allows.
+declare -A layout_hold_buffer_percent=([wz_pol_llr_st]=100)
 # PNR_SYNTH_ONLY=1 stops each layout after synthesis and the size check.
 synth_only=${PNR_SYNTH_ONLY:-0}
 # PNR_RESUME=1 continues a stopped layout from the last stage result in its
@@ -156,6 +162,7 @@ layout_args() {
   local layout=$1 params=${layout_params[$1]:-} cut=${layout_cut[$1]:-}
   [[ -n $params ]] && echo "VERILOG_TOP_PARAMS=${params//=/ }"
   [[ -n ${layout_hold_margin[$1]:-} ]] && echo "HOLD_SLACK_MARGIN=${layout_hold_margin[$1]}"
+  [[ -n ${layout_hold_buffer_percent[$1]:-} ]] && echo "WZ_HOLD_BUFFER_PERCENT=${layout_hold_buffer_percent[$1]}"
   [[ -n $cut ]] && printf '%s\n' "WZ_CUT_MODULES=$cut" "SYNTH_CANONICALIZE_TCL=$root/syn/cut_children.tcl"
   return 0
 }
