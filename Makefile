@@ -22,7 +22,7 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 export WZ_VECTOR_CACHE ?= $(abspath $(BUILD))/vector_cache
 
-.PHONY: ci all lint elab test test-unit test-model test-top slot fxp fxp-uci faults mutants formal coverage synth pnr pnr-report pnr-hold gl clean uci-latency
+.PHONY: ci all lint elab test test-unit test-model test-top slot fxp fxp-uci faults mutants formal coverage synth pnr pnr-report pnr-release pnr-hold gl clean uci-latency
 
 all: lint elab test
 
@@ -95,6 +95,12 @@ pnr:
 
 pnr-report:
 	$(PYTHON) scripts/pnr_report.py
+
+# Every layout of the default units, from its build folder or else its newest
+# line in syn/layout_record.tsv, against RELEASE_COMMIT.
+RELEASE_COMMIT ?= HEAD
+pnr-release:
+	$(PYTHON) scripts/pnr_report.py --release $(RELEASE_COMMIT)
 
 pnr-hold:
 	@[ -n "$(LAYOUT)" ] || { echo "usage: make pnr-hold LAYOUT=<layout>" >&2; exit 1; }
