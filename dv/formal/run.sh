@@ -60,7 +60,7 @@ done
 sim="${out}/sim"
 rm -rf "${sim}"
 mkdir -p "${sim}"
-if verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
+if verilator --binary --assert --timing -Wno-fatal -Werror-USERERROR -Werror-USERFATAL -Wno-lint -Wno-style \
   --top-module wz_formal_tb -Mdir "${sim}/obj" -o wz_formal_tb -Idv/formal/pol_sel \
   rtl/common/wz_pkg.sv rtl/common/wz_fifo.sv rtl/common/wz_ram_1r1w.sv \
   rtl/crc/wz_bitpack.sv rtl/seg/wz_seg_div.sv rtl/dispatch/wz_sb_buf.sv \

@@ -101,7 +101,7 @@ built=0
 if [[ ! -s $functional ]]; then
   fail "netlist expansion, see $models/expand.log"
 elif ! rm -rf "$top/obj" || ! mkdir -p "$top" || ! /usr/bin/time -v verilator --binary --timing --assert \
-  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Wno-SYMRSVDWORD \
+  --x-assign unique --x-initial unique -Wno-fatal -Werror-USERERROR -Werror-USERFATAL -Wno-lint -Wno-style -Wno-SYMRSVDWORD \
   -j "${GL_JOBS:-2}" -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0" \
   -Mdir "$top/obj" -o Vwz_tb --top-module wz_tb -I"$build" -Idv/tb \
   dv/macros/fake*.sv "$functional" rtl/common/wz_pkg.sv dv/gl/wz_top.sv dv/tb/wz_tb_pkg.sv \

@@ -11,7 +11,7 @@ for mapping in macro behavioural; do
   dir=$build/$mapping
   defines=()
   [[ $mapping == macro ]] && defines=(+define+WZ_ASAP7_MACROS)
-  if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style --build-jobs 2 \
+  if ! verilator --binary --assert --timing -Wno-fatal -Werror-USERERROR -Werror-USERFATAL -Wno-lint -Wno-style --build-jobs 2 \
     "${defines[@]}" --top-module tb_ram_shapes -Mdir "$dir" -o tb \
     rtl/common/wz_ram_1r1w.sv rtl/common/wz_ram_1rw.sv rtl/common/wz_ram_macro_1r1w.sv \
     rtl/common/wz_ram_macro_1rw.sv dv/macros/fake*.sv dv/macros/tb_ram_macro.sv \

@@ -7,6 +7,11 @@ failed=0
 # Flops and bench variables start from random values, as on the netlist.
 random_start=+verilator+rand+reset+2
 
+# Verilator reports an elaboration $error or $fatal, such as an unsupported
+# parameter set, as a warning that -Wno-fatal lets through. Every bench build
+# passes these flags so that both stop the build instead.
+elaboration_errors=(-Werror-USERERROR -Werror-USERFATAL)
+
 # One check from an exit status: 0 passes, anything else fails with a reason.
 count() {
   if [ "$1" -eq 0 ]; then

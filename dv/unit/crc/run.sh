@@ -29,7 +29,7 @@ for in_w in 384 48; do
     cat "$dir/gen.log"
     continue
   fi
-  if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 ${WZ_COVERAGE:+--coverage-line --coverage-user} \
+  if ! verilator --binary --assert --timing -Wno-fatal "${elaboration_errors[@]}" -Wno-lint -Wno-style -O2 ${WZ_COVERAGE:+--coverage-line --coverage-user} \
     -GIN_W="$in_w" --top-module tb_crc -Mdir "$dir/obj" -o tb_crc \
     rtl/common/wz_pkg.sv rtl/crc/wz_crc.sv rtl/crc/wz_bitpack.sv dv/unit/crc/tb_crc.sv \
     >"$dir/build.log" 2>&1; then

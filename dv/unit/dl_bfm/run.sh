@@ -20,7 +20,7 @@ if ! (cd dv/model && python3 -m wz_model.gen_dl --test dl_abort --seed 1 --out "
 fi
 
 # BUILD AND RUN
-if ! verilator --binary --timing --assert -Wno-SYMRSVDWORD -j 2 -Mdir "$build/obj" -o Vtb_dl_bfm \
+if ! verilator --binary --timing --assert -Wno-SYMRSVDWORD "${elaboration_errors[@]}" -j 2 -Mdir "$build/obj" -o Vtb_dl_bfm \
   rtl/common/wz_pkg.sv dv/tb/wz_tb_pkg.sv dv/bfm/wz_axi_mem.sv dv/bfm/wz_dl_checker.sv \
   dv/unit/dl_bfm/tb_dl_bfm.sv --top-module tb_dl_bfm > "$build/build.log" 2>&1; then
   grep -E '^%(Error|Warning)' "$build/build.log" | head -10

@@ -15,7 +15,7 @@ for lanes in 384 256; do
     count 1 "lanes $lanes: case generation (see $build/gen_$lanes.log)"
     continue
   fi
-  if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style ${WZ_COVERAGE:+--coverage-line --coverage-user} \
+  if ! verilator --binary --assert --timing -Wno-fatal "${elaboration_errors[@]}" -Wno-lint -Wno-style ${WZ_COVERAGE:+--coverage-line --coverage-user} \
       -DLANES="$lanes" -Mdir "$obj" --top-module tb_dlq --build-jobs 2 \
       -f rtl/common/common.f -f rtl/seg/seg.f rtl/jobq/wz_jobq_regs.sv \
       rtl/dl/wz_dlq_regs.sv rtl/dl/wz_dlq.sv rtl/dl/wz_apb_page.sv \

@@ -33,7 +33,7 @@ if ! python3 dv/unit/enc/gen_cases.py --seed "$seed" --out "$build/cases.txt" >"
 fi
 
 # BUILD AND RUN
-if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
+if ! verilator --binary --assert --timing -Wno-fatal "${elaboration_errors[@]}" -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
   ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_enc -Mdir "$build/obj" -o tb_enc \
   "${sources[@]}" dv/unit/enc/tb_enc.sv >"$build/build.log" 2>&1; then
   count 1 "bench build (see $build/build.log)"

@@ -18,7 +18,7 @@ if ! python3 dv/unit/harq/gen_cases.py "$out/cases.txt" "${SEED:-1}" > "$out/gen
   exit 1
 fi
 
-if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style ${WZ_COVERAGE:+--coverage-line --coverage-user} \
+if ! verilator --binary --assert --timing -Wno-fatal "${elaboration_errors[@]}" -Wno-lint -Wno-style ${WZ_COVERAGE:+--coverage-line --coverage-user} \
   -j "${JOBS:-3}" -Mdir "$out/obj" --top-module tb_harq \
   -f rtl/common/common.f -f rtl/harq/harq.f dv/unit/harq/tb_harq.sv \
   > "$out/build.log" 2>&1; then

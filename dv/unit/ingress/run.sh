@@ -23,7 +23,7 @@ while read -r file; do
 done < rtl/ingress/ingress.f
 sources+=(dv/unit/ingress/tb_ingress.sv)
 
-if ! verilator --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-style ${WZ_COVERAGE:+--coverage-line --coverage-user} \
+if ! verilator --binary --assert --timing -j 2 -Wno-fatal "${elaboration_errors[@]}" -Wno-lint -Wno-style ${WZ_COVERAGE:+--coverage-line --coverage-user} \
   --top-module tb_ingress -Mdir "${out}/obj" -o tb_ingress "${sources[@]}" \
   > "${out}/build.log" 2>&1; then
   count 1 "bench build (see ${out}/build.log)"

@@ -19,16 +19,11 @@ for run in 384:8 256:8 384:4; do
   fi
   obj="$build/obj_$name"
   log="$build/sim_$name.log"
-  if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style ${WZ_COVERAGE:+--coverage-line --coverage-user} \
+  if ! verilator --binary --assert --timing -Wno-fatal "${elaboration_errors[@]}" -Wno-lint -Wno-style ${WZ_COVERAGE:+--coverage-line --coverage-user} \
       -DLANES="$lanes" -DJOB_SLOTS="$slots" -Mdir "$obj" --top-module tb_wz_jobq \
       -f rtl/common/common.f -f rtl/seg/seg.f -f rtl/jobq/jobq.f dv/unit/jobq/tb_wz_jobq.sv \
       > "$build/build_$name.log" 2>&1; then
     count 1 "$what: build (see $build/build_$name.log)"
-    continue
-  fi
-  # With -Wno-fatal an elaboration $error is only a warning, so it is caught here.
-  if grep -q '^%Warning-USER\(ERROR\|FATAL\)' "$build/build_$name.log"; then
-    count 1 "$what: elaboration error (see $build/build_$name.log)"
     continue
   fi
   timeout 120 "$obj/Vtb_wz_jobq" "$random_start" +verilator+seed+1 ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage_$name.dat"} > "$log" 2>&1

@@ -21,7 +21,7 @@ slang -q "${sources[@]}" --top wz_out >"$build/slang.log" 2>&1
 count $? "slang"
 
 # BUILD
-if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 ${WZ_COVERAGE:+--coverage-line --coverage-user} \
+if ! verilator --binary --assert --timing -Wno-fatal "${elaboration_errors[@]}" -Wno-lint -Wno-style -O2 ${WZ_COVERAGE:+--coverage-line --coverage-user} \
   --top-module tb_out -Mdir "$build/obj" -o tb_out "${sources[@]}" \
   dv/unit/out/tb_out_mem.sv dv/unit/out/tb_out.sv >"$build/build.log" 2>&1; then
   count 1 "bench build"

@@ -30,7 +30,7 @@ else
 fi
 
 # BUILD
-if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
+if ! verilator --binary --assert --timing -Wno-fatal "${elaboration_errors[@]}" -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
   ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_pol_cons -Mdir "$build/obj" -o tb_pol_cons \
   "${sources[@]}" dv/unit/pol_cons/tb_pol_cons.sv >"$build/build.log" 2>&1; then
   count 1 "bench build (see $build/build.log)"

@@ -33,7 +33,7 @@ declare -A cases=([8]=${CASES:-40} [4]=10 [2]=10)
 prepare() {
   local list=$1 vectors=$build/vectors_list$1_s$seed
   rm -rf "$vectors"
-  verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
+  verilator --binary --assert --timing -Wno-fatal "${elaboration_errors[@]}" -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
     ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_pol_dec -GPOL_LIST="$list" \
     -Mdir "$build/obj_list$list" -o tb_pol_dec "${sources[@]}" dv/unit/pol_dec/tb_pol_dec.sv \
     >"$build/build_list$list.log" 2>&1 || return 1

@@ -20,7 +20,7 @@ slang -Werror "${sources[@]}" --top wz_pol_out >"$build/slang.log" 2>&1
 count $? "slang"
 
 # BUILD
-if ! verilator --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-style -O2 \
+if ! verilator --binary --assert --timing -j 2 -Wno-fatal "${elaboration_errors[@]}" -Wno-lint -Wno-style -O2 \
   ${WZ_COVERAGE:+--coverage-line --coverage-user} \
   --top-module tb_pol_out -Mdir "$build/obj" -o tb_pol_out "${sources[@]}" \
   dv/unit/pol_out/tb_pol_out_mem.sv dv/unit/pol_out/tb_pol_out.sv >"$build/build.log" 2>&1; then

@@ -28,7 +28,7 @@ for top in wz_pol_src wz_pol_chbuf; do
 done
 
 # BUILD
-if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
+if ! verilator --binary --assert --timing -Wno-fatal "${elaboration_errors[@]}" -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
   ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_pol_src -Mdir "$build/obj" -o tb_pol_src \
   "${common[@]}" "${src[@]}" "${chbuf[@]}" "${cons[@]}" dv/unit/pol_src/tb_pol_src.sv >"$build/build.log" 2>&1; then
   count 1 "bench build (see $build/build.log)"

@@ -22,7 +22,7 @@ slang -q "${sources[@]}" --top wz_rm -Werror >"$build/slang.log" 2>&1
 count $? "slang (see $build/slang.log)"
 
 # BUILD
-if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
+if ! verilator --binary --assert --timing -Wno-fatal "${elaboration_errors[@]}" -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
   ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_rm -Mdir "$build/obj" -o tb_rm "${sources[@]}" dv/unit/rm/tb_rm.sv \
   >"$build/build.log" 2>&1; then
   count 1 "bench build (see $build/build.log)"

@@ -17,7 +17,7 @@ fi
 
 # BUILD
 sed "s|^|$root/|" rtl/common/common.f rtl/rr/rr.f > "$build/files.f"
-if ! verilator --binary --assert --timing -O2 -j 2 -Wno-fatal ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_rr \
+if ! verilator --binary --assert --timing -O2 -j 2 -Wno-fatal "${elaboration_errors[@]}" ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_rr \
     -Mdir "$build/obj" -f "$build/files.f" "$root/dv/unit/rr/tb_rr.sv" \
     -o tb_rr > "$build/build.log" 2>&1; then
   count 1 "testbench build (see $build/build.log)"
@@ -26,7 +26,7 @@ if ! verilator --binary --assert --timing -O2 -j 2 -Wno-fatal ${WZ_COVERAGE:+--c
 fi
 
 sed "s|^|$root/|" rtl/common/common.f rtl/dispatch/dispatch.f > "$build/dispatch_files.f"
-if ! verilator --binary --assert --timing -O2 -j 2 -Wno-fatal ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_dispatch \
+if ! verilator --binary --assert --timing -O2 -j 2 -Wno-fatal "${elaboration_errors[@]}" ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_dispatch \
     -Mdir "$build/obj_dispatch" -f "$build/dispatch_files.f" "$root/dv/unit/rr/tb_dispatch.sv" \
     -o tb_dispatch > "$build/build_dispatch.log" 2>&1; then
   count 1 "dispatch testbench build (see $build/build_dispatch.log)"

@@ -13,7 +13,7 @@ if ! python3 dv/unit/seg/gen_cases.py --seed "${SEED:-1}" --out "$build/cases.tx
   exit 1
 fi
 
-if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style ${WZ_COVERAGE:+--coverage-line --coverage-user} \
+if ! verilator --binary --assert --timing -Wno-fatal "${elaboration_errors[@]}" -Wno-lint -Wno-style ${WZ_COVERAGE:+--coverage-line --coverage-user} \
   -Mdir "$build/obj" --top-module tb_wz_seg \
   -f rtl/common/common.f -f rtl/seg/seg.f dv/unit/seg/tb_wz_seg.sv \
   > "$build/build.log" 2>&1; then

@@ -34,7 +34,7 @@ else
 fi
 
 # BUILD
-if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
+if ! verilator --binary --assert --timing -Wno-fatal "${elaboration_errors[@]}" -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
   ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_sys_arb -Mdir "$build/obj" -o tb_sys_arb "${sources[@]}" rtl/uci/wz_uci_pkg.sv \
   dv/unit/sys_arb/tb_sys_arb.sv \
   >"$build/build.log" 2>&1; then
@@ -47,7 +47,7 @@ fi
 # The properties of the SymbiYosys proofs run as concurrent assertions here,
 # with three requesters as in the small proof and with the eight of wz_top.
 for count in 3 8; do
-  if verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
+  if verilator --binary --assert --timing -Wno-fatal "${elaboration_errors[@]}" -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
     --top-module tb_formal_sys_arb -GN=$count -Mdir "$build/obj_formal_$count" -o tb_formal_sys_arb \
     rtl/common/wz_pkg.sv rtl/common/wz_fifo.sv rtl/dl/wz_sys_arb.sv dv/formal/sys_arb/wz_formal_sys_arb.sv \
     dv/formal/sys_arb/tb_formal_sys_arb.sv >"$build/build_formal_$count.log" 2>&1; then
@@ -78,7 +78,7 @@ simulate() {
 }
 
 # SEGMENTATION ARBITER
-if verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
+if verilator --binary --assert --timing -Wno-fatal "${elaboration_errors[@]}" -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
   ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_seg_arb -Mdir "$build/obj_seg" -o tb_seg_arb rtl/common/wz_pkg.sv rtl/seg/wz_seg_arb.sv \
   dv/unit/sys_arb/tb_seg_arb.sv >"$build/build_seg.log" 2>&1; then
   timeout 300 "$build/obj_seg/tb_seg_arb" "$random_start" +verilator+seed+"$seed" \

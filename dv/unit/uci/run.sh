@@ -17,7 +17,7 @@ slang -q -Werror "${sources[@]}" --top wz_uci > "$build/slang.log" 2>&1
 count $? "slang of wz_uci (see $build/slang.log)"
 
 # BENCH
-if ! verilator --binary --assert --timing -j 2 --build-jobs 2 -O2 -Wno-fatal -Wno-lint -Wno-style \
+if ! verilator --binary --assert --timing -j 2 --build-jobs 2 -O2 -Wno-fatal "${elaboration_errors[@]}" -Wno-lint -Wno-style \
   ${WZ_COVERAGE:+--coverage-line --coverage-user} -Mdir "$build/obj" --top-module tb_uci \
   "${sources[@]}" rtl/dl/wz_sys_arb.sv dv/tb/wz_tb_pkg.sv dv/bfm/wz_apb_master.sv dv/bfm/wz_axi_mem.sv \
   dv/unit/uci/tb_uci.sv > "$build/build.log" 2>&1; then

@@ -21,7 +21,7 @@ if ! (cd dv/model && python3 -m wz_model.gen_uci --test uci_buffer_reuse --seed 
 fi
 
 # BUILD AND RUN
-if ! verilator --binary --timing --assert -Wno-SYMRSVDWORD -j 2 -Mdir "$build/obj" -o Vtb_uci_bfm \
+if ! verilator --binary --timing --assert -Wno-SYMRSVDWORD "${elaboration_errors[@]}" -j 2 -Mdir "$build/obj" -o Vtb_uci_bfm \
   rtl/common/wz_pkg.sv dv/tb/wz_tb_pkg.sv dv/bfm/wz_uci_checker.sv \
   dv/unit/uci_bfm/tb_uci_bfm.sv --top-module tb_uci_bfm > "$build/build.log" 2>&1; then
   grep -E '^%(Error|Warning)' "$build/build.log" | head -10

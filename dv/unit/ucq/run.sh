@@ -21,7 +21,7 @@ count $? "slang of wz_ucq (see $build/slang.log)"
 # CODE PARAMETER SWEEP
 if ! python3 dv/unit/ucq/gen_code_cases.py --out "$build/code_cases.txt" > "$build/gen_code.log" 2>&1; then
   count 1 "code case generation (see $build/gen_code.log)"
-elif ! verilator --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-style \
+elif ! verilator --binary --assert --timing -j 2 -Wno-fatal "${elaboration_errors[@]}" -Wno-lint -Wno-style \
   ${WZ_COVERAGE:+--coverage-line --coverage-user} -Mdir "$build/obj_code" --top-module tb_ucq_code \
   "${sources[@]}" dv/tb/wz_tb_pkg.sv dv/unit/ucq/tb_ucq_code.sv > "$build/build_code.log" 2>&1; then
   count 1 "code bench build (see $build/build_code.log)"
@@ -36,7 +36,7 @@ else
 fi
 
 # QUEUE BENCH
-if ! verilator --binary --assert --timing -j 2 -Wno-fatal -Wno-lint -Wno-style \
+if ! verilator --binary --assert --timing -j 2 -Wno-fatal "${elaboration_errors[@]}" -Wno-lint -Wno-style \
   ${WZ_COVERAGE:+--coverage-line --coverage-user} -Mdir "$build/obj" --top-module tb_ucq \
   "${sources[@]}" dv/tb/wz_tb_pkg.sv dv/bfm/wz_apb_master.sv dv/bfm/wz_axi_mem.sv \
   dv/unit/ucq/tb_ucq.sv > "$build/build.log" 2>&1; then
