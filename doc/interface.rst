@@ -63,9 +63,11 @@ The bus ports are packed structs (``axi_sys_req_t``, ``axi_sys_rsp_t``,
 ``llr_req_t``, ``llr_rsp_t``) defined in ``wz_pkg`` and passed to ``wz_top`` as
 type parameters. The top has one configuration parameter of type ``wz_cfg_t``.
 Two of its fields may differ from ``WZ_CFG_DEFAULT``. The ``lanes`` field may
-be reduced only to lay out a reduced unit (the engine, the rate matcher and the
-output unit are laid out at 32 lanes, the output unit with one engine), and
-with fewer lanes the largest lifting size is the lane count. The ``engines`` field may be 1, which
+be reduced only to lay out a reduced unit (the engine's remaining top, the rate
+matcher and the output unit are laid out at 32 lanes, the output unit with one
+engine, and the decoder datapath at 16), and with fewer lanes the largest
+lifting size is the lane count. The top takes a multiple of 32, and the engine
+alone also takes 16. The ``engines`` field may be 1, which
 gives the same results at a lower throughput. Every other field keeps its
 default.
 

@@ -29,8 +29,8 @@ holds four parts:
 * A readout FIFO of 24 words feeds both ``hd_o`` and the packer.
 
 The base-graph tables are the constant package ``wz_ldpc_rom_pkg``, generated
-by ``scripts/gen_bg_rom.py``. The lane count is ``CFG.lanes`` and every Zc up to
-it is supported.
+by ``scripts/gen_bg_rom.py``. The lane count is ``CFG.lanes``, 16 or a multiple
+of 32 up to 384, and every Zc up to it is supported.
 
 Ports
 -----

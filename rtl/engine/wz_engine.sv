@@ -417,9 +417,10 @@ module wz_engine
 
 `ifndef SYNTHESIS
   // ASSERTIONS
+  // The engine alone also runs at 16 lanes, the size its datapath is laid out at
   initial begin
-    assert (LANES % 32 == 0 && LANES <= MAX_LANES && LANES >= 32)
-    else $fatal(1, "wz_engine: lane count must be a multiple of 32 up to 384");
+    assert (LANES == 16 || (LANES % 32 == 0 && LANES <= MAX_LANES && LANES >= 32))
+    else $fatal(1, "wz_engine: lane count must be 16 or a multiple of 32 up to 384");
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_push |-> ro_in_ready)
