@@ -28,7 +28,7 @@ slang -q "${sources[@]}" --top wz_engine >"$build/slang.log" 2>&1
 count $? "slang (see $build/slang.log)"
 
 # BUILD
-if ! verilator --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
+if ! verilator --binary --assert --timing -Wno-fatal "${elaboration_errors[@]}" -Wno-lint -Wno-style -O2 -j 2 --build-jobs 2 \
   ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_engine -Mdir "$build/obj" -o tb_engine \
   "${sources[@]}" dv/unit/engine/tb_engine.sv >"$build/build.log" 2>&1; then
   count 1 "bench build (see $build/build.log)"
@@ -82,18 +82,47 @@ fi
 # The second run holds hd_ready low for long stretches, on the last column of
 # every block in particular.
 simulate() {
-  local name=$1
+  local name=$1 obj=$2 dir=$3
   local log=$build/$1.log
-  shift
-  timeout 3600 "$build/obj/tb_engine" +dir="$vectors" "$random_start" +verilator+seed+"$seed" "$@" \
+  shift 3
+  timeout 3600 "$obj/tb_engine" +dir="$dir" "$random_start" +verilator+seed+"$seed" "$@" \
     >"$log" 2>&1
   local rc=$?
   grep -v "passed, .* failed" "$log" | grep -i "fail\|error\|case .*:" | grep -v PASS
   tally_log "$log" "$name" "$rc"
 }
 
-simulate sim ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage.dat"}
-simulate sim_stall +long_stalls ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage_stall.dat"}
+simulate sim "$build/obj" "$vectors" ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage.dat"}
+simulate sim_stall "$build/obj" "$vectors" +long_stalls \
+  ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage_stall.dat"}
+
+# SMALL ENGINES
+# ENGINE_LANES lists lane counts below 32 to run beside the full-size engine,
+# on three blocks of each base graph and lifting size up to the lane count
+# (dv/unit/engine/gen_lanes.py). It is 16 by default, the lane count the
+# decoder datapath is laid out at.
+for lanes in ${ENGINE_LANES-16}; do
+  lane_obj=$build/obj_lanes$lanes
+  lane_vectors=$build/vectors_lanes${lanes}_s$seed
+  if ! verilator --binary --assert --timing -Wno-fatal "${elaboration_errors[@]}" -Wno-lint -Wno-style -O2 -j 2 \
+    --build-jobs 2 ${WZ_COVERAGE:+--coverage-line --coverage-user} --top-module tb_engine -GLANES="$lanes" \
+    -Mdir "$lane_obj" -o tb_engine "${sources[@]}" dv/unit/engine/tb_engine.sv \
+    >"$build/build_lanes$lanes.log" 2>&1; then
+    count 1 "$lanes-lane bench build (see $build/build_lanes$lanes.log)"
+    continue
+  fi
+  if ! cached_vectors "$lane_vectors" "engine_lanes --seed $seed --lanes $lanes --repeat 3" \
+    python3 dv/unit/engine/gen_lanes.py --seed "$seed" --lanes "$lanes" --repeat 3 --out "$lane_vectors" \
+    >"$build/gen_lanes$lanes.log" 2>&1; then
+    count 1 "$lanes-lane vector generation (see $build/gen_lanes$lanes.log)"
+    continue
+  fi
+  cat "$build/gen_lanes$lanes.log"
+  simulate "lanes$lanes" "$lane_obj" "$lane_vectors" +no_check_hold \
+    ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage_lanes$lanes.dat"}
+  simulate "lanes${lanes}_stall" "$lane_obj" "$lane_vectors" +no_check_hold +long_stalls \
+    ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage_lanes${lanes}_stall.dat"}
+done
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -1,9 +1,16 @@
 // Engine testbench against the engine vectors of the reference model.
-module tb_engine;
+module tb_engine
   import wz_pkg::*;
+#(
+    parameter int unsigned LANES = MAX_LANES  // lanes of the engine under test
+);
 
-  localparam wz_cfg_t CFG = WZ_CFG_DEFAULT;
-  localparam int unsigned LANES = CFG.lanes;
+  function automatic wz_cfg_t lane_cfg();
+    wz_cfg_t cfg = WZ_CFG_DEFAULT;
+    cfg.lanes = LANES;
+    return cfg;
+  endfunction
+  localparam wz_cfg_t CFG = lane_cfg();
   localparam int unsigned SB_W = LANES * LLR_W;
   localparam int unsigned CASE_CYCLES = 400000;
 
@@ -312,6 +319,7 @@ module tb_engine;
   int   passed = 0;
   int   failed = 0;
   logic measure;
+  logic no_check_hold;
 
   typedef struct {
     int bg2;
@@ -768,7 +776,13 @@ module tb_engine;
 
   // BLOCKS NOT DECODED
   // Expected values follow the rules for DTX, aborted jobs and aborts during
-  // decoding, so they need no model output.
+  // decoding, so they need no model output. The blocks are BG1 at Zc equal to
+  // the lane count.
+  function automatic int set_index(int unsigned zc);
+    while (zc % 2 == 0) zc /= 2;
+    return int'(zc - 1) / 2;
+  endfunction
+
   task automatic run_skips();
     case_t tc;
     bit timed_out;
@@ -783,10 +797,10 @@ module tb_engine;
     };
     tc = '{
         bg2: 0,
-        zc: 384,
-        ils: 1,
-        kp: 8448,
-        k: 8448,
+        zc: int'(LANES),
+        ils: set_index(LANES),
+        kp: BG1_SYS_COLS * LANES,
+        k: BG1_SYS_COLS * LANES,
         f: 0,
         c: 2,
         crc_sel: 1,
@@ -804,9 +818,12 @@ module tb_engine;
     // Kinds 4 and 5 decode noise with ET off for all eight iterations and
     // raise the abort after the last row boundary: in the check-only pass and
     // while the final readout is in the sink. Their readout words may already
-    // have left, so only the result is checked.
+    // have left, so only the result is checked. +no_check_hold leaves kind 3
+    // out: at 16 lanes a check reads one word per column and ends inside the
+    // next iteration, so no row start ever waits for it.
     for (int kind = 0; kind < 6; kind++) begin
       logic [BLK_FLAGS_W-1:0] flags;
+      if (kind == 3 && no_check_hold) continue;
       flags = '0;
       if (kind == 0) flags[BF_DTX] = 1'b1;
       if (kind == 3) begin
@@ -866,6 +883,7 @@ module tb_engine;
     ready_pct   = 70;
     measure     = $test$plusargs("measure");
     long_stalls = $test$plusargs("long_stalls");
+    no_check_hold = $test$plusargs("no_check_hold");
     if (!$value$plusargs("dir=%s", dir)) dir = "build/engine/vectors";
     if ($value$plusargs("ready=%d", ready_pct)) begin
     end
