@@ -155,11 +155,13 @@ Layout conditions
 configuration (``syn/config.mk``) and one SDC (``syn/constraints.sdc``) for
 every layout. Setup and hold are reported at the slow corner (WC) and the fast
 corner (BC). Every port has a maximum delay of 30 % of the period and a
-minimum delay of 5 %, except the ports of ``wz_rr_rows`` listed under Port
-delays, whose maximum delay is 10 %. Core utilization is 40 %, except 30 % for
-``wz_ldpc_ctl`` and 20 % for ``wz_pol_chbuf``, ``wz_ldpc_dp_rest``,
-``wz_harq_rest`` and ``wz_pol_llr_st``, and
-lower where the port bits need a longer die edge (22 % for ``wz_sys_arb``).
+minimum delay of 5 %, except the ports of ``wz_rr_rows``, ``wz_rr_rmw`` and
+the remaining top of ``wz_rr`` listed under Port delays. Core utilization is
+40 %, except 30 % for ``wz_ldpc_ctl`` and 20 % for ``wz_pol_chbuf``,
+``wz_ldpc_dp``, ``wz_harq_rest`` and ``wz_pol_llr_st``, and lower where the
+port bits need a longer die edge (22 % for ``wz_sys_arb``). The hold repair
+may insert buffers up to 20 % of a layout's instances, except in
+``wz_pol_llr_st``, which takes 100 % (see Hold).
 
 Port delays
 ~~~~~~~~~~~
@@ -209,6 +211,16 @@ synthesis, which records each budget in ``port_clock.txt``. The floorplan's
 own timing repair still sees the 30 % budgets. Layouts without a line in the
 table are constrained as before.
 
+The same table closes the other side of each cut. The outputs of the remaining
+top of ``wz_rr`` that drive those row-stream inputs take 90 % output delays,
+and the word inputs of ``wz_rr_rmw`` (``in_addr_i``, ``in_llr_i`` and
+``in_mask_i``) take 90 % input delays. Every path cut out of ``wz_rr`` is
+therefore timed on both sides against budgets that add up to one period. The
+word bus runs from the row streams to ``wz_rr_rmw`` through the remaining top
+as a bare wire, which that layout times as a feedthrough with the default
+budgets on its two ends. ``wz_rr`` itself is not laid out whole, because at
+queue depth 32 its three parts add up to about 76,700 cells.
+
 Two earlier forms appear in the layout table. The first was an ideal latency
 on a virtual clock, which the flow drops when it propagates the clock. The
 second was a fixed 350 ps source latency on the virtual clock.
@@ -225,6 +237,15 @@ fast one. With the port delays from the unit's own sinks, routing took 3.2 to
 macros it can take far more. In ``wz_out_rest`` routing took about 25 ps from
 the reorder buffer's write paths, so that layout is repaired to 40 ps (a
 table in ``syn/run_pnr.sh``).
+
+The repair also stops once it has inserted buffers numbering 20 % of the
+layout's instances (RSZ-0060). ``wz_pol_llr_st`` is two RAM wrappers of
+register-file macros with their write pins wired to the input ports, and
+almost no cells of its own, so at that share its repair stopped with -36.6 ps
+left. Its layout passes ``-max_buffer_percent 100`` to the repair, the most
+the tool takes, through ``syn/port_clock.tcl``. The cap is a limit of the
+tool, not a constraint, so the clock, the port delays and the macro models
+are unchanged.
 
 Hold buffers of the decoder datapath
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -311,8 +332,14 @@ Sub-units
 The sub-units are listed in ``syn/pnr_split.txt``. Each is laid out from its
 unit's file list with the same configuration and SDC. A child module is laid
 out as its own top with the parameters it has in the unit. The decoder
-datapath runs at 32 lanes, the smallest lane count of the engine, as does the
-engine's remaining top (``syn/wz_engine_pnr_top.sv``). The others run at full
+datapath ``wz_ldpc_dp`` is laid out whole, with its check-node unit inside, at
+16 lanes (23,467 cells and 344 port bits in the flow's synthesis, with 23
+register-file macros). Cut into the check-node unit and the rest at 32 lanes,
+the paths from the unit's accumulators to the record RAM became port paths,
+and the rest ran out of memory in detailed routing (see Hold buffers of the
+decoder datapath). The engine bench runs at 16 lanes beside its full-size
+run, so the laid-out configuration is simulated. The engine's remaining top
+(``syn/wz_engine_pnr_top.sv``) runs at 32 lanes. The others run at full
 size, apart from three reduced layouts below. The instances of a sub-unit in
 its unit share one layout.
 
@@ -345,6 +372,13 @@ instead, set in the flow's synthesis (``PNR_SYNTH_ONLY=1``):
   well as at eight.
 
 ``wz_rr`` has no parameter that shrinks its remaining top.
+
+The polar LLR unit ``wz_pol_llr`` at list size 2 has 63,083 cells with its
+banks, past the budget, because its two channel banks of 128 by 32 bits sit
+exactly at the 4,096-bit limit of the RAM wrapper and stay in flops. Its banks
+are therefore laid out on their own, the channel banks as ``wz_pol_llr_ch``
+and the store banks at list size 8 (1,024 by 31 bits, register-file macros) as
+``wz_pol_llr_st``, and the unit without them as ``wz_pol_llr``.
 
 ``PNR_UNITS`` takes a unit, which runs all of its sub-units, or single
 sub-units. ``scripts/pnr_report.py`` prints the rows of the sub-units under
