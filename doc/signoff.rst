@@ -304,6 +304,67 @@ constraints nor the macro models, because the repair met hold (+20.1 ps
 after global routing) and the layout failed on memory in detailed routing,
 not on timing.
 
+The late macro clocks come from the way TritonCTS builds its trees. We read
+its source and the platform files, and measured on the placement of the whole
+datapath at 16 lanes (commit 0e5595d), by running the flow's clock-tree step
+again on a copy with other options:
+
+* Every clock pin of a block instance (LEF ``CLASS BLOCK``, which the
+  platform's RAM macros are) goes into a macro tree of its own, and the flops
+  into a register tree. Only ``-no_insertion_delay`` builds one tree for all
+  sinks. The macro Liberty files have no insertion delay
+  (``max_clock_tree_path``), so the macros are treated as plain sinks.
+* The macro tree clusters up to four macros per leaf buffer. A macro clock pin
+  is 25 fF, about 50 times a flop's, so one macro leaf stage took 175 ps at
+  the fast corner against about 28 ps for a flop leaf stage. The macro clocks
+  arrived between 280 and 417 ps at that corner, the flops between 288 and 340
+  ps.
+* The latency balancer compares only the average arrivals of the two trees
+  (485.4 against 487.5 ps), so it inserted no delay buffers and did not see
+  the spread inside the macro tree.
+
+On the flop-to-macro paths that failed hold at the fast corner, the macro
+clock arrived 87 ps after the launching flop's clock on average. With the
+flow's options (``-sink_clustering_enable -repair_clock_nets``) the repair
+inserted 3,167 hold buffers. The options below, each added to those two, were
+run on the same placement, with the hold repair of the clock-tree step:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Added options
+     - Skew on failing flop-to-macro paths, BC
+     - Endpoints under 0 ps before repair, BC
+     - Hold buffers
+   * - none (the flow's step)
+     - 87.3 ps
+     - 489
+     - 3,167
+   * - ``-balance_levels``
+     - 87.3 ps
+     - 489
+     - 3,167
+   * - ``-macro_clustering_size 2 -macro_clustering_max_diameter 20``
+     - 53.3 ps
+     - 410
+     - 2,113
+   * - ``-no_insertion_delay``
+     - 31.7 ps
+     - 229
+     - 924
+   * - ``-no_insertion_delay -distance_between_buffers 30``
+     - 33.4 ps
+     - 169
+     - 783
+
+Every option set met hold after repair, and the worst slow-corner setup slack
+stayed above +680 ps. ``-macro_clustering_size 1`` crashed OpenROAD. One
+tree for all sinks lets the flops that write a macro share branches with it,
+which removes most of the skew on those paths, although the latest macro pin
+in the layout is then about 179 ps after the earliest flop. These figures are
+on placement-estimated parasitics, from one placement, and were not taken
+through routing.
+
 Cell budget
 ~~~~~~~~~~~
 

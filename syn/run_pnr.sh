@@ -36,6 +36,15 @@ declare -A layout_hold_margin=([wz_out_rest]=40)
 # the repair after clock-tree synthesis stopped at the cap (RSZ-0060) with
 # -36.6 ps left. Their layout takes the whole share the tool allows.
 declare -A layout_hold_buffer_percent=([wz_pol_llr_st]=100)
+# Clock-tree options of a layout, in place of the flow's list. TritonCTS puts
+# the clock pins of the RAM macros in a tree of their own with up to four
+# macros on a leaf buffer, so in the whole decoder datapath the macro clocks
+# arrive up to 87 ps after the flops that write them, and hold repair fills
+# the layout with buffers. -no_insertion_delay builds one tree for flops and
+# macros; the macro models have no insertion delay of their own, so no clock,
+# port delay or macro timing changes. On the datapath's placement it cut the
+# skew on those paths to 33 ps and the hold buffers from 3,167 to 783.
+declare -A layout_cts_args=([wz_ldpc_dp]="-sink_clustering_enable -repair_clock_nets -no_insertion_delay -distance_between_buffers 30")
 # PNR_SYNTH_ONLY=1 stops each layout after synthesis and the size check.
 synth_only=${PNR_SYNTH_ONLY:-0}
 # PNR_RESUME=1 continues a stopped layout from the last stage result in its
@@ -163,6 +172,7 @@ layout_args() {
   [[ -n $params ]] && echo "VERILOG_TOP_PARAMS=${params//=/ }"
   [[ -n ${layout_hold_margin[$1]:-} ]] && echo "HOLD_SLACK_MARGIN=${layout_hold_margin[$1]}"
   [[ -n ${layout_hold_buffer_percent[$1]:-} ]] && echo "WZ_HOLD_BUFFER_PERCENT=${layout_hold_buffer_percent[$1]}"
+  [[ -n ${layout_cts_args[$1]:-} ]] && echo "CTS_ARGS=${layout_cts_args[$1]}"
   [[ -n $cut ]] && printf '%s\n' "WZ_CUT_MODULES=$cut" "SYNTH_CANONICALIZE_TCL=$root/syn/cut_children.tcl"
   return 0
 }
