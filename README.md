@@ -126,9 +126,20 @@ Other targets:
 `make pnr` lays out `wz_dispatch` whole at 32 lanes and `wz_jobq` whole at
 four job slots, `wz_engine`, `wz_rr`, `wz_harq`, `wz_rm`, `wz_out` and
 `wz_pol_dec` by sub-unit, and the other units whole (Sign-off, Layout
-conditions). The row streams of `wz_rr` take smaller budgets on the ports
-that face registers of `wz_rr`, a timing exception listed with its reason in
-`syn/port_budgets.txt`.
+conditions). The decoder datapath `wz_ldpc_dp` is one layout, with its
+check-node unit inside, at 16 lanes, and the engine bench runs at 16 lanes as
+well as at full size. The polar LLR unit is laid out apart from its channel
+and store banks. The row streams of `wz_rr` take smaller budgets on the ports
+that face registers of `wz_rr`, and the ports of `wz_rr_rest` and `wz_rr_rmw`
+on the other side of those paths take the rest of the period, so every path
+cut out of `wz_rr` is timed on both sides (`syn/port_budgets.txt`).
+
+`scripts/pnr_report.py` (`make pnr-report`) reads the layout build folders
+and appends the figures of each layout it reads to `syn/layout_record.tsv`,
+which it generates. `make pnr-release RELEASE_COMMIT=<commit>` checks every
+layout of the default units against that commit, from its build folder or
+else its newest line in the record, and fails on a layout that is missing,
+stale or not routed clean.
 
 ## Measured results
 
