@@ -161,7 +161,12 @@ the remaining top of ``wz_rr`` listed under Port delays. Core utilization is
 ``wz_ldpc_dp``, ``wz_harq_rest`` and ``wz_pol_llr_st``, and lower where the
 port bits need a longer die edge (22 % for ``wz_sys_arb``). The hold repair
 may insert buffers up to 20 % of a layout's instances, except in
-``wz_pol_llr_st``, which takes 100 % (see Hold).
+``wz_pol_llr_st``, which takes 100 % (see Hold). Clock-tree synthesis runs
+with the flow's options (``-sink_clustering_enable -repair_clock_nets``),
+except in ``wz_ldpc_dp``, which adds ``-no_insertion_delay
+-distance_between_buffers 30`` so that flops and macros share one tree (see
+Hold buffers of the decoder datapath). None of these settings changes a
+clock, a port delay or a macro model.
 
 Port delays
 ~~~~~~~~~~~

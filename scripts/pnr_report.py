@@ -534,7 +534,8 @@ def release_check(build, corners, release, record_path, record):
                     print(f"{unit} | {layout} | folder | FAIL: {error}")
                     failed += 1
                     continue
-                read.append(entry)
+                if entry["status"] != "stopped":
+                    read.append(entry)
             else:
                 source = "record"
                 entry = next((e for e in reversed(entries) if e["layout"] == layout), None)
@@ -606,9 +607,15 @@ def main():
         row, failure = read_folder(build / name, name, corners)
         if (build / name).is_dir():
             try:
-                read.append(record_entry(build / name, name, row, failure))
+                entry = record_entry(build / name, name, row, failure)
             except ReportError as error:
                 unread.append(f"{name} ({error})")
+            else:
+                # A flow still running, or killed, has not ended: nothing to record yet
+                if entry["status"] == "stopped":
+                    unread.append(f"{name} (flow not ended)")
+                else:
+                    read.append(entry)
         if failure:
             print(f"{label} | FAIL: {failure}")
             return 1
