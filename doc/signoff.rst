@@ -251,6 +251,10 @@ left. Its layout passes ``-max_buffer_percent 100`` to the repair, the most
 the tool takes, through ``syn/port_clock.tcl``. The cap is a limit of the
 tool, not a constraint, so the clock, the port delays and the macro models
 are unchanged.
+With that share, on 9042e4c the repair after clock-tree synthesis inserted
+2,546 buffers for 570 endpoints, 3,244 in all, and the layout routed with no
+DRC: 11,387 cells, +77.3 ps hold at the slow corner and +32.7 ps at the fast
+corner, in 24 minutes.
 
 Hold buffers of the decoder datapath
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -370,6 +374,16 @@ in the layout is then about 179 ps after the earliest flop. These figures are
 on placement-estimated parasitics, from one placement, and were not taken
 through routing.
 
+The layout of ``wz_ldpc_dp`` therefore runs with the last of these option sets
+(``syn/run_pnr.sh``). On 9042e4c its clock-tree step inserted 783 hold
+buffers for 398 endpoints, global routing 83 more, and the layout routed with
+no DRC: 36,901 cells, 866 hold buffers, +668.0 ps setup and +36.1 ps hold at
+the slow corner, +976.0 ps and +11.5 ps at the fast corner. Routing took 8.5
+ps of fast-corner hold from the global-routing estimate (+20.0 ps), so the
+routed slack is under the 20 ps margin but positive. Detailed routing took 32
+minutes on four threads and peaked at 17.7 GB, the layout 48 minutes in all,
+with one small layout and a synthesis beside it.
+
 Cell budget
 ~~~~~~~~~~~
 
@@ -379,6 +393,11 @@ placement adds a quarter to a half to the synthesized count.
 ``syn/run_pnr.sh`` therefore places no layout of more than 40,000 synthesized
 cells, which routes in about 11 GB and leaves room for other work on the 24 GB
 machine.
+
+Layouts with RAM macros need more. Detailed routing of ``wz_ldpc_dp`` at 16
+lanes, 36,901 cells with 23 macros on a die at 20 % utilization, peaked at
+17.7 GB, about 480 MB per thousand cells, and that of the 23 store-bank
+macros of ``wz_pol_llr_st`` with 11,387 cells, mostly hold buffers, at 5.6 GB.
 
 At full size ``wz_engine``, ``wz_dispatch``, ``wz_rr``, ``wz_jobq``,
 ``wz_rm``, ``wz_out``, ``wz_harq`` and ``wz_pol_dec`` are past that budget.
