@@ -20,7 +20,9 @@ count every port of the unit.
 The rows of ``wz_engine`` and ``wz_top`` are of commit e58a5a1, whose RTL is
 the tree's. ``wz_top`` with the UCI path took 24 minutes of synthesis and 4.2
 GB, and ``wz_engine`` 9 minutes and 4.3 GB, on a machine with nothing else
-large running. ``wz_engine`` gave the same figures as on 9ff14ad. The row of
+large running. ``wz_engine`` gave the same figures as on 9ff14ad. Both were
+synthesized again on 9042e4c, after an elaboration check of ``wz_engine``
+changed, with the same cells, port bits and slacks. The row of
 ``wz_jobq`` is of commit 61cfbbf, whose RTL is the tree's, after the job queue
 took its slot count from ``wz_cfg_t``. The rows of ``wz_rm``, ``wz_out``,
 ``wz_enc_src``, ``wz_dlq``, ``wz_ucq`` and ``wz_pol_out`` are of commit
