@@ -261,8 +261,9 @@ corner, in 24 minutes.
 Hold buffers of the decoder datapath
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``wz_ldpc_dp_rest`` takes 6,900 hold buffers after clock-tree synthesis and
-10 more after global routing, against none to a few hundred in the other
+``wz_ldpc_dp_rest``, the earlier cut of the datapath without its check-node
+unit at 32 lanes, took 6,900 hold buffers after clock-tree synthesis and 10
+more after global routing, against none to a few hundred in the other
 layouts. ``make pnr-hold LAYOUT=wz_ldpc_dp_rest`` rebuilds the clock tree on
 the placed layout, reports the hold paths before repair (``hold_paths.rpt``)
 and counts which worst paths run through the buffers of the repaired tree
@@ -1628,11 +1629,15 @@ configuration of the top. Only tests whose lifting sizes are at most 32 apply
 ``uci_n32``, which the lane count does not limit. The cell models are written
 from the Liberty functions and carry no timing.
 
-The last run is of 49398be, whose RTL is the tree's (790,918 cells at 32
+The last run is of 9042e4c, whose RTL is the tree's (790,918 cells at 32
 lanes). 192 of 192 cell models matched the PDK's, the reset check passed 832
-of 832 (13 control outputs in each of 64 cycles), and ``small_zc``,
-``dl_zc2`` and ``uci_n32`` passed on the netlist, 1,027 passed in all. The
-run took about 40 minutes from synthesis, with the netlist testbench built
-on two jobs, beside two layouts and the mutant run. The run before it, on
-9ff14ad before the job queue's change, gave the same counts on 791,249
-cells.
+of 832, and ``small_zc``, ``dl_zc2`` and ``uci_n32`` passed on the netlist,
+1,027 passed in all. Its first run, 40 minutes from synthesis beside three
+layouts, failed the three tests in their vector generation, because the
+model's Python packages were not installed on that machine. Run again with
+the virtual environment of ``.ci/run`` on ``PATH``, which reused the netlist,
+it passed in 20 minutes. The reset check covers 13 control outputs in each
+of 64 cycles. The run before, of 49398be, gave the same counts on the same
+790,918 cells in about 40 minutes from synthesis, with the netlist testbench
+built on two jobs, beside two layouts and the mutant run, and the run before
+that, on 9ff14ad before the job queue's change, on 791,249 cells.
