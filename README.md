@@ -175,9 +175,9 @@ throughput figures under Unit benches.
 | Formal proofs | all proved | 14 proof files hold (buffer ownership bounded at depth 20 with two engines, unbounded with one; the whole survivor selection at four paths bounded at its pipeline depth; the others unbounded), dispatch cover run and 3 random simulations pass, 17 passed | 716e57f | `make formal` |
 | Mutants (60 rows, deliberate test bugs; 16 from UCI units, 12 from the shared write and ring modules) | 30 faults, survivors killed or proved equivalent, at most two waived | 57 killed, 1 waived (M20), 2 proved equivalent by SymbiYosys (M51, M55) | 716e57f | `make mutants` |
 | CI time | inside two hours on two cores, about half an hour wanted | 28 min 46 s pinned to two cores of 716e57f beside three layouts on the other six (unit benches 977 s, elaboration 345 s, model 259 s, top-level build 457 s, top-level suite 252 s, mutants 482 s, formal 683 s, steps partly side by side); 9 min 37 s on eight cores of 606ab03 with the machine otherwise idle; earlier 26 min 35 s on two cores of 833d90e and 50 min 45 s on two cores of 4ff7df0 | 716e57f, 606ab03 | `.ci/run` |
-| Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | `wz_top` with the UCI path +434.3 ps, `wz_engine` +569.6 ps, every unit meets (worst +468.6 ps, `wz_sys_arb`), `wz_jobq` +680.1 ps, no input-to-output path at `wz_top` or `wz_engine` | e58a5a1 for `wz_top` and `wz_engine`, 61cfbbf for `wz_jobq`, 9ff14ad for six other units, 483f98e for the others (`wz_ingress` on ef3bc3e), Sign-off | `make synth` |
+| Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | `wz_top` with the UCI path +434.3 ps, `wz_engine` +569.6 ps, every unit meets (worst +468.6 ps, `wz_sys_arb`), `wz_jobq` +680.1 ps, no input-to-output path at `wz_top` or `wz_engine` | 9042e4c for `wz_top` and `wz_engine` (same figures as on e58a5a1), 61cfbbf for `wz_jobq`, 9ff14ad for six other units, 483f98e for the others (`wz_ingress` on ef3bc3e), Sign-off | `make synth` |
 | Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | routed clean on this tree's RTL: fourteen units whole (`wz_dispatch` at 32 lanes, `wz_jobq` at four job slots, the others at full size), `wz_harq`, `wz_rm` (`wz_rm_rest` at 32 lanes), `wz_out` (`wz_out_rest` at 32 lanes and one engine, 40 ps hold margin) and `wz_rr` (`wz_rr_rows` at queue depth 32 with port budgets, a timing exception) complete by sub-unit, and every other sub-unit of `wz_engine` (32 lanes) and `wz_pol_dec` (`wz_pol_llr` at list size 2). Misses: `wz_ldpc_dp_rest` and `wz_pol_llr_st`, so `wz_engine` and `wz_pol_dec` are not complete. Worst slow-corner setup +44.1 ps (`wz_rm_rest`), worst fast-corner hold +14.9 ps (`wz_enc_src`, `wz_out_rest`), no DRC | per row, from cff727b to 716e57f (Sign-off, Layout status) | `make pnr`, `make pnr-report` |
-| Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | reset check 832 of 832, `small_zc`, `dl_zc2` and `uci_n32` pass, cell models 192 of 192 (790,918 cells) | 49398be, whose RTL is the tree's | `make gl` |
+| Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | reset check 832 of 832, `small_zc`, `dl_zc2` and `uci_n32` pass, cell models 192 of 192 (790,918 cells) | 9042e4c | `make gl` |
 
 ## Known issues
 
