@@ -148,10 +148,9 @@ stale or not routed clean.
 
 Each figure is given as measured, with the commit it was measured on and the
 command that measured it. Targets are the requirements' figures. `.ci/run`
-passed on a clean clone of 716e57f with an empty HOME, pinned to two cores
-beside three layouts. The commits after it change documents and, in the layout
-report (`make pnr-report`, which CI does not run), how its two tables are
-parsed, with the same report before and after. The slot rows come from one run
+passed on a clean clone of 0ae0a5d with an empty HOME, pinned to two cores
+beside three layouts. The commits after it change documents and the layout
+record only. The slot rows come from one run
 of `make slot` at 100-cycle memory latency on 6c06f49, whose RTL is the
 tree's. Top-level verification describes most of these runs and lists the unit
 throughput figures under Unit benches.
@@ -168,13 +167,13 @@ throughput figures under Unit benches.
 | Fixed-point loss at 10 % BLER against the best py3gpp option (normalized min-sum), 2,000 blocks per point | at most 0.3 dB | 0.08 dB (BG1 rate 1/3), 0.02 dB (BG2 rate 1/5), 0.08 dB (RV0 plus RV2) | not rerun on this tree, decoder model files unchanged since | `make fxp` |
 | UCI fixed-point loss at 10 % BLER against the model's floating-point CA-SCL list 8 (A = 12 with E = 256, 64 with 2,048, 400 with 4,096), 4 LSBs per LLR unit | at most 0.3 dB | 0.03, 0.09 and 0.08 dB, 2,000 blocks per point after a 200-block pilot, 2 h 40 min on three processes | 369df3e, resuming 180 chunks (DTX cases, part of the pilot) of a run on 9cfe328 with the same decoding model, decoder model files unchanged since | `make fxp-uci` |
 | UCI DTX false successes, noise-only blocks, 2,000 per case, magnitude test off | near the CRC's rate (1 in 64 for CRC6, about 1 in 256 for CRC11 over eight paths) | CRC6 35 and 37 (A = 12, 16), CRC11 8 and 12 (A = 20, 400), each inside the binomial band at that rate | 9cfe328 | `make fxp-uci FXP_UCI_FLAGS="--configs= --resume"` |
-| Top-level suite | all pass | 157 of 157 runs, instrumented (27 downlink, 26 UCI runs of 21 `uci_*` tests, 4 one-engine) | 716e57f | `make test-top` |
-| Unit benches (20 scripts) and reference model with its py3gpp cross-checks | all pass | 433,831 checks (one HARQ rate case listed as a known failure; the job queue bench at eight and four slots; every bench from random flop values), model 115 of 115 | 716e57f | `make test-unit`, `make test-model` |
-| Lint and elaboration | no unwaived warning, no latch, loop, undriven or multiply driven net | pass | 716e57f | `make lint`, `make elab` |
-| Line and branch coverage of `rtl/`, test plan cover points | 90 %, every cover point hit | lines 98.9 % (3,028 of 3,062), branches 97.8 % (2,224 of 2,274), 115 of 115 cover points (24 UCI), 12 anchored exclusions with reasons, on the data of the test run | 716e57f | `make ci` |
-| Formal proofs | all proved | 14 proof files hold (buffer ownership bounded at depth 20 with two engines, unbounded with one; the whole survivor selection at four paths bounded at its pipeline depth; the others unbounded), dispatch cover run and 3 random simulations pass, 17 passed | 716e57f | `make formal` |
-| Mutants (60 rows, deliberate test bugs; 16 from UCI units, 12 from the shared write and ring modules) | 30 faults, survivors killed or proved equivalent, at most two waived | 57 killed, 1 waived (M20), 2 proved equivalent by SymbiYosys (M51, M55) | 716e57f | `make mutants` |
-| CI time | inside two hours on two cores, about half an hour wanted | 28 min 46 s pinned to two cores of 716e57f beside three layouts on the other six (unit benches 977 s, elaboration 345 s, model 259 s, top-level build 457 s, top-level suite 252 s, mutants 482 s, formal 683 s, steps partly side by side); 9 min 37 s on eight cores of 606ab03 with the machine otherwise idle; earlier 26 min 35 s on two cores of 833d90e and 50 min 45 s on two cores of 4ff7df0 | 716e57f, 606ab03 | `.ci/run` |
+| Top-level suite | all pass | 157 of 157 runs, instrumented (27 downlink, 26 UCI runs of 21 `uci_*` tests, 4 one-engine) | 0ae0a5d | `make test-top` |
+| Unit benches (20 scripts) and reference model with its py3gpp cross-checks | all pass | 434,109 checks (one HARQ rate case and one case of the 16-lane engine run listed as known failures; the job queue bench at eight and four slots; the engine bench at 384 and 16 lanes; every bench from random flop values), model 115 of 115 | 0ae0a5d | `make test-unit`, `make test-model` |
+| Lint and elaboration | no unwaived warning, no latch, loop, undriven or multiply driven net | pass | 0ae0a5d | `make lint`, `make elab` |
+| Line and branch coverage of `rtl/`, test plan cover points | 90 %, every cover point hit | lines 98.9 % (3,028 of 3,062), branches 97.8 % (2,224 of 2,274), 115 of 115 cover points (24 UCI), 12 anchored exclusions with reasons, on the data of the test run | 0ae0a5d | `make ci` |
+| Formal proofs | all proved | 14 proof files hold (buffer ownership bounded at depth 20 with two engines, unbounded with one; the whole survivor selection at four paths bounded at its pipeline depth; the others unbounded), dispatch cover run and 3 random simulations pass, 17 passed | 0ae0a5d | `make formal` |
+| Mutants (60 rows, deliberate test bugs; 16 from UCI units, 12 from the shared write and ring modules) | 30 faults, survivors killed or proved equivalent, at most two waived | 57 killed, 1 waived (M20), 2 proved equivalent by SymbiYosys (M51, M55) | 0ae0a5d | `make mutants` |
+| CI time | inside two hours on two cores, about half an hour wanted | 28 min 11 s pinned to two cores of 0ae0a5d beside three layouts on the other six (unit benches 934 s, elaboration 361 s, model 266 s, top-level build 442 s, top-level suite 235 s, mutants 494 s, formal 596 s, steps partly side by side); earlier 28 min 46 s on two cores of 716e57f, 26 min 35 s on two cores of 833d90e and 50 min 45 s on two cores of 4ff7df0, and 9 min 37 s on eight cores of 606ab03 with the machine otherwise idle | 0ae0a5d | `.ci/run` |
 | Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | `wz_top` with the UCI path +434.3 ps, `wz_engine` +569.6 ps, every unit meets (worst +468.6 ps, `wz_sys_arb`), `wz_jobq` +680.1 ps, no input-to-output path at `wz_top` or `wz_engine` | 9042e4c for `wz_top` and `wz_engine` (same figures as on e58a5a1), 61cfbbf for `wz_jobq`, 9ff14ad for six other units, 483f98e for the others (`wz_ingress` on ef3bc3e), Sign-off | `make synth` |
 | Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | routed clean on this tree's RTL: fourteen units whole (`wz_dispatch` at 32 lanes, `wz_jobq` at four job slots, the others at full size), `wz_harq`, `wz_rm` (`wz_rm_rest` at 32 lanes), `wz_out` (`wz_out_rest` at 32 lanes and one engine, 40 ps hold margin) and `wz_rr` (`wz_rr_rows` at queue depth 32 with port budgets, a timing exception) complete by sub-unit, and every other sub-unit of `wz_engine` (32 lanes) and `wz_pol_dec` (`wz_pol_llr` at list size 2). Misses: `wz_ldpc_dp_rest` and `wz_pol_llr_st`, so `wz_engine` and `wz_pol_dec` are not complete. Worst slow-corner setup +44.1 ps (`wz_rm_rest`), worst fast-corner hold +14.9 ps (`wz_enc_src`, `wz_out_rest`), no DRC | per row, from cff727b to 716e57f (Sign-off, Layout status) | `make pnr`, `make pnr-report` |
 | Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | reset check 832 of 832, `small_zc`, `dl_zc2` and `uci_n32` pass, cell models 192 of 192 (790,918 cells) | 9042e4c | `make gl` |
@@ -225,8 +224,9 @@ throughput figures under Unit benches.
   timed as a register-to-register bound with the same arcs.
 - The gate-level run is at 32 lanes, where only tests with lifting sizes up
   to 32 apply, and the cell models carry no timing.
-- `.ci/run` on two cores took 28 min 46 s on 716e57f, 26 min 35 s on 833d90e
-  and 50 min 45 s on 4ff7df0, not all on the same machine or load. The cause
+- `.ci/run` on two cores took 28 min 11 s on 0ae0a5d, 28 min 46 s on
+  716e57f, 26 min 35 s on 833d90e and 50 min 45 s on 4ff7df0, not all on the
+  same machine or load. The cause
   of that spread was not investigated, so the half hour wanted is not assured
   on every two-core machine.
 - The fault campaign's completion bound leaves out the wait of a foreign beat
