@@ -429,17 +429,21 @@ def merge_entry(entries, entry):
 
 
 def add_to_record(path, new):
+    """Merge the read layouts whose flow has ended into the record; the names of those recorded."""
+    # A flow still running, or killed, has not ended: it has nothing to record yet
+    ended = [entry for entry in new if entry["status"] != "stopped"]
     # Reports of layouts that finish side by side may write at the same time
     with open(path, "a+") as file:
         fcntl.flock(file, fcntl.LOCK_EX)
         file.seek(0)
         entries = parse_record(file.read(), path)
-        for entry in new:
+        for entry in ended:
             merge_entry(entries, entry)
         file.seek(0)
         file.truncate()
         file.write("\n".join([RECORD_NOTE, "\t".join(RECORD_HEADS),
                               *("\t".join(e[h] for h in RECORD_HEADS) for e in entries)]) + "\n")
+    return [entry["layout"] for entry in ended]
 
 
 def shown(path):
@@ -534,8 +538,7 @@ def release_check(build, corners, release, record_path, record):
                     print(f"{unit} | {layout} | folder | FAIL: {error}")
                     failed += 1
                     continue
-                if entry["status"] != "stopped":
-                    read.append(entry)
+                read.append(entry)
             else:
                 source = "record"
                 entry = next((e for e in reversed(entries) if e["layout"] == layout), None)
@@ -607,15 +610,9 @@ def main():
         row, failure = read_folder(build / name, name, corners)
         if (build / name).is_dir():
             try:
-                entry = record_entry(build / name, name, row, failure)
+                read.append(record_entry(build / name, name, row, failure))
             except ReportError as error:
                 unread.append(f"{name} ({error})")
-            else:
-                # A flow still running, or killed, has not ended: nothing to record yet
-                if entry["status"] == "stopped":
-                    unread.append(f"{name} (flow not ended)")
-                else:
-                    read.append(entry)
         if failure:
             print(f"{label} | FAIL: {failure}")
             return 1
@@ -651,11 +648,12 @@ def main():
     # RECORD
     if args.record and read:
         try:
-            add_to_record(args.record_file, read)
+            recorded = add_to_record(args.record_file, read)
         except (ReportError, OSError) as error:
             print(f"FAIL: not recorded in {shown(args.record_file)}: {error}")
             return 1
-        print(f"recorded in {shown(args.record_file)}: {', '.join(e['layout'] for e in read)}")
+        print(f"recorded in {shown(args.record_file)}: {', '.join(recorded) or 'none'}")
+        unread += [f"{e['layout']} (flow not ended)" for e in read if e["layout"] not in recorded]
     if args.record and unread:
         print(f"not recorded: {', '.join(unread)}")
     return 1 if failed else 0
