@@ -5,8 +5,8 @@ A release passes ``make synth``, ``make pnr`` and ``make gl``, which run
 outside CI. Every unit is synthesized and timed at full size, every unit is
 laid out with the stock OpenROAD flow on ASAP7, whole or by sub-unit, and the
 synthesized top is simulated at gate level at 32 lanes. Each figure below
-names the commit it was measured on. The tree is not a release, because two
-sub-units missed their layout (see Layout status).
+names the commit it was measured on. The tree is not a release, because not
+every layout has been routed and recorded on its RTL yet (see Layout status).
 
 Synthesis
 ---------
@@ -1533,91 +1533,208 @@ one ``wz_jobq_entry`` per slot.
 Layout status
 -------------
 
-The rows below are routed with no DRC and positive setup and hold slack at
-both corners. Their sources, ``syn/config.mk``, ``syn/constraints.sdc`` and
-their lines of ``syn/pnr_split.txt`` have not changed since the row's commit,
-and only ``wz_rr_rows`` has lines in ``syn/port_budgets.txt``.
+A release is named when ``make pnr-release RELEASE_COMMIT=<commit>`` passes.
+It takes every layout of the default units from its build folder, or else
+from its newest line in ``syn/layout_record.tsv``, and passes it only when it
+routed with no DRC, no unrouted net and no negative slack at either corner,
+and is not stale against that commit (the sources that the layout's top
+references, ``syn/config.mk``, ``syn/constraints.sdc``, its line of
+``syn/pnr_split.txt`` and its lines of ``syn/port_budgets.txt``).
+``scripts/pnr_report.py`` writes a record line for every layout whose flow
+has ended when it reads its build folder, and nothing is written into the
+record by hand.
 
-``scripts/pnr_report.py`` read the following rows on 1e747eb from build
-folders on one machine and reported none of them stale:
+The record starts on 9042e4c, whose RTL is the tree's. The runs before it
+(Layout results) had routed every layout of the earlier cuts except the two
+misses below, but their build folders are gone, so none of them counts for
+this tree, and each layout is laid out again. On 9042e4c these layouts
+routed clean and are recorded, each at its first complete run:
 
-* whole units: ``wz_crc``, ``wz_seg``, ``wz_sys_arb``, ``wz_pol_src``,
-  ``wz_ucq``, ``wz_pol_out`` and ``wz_pol_chbuf`` (the first two on 19509d7,
-  the others on 716e57f), ``wz_dlq`` and ``wz_dispatch`` at 32 lanes
-  (584b6f3), ``wz_enc_src`` and ``wz_enc`` (a3609f6), ``wz_jobq`` at four job
-  slots (e430129)
-* sub-units of ``wz_engine``: ``wz_engine_rest`` at 32 lanes (19509d7) and
-  ``wz_ldpc_cnu`` at 32 lanes (716e57f)
-* sub-units of ``wz_harq``: ``wz_harq_rest`` (19509d7) and ``wz_harq_pf``
-  (716e57f)
-* all three sub-units of ``wz_rr``, which is thus laid out complete:
-  ``wz_rr_rows`` at queue depth 32 with port budgets and ``wz_rr_rmw``
-  (19509d7), ``wz_rr_rest`` (a3609f6)
-* both sub-units of ``wz_rm``, which is thus laid out complete: ``wz_rm_wr``
-  and ``wz_rm_rest`` at 32 lanes (584b6f3)
-* both sub-units of ``wz_out``, which is thus laid out complete:
-  ``wz_out_cmpl`` (19509d7) and ``wz_out_rest`` at 32 lanes and one engine
-  with a 40 ps hold margin (3054acd)
-* sub-units of ``wz_pol_dec``: ``wz_pol_ctl``, ``wz_pol_path`` and
-  ``wz_pol_sel`` (19509d7), ``wz_pol_trace`` (716e57f), ``wz_pol_llr_ch``
-  (584b6f3), ``wz_pol_llr`` at list size 2 and the remaining top
-  ``wz_pol_dec_rest`` (a3609f6)
+.. list-table::
+   :header-rows: 1
 
-Every layout run again on 19509d7 or 716e57f, where it had a row on this RTL
-before, gave the same cells, slacks, DRC count and hold buffers as that row
-(``again on`` in the table), and ``wz_out_cmpl`` and ``wz_rr_rmw`` the same
-port clock as under Port delays. The port budget table and the change to the
-port delay scripts that came with it therefore leave the other layouts as
-they were.
+   * - Layout
+     - Cells
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Hold buffers
+   * - ``wz_ldpc_dp``
+     - 36,901
+     - +668.0 ps
+     - +36.1 ps
+     - +976.0 ps
+     - +11.5 ps
+     - 0
+     - 866
+   * - ``wz_crc``
+     - 2,603
+     - +1,157.3 ps
+     - +74.7 ps
+     - +1,488.6 ps
+     - +28.2 ps
+     - 0
+     - 0
+   * - ``wz_rr_rmw``
+     - 8,377
+     - +165.7 ps
+     - +52.9 ps
+     - +189.5 ps
+     - +18.5 ps
+     - 0
+     - 24
+   * - ``wz_pol_llr_st``
+     - 11,387
+     - +1,102.0 ps
+     - +77.3 ps
+     - +1,427.7 ps
+     - +32.7 ps
+     - 0
+     - 3,244
+   * - ``wz_engine_rest``
+     - 11,788
+     - +871.6 ps
+     - +54.7 ps
+     - +964.0 ps
+     - +20.0 ps
+     - 0
+     - 1
+   * - ``wz_rr_rest``
+     - 36,878
+     - +26.6 ps
+     - +86.0 ps
+     - +133.8 ps
+     - +32.3 ps
+     - 0
+     - 0
+   * - ``wz_harq_rest``
+     - 9,264
+     - +435.3 ps
+     - +80.9 ps
+     - +698.2 ps
+     - +41.5 ps
+     - 0
+     - 0
+   * - ``wz_pol_llr``
+     - 17,442
+     - +110.5 ps
+     - +90.4 ps
+     - +598.8 ps
+     - +37.2 ps
+     - 0
+     - 0
+   * - ``wz_ingress``
+     - 32,973
+     - +552.1 ps
+     - +69.3 ps
+     - +1,200.3 ps
+     - +26.3 ps
+     - 0
+     - 0
+   * - ``wz_pol_llr_ch``
+     - 22,898
+     - +711.0 ps
+     - +93.9 ps
+     - +1,243.4 ps
+     - +41.5 ps
+     - 0
+     - 0
+   * - ``wz_pol_cons``
+     - 33,988
+     - +725.1 ps
+     - +57.5 ps
+     - +1,267.4 ps
+     - +23.2 ps
+     - 0
+     - 0
+   * - ``wz_pol_sel``
+     - 9,955
+     - +1,278.9 ps
+     - +87.2 ps
+     - +1,520.3 ps
+     - +39.6 ps
+     - 0
+     - 0
+   * - ``wz_ldpc_ctl``
+     - 39,082
+     - +214.1 ps
+     - +65.3 ps
+     - +1,420.6 ps
+     - +24.3 ps
+     - 0
+     - 6
+   * - ``wz_pol_psum``
+     - 34,596
+     - +788.0 ps
+     - +51.7 ps
+     - +1,296.1 ps
+     - +19.9 ps
+     - 0
+     - 3
+   * - ``wz_pol_trace``
+     - 10,651
+     - +375.6 ps
+     - +78.9 ps
+     - +931.9 ps
+     - +18.2 ps
+     - 0
+     - 427
+   * - ``wz_pol_path``
+     - 6,849
+     - +268.4 ps
+     - +57.2 ps
+     - +665.8 ps
+     - +20.5 ps
+     - 0
+     - 2
 
-The build folders of the following rows are not on that machine, so they
-were not read again. ``scripts/pnr_report.py`` read them when they were
-recorded and reported none of them stale:
+Laid out complete on 9042e4c: ``wz_engine`` by sub-unit (``wz_ldpc_ctl``,
+``wz_ldpc_dp`` at 16 lanes, ``wz_crc`` and ``wz_engine_rest`` at 32 lanes),
+and ``wz_crc``, ``wz_ingress`` and ``wz_pol_cons`` whole. In part:
+``wz_rr`` (``wz_rr_rmw`` and ``wz_rr_rest``), ``wz_harq``
+(``wz_harq_rest``) and ``wz_pol_dec`` (``wz_pol_llr`` at list size 2,
+``wz_pol_llr_ch``, ``wz_pol_llr_st``, ``wz_pol_psum``, ``wz_pol_path``,
+``wz_pol_sel`` and ``wz_pol_trace``).
 
-* whole units: ``wz_ingress`` and ``wz_pol_cons`` (cff727b)
-* sub-unit of ``wz_engine``: ``wz_ldpc_ctl`` (9ff14ad)
-* sub-unit of ``wz_harq``: ``wz_harq_wb`` (ca1b9af), which with the two
-  above completes ``wz_harq``
-* sub-units of ``wz_pol_dec``: ``wz_pol_psum`` (9ff14ad)
+Not yet laid out on this RTL, so ``make pnr-release`` fails on them and
+release 1.0 is not named: ``wz_rr_rows`` and ``wz_harq_wb`` (both were in
+their first detailed-routing passes when the machine's work stopped, so their
+runs are not attempts), ``wz_harq_pf``, ``wz_pol_ctl``, ``wz_pol_dec_rest``,
+both sub-units of ``wz_out`` and of ``wz_rm``, and the whole units
+``wz_dispatch``, ``wz_seg``, ``wz_jobq``, ``wz_dlq``, ``wz_enc_src``,
+``wz_enc``, ``wz_sys_arb``, ``wz_ucq``, ``wz_pol_src``, ``wz_pol_chbuf`` and
+``wz_pol_out``. The layouts that are recorded need not run again while the
+sources they reference stay as they are.
 
-A rerun of ``wz_pol_psum`` on 716e57f was stopped in detailed routing by a
-memory guard beside three other layouts, and is not a layout attempt.
+The layouts ran on one machine of eight cores and 24 GB with a 16 GB swap
+file, two to four side by side, from a worktree of 9042e4c. The swap file
+keeps a peak of several detailed routers from ending in the kernel's
+out-of-memory kill; it changes no result. ``wz_ingress`` was stopped once by
+the memory guard of the run queue in detailed routing beside the gate-level
+build, and resumed from its global-routing result (``PNR_RESUME=1``). That
+stop is not a layout attempt.
 
-The sub-unit rows of ``wz_jobq`` on 9ff14ad and ca1b9af no longer count,
-because the unit is now laid out whole and its RTL has changed.
+The two misses of the earlier cut have each had one complete run in their new
+form, and both routed clean:
 
-``wz_ingress`` had the port delays from its own clock sinks (177.4 ps at the
-inputs and 312.8 ps at the outputs, from ``port_clock.txt``) and took 164
-minutes beside a second layout, the CI runs and unit benches.
-``wz_ldpc_cnu`` took 140 minutes and ``wz_harq_pf`` 60 minutes under the
-same load.
+* ``wz_ldpc_dp``, the decoder datapath whole at 16 lanes with its check-node
+  unit inside, in place of ``wz_ldpc_cnu`` and ``wz_ldpc_dp_rest`` at 32
+  lanes, with one clock tree for flops and macros (see Hold buffers of the
+  decoder datapath). Its fast-corner hold, +11.5 ps, is the smallest of the
+  recorded layouts.
+* ``wz_pol_llr_st``, the store banks of the polar LLR unit, with the hold
+  repair allowed the whole buffer share (see Hold).
 
-Two layouts are misses:
-
-* ``wz_ldpc_dp_rest`` failed macro placement at 40 % and was killed for
-  memory in detailed routing at 20 % twice, the second time nearly alone on
-  the machine, and its memory did not fall with fewer threads (see the notes
-  above). Its best figures are those after global routing, +522.8 ps setup
-  and +20.1 ps hold at the worse corner.
-* ``wz_pol_llr_st`` failed macro placement at 40 % and stopped in the hold
-  repair after clock-tree synthesis at 20 %, with -36.6 ps hold left.
-
-The whole ``wz_jobq`` at eight slots, a miss from before, is replaced by the
-whole unit at four slots, which routed.
-
-The other rows of the table are of older RTL or settings, or ran before the
-stale-row check and have no build folder left to check, so they do not count
-for this tree. Every unit and sub-unit has been laid out on this RTL. Apart
-from the two misses, every unit is routed whole or complete by sub-unit,
-except that ``wz_engine`` and ``wz_pol_dec`` lack the missed sub-unit.
-``wz_rr_rows`` at queue depth 32 failed setup at global routing on its first
-attempt and routed clean on its second with port budgets (see the notes
-above). Every sub-unit is within the budget.
+``wz_rr_rest`` and ``wz_rr_rmw`` routed clean with the 90 % budgets on their
+side of the row-stream cuts (``wz_rr_rest`` with +26.6 ps slow-corner setup,
+the smallest of the recorded layouts), so every path cut out of ``wz_rr`` is
+timed on both sides.
 
 ``wz_pol_cons`` has 33,988 cells in the layout against 11,033 in ``make
 synth``, probably from a different mapping of its constant tables, which was
-not investigated. Its detailed routing was stopped by hand once and resumed
-from the global-routing result, and the resumed part took 99 minutes.
+not investigated.
 
 Gate-level run
 --------------
