@@ -1700,8 +1700,8 @@ and ``wz_crc``, ``wz_ingress`` and ``wz_pol_cons`` whole. In part:
 
 Not yet laid out on this RTL, so ``make pnr-release`` fails on them and
 release 1.0 is not named: ``wz_rr_rows`` and ``wz_harq_wb`` (both were in
-their first detailed-routing passes when the machine's work stopped, so their
-runs are not attempts), ``wz_harq_pf``, ``wz_pol_ctl``, ``wz_pol_dec_rest``,
+their first detailed-routing passes when the runs on that machine ended, so
+those runs are not attempts), ``wz_harq_pf``, ``wz_pol_ctl``, ``wz_pol_dec_rest``,
 both sub-units of ``wz_out`` and of ``wz_rm``, and the whole units
 ``wz_dispatch``, ``wz_seg``, ``wz_jobq``, ``wz_dlq``, ``wz_enc_src``,
 ``wz_enc``, ``wz_sys_arb``, ``wz_ucq``, ``wz_pol_src``, ``wz_pol_chbuf`` and
@@ -1729,8 +1729,8 @@ form, and both routed clean:
 
 ``wz_rr_rest`` and ``wz_rr_rmw`` routed clean with the 90 % budgets on their
 side of the row-stream cuts (``wz_rr_rest`` with +26.6 ps slow-corner setup,
-the smallest of the recorded layouts), so every path cut out of ``wz_rr`` is
-timed on both sides.
+the smallest of the recorded layouts). The other side of those paths,
+``wz_rr_rows`` with its 10 % budgets, is not yet laid out on this RTL.
 
 ``wz_pol_cons`` has 33,988 cells in the layout against 11,033 in ``make
 synth``, probably from a different mapping of its constant tables, which was
