@@ -187,7 +187,8 @@ throughput figures under Unit benches.
   store banks, which were misses in the earlier cut. The other 20, listed
   under Sign-off, Layout status, have not been laid out again on it, so the
   check fails on them.
-- `wz_rr_rows` routes only with a timing exception. Laid out on its own at
+- `wz_rr_rows` routed only with a timing exception, on an earlier commit
+  with the same RTL of its own (not yet laid out again). Laid out on its own at
   queue depth 32 under the default 30 % port budgets, it failed setup by
   -390.7 ps at global routing, on paths from its inputs through the row pick
   and word gather, because in `wz_rr` those paths have a whole cycle from
