@@ -1689,24 +1689,39 @@ routed clean and are recorded, each at its first complete run:
      - +20.5 ps
      - 0
      - 2
+   * - ``wz_rr_rows``
+     - 36,100
+     - +114.1 ps
+     - +75.3 ps
+     - +939.2 ps
+     - +27.1 ps
+     - 0
+     - 0
+   * - ``wz_harq_wb``
+     - 37,703
+     - +877.7 ps
+     - +54.0 ps
+     - +1,336.4 ps
+     - +18.1 ps
+     - 0
+     - 3
 
 Laid out complete on 9042e4c: ``wz_engine`` by sub-unit (``wz_ldpc_ctl``,
 ``wz_ldpc_dp`` at 16 lanes, ``wz_crc`` and ``wz_engine_rest`` at 32 lanes),
-and ``wz_crc``, ``wz_ingress`` and ``wz_pol_cons`` whole. In part:
-``wz_rr`` (``wz_rr_rmw`` and ``wz_rr_rest``), ``wz_harq``
-(``wz_harq_rest``) and ``wz_pol_dec`` (``wz_pol_llr`` at list size 2,
+``wz_rr`` by sub-unit (``wz_rr_rows`` at queue depth 32, ``wz_rr_rmw`` and
+``wz_rr_rest``, each with its port budgets), and ``wz_crc``, ``wz_ingress``
+and ``wz_pol_cons`` whole. In part: ``wz_harq`` (``wz_harq_wb`` and
+``wz_harq_rest``) and ``wz_pol_dec`` (``wz_pol_llr`` at list size 2,
 ``wz_pol_llr_ch``, ``wz_pol_llr_st``, ``wz_pol_psum``, ``wz_pol_path``,
 ``wz_pol_sel`` and ``wz_pol_trace``).
 
 Not yet laid out on this RTL, so ``make pnr-release`` fails on them and
-release 1.0 is not named: ``wz_rr_rows`` and ``wz_harq_wb`` (both were in
-their first detailed-routing passes when the runs on that machine ended, so
-those runs are not attempts), ``wz_harq_pf``, ``wz_pol_ctl``, ``wz_pol_dec_rest``,
-both sub-units of ``wz_out`` and of ``wz_rm``, and the whole units
-``wz_dispatch``, ``wz_seg``, ``wz_jobq``, ``wz_dlq``, ``wz_enc_src``,
-``wz_enc``, ``wz_sys_arb``, ``wz_ucq``, ``wz_pol_src``, ``wz_pol_chbuf`` and
-``wz_pol_out``. The layouts that are recorded need not run again while the
-sources they reference stay as they are.
+release 1.0 is not named: ``wz_harq_pf``, ``wz_pol_ctl``,
+``wz_pol_dec_rest``, both sub-units of ``wz_out`` and of ``wz_rm``, and the
+whole units ``wz_dispatch``, ``wz_seg``, ``wz_jobq``, ``wz_dlq``,
+``wz_enc_src``, ``wz_enc``, ``wz_sys_arb``, ``wz_ucq``, ``wz_pol_src``,
+``wz_pol_chbuf`` and ``wz_pol_out``. The layouts that are recorded need not
+run again while the sources they reference stay as they are.
 
 The layouts ran on one machine of eight cores and 24 GB with a 16 GB swap
 file, two to four side by side, from a worktree of 9042e4c. The swap file
@@ -1729,8 +1744,8 @@ form, and both routed clean:
 
 ``wz_rr_rest`` and ``wz_rr_rmw`` routed clean with the 90 % budgets on their
 side of the row-stream cuts (``wz_rr_rest`` with +26.6 ps slow-corner setup,
-the smallest of the recorded layouts). The other side of those paths,
-``wz_rr_rows`` with its 10 % budgets, is not yet laid out on this RTL.
+the smallest of the recorded layouts), and ``wz_rr_rows`` with its 10 %
+budgets, so every path cut out of ``wz_rr`` is timed on both sides.
 
 ``wz_pol_cons`` has 33,988 cells in the layout against 11,033 in ``make
 synth``, probably from a different mapping of its constant tables, which was

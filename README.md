@@ -175,20 +175,19 @@ throughput figures under Unit benches.
 | Mutants (60 rows, deliberate test bugs; 16 from UCI units, 12 from the shared write and ring modules) | 30 faults, survivors killed or proved equivalent, at most two waived | 57 killed, 1 waived (M20), 2 proved equivalent by SymbiYosys (M51, M55) | 0ae0a5d | `make mutants` |
 | CI time | inside two hours on two cores, about half an hour wanted | 28 min 11 s pinned to two cores of 0ae0a5d beside three layouts on the other six (unit benches 934 s, elaboration 361 s, model 266 s, top-level build 442 s, top-level suite 235 s, mutants 494 s, formal 596 s, steps partly side by side); earlier 28 min 46 s on two cores of 716e57f, 26 min 35 s on two cores of 833d90e and 50 min 45 s on two cores of 4ff7df0, and 9 min 37 s on eight cores of 606ab03 with the machine otherwise idle | 0ae0a5d | `.ci/run` |
 | Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | `wz_top` with the UCI path +434.3 ps, `wz_engine` +569.6 ps, every unit meets (worst +468.6 ps, `wz_sys_arb`), `wz_jobq` +680.1 ps, no input-to-output path at `wz_top` or `wz_engine` | 9042e4c for `wz_top` and `wz_engine` (same figures as on e58a5a1), 61cfbbf for `wz_jobq`, 9ff14ad for six other units, 483f98e for the others (`wz_ingress` on ef3bc3e), Sign-off | `make synth` |
-| Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | not complete on this RTL: 16 of the 36 layouts routed clean and recorded, with `wz_engine` complete by sub-unit (`wz_ldpc_dp` whole at 16 lanes, `wz_engine_rest` at 32 lanes), `wz_crc`, `wz_ingress` and `wz_pol_cons` whole, and parts of `wz_rr` (both sides of the row-stream budgets), `wz_harq` and `wz_pol_dec` (`wz_pol_llr` at list size 2, `wz_pol_llr_st`); the other 20 not yet laid out again. Worst slow-corner setup +26.6 ps (`wz_rr_rest`), worst fast-corner hold +11.5 ps (`wz_ldpc_dp`), no DRC | 9042e4c (Sign-off, Layout status) | `make pnr`, `make pnr-release` |
+| Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | not complete on this RTL: 18 of the 36 layouts routed clean and recorded, with `wz_engine` (`wz_ldpc_dp` whole at 16 lanes, `wz_engine_rest` at 32 lanes) and `wz_rr` (`wz_rr_rows` at queue depth 32, port budgets on both sides of its cuts) complete by sub-unit, `wz_crc`, `wz_ingress` and `wz_pol_cons` whole, and parts of `wz_harq` and `wz_pol_dec` (`wz_pol_llr` at list size 2, `wz_pol_llr_st`); the other 18 not yet laid out again. Worst slow-corner setup +26.6 ps (`wz_rr_rest`), worst fast-corner hold +11.5 ps (`wz_ldpc_dp`), no DRC | 9042e4c (Sign-off, Layout status) | `make pnr`, `make pnr-release` |
 | Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | reset check 832 of 832, `small_zc`, `dl_zc2` and `uci_n32` pass, cell models 192 of 192 (790,918 cells) | 9042e4c | `make gl` |
 
 ## Known issues
 
 - Release 1.0 is not named. A release needs every layout of the default
   units routed clean on its RTL, read from a build folder or from the layout
-  record (`make pnr-release`). On this RTL 16 of the 36 layouts are routed
+  record (`make pnr-release`). On this RTL 18 of the 36 layouts are routed
   clean and recorded, among them the whole decoder datapath and the polar
-  store banks, which were misses in the earlier cut. The other 20, listed
+  store banks, which were misses in the earlier cut. The other 18, listed
   under Sign-off, Layout status, have not been laid out again on it, so the
   check fails on them.
-- `wz_rr_rows` routed only with a timing exception, on an earlier commit
-  with the same RTL of its own (not yet laid out again). Laid out on its own at
+- `wz_rr_rows` routes only with a timing exception. Laid out on its own at
   queue depth 32 under the default 30 % port budgets, it failed setup by
   -390.7 ps at global routing, on paths from its inputs through the row pick
   and word gather, because in `wz_rr` those paths have a whole cycle from
