@@ -23,10 +23,10 @@ GB, and ``wz_engine`` 9 minutes and 4.3 GB, on a machine with nothing else
 large running. ``wz_engine`` gave the same figures as on 9ff14ad. Both were
 synthesized again on 9042e4c, after an elaboration check of ``wz_engine``
 changed, with the same cells, port bits and slacks. The row of
-``wz_jobq`` is of commit 61cfbbf, whose RTL is the tree's, after the job queue
+``wz_jobq`` is of commit 61cfbbf, whose RTL is the tree's apart from an elaboration check of ``wz_engine``, after the job queue
 took its slot count from ``wz_cfg_t``. The rows of ``wz_rm``, ``wz_out``,
 ``wz_enc_src``, ``wz_dlq``, ``wz_ucq`` and ``wz_pol_out`` are of commit
-9ff14ad, whose RTL is the tree's. These are the units that the changes since
+9ff14ad, whose RTL is the tree's apart from that check. These are the units that the changes since
 483f98e touch. The other rows are of 483f98e, except ``wz_ingress``, which
 was synthesized again on ef3bc3e. Their RTL has changed since only in the
 configuration struct, which lost the polar decoder's ``pol_pe`` field, and in

@@ -151,8 +151,9 @@ command that measured it. Targets are the requirements' figures. `.ci/run`
 passed on a clean clone of 0ae0a5d with an empty HOME, pinned to two cores
 beside three layouts. The commits after it change documents and the layout
 record only. The slot rows come from one run
-of `make slot` at 100-cycle memory latency on 6c06f49, whose RTL is the
-tree's. Top-level verification describes most of these runs and lists the unit
+of `make slot` at 100-cycle memory latency on 6c06f49. The RTL of 6c06f49
+and e430129 differs from the tree's only in an elaboration check of
+`wz_engine`, which now also accepts 16 lanes. Top-level verification describes most of these runs and lists the unit
 throughput figures under Unit benches.
 
 | Result | Target | Measured | Commit | Command |
@@ -163,7 +164,7 @@ throughput figures under Unit benches.
 | Downlink slot beside the uplink RV2 slot | both within 172,800 cycles | uplink 155,353, downlink 79,881 | 6c06f49 | `make slot` |
 | UCI slot of 24 jobs for eight UEs (HARQ-ACK, CSI parts 1 and 2) beside both slots | all three within 172,800 cycles | UCI 86,781, uplink 155,359, downlink 79,881 | 6c06f49 | `make slot` |
 | UCI job alone, first descriptor read to completion response, HARQ-ACK (A = 20, E_UCI 1,024) and largest (A = 1,706, E_UCI 16,384) | 4,000 and 24,000 cycles | 1,731 (1,307 for A = 12 with E_UCI 256) and 15,766 | 6c06f49 (`make slot` and `make uci-latency`) | `make uci-latency` |
-| Fault handling, 2,000 jobs with one injected fault each (1,600 uplink, 400 UCI) | 99 % with the model's status within the specified completion bound | 1,998 of 2,000 (99.90 %), every UCI job within its bound, no neighbour difference, two misses (Known issues) | e430129, whose RTL is the tree's | `make faults` |
+| Fault handling, 2,000 jobs with one injected fault each (1,600 uplink, 400 UCI) | 99 % with the model's status within the specified completion bound | 1,998 of 2,000 (99.90 %), every UCI job within its bound, no neighbour difference, two misses (Known issues) | e430129 | `make faults` |
 | Fixed-point loss at 10 % BLER against the best py3gpp option (normalized min-sum), 2,000 blocks per point | at most 0.3 dB | 0.08 dB (BG1 rate 1/3), 0.02 dB (BG2 rate 1/5), 0.08 dB (RV0 plus RV2) | not rerun on this tree, decoder model files unchanged since | `make fxp` |
 | UCI fixed-point loss at 10 % BLER against the model's floating-point CA-SCL list 8 (A = 12 with E = 256, 64 with 2,048, 400 with 4,096), 4 LSBs per LLR unit | at most 0.3 dB | 0.03, 0.09 and 0.08 dB, 2,000 blocks per point after a 200-block pilot, 2 h 40 min on three processes | 369df3e, resuming 180 chunks (DTX cases, part of the pilot) of a run on 9cfe328 with the same decoding model, decoder model files unchanged since | `make fxp-uci` |
 | UCI DTX false successes, noise-only blocks, 2,000 per case, magnitude test off | near the CRC's rate (1 in 64 for CRC6, about 1 in 256 for CRC11 over eight paths) | CRC6 35 and 37 (A = 12, 16), CRC11 8 and 12 (A = 20, 400), each inside the binomial band at that rate | 9cfe328 | `make fxp-uci FXP_UCI_FLAGS="--configs= --resume"` |
