@@ -149,8 +149,9 @@ stale or not routed clean.
 Each figure is given as measured, with the commit it was measured on and the
 command that measured it. Targets are the requirements' figures. `.ci/run`
 passed on a clean clone of 0ae0a5d with an empty HOME, pinned to two cores
-beside three layouts. The commits after it change documents and the layout
-record only. The slot rows come from one run
+beside three layouts. The commits after it change documents, the layout
+record and, in the layout report (`make pnr-report`, which CI does not run),
+where layouts still running are left out of the record. The slot rows come from one run
 of `make slot` at 100-cycle memory latency on 6c06f49. The RTL of 6c06f49
 and e430129 differs from the tree's only in an elaboration check of
 `wz_engine`, which now also accepts 16 lanes. Top-level verification describes most of these runs and lists the unit
