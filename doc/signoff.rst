@@ -5,8 +5,9 @@ A release passes ``make synth``, ``make pnr`` and ``make gl``, which run
 outside CI. Every unit is synthesized and timed at full size, every unit is
 laid out with the stock OpenROAD flow on ASAP7, whole or by sub-unit, and the
 synthesized top is simulated at gate level at 32 lanes. Each figure below
-names the commit it was measured on. The tree is not a release, because not
-every layout has been routed and recorded on its RTL yet (see Layout status).
+names the commit it was measured on. The tree is release 1.0, commit
+0dddcaa, whose layouts are all routed clean and recorded on its RTL (see
+Layout status).
 
 Synthesis
 ---------
@@ -1547,8 +1548,9 @@ record by hand.
 The record starts on 9042e4c, whose RTL is the tree's. The runs before it
 (Layout results) had routed every layout of the earlier cuts except the two
 misses below, but their build folders are gone, so none of them counts for
-this tree, and each layout is laid out again. On 9042e4c these layouts
-routed clean and are recorded, each at its first complete run:
+this tree, and each layout was laid out again. On 9042e4c all 36 layouts of
+the default units routed clean and are recorded, each at its first complete
+run, and ``make pnr-release`` passes on 0dddcaa, which names release 1.0:
 
 .. list-table::
    :header-rows: 1
@@ -1705,31 +1707,167 @@ routed clean and are recorded, each at its first complete run:
      - +18.1 ps
      - 0
      - 3
+   * - ``wz_pol_dec_rest``
+     - 13,840
+     - +517.8 ps
+     - +50.7 ps
+     - +785.4 ps
+     - +15.9 ps
+     - 0
+     - 1
+   * - ``wz_out_rest``
+     - 40,906
+     - +342.0 ps
+     - +84.9 ps
+     - +706.5 ps
+     - +14.9 ps
+     - 0
+     - 293
+   * - ``wz_pol_out``
+     - 14,893
+     - +844.2 ps
+     - +69.6 ps
+     - +1,315.7 ps
+     - +25.8 ps
+     - 0
+     - 0
+   * - ``wz_enc``
+     - 40,855
+     - +879.8 ps
+     - +52.6 ps
+     - +1,325.7 ps
+     - +16.7 ps
+     - 0
+     - 8
+   * - ``wz_jobq``
+     - 37,150
+     - +571.5 ps
+     - +70.7 ps
+     - +1,224.5 ps
+     - +23.9 ps
+     - 0
+     - 0
+   * - ``wz_ucq``
+     - 16,919
+     - +870.8 ps
+     - +66.6 ps
+     - +1,317.9 ps
+     - +22.0 ps
+     - 0
+     - 0
+   * - ``wz_pol_ctl``
+     - 6,148
+     - +732.3 ps
+     - +55.0 ps
+     - +877.8 ps
+     - +18.6 ps
+     - 0
+     - 8
+   * - ``wz_out_cmpl``
+     - 3,459
+     - +472.1 ps
+     - +71.2 ps
+     - +752.3 ps
+     - +26.8 ps
+     - 0
+     - 0
+   * - ``wz_harq_pf``
+     - 19,954
+     - +772.3 ps
+     - +69.7 ps
+     - +947.3 ps
+     - +26.2 ps
+     - 0
+     - 0
+   * - ``wz_enc_src``
+     - 37,352
+     - +446.8 ps
+     - +65.6 ps
+     - +990.1 ps
+     - +14.9 ps
+     - 0
+     - 59
+   * - ``wz_pol_chbuf``
+     - 16,877
+     - +227.1 ps
+     - +91.8 ps
+     - +987.0 ps
+     - +37.5 ps
+     - 0
+     - 691
+   * - ``wz_pol_src``
+     - 13,649
+     - +707.2 ps
+     - +73.9 ps
+     - +1,290.1 ps
+     - +22.4 ps
+     - 0
+     - 10
+   * - ``wz_dispatch``
+     - 34,371
+     - +385.3 ps
+     - +57.3 ps
+     - +726.7 ps
+     - +20.7 ps
+     - 0
+     - 6
+   * - ``wz_sys_arb``
+     - 12,800
+     - +296.5 ps
+     - +94.0 ps
+     - +690.7 ps
+     - +36.7 ps
+     - 0
+     - 0
+   * - ``wz_rm_rest``
+     - 32,508
+     - +44.1 ps
+     - +57.3 ps
+     - +1,012.8 ps
+     - +20.2 ps
+     - 0
+     - 15
+   * - ``wz_seg``
+     - 11,499
+     - +945.8 ps
+     - +72.8 ps
+     - +1,403.5 ps
+     - +27.0 ps
+     - 0
+     - 0
+   * - ``wz_dlq``
+     - 31,659
+     - +457.5 ps
+     - +71.3 ps
+     - +1,194.8 ps
+     - +27.1 ps
+     - 0
+     - 0
+   * - ``wz_rm_wr``
+     - 29,114
+     - +469.6 ps
+     - +73.0 ps
+     - +821.3 ps
+     - +27.7 ps
+     - 0
+     - 0
 
-Laid out complete on 9042e4c: ``wz_engine`` by sub-unit (``wz_ldpc_ctl``,
+Every unit is complete: ``wz_engine`` by sub-unit (``wz_ldpc_ctl``,
 ``wz_ldpc_dp`` at 16 lanes, ``wz_crc`` and ``wz_engine_rest`` at 32 lanes),
 ``wz_rr`` by sub-unit (``wz_rr_rows`` at queue depth 32, ``wz_rr_rmw`` and
-``wz_rr_rest``, each with its port budgets), and ``wz_crc``, ``wz_ingress``
-and ``wz_pol_cons`` whole. In part: ``wz_harq`` (``wz_harq_wb`` and
-``wz_harq_rest``) and ``wz_pol_dec`` (``wz_pol_llr`` at list size 2,
-``wz_pol_llr_ch``, ``wz_pol_llr_st``, ``wz_pol_psum``, ``wz_pol_path``,
-``wz_pol_sel`` and ``wz_pol_trace``).
-
-Not yet laid out on this RTL, so ``make pnr-release`` fails on them and
-release 1.0 is not named: ``wz_harq_pf``, ``wz_pol_ctl``,
-``wz_pol_dec_rest``, both sub-units of ``wz_out`` and of ``wz_rm``, and the
-whole units ``wz_dispatch``, ``wz_seg``, ``wz_jobq``, ``wz_dlq``,
-``wz_enc_src``, ``wz_enc``, ``wz_sys_arb``, ``wz_ucq``, ``wz_pol_src``,
-``wz_pol_chbuf`` and ``wz_pol_out``. The layouts that are recorded need not
-run again while the sources they reference stay as they are.
+``wz_rr_rest``, each with its port budgets), ``wz_harq``, ``wz_rm``,
+``wz_out`` (32 lanes, one engine) and ``wz_pol_dec`` (``wz_pol_llr`` at list
+size 2) by sub-unit, ``wz_dispatch`` at 32 lanes, ``wz_jobq`` at four job
+slots, and the other units whole. The worst slow-corner setup slack is
++26.6 ps (``wz_rr_rest``) and the worst fast-corner hold slack +11.5 ps (``wz_ldpc_dp``).
 
 The layouts ran on one machine of eight cores and 24 GB with a 16 GB swap
-file, two to four side by side, from a worktree of 9042e4c. The swap file
-keeps a peak of several detailed routers from ending in the kernel's
-out-of-memory kill; it changes no result. ``wz_ingress`` was stopped once by
-the memory guard of the run queue in detailed routing beside the gate-level
-build, and resumed from its global-routing result (``PNR_RESUME=1``). That
-stop is not a layout attempt.
+file, two to four side by side with at most about 98,000 cells together, from
+a worktree of 9042e4c. The swap file keeps a peak of several detailed routers
+from ending in the kernel's out-of-memory kill; it changes no result.
+``wz_ingress`` was stopped once by the memory guard of the run queue in
+detailed routing beside the gate-level build, and resumed from its global-
+routing result (``PNR_RESUME=1``). That stop is not a layout attempt.
 
 The two misses of the earlier cut have each had one complete run in their new
 form, and both routed clean:

@@ -147,15 +147,17 @@ stale or not routed clean.
 ## Measured results
 
 Each figure is given as measured, with the commit it was measured on and the
-command that measured it. Targets are the requirements' figures. `.ci/run`
-passed on a clean clone of 0ae0a5d with an empty HOME, pinned to two cores
-beside three layouts. The commits after it change documents, the layout
-record and, in the layout report (`make pnr-report`, which CI does not run),
-where layouts still running are left out of the record. The slot rows come from one run
-of `make slot` at 100-cycle memory latency on 6c06f49. The RTL of 6c06f49
-and e430129 differs from the tree's only in an elaboration check of
-`wz_engine`, which now also accepts 16 lanes. Top-level verification describes most of these runs and lists the unit
-throughput figures under Unit benches.
+command that measured it. Targets are the requirements' figures. Release 1.0
+is commit 0dddcaa. Every layout of the default units is routed clean on its
+RTL (`make pnr-release RELEASE_COMMIT=0dddcaa`), and no RTL has changed after
+its layout rows. `.ci/run` passed on a clean clone of 04d3b64 with an empty
+HOME, pinned to two cores beside three layouts. Its RTL and scripts are the
+release's, and the commits after it add layout record lines and documents. The
+slot rows come from one run of `make slot` at 100-cycle memory latency on
+6c06f49. The RTL of 6c06f49 and e430129 differs from the tree's only in an
+elaboration check of `wz_engine`, which now also accepts 16 lanes. Top-level
+verification describes most of these runs and lists the unit throughput
+figures under Unit benches.
 
 | Result | Target | Measured | Commit | Command |
 |---|---|---|---|---|
@@ -169,26 +171,19 @@ throughput figures under Unit benches.
 | Fixed-point loss at 10 % BLER against the best py3gpp option (normalized min-sum), 2,000 blocks per point | at most 0.3 dB | 0.08 dB (BG1 rate 1/3), 0.02 dB (BG2 rate 1/5), 0.08 dB (RV0 plus RV2) | not rerun on this tree, decoder model files unchanged since | `make fxp` |
 | UCI fixed-point loss at 10 % BLER against the model's floating-point CA-SCL list 8 (A = 12 with E = 256, 64 with 2,048, 400 with 4,096), 4 LSBs per LLR unit | at most 0.3 dB | 0.03, 0.09 and 0.08 dB, 2,000 blocks per point after a 200-block pilot, 2 h 40 min on three processes | 369df3e, resuming 180 chunks (DTX cases, part of the pilot) of a run on 9cfe328 with the same decoding model, decoder model files unchanged since | `make fxp-uci` |
 | UCI DTX false successes, noise-only blocks, 2,000 per case, magnitude test off | near the CRC's rate (1 in 64 for CRC6, about 1 in 256 for CRC11 over eight paths) | CRC6 35 and 37 (A = 12, 16), CRC11 8 and 12 (A = 20, 400), each inside the binomial band at that rate | 9cfe328 | `make fxp-uci FXP_UCI_FLAGS="--configs= --resume"` |
-| Top-level suite | all pass | 157 of 157 runs, instrumented (27 downlink, 26 UCI runs of 21 `uci_*` tests, 4 one-engine) | 0ae0a5d | `make test-top` |
-| Unit benches (20 scripts) and reference model with its py3gpp cross-checks | all pass | 434,109 checks (one HARQ rate case and one case of the 16-lane engine run listed as known failures; the job queue bench at eight and four slots; the engine bench at 384 and 16 lanes; every bench from random flop values), model 115 of 115 | 0ae0a5d | `make test-unit`, `make test-model` |
-| Lint and elaboration | no unwaived warning, no latch, loop, undriven or multiply driven net | pass | 0ae0a5d | `make lint`, `make elab` |
-| Line and branch coverage of `rtl/`, test plan cover points | 90 %, every cover point hit | lines 98.9 % (3,028 of 3,062), branches 97.8 % (2,224 of 2,274), 115 of 115 cover points (24 UCI), 12 anchored exclusions with reasons, on the data of the test run | 0ae0a5d | `make ci` |
-| Formal proofs | all proved | 14 proof files hold (buffer ownership bounded at depth 20 with two engines, unbounded with one; the whole survivor selection at four paths bounded at its pipeline depth; the others unbounded), dispatch cover run and 3 random simulations pass, 17 passed | 0ae0a5d | `make formal` |
-| Mutants (60 rows, deliberate test bugs; 16 from UCI units, 12 from the shared write and ring modules) | 30 faults, survivors killed or proved equivalent, at most two waived | 57 killed, 1 waived (M20), 2 proved equivalent by SymbiYosys (M51, M55) | 0ae0a5d | `make mutants` |
-| CI time | inside two hours on two cores, about half an hour wanted | 28 min 11 s pinned to two cores of 0ae0a5d beside three layouts on the other six (unit benches 934 s, elaboration 361 s, model 266 s, top-level build 442 s, top-level suite 235 s, mutants 494 s, formal 596 s, steps partly side by side); earlier 28 min 46 s on two cores of 716e57f, 26 min 35 s on two cores of 833d90e and 50 min 45 s on two cores of 4ff7df0, and 9 min 37 s on eight cores of 606ab03 with the machine otherwise idle | 0ae0a5d | `.ci/run` |
+| Top-level suite | all pass | 157 of 157 runs, instrumented (27 downlink, 26 UCI runs of 21 `uci_*` tests, 4 one-engine) | 04d3b64 | `make test-top` |
+| Unit benches (20 scripts) and reference model with its py3gpp cross-checks | all pass | 434,109 checks (one HARQ rate case and one case of the 16-lane engine run listed as known failures; the job queue bench at eight and four slots; the engine bench at 384 and 16 lanes; every bench from random flop values), model 115 of 115 | 04d3b64 | `make test-unit`, `make test-model` |
+| Lint and elaboration | no unwaived warning, no latch, loop, undriven or multiply driven net | pass | 04d3b64 | `make lint`, `make elab` |
+| Line and branch coverage of `rtl/`, test plan cover points | 90 %, every cover point hit | lines 98.9 % (3,028 of 3,062), branches 97.8 % (2,224 of 2,274), 115 of 115 cover points (24 UCI), 12 anchored exclusions with reasons, on the data of the test run | 04d3b64 | `make ci` |
+| Formal proofs | all proved | 14 proof files hold (buffer ownership bounded at depth 20 with two engines, unbounded with one; the whole survivor selection at four paths bounded at its pipeline depth; the others unbounded), dispatch cover run and 3 random simulations pass, 17 passed | 04d3b64 | `make formal` |
+| Mutants (60 rows, deliberate test bugs; 16 from UCI units, 12 from the shared write and ring modules) | 30 faults, survivors killed or proved equivalent, at most two waived | 57 killed, 1 waived (M20), 2 proved equivalent by SymbiYosys (M51, M55) | 04d3b64 | `make mutants` |
+| CI time | inside two hours on two cores, about half an hour wanted | 34 min 29 s pinned to two cores of 04d3b64 beside three layouts on the other six (unit benches 1,165 s, elaboration 466 s, model 336 s, top-level build 567 s, top-level suite 300 s, mutants 577 s, formal 806 s, steps partly side by side); earlier 28 min 11 s on two cores of 0ae0a5d beside three layouts, 28 min 46 s on two cores of 716e57f, 26 min 35 s on two cores of 833d90e and 50 min 45 s on two cores of 4ff7df0, and 9 min 37 s on eight cores of 606ab03 with the machine otherwise idle | 04d3b64 | `.ci/run` |
 | Synthesis and slow-corner timing at full size, 2,604 ps, before placement | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | `wz_top` with the UCI path +434.3 ps, `wz_engine` +569.6 ps, every unit meets (worst +468.6 ps, `wz_sys_arb`), `wz_jobq` +680.1 ps, no input-to-output path at `wz_top` or `wz_engine` | 9042e4c for `wz_top` and `wz_engine` (same figures as on e58a5a1), 61cfbbf for `wz_jobq`, 9ff14ad for six other units, 483f98e for the others (`wz_ingress` on ef3bc3e), Sign-off | `make synth` |
-| Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | not complete on this RTL: 18 of the 36 layouts routed clean and recorded, with `wz_engine` (`wz_ldpc_dp` whole at 16 lanes, `wz_engine_rest` at 32 lanes) and `wz_rr` (`wz_rr_rows` at queue depth 32, port budgets on both sides of its cuts) complete by sub-unit, `wz_crc`, `wz_ingress` and `wz_pol_cons` whole, and parts of `wz_harq` and `wz_pol_dec` (`wz_pol_llr` at list size 2, `wz_pol_llr_st`); the other 18 not yet laid out again. Worst slow-corner setup +26.6 ps (`wz_rr_rest`), worst fast-corner hold +11.5 ps (`wz_ldpc_dp`), no DRC | 9042e4c (Sign-off, Layout status) | `make pnr`, `make pnr-release` |
+| Layout per unit, ASAP7, slow and fast corners | every unit routed, no DRC, no negative slack | release 1.0: all 36 layouts routed clean and recorded, each at its first complete run, and `make pnr-release` passes. `wz_engine` (`wz_ldpc_dp` whole at 16 lanes, `wz_engine_rest` at 32 lanes), `wz_rr` (`wz_rr_rows` at queue depth 32, port budgets on both sides of its cuts), `wz_harq`, `wz_rm`, `wz_out` (32 lanes, one engine) and `wz_pol_dec` (`wz_pol_llr` at list size 2) by sub-unit, `wz_dispatch` at 32 lanes, `wz_jobq` at four job slots, the other units whole. Worst slow-corner setup +26.6 ps (`wz_rr_rest`), worst fast-corner hold +11.5 ps (`wz_ldpc_dp`), no DRC | layouts of 9042e4c, checked on 0dddcaa (Sign-off, Layout status) | `make pnr`, `make pnr-release` |
 | Gate-level checks at 32 lanes | every control output known after reset from X, the top-level tests pass on the netlist | reset check 832 of 832, `small_zc`, `dl_zc2` and `uci_n32` pass, cell models 192 of 192 (790,918 cells) | 9042e4c | `make gl` |
 
 ## Known issues
 
-- Release 1.0 is not named. A release needs every layout of the default
-  units routed clean on its RTL, read from a build folder or from the layout
-  record (`make pnr-release`). On this RTL 18 of the 36 layouts are routed
-  clean and recorded, among them the whole decoder datapath and the polar
-  store banks, which were misses in the earlier cut. The other 18, listed
-  under Sign-off, Layout status, have not been laid out again on it, so the
-  check fails on them.
 - `wz_rr_rows` routes only with a timing exception. Laid out on its own at
   queue depth 32 under the default 30 % port budgets, it failed setup by
   -390.7 ps at global routing, on paths from its inputs through the row pick
@@ -228,7 +223,7 @@ throughput figures under Unit benches.
   timed as a register-to-register bound with the same arcs.
 - The gate-level run is at 32 lanes, where only tests with lifting sizes up
   to 32 apply, and the cell models carry no timing.
-- `.ci/run` on two cores took 28 min 11 s on 0ae0a5d, 28 min 46 s on
+- `.ci/run` on two cores took 34 min 29 s on 04d3b64, 28 min 11 s on 0ae0a5d, 28 min 46 s on
   716e57f, 26 min 35 s on 833d90e and 50 min 45 s on 4ff7df0, not all on the
   same machine or load. The cause
   of that spread was not investigated, so the half hour wanted is not assured
