@@ -1858,16 +1858,17 @@ Every unit is complete: ``wz_engine`` by sub-unit (``wz_ldpc_ctl``,
 ``wz_rr_rest``, each with its port budgets), ``wz_harq``, ``wz_rm``,
 ``wz_out`` (32 lanes, one engine) and ``wz_pol_dec`` (``wz_pol_llr`` at list
 size 2) by sub-unit, ``wz_dispatch`` at 32 lanes, ``wz_jobq`` at four job
-slots, and the other units whole. The worst slow-corner setup slack is
-+26.6 ps (``wz_rr_rest``) and the worst fast-corner hold slack +11.5 ps (``wz_ldpc_dp``).
+slots, and the other units whole. The worst slow-corner setup slack is +26.6
+ps (``wz_rr_rest``) and the worst fast-corner hold slack +11.5 ps
+(``wz_ldpc_dp``).
 
 The layouts ran on one machine of eight cores and 24 GB with a 16 GB swap
 file, two to four side by side with at most about 98,000 cells together, from
 a worktree of 9042e4c. The swap file keeps a peak of several detailed routers
 from ending in the kernel's out-of-memory kill; it changes no result.
 ``wz_ingress`` was stopped once by the memory guard of the run queue in
-detailed routing beside the gate-level build, and resumed from its global-
-routing result (``PNR_RESUME=1``). That stop is not a layout attempt.
+detailed routing beside the gate-level build, and resumed from its
+global-routing result (``PNR_RESUME=1``). That stop is not a layout attempt.
 
 The two misses of the earlier cut have each had one complete run in their new
 form, and both routed clean:

@@ -223,11 +223,11 @@ figures under Unit benches.
   timed as a register-to-register bound with the same arcs.
 - The gate-level run is at 32 lanes, where only tests with lifting sizes up
   to 32 apply, and the cell models carry no timing.
-- `.ci/run` on two cores took 34 min 29 s on 04d3b64, 28 min 11 s on 0ae0a5d, 28 min 46 s on
-  716e57f, 26 min 35 s on 833d90e and 50 min 45 s on 4ff7df0, not all on the
-  same machine or load. The cause
-  of that spread was not investigated, so the half hour wanted is not assured
-  on every two-core machine.
+- `.ci/run` on two cores took 34 min 29 s on 04d3b64, 28 min 11 s on 0ae0a5d,
+  28 min 46 s on 716e57f, 26 min 35 s on 833d90e and 50 min 45 s on 4ff7df0,
+  not all on the same machine or load. The cause of that spread was not
+  investigated, so the half hour wanted is not assured on every two-core
+  machine.
 - The fault campaign's completion bound leaves out the wait of a foreign beat
   held at the input during validation, which is specified. A `foreign_tag` job
   misses it (batch 43, seed 1043, job 4, 2,184 cycles against 1,789).
