@@ -88,8 +88,20 @@ def run_one(row, timeout):
 
 
 def run_row(row, timeout):
+    """Runs one row in its own copy of the tree, which is removed afterwards.
+
+    Only the row's log is kept, because sixty copies with their Verilator
+    builds would fill a small disk.
+    """
+    dest = WORK / row[0]
+    try:
+        return run_in_copy(row, timeout, dest)
+    finally:
+        shutil.rmtree(dest, ignore_errors=True)
+
+
+def run_in_copy(row, timeout, dest):
     ident, file, _line, _kind, _old, new, test = row[:7]
-    dest = WORK / ident
     shutil.rmtree(dest, ignore_errors=True)
     copy_tree(dest)
     path = dest / file
