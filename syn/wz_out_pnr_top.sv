@@ -46,7 +46,8 @@ module wz_out_pnr_top
       harq_id_w: WZ_CFG_DEFAULT.harq_id_w,
       harq_stride: WZ_CFG_DEFAULT.harq_stride,
       uci_slots: WZ_CFG_DEFAULT.uci_slots,
-      pol_list: WZ_CFG_DEFAULT.pol_list
+      pol_list: WZ_CFG_DEFAULT.pol_list,
+      cells: WZ_CFG_DEFAULT.cells
   };
 
   wz_out #(

@@ -77,6 +77,15 @@ package wz_pkg;
   localparam int unsigned TIMEOUT_W = 24;
   localparam int unsigned DTX_THR_W = 7;
 
+  // DEADLINE SCHEDULING ACROSS CELLS
+  localparam int unsigned MAX_CELLS = 4;
+  localparam int unsigned CELL_W = 2;
+  localparam int unsigned TIME_W = 32;  // TIME and descriptor deadlines, compared by signed differences
+  localparam int unsigned TIME_DIV_W = 16;
+  localparam int unsigned SLACK_W = 30;  // default slack of a cell, in ticks
+  localparam int unsigned SLACK_RESET = 192000;  // one 0.5 ms slot at 384 MHz with TIME_DIV 0
+  localparam int unsigned DEADLINE_WINDOW_LOG2 = 30;  // a deadline at most 2^30 ticks after TIME
+
   // CONFIGURATION
   typedef struct packed {
     int unsigned lanes;
@@ -90,6 +99,7 @@ package wz_pkg;
     int unsigned harq_stride;
     int unsigned uci_slots;
     int unsigned pol_list;  // paths of the UCI list decoder
+    int unsigned cells;  // uplink cells served in deadline mode, 1 to MAX_CELLS
   } wz_cfg_t;
 
   localparam wz_cfg_t WZ_CFG_DEFAULT = '{
@@ -103,7 +113,8 @@ package wz_pkg;
       harq_id_w: HARQ_ID_W,
       harq_stride: HARQ_STRIDE,
       uci_slots: 4,
-      pol_list: 8
+      pol_list: 8,
+      cells: MAX_CELLS
   };
 
   // AXI4 CHANNELS
@@ -288,7 +299,10 @@ package wz_pkg;
     ST_ABORTED       = 8'h20,
     ST_OUTPUT_ERR    = 8'h21,
     ST_DECODE_FAIL   = 8'h22,
-    ST_PAYLOAD_ERR   = 8'h23
+    ST_PAYLOAD_ERR   = 8'h23,
+    ST_BAD_CELL      = 8'h40,  // deadline mode: tag bits [15:14] differ from the cell
+    ST_BAD_DEADLINE  = 8'h41,  // deadline more than 2^30 ticks after TIME
+    ST_DEADLINE      = 8'h42   // a block was not decoded because the deadline passed
   } status_e;
 
   // Job flags, completion record word 1
@@ -302,6 +316,7 @@ package wz_pkg;
   localparam int unsigned JF_NO_DATA = 7;
   localparam int unsigned JF_TB_CRC_OK = 8;
   localparam int unsigned JF_ABORT_SEEN = 9;
+  localparam int unsigned JF_LATE = 10;  // TIME had reached the deadline when the completion write was issued
   localparam int unsigned JOB_FLAGS_W = 16;
 
   // Block flags, report word 0
@@ -340,6 +355,8 @@ package wz_pkg;
     logic [63:0]        out_addr;
     logic [63:0]        rpt_addr;
     logic [63:0]        cookie;
+    logic               deadline_valid;  // 0x18 bit 31
+    logic [TIME_W-1:0]  deadline;  // 0x1C, in ticks of TIME
   } wz_desc_t;
 
   // SEGMENTATION REQUEST AND RESPONSE
@@ -457,7 +474,13 @@ package wz_pkg;
     logic [NUM_SLOTS-1:0] lap;
     logic [NUM_SLOTS-1:0] takes_beats;  // validated, status neither DESC_ERR nor DUP_TAG
     logic [NUM_SLOTS-1:0] harq_wait;  // an older job on the same HARQ base is in flight
-    logic [RING_IDX_W-1:0] head;  // ring index of the next fetch, every job before it was fetched
+    logic [RING_IDX_W-1:0] head;  // sequence of the next job to take a slot, every job before it has one
+    // Deadline scheduling. In in-order mode requested, late and dl_abort are zero and cell is 0.
+    logic                  deadline_mode;  // MODE.DEADLINE
+    logic [NUM_SLOTS-1:0]  requested;  // a request was issued on m_llr_req, the job takes a stream
+    logic [NUM_SLOTS-1:0]  cancelled;  // a cancel was issued, beats are discarded up to TLAST
+    logic [NUM_SLOTS-1:0]  dl_abort;  // abort raised by the deadline, not by software
+    logic [NUM_SLOTS-1:0][CELL_W-1:0] cell_id;
   } wz_slot_state_t;
 
   typedef logic [NUM_SLOTS-1:0][TAG_W-1:0] wz_slot_tags_t;
@@ -526,7 +549,7 @@ package wz_pkg;
   } wz_out_ctx_t;
 
   typedef struct packed {
-    logic [RING_IDX_W-1:0] idx;
+    logic [RING_IDX_W-1:0] idx;  // job sequence
     status_e               status;
     logic                  ing_truncated;
     logic                  ing_overrun;
@@ -534,6 +557,10 @@ package wz_pkg;
     logic [CB_W+2-1:0]     c;
     logic [TAG_W-1:0]      tag;
     logic [63:0]           cookie;
+    logic [CELL_W-1:0]     cell_id;
+    logic [RING_IDX_W-1:0] ring_idx;  // index in the cell's rings, the completion's position
+    logic                  deadline_valid;
+    logic [TIME_W-1:0]     deadline;
   } wz_cmpl_ctx_t;
 
   // BLOCK TAG AND BLOCK STATE
@@ -626,9 +653,11 @@ package wz_pkg;
   typedef struct packed {
     logic [DTX_THR_W-1:0]  dtx_thresh;
     logic [TIMEOUT_W-1:0]  timeout;
-    addr_t                 cmpl_base;
-    logic [RING_IDX_W-1:0] ring_mask;
+    addr_t [MAX_CELLS-1:0] cmpl_base;  // per cell, cell 0 is the in-order ring
+    logic [MAX_CELLS-1:0][RING_IDX_W-1:0] ring_mask;
     logic                  rings_running;  // not halted, completions may be written
+    logic                  deadline_mode;
+    logic [TIME_W-1:0]     time_now;  // TIME, for the late flag
   } wz_regs_t;
 
   // EVENTS COUNTED BY THE REGISTER BLOCK
@@ -652,7 +681,18 @@ package wz_pkg;
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
     logic              ok;  // write response was OKAY
+    logic              miss;  // status DEADLINE or flag LATE, counted in the cell's CNT_MISS
   } wz_cmpl_done_t;
+
+  // LLR REQUEST PORT, m_llr_req: AXI4-Stream master, deadline mode only
+  typedef struct packed {
+    logic [TAG_W-1:0]  tdata;  // tag of the job
+    logic [CELL_W-1:0] tdest;  // its cell
+    logic              tuser;  // 1 cancel, 0 request
+    logic              tvalid;
+  } llr_cmd_req_t;
+
+  typedef struct packed {logic tready;} llr_cmd_rsp_t;
 
   // DOWNLINK ENCODE PATH
   localparam int unsigned DL_SLOTS = 4;

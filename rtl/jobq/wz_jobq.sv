@@ -52,7 +52,10 @@ module wz_jobq
     input  wz_events_t                  events_i,
     input  logic           [SLOT_W-1:0] cmpl_start_slot_i,
     input  logic                        cmpl_start_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // The miss bit is counted per cell in deadline mode.
     input  wz_cmpl_done_t               cmpl_done_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                        cmpl_done_valid_i,
     output logic                        irq_o
 );

@@ -148,8 +148,8 @@ module wz_jobq_regs
     regs_o = '0;
     regs_o.dtx_thresh = dtx_thresh_q;
     regs_o.timeout = timeout_q;
-    regs_o.cmpl_base = cmpl_base;
-    regs_o.ring_mask = ring_mask_o;
+    regs_o.cmpl_base[0] = cmpl_base;
+    regs_o.ring_mask[0] = ring_mask_o;
     regs_o.rings_running = !halted;
   end
 

@@ -14,7 +14,10 @@ module wz_out_cmpl
     input  wz_regs_t                          regs_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic           [      SLOT_W-1:0] ctx_slot_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // The cell fields select the completion ring in deadline mode.
     input  wz_cmpl_ctx_t                      ctx_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  out_summary_t                      summary_i,
     input  logic                              summary_valid_i,
     output logic                              summary_ready_o,
@@ -200,8 +203,8 @@ module wz_out_cmpl
 
   // The address is formed again on every attempt, so a retry after RESTART
   // picks up a CMPL_BASE that software corrected while halted.
-  assign ring_pos = cmpl_idx_q & regs_i.ring_mask;
-  assign cmpl_addr_o = regs_i.cmpl_base + addr_t'(ring_pos) * addr_t'(CMPL_BYTES);
+  assign ring_pos = cmpl_idx_q & regs_i.ring_mask[0];
+  assign cmpl_addr_o = regs_i.cmpl_base[0] + addr_t'(ring_pos) * addr_t'(CMPL_BYTES);
   assign cmpl_valid_o = (cmpl_q == CMPL_ISSUE) && regs_i.rings_running;
   assign cmpl_resp = resp_valid_i && resp_tag_i.kind == WR_CMPL;
   assign head_pop = cmpl_resp && !resp_err_i;
@@ -214,6 +217,7 @@ module wz_out_cmpl
   assign cmpl_done_valid_o = cmpl_resp;
   assign cmpl_done_o.slot = resp_tag_i.slot;
   assign cmpl_done_o.ok = !resp_err_i;
+  assign cmpl_done_o.miss = 1'b0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -14,7 +14,8 @@ module wz_formal_dispatch
         harq_id_w: HARQ_ID_W,
         harq_stride: HARQ_STRIDE,
         uci_slots: 4,
-        pol_list: 8
+        pol_list: 8,
+        cells: WZ_CFG_DEFAULT.cells
     },
     localparam int unsigned ENGINES = CFG.engines,
     localparam int unsigned BUFS = 2 * ENGINES

@@ -19,7 +19,8 @@ module tb_dlq;
       harq_id_w: HARQ_ID_W,
       harq_stride: HARQ_STRIDE,
       uci_slots: 4,
-      pol_list: 8
+      pol_list: 8,
+      cells: WZ_CFG_DEFAULT.cells
   };
   localparam longint unsigned WATCHDOG = 3_000_000;
 
