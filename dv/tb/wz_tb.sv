@@ -137,6 +137,8 @@ module wz_tb #(
   // DUT PORTS
   llr_req_t      llr_req;
   llr_rsp_t      llr_rsp;
+  llr_cmd_req_t  llr_cmd_req;
+  llr_cmd_rsp_t  llr_cmd_rsp;
   axi_sys_req_t  sys_req;
   axi_sys_rsp_t  sys_rsp;
   axi_harq_req_t harq_req;
@@ -163,6 +165,8 @@ module wz_tb #(
       .rst_n           (rst_n),
       .s_llr_req_i     (llr_req),
       .s_llr_rsp_o     (llr_rsp),
+      .m_llr_req_o     (llr_cmd_req),
+      .m_llr_rsp_i     (llr_cmd_rsp),
       .m_axi_sys_req_o (sys_req),
       .m_axi_sys_rsp_i (sys_rsp),
       .m_axi_harq_req_o(harq_req),
@@ -173,6 +177,8 @@ module wz_tb #(
   );
 
   // MODELS
+  assign llr_cmd_rsp.tready = 1'b1;
+
   wz_apb_master u_apb (
       .clk  (clk),
       .rst_n(rst_n),

@@ -677,6 +677,13 @@ package wz_pkg;
     logic                  timeout;
   } wz_ing_flags_t;
 
+  // Stream progress of a requested job, from wz_ingress to wz_jobq in deadline mode
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic              first;  // first beat of the job's stream accepted
+    logic              last;  // the job's stream ended (its TLAST accepted)
+  } wz_ing_stream_t;
+
   // Completion written, reported to the register block
   typedef struct packed {
     logic [SLOT_W-1:0] slot;

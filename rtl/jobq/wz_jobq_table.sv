@@ -287,14 +287,18 @@ module wz_jobq_table
 
   function automatic wz_cmpl_ctx_t cmpl_fields(wz_job_t job);
     wz_cmpl_ctx_t ctx;
-    ctx.idx           = job.idx;
-    ctx.status        = job.status;
-    ctx.ing_truncated = job.ing_truncated;
-    ctx.ing_overrun   = job.ing_overrun;
-    ctx.ing_timeout   = job.ing_timeout;
-    ctx.c             = job.seg.c;
-    ctx.tag           = job.desc.tag;
-    ctx.cookie        = job.desc.cookie;
+    ctx.idx            = job.idx;
+    ctx.status         = job.status;
+    ctx.ing_truncated  = job.ing_truncated;
+    ctx.ing_overrun    = job.ing_overrun;
+    ctx.ing_timeout    = job.ing_timeout;
+    ctx.c              = job.seg.c;
+    ctx.tag            = job.desc.tag;
+    ctx.cookie         = job.desc.cookie;
+    ctx.cell_id        = '0;
+    ctx.ring_idx       = job.idx;
+    ctx.deadline_valid = job.desc.deadline_valid;
+    ctx.deadline       = job.desc.deadline;
     return ctx;
   endfunction
   // verilator lint_on UNUSEDSIGNAL

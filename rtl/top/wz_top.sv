@@ -5,6 +5,8 @@ module wz_top
     parameter wz_cfg_t CFG = WZ_CFG_DEFAULT,
     parameter type llr_req_t = wz_pkg::llr_req_t,
     parameter type llr_rsp_t = wz_pkg::llr_rsp_t,
+    parameter type llr_cmd_req_t = wz_pkg::llr_cmd_req_t,
+    parameter type llr_cmd_rsp_t = wz_pkg::llr_cmd_rsp_t,
     parameter type sys_req_t = wz_pkg::axi_sys_req_t,
     parameter type sys_rsp_t = wz_pkg::axi_sys_rsp_t,
     parameter type harq_req_t = wz_pkg::axi_harq_req_t,
@@ -16,6 +18,8 @@ module wz_top
     input  logic      rst_n,
     input  llr_req_t  s_llr_req_i,
     output llr_rsp_t  s_llr_rsp_o,
+    output llr_cmd_req_t m_llr_req_o,
+    input  llr_cmd_rsp_t m_llr_rsp_i,
     output sys_req_t  m_axi_sys_req_o,
     input  sys_rsp_t  m_axi_sys_rsp_i,
     output harq_req_t m_axi_harq_req_o,
@@ -648,6 +652,14 @@ module wz_top
   );
 
   assign irq_o = up_irq || dl_irq || uci_irq;
+
+  // LLR REQUESTS
+  // verilator lint_off UNUSEDSIGNAL
+  // Driven by the job queue once deadline mode is served.
+  llr_cmd_rsp_t llr_cmd_rsp_unused;
+  // verilator lint_on UNUSEDSIGNAL
+  assign llr_cmd_rsp_unused = m_llr_rsp_i;
+  assign m_llr_req_o = '0;
 
 `ifndef SYNTHESIS
   // ASSERTIONS

@@ -333,7 +333,11 @@ module tb_wz_jobq;
         ing_timeout: job.ing_timeout,
         c: job.seg.c,
         tag: job.desc.tag,
-        cookie: job.desc.cookie
+        cookie: job.desc.cookie,
+        cell_id: '0,
+        ring_idx: job.idx,
+        deadline_valid: job.desc.deadline_valid,
+        deadline: job.desc.deadline
     };
     return ctx;
   endfunction
