@@ -29,7 +29,6 @@ module wz_engine_pnr_top
       lanes: LANES,
       engines: WZ_CFG_DEFAULT.engines,
       job_slots: WZ_CFG_DEFAULT.job_slots,
-      rob_entries: WZ_CFG_DEFAULT.rob_entries,
       max_cb: WZ_CFG_DEFAULT.max_cb,
       tag_w: WZ_CFG_DEFAULT.tag_w,
       sys_id_w: WZ_CFG_DEFAULT.sys_id_w,

@@ -49,7 +49,6 @@ module wz_jobq_pnr_top
       lanes: WZ_CFG_DEFAULT.lanes,
       engines: WZ_CFG_DEFAULT.engines,
       job_slots: JOB_SLOTS,
-      rob_entries: WZ_CFG_DEFAULT.rob_entries,
       max_cb: WZ_CFG_DEFAULT.max_cb,
       tag_w: WZ_CFG_DEFAULT.tag_w,
       sys_id_w: WZ_CFG_DEFAULT.sys_id_w,

@@ -63,7 +63,7 @@ package wz_pkg;
   // JOB BOOKKEEPING
   localparam int unsigned NUM_SLOTS = 8;
   localparam int unsigned SLOT_W = 3;
-  localparam int unsigned ROB_ENTRIES = 8;
+  localparam int unsigned ROB_ENTRIES = 8;  // fixed, the reorder entries are not a configuration
   localparam int unsigned ROB_W = 3;
   localparam int unsigned RING_IDX_W = 16;
   localparam int unsigned RING_LOG2_MAX = 12;
@@ -91,7 +91,6 @@ package wz_pkg;
     int unsigned lanes;
     int unsigned engines;
     int unsigned job_slots;
-    int unsigned rob_entries;
     int unsigned max_cb;
     int unsigned tag_w;
     int unsigned sys_id_w;
@@ -106,7 +105,6 @@ package wz_pkg;
       lanes: MAX_LANES,
       engines: 2,
       job_slots: NUM_SLOTS,
-      rob_entries: ROB_ENTRIES,
       max_cb: MAX_CB,
       tag_w: TAG_W,
       sys_id_w: SYS_ID_W,

@@ -664,8 +664,10 @@ module wz_top
 `ifndef SYNTHESIS
   // ASSERTIONS
   initial begin
-    assert (CFG.job_slots == NUM_SLOTS && CFG.rob_entries == ROB_ENTRIES)
-    else $fatal(1, "wz_top: job slots and reorder entries are fixed by wz_pkg");
+    assert (CFG.job_slots == NUM_SLOTS)
+    else $fatal(1, "wz_top: the job slots are fixed by wz_pkg");
+    assert (CFG.cells >= 1 && CFG.cells <= MAX_CELLS)
+    else $fatal(1, "wz_top: one to four cells");
     assert (CFG.lanes % BANK_LANES == 0 && CFG.lanes <= MAX_LANES && CFG.lanes >= BANK_LANES)
     else $fatal(1, "wz_top: lane count must be a multiple of 32 up to 384");
     assert (CFG.engines >= 1 && CFG.engines <= 2)

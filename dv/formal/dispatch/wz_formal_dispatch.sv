@@ -7,7 +7,6 @@ module wz_formal_dispatch
         lanes: 32,
         engines: ENGINE_COUNT,
         job_slots: NUM_SLOTS,
-        rob_entries: ROB_ENTRIES,
         max_cb: MAX_CB,
         tag_w: TAG_W,
         sys_id_w: SYS_ID_W,

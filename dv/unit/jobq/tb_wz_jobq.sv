@@ -18,7 +18,6 @@ module tb_wz_jobq;
       lanes: LANES,
       engines: 2,
       job_slots: JOB_SLOTS,
-      rob_entries: ROB_ENTRIES,
       max_cb: MAX_CB,
       tag_w: TAG_W,
       sys_id_w: SYS_ID_W,
