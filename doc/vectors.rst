@@ -371,3 +371,223 @@ blocks of standard deviation 20 and 3 LSBs. Repetition codes with saturating
 values, and tie cases, whose input has magnitude 1 and a sixth of the signs
 wrong, complete the list. The generator prints how many blocks had a tie at
 the survivor boundary.
+
+Deadline scheduling vectors
+---------------------------
+
+Written by ``python3 -m wz_model.gen_sched --test NAME --seed S --out DIR``
+for the ``sched_*`` tests. A directory holds one run of up to four cells. The
+testbench drives the block from a command script, serves the LLR streams in
+the order that ``m_llr_req`` asks for them, and compares the memory at the end.
+The files ``mem_init.txt``, ``expect.txt``, ``expect_mask.txt``,
+``harq_allowed.txt`` and ``faults.txt`` keep their top-level format and cover
+every cell. ``stream.txt``, ``aborts.txt`` and ``jobs.txt`` are not written.
+
+Every register write, doorbell included, is in the command script, so the
+block starts from reset with every cell disabled and in-order mode.
+
+``DIR/config.txt`` holds the top-level keys ``dtx_thresh``, ``timeout``,
+``max_cycles``, the four latency keys and ``gap_pct``, and these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Key
+     - Meaning
+   * - ``cells``
+     - Number of cells with a ring in the run
+   * - ``cell K DESC_BASE CMPL_BASE RING_LOG2 JOBS``
+     - One line per cell K, bases in hex. JOBS is the number of descriptors
+       posted to the cell's ring after the last reset of the run
+   * - ``source_lat_min``, ``source_lat_max``
+     - Cycles from a request to the first beat of its stream, drawn per stream
+   * - ``cancel_beats_max``
+     - Most beats the source sends of a stream after its cancel before the
+       beat with TLAST, drawn per cancel from 0 to this value (at most 63)
+
+``DIR/commands.txt`` is the command script. One process of the testbench
+executes it line by line, starting in the cycle after ``rst_n`` is released.
+A wait blocks the lines after it. Offsets and data are hexadecimal, counts and
+cycles decimal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Meaning
+   * - ``wr ADDR DATA``
+     - APB write of DATA at offset ADDR
+   * - ``rd ADDR DATA MASK``
+     - APB read at ADDR, PRDATA AND MASK must equal DATA
+   * - ``irq V``
+     - ``irq_o`` must be V (0 or 1) now
+   * - ``at N``
+     - Wait until cycle N of the script (no wait when it has passed)
+   * - ``delay N``
+     - Wait N cycles
+   * - ``wait_fetched K INDEX``
+     - Wait for the last read beat of descriptor INDEX of cell K
+   * - ``wait_requested K TAG``
+     - Wait until a request (TUSER 0) for TAG has been transferred
+   * - ``wait_cancelled K TAG``
+     - Wait until a cancel (TUSER 1) for TAG has been transferred
+   * - ``wait_beats TAG N``
+     - Wait until the source has sent N beats of TAG's stream
+   * - ``wait_written ADDR``
+     - Wait for the write response of the burst that holds ADDR
+   * - ``wait_harq_reads TAG N``
+     - Wait until N HARQ read bursts inside the images of TAG's job have
+       been requested
+   * - ``wait_harq_writes TAG N``
+     - Wait until N HARQ write bursts inside those images have been answered
+   * - ``wait_cmpl K COUNT``
+     - Wait until COUNT completion records of cell K have been written with
+       an OKAY response since the last reset
+   * - ``wait_idle``
+     - Read MODE until its IDLE bit is 1
+   * - ``release TAG``
+     - The source resumes TAG's stream, held by ``source.txt``
+   * - ``reset N``
+     - Hold ``rst_n`` low for N cycles. The next line is issued in the first
+       cycle after its release, and the cycle count of ``at`` restarts there
+
+The run ends when the script has run to its end and every cell has written
+the JOBS completion records of its ``cell`` line. Writes and read-back made
+before the last ``reset`` are not compared, except that HARQ writes must fall
+inside ``harq_allowed.txt``. The script reads the per-cell counters and
+IRQ_STATUS with ``rd`` lines where their values are certain.
+
+``DIR/streams.txt`` holds the LLR stream of every job the source may be asked
+for. Each stream is a header line ``stream K TAG BEATS ORDER`` followed by
+BEATS lines in the ``stream.txt`` beat format. ORDER is ``req`` for a stream
+sent when requested, or ``ring`` for a stream sent without a request in
+in-order mode. The source keeps one queue. The ``ring`` streams enter it in
+file order at the start, and each request (TDATA tag, TDEST cell) appends its
+stream. Streams leave the queue in order, each after the latency above, and
+never interleave. A request for a tag without a ``req`` stream fails the run.
+
+On a cancel, a stream that has not begun is replaced by one beat with the tag
+and TLAST whose data is zero. A stream that has begun ends with TLAST after at
+most ``cancel_beats_max`` more of its beats. The source ends every requested
+stream with exactly one TLAST. A cancel of a stream that has ended changes
+nothing.
+
+``DIR/source.txt`` (optional) has lines ``hold TAG N``. The source stops
+before beat N of TAG's stream (0 holds it before the first beat) until the
+script's ``release TAG`` or a cancel of TAG. The answer to a cancel of a held
+stream is its TLAST beat, sent at once.
+
+``DIR/requests.txt`` (optional) lists the transfers that ``m_llr_req`` must
+make, in order, one per line as ``K TAG CANCEL``. It is written when the order
+is certain by construction, and is then compared exactly. Without it the
+order checker alone judges the requests.
+
+``DIR/sched_jobs.txt`` has one line per job of the run after its last reset,
+in ring order per cell:
+
+``K INDEX TAG CLASS STATUS FLAGS DEADLINE_VALID DEADLINE``
+
+with STATUS and FLAGS as the model predicts them (for a job of class
+``preempt`` or ``any``, the values when every block is cut off). CLASS says
+how the job is checked:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Check
+   * - ``exact``
+     - Completion record, hard bits, reports and HARQ images are in
+       ``expect.txt``
+   * - ``preempt``
+     - The job's deadline passes while it runs at a point the generator fixes.
+       Its HARQ images are in ``expect.txt``, its record, hard bits and
+       reports in ``outcomes.txt``
+   * - ``any``
+     - The job may meet its deadline, be late, be preempted at any point or
+       be late at entry (overload). Its record, hard bits and reports are in
+       ``outcomes.txt``, its HARQ images are not compared
+
+``DIR/outcomes.txt`` gives the legal results of the ``preempt`` and ``any``
+jobs, block by block. A block is in form ``a`` (aborted) when its report has
+the ABORTED block flag, and otherwise in form ``d`` (decoded). A block in
+form ``d`` must match its decoded line bit-exactly, and a block in form ``a``
+has all-zero hard bits and must match its aborted line. A form without a line
+is illegal for that block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Meaning
+   * - ``job K INDEX TAG CLASS C``
+     - Starts the lines of one job
+   * - ``hard K INDEX R ADDR BYTES``
+     - The hard bits of block R in form ``d`` (in form ``a`` the same range
+       holds zeros)
+   * - ``report K INDEX R FORM PASS ADDR BYTES MASK``
+     - The report of block R in form FORM, compared under MASK. PASS is 1
+       when the block passes in that form
+   * - ``record K INDEX FORM ADDR BYTES MASK``
+     - The completion record when every block is in form ``d`` (FORM
+       ``all``) or when at least one is in form ``a`` (FORM ``some``)
+
+In a ``some`` record byte 8 (blocks that did not pass) is masked, and it must
+equal the number of blocks in form ``a`` plus the blocks in form ``d`` with
+PASS 0. The aborted lines of an ``any`` job compare only the ABORTED and
+NOT_DECODED flags, the block index and E_r, because SAT_CNT, MAG_SUM and the
+zero fill depend on where the stream was cut.
+
+Deadline scheduling tests
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Content
+   * - ``sched_order``
+     - Four cells with staged heads competing for every slot, random deadlines
+       and the order fixed in ``requests.txt``
+   * - ``sched_slack``
+     - Jobs without a deadline ordered by staging time plus SLACK, and a
+       descriptor error and a deadline-free job at the heads of a loaded cell
+   * - ``sched_no_stream``
+     - Late-at-entry, rejected and descriptor-error jobs between two
+       requested jobs, TIMEOUT 0
+   * - ``sched_late_flush_retx``
+     - A flush job late at entry on a valid image, then a combine
+       retransmission on that base that finds no prior
+   * - ``sched_cancel``
+     - Cancels before the stream begins, after its first beat and in
+       mid-stream
+   * - ``sched_preempt``
+     - Deadlines passing in load, mid-row, in the check-only pass and under CRC
+       early termination, with a job behind each preempted one
+   * - ``sched_late_stages``
+     - Deadlines passing in HARQ prefill, in write-back and while the
+       completion waits
+   * - ``sched_abort_tie``
+     - An ABORT write and a deadline in the same TIME write, and an abort of a
+       staged job
+   * - ``sched_time``
+     - TIME written forward and back, TIME wrapping, a deadline outside the
+       window and a tag of the wrong cell
+   * - ``sched_mode``
+     - A mode change while idle and one while busy
+   * - ``sched_cmpl_fault``
+     - A failed completion write in one cell, the halt of every cell and the
+       rewrite on restart
+   * - ``sched_shared_base``
+     - One HARQ base used by two cells
+   * - ``sched_reset``
+     - A reset in four-cell traffic, an APB read in the first cycle after it
+       and a clean run after
+   * - ``sched_random``
+     - Random four-cell traffic with random deadlines and faults
+   * - ``sched_mixed``
+     - Four cells of 0.5 ms slots at about 90 % load, deadline mode
+   * - ``sched_mixed_inorder``
+     - The same traffic in in-order mode, cell 3's jobs in cell 0's ring
+   * - ``sched_overload``
+     - One slot at about 150 % load, then slots at about 70 %
