@@ -10,6 +10,10 @@ report per code block and a 32-byte completion record back to memory. Every
 fetched descriptor, accepted or rejected, gets exactly one completion, in ring
 order.
 
+The uplink serves one ring after reset (in-order mode). In deadline mode it
+serves up to four cells, each with its own rings, and chooses the next job by
+its deadline (see Deadline scheduling).
+
 This page defines everything observable at the ports. A reference model and a
 testbench can be built from it alone. Numbers are decimal unless written with a
 ``0x`` prefix. Bit 0 is the least significant bit of a field. Memory is
@@ -40,6 +44,11 @@ released through a two-flop synchronizer inside the block.
      - in / out
      - AXI4-Stream slave, TDATA 128 bits, TUSER 16 bits, TLAST
      - LLR stream, 16 LLRs per beat, TUSER is the job tag, no TKEEP
+   * - ``m_llr_req_o`` / ``m_llr_rsp_i``
+     - out / in
+     - AXI4-Stream master, TDATA 16 bits, TDEST 2 bits, TUSER 1 bit, no TLAST
+     - LLR requests in deadline mode. TDATA is the job tag, TDEST its cell and
+       TUSER 1 for a cancel (see LLR request port).
    * - ``m_axi_sys_req_o`` / ``m_axi_sys_rsp_i``
      - out / in
      - AXI4 master, 128-bit data, 48-bit address, 4-bit ID
@@ -60,16 +69,16 @@ released through a two-flop synchronizer inside the block.
 
 The bus ports are packed structs (``axi_sys_req_t``, ``axi_sys_rsp_t``,
 ``axi_harq_req_t``, ``axi_harq_rsp_t``, ``apb_req_t``, ``apb_rsp_t``,
-``llr_req_t``, ``llr_rsp_t``) defined in ``wz_pkg`` and passed to ``wz_top`` as
-type parameters. The top has one configuration parameter of type ``wz_cfg_t``.
-Two of its fields may differ from ``WZ_CFG_DEFAULT``. The ``lanes`` field may
-be reduced only to lay out a reduced unit (the engine's remaining top, the rate
-matcher and the output unit are laid out at 32 lanes, the output unit with one
-engine, and the decoder datapath at 16), and with fewer lanes the largest
-lifting size is the lane count. The top takes a multiple of 32, and the engine
-alone also takes 16. The ``engines`` field may be 1, which
-gives the same results at a lower throughput. Every other field keeps its
-default.
+``llr_req_t``, ``llr_rsp_t``, ``llr_cmd_req_t``, ``llr_cmd_rsp_t``) defined in
+``wz_pkg`` and passed to ``wz_top`` as type parameters. The top has one
+configuration parameter of type ``wz_cfg_t``. Two of its fields may differ from
+``WZ_CFG_DEFAULT``. The ``lanes`` field may be reduced only to lay out a
+reduced unit (the engine's remaining top, the rate matcher and the output unit
+are laid out at 32 lanes, the output unit with one engine, and the decoder
+datapath at 16), and with fewer lanes the largest lifting size is the lane
+count. The top takes a multiple of 32, and the engine alone also takes 16. The
+``engines`` field may be 1, which gives the same results at a lower throughput.
+Every other field keeps its default.
 
 AXI usage
 ~~~~~~~~~
@@ -94,10 +103,11 @@ Reset
 ~~~~~
 
 While ``rst_n`` is low and for the two cycles of the synchronizer after its
-release, ``s_llr_rsp_o.tready``, ``s_apb_rsp_o.pready``, every AXI VALID and
-READY output and ``irq_o`` are low. After release, every register holds its
-reset value, the rings are disabled, the job table is empty and an APB access
-in the first cycle is accepted normally. The AXI slaves and the stream source
+release, ``s_llr_rsp_o.tready``, ``m_llr_req_o.tvalid``, ``s_apb_rsp_o.pready``,
+every AXI VALID and READY output and ``irq_o`` are low. After release, every
+register holds its reset value, the rings of every cell are disabled, the job
+table and the staging entries are empty and an APB access in the first cycle
+is accepted normally. The AXI slaves and the stream source
 are expected to be reset together with the block, so no transaction survives a
 reset. The block has one clock domain and one reset.
 
@@ -112,6 +122,15 @@ reset) gets one wait state. PSTRB is ignored and whole words
 are written. A read of an unmapped offset returns 0 with PSLVERR low. A write to
 a read-only register is ignored. The C header ``include/wz_regs.h`` carries the
 same map.
+
+The uplink page holds four cell pages, cell k at offset 0x100 k. Cell 0's page
+is the map below, and it is the only page that in-order mode uses. The per-cell
+registers (CTRL, STATUS, DESC_BASE_LO to CMPL_TAIL, SLACK, CNT_CMPL and
+CNT_MISS) repeat in every cell page at the same offset within the page, with
+the same reset values. The other registers are global and exist in cell 0's
+page only. Their offsets in pages 1 to 3 read 0 and ignore writes. In cells 1
+to 3, STATUS has only [0] RUNNING, [1] HALTED and [2] IDLE, and IDLE means
+that the cell has no job staged or in the job table.
 
 .. list-table::
    :header-rows: 1
@@ -192,7 +211,7 @@ same map.
      - IRQ_STATUS
      - RW1C
      - 0
-     - Error causes, see below. Bit 0 is read-only.
+     - Error causes, see below. Bits 0 and 13 to 15 are read-only.
    * - 0x044
      - IRQ_ENABLE
      - RW
@@ -202,14 +221,16 @@ same map.
      - FATAL_INDEX
      - RO
      - 0
-     - [15:0] ring index of the completion whose write failed
+     - [15:0] ring index of the completion whose write failed, in the rings
+       of the cell in FATAL_CELL
    * - 0x050
      - ABORT
      - WO
      -
-     - [15:0] tag, [31] go. Requests an abort of the job holding the tag.
-       A job holds its tag once its whole descriptor has been read, so an
-       abort written while the descriptor read is outstanding is ignored.
+     - [15:0] tag, [31] go. Requests an abort of the job holding the tag,
+       staged or in the job table. A job holds its tag once its whole
+       descriptor has been read, so an abort written while the descriptor
+       read is outstanding is ignored.
    * - 0x054
      - ABORT_STATUS
      - RO
@@ -251,8 +272,47 @@ same map.
      - RO
      - 0
      - Code blocks with a HARQ integrity or write error
+   * - 0x090
+     - SLACK
+     - RW
+     - 192000
+     - [29:0] default slack of the cell in ticks of TIME, added to the
+       staging time of a job without a deadline to form its key
+   * - 0x094
+     - CNT_CMPL
+     - RO
+     - 0
+     - Completions of the cell written with OKAY
+   * - 0x098
+     - CNT_MISS
+     - RO
+     - 0
+     - Completions of the cell written with OKAY that carry status DEADLINE or
+       flag LATE
+   * - 0x0A0
+     - MODE
+     - RW
+     - 0
+     - [0] DEADLINE, 0 in-order mode, 1 deadline mode. [8] IDLE (read-only),
+       every cell's RING_EN clear, no job staged and the job table empty.
+   * - 0x0A4
+     - TIME
+     - RW
+     - 0
+     - [31:0] time base, advanced by one every TIME_DIV + 1 cycles
+   * - 0x0A8
+     - TIME_DIV
+     - RW
+     - 0
+     - [15:0] cycles per tick of TIME, minus one
+   * - 0x0AC
+     - FATAL_CELL
+     - RO
+     - 0
+     - [1:0] cell of the completion whose write failed
 
-Counters are 32 bits and wrap.
+Counters are 32 bits and wrap. CNT_DONE, CNT_REJECTED and the other counters
+from 0x070 to 0x080 count over every cell.
 
 IRQ_STATUS bits:
 
@@ -264,7 +324,7 @@ IRQ_STATUS bits:
      - Set when
    * - 0
      - CMPL
-     - Read-only level: CMPL_HEAD differs from CMPL_TAIL
+     - Read-only level of cell 0: CMPL_HEAD differs from CMPL_TAIL
    * - 1
      - DESC_ERR
      - A descriptor read returned SLVERR or DECERR
@@ -283,9 +343,21 @@ IRQ_STATUS bits:
    * - 6
      - REJECT
      - A job was rejected by validation
+   * - 7
+     - MODE_ERR
+     - MODE was written while MODE.IDLE was 0, and the write was ignored
+   * - 8 to 11
+     - MISS
+     - Bit 8 + k: a completion of cell k was written with OKAY and carries
+       status DEADLINE or flag LATE
+   * - 13 to 15
+     - CMPL
+     - Read-only level of cell 1, 2 or 3 (bit 12 + k for cell k): the cell's
+       CMPL_HEAD differs from its CMPL_TAIL
 
-``irq_o`` is high while (CMPL and CTRL.CMPL_IE) or (IRQ_STATUS[6:1] and
-IRQ_ENABLE[6:1]) is nonzero. Error causes are set regardless of IRQ_ENABLE.
+``irq_o`` is high while some cell k has its CMPL level and CTRL.CMPL_IE of
+its own page set, or while (IRQ_STATUS[11:1] and IRQ_ENABLE[11:1]) is
+nonzero. Error causes are set regardless of IRQ_ENABLE. Bit 12 is 0.
 
 Rings
 -----
@@ -302,14 +374,26 @@ fetch until its completion is written with OKAY. Indices, slots and the job
 table are reset only by ``rst_n``. Clearing RING_EN stops new fetches. Jobs
 already fetched run to completion.
 
+In deadline mode every cell has its own pair of rings, with the rules above
+and the registers of its own page. A fetch for cell k needs the cell RUNNING,
+its DESC_HEAD different from its DESC_TAIL, its DESC_HEAD minus its CMPL_TAIL
+below its ring size, and a free staging entry of the cell (see Deadline
+scheduling). Fetches go round robin over the cells that meet these
+conditions. A job takes a slot when the scheduler moves it into the job
+table, and slots are then used in job sequence order, not by ring index. The
+completion of a job of cell k is written at that cell's CMPL_BASE + 32 *
+(ring index mod size). Completions are written in job sequence order over all
+cells, which keeps every cell's completions in its own ring order.
+
 A completion write that returns SLVERR or DECERR does not advance CMPL_HEAD.
-It sets HALTED and IRQ_STATUS.FATAL and records the index in FATAL_INDEX.
-While HALTED, no descriptor is fetched and no completion is written, while
-decoding, hard-bit and report writes continue. Writing RESTART clears HALTED and
-the same completion is written again, at the address formed from CMPL_BASE
-when it is written again, so software may move the completion ring while
-HALTED. CMPL_HEAD advances by one for each
-completion written with OKAY, in index order.
+It sets HALTED and IRQ_STATUS.FATAL and records the index in FATAL_INDEX and
+the cell in FATAL_CELL. HALTED is common to all cells and shows in the STATUS
+register of every cell page. While HALTED, no descriptor is fetched for any
+cell and no completion is written, while decoding, hard-bit and report writes
+continue. Writing RESTART clears HALTED and the same completion is written
+again, at the address formed from its cell's CMPL_BASE when it is written
+again, so software may move the completion ring while HALTED. CMPL_HEAD
+advances by one for each completion written with OKAY, in index order.
 
 Descriptor
 ----------
@@ -394,6 +478,14 @@ Descriptor
      - [15:0]
      - HARQ_ID
      - HARQ identifier stored in the soft-buffer image
+   * -
+     - [31]
+     - DEADLINE_VALID
+     - 1 when the job has a deadline
+   * - 0x1C
+     - [31:0]
+     - DEADLINE
+     - Deadline in ticks of TIME
    * - 0x20
      - [47:0]
      - HARQ_BASE
@@ -411,7 +503,9 @@ Descriptor
      - COOKIE
      - Copied to the completion record
 
-Unused bits are ignored. Address bits [63:48] are ignored.
+Unused bits are ignored. Address bits [63:48] are ignored. DEADLINE_VALID and
+DEADLINE are used in deadline mode only, and in in-order mode a job has no
+deadline.
 
 Segmentation
 ------------
@@ -501,7 +595,14 @@ is discarded (see Stream).
        aligned
    * - DUP_TAG
      - 0x1F
-     - another job in the job table holds the same tag
+     - another job in the job table, or a staged job, holds the same tag
+   * - BAD_CELL
+     - 0x40
+     - deadline mode only: TAG bits [15:14] differ from the job's cell
+   * - BAD_DEADLINE
+     - 0x41
+     - deadline mode only: DEADLINE_VALID is 1 and DEADLINE minus TIME, as a
+       signed 32-bit number, is above 2^30
 
 The BAD_SEG_ALIGN rule keeps every code block's payload a whole number of
 bytes. Transport block sizes from the TS 38.214 procedure always pass it.
@@ -524,11 +625,15 @@ and a flags word.
        the job, it takes no beats, and its completion carries TAG 0, C 0 and
        COOKIE 0.
    * - validation codes
-     - 0x10 to 0x1F
-     - See Validation
+     - 0x10 to 0x1F, 0x40, 0x41
+     - See Validation, in the order of its table
    * - ABORTED
      - 0x20
-     - The job was aborted
+     - The job was aborted by an ABORT write
+   * - DEADLINE
+     - 0x42
+     - The job's deadline aborted it, and at least one of its blocks was not
+       decoded to its end
    * - OUTPUT_ERR
      - 0x21
      - A hard-bit or report write returned an error response
@@ -578,6 +683,11 @@ Job flags, completion word 1 bits [15:0]:
    * - 9
      - ABORT_SEEN
      - An abort request found the job
+   * - 10
+     - LATE
+     - The job has a deadline, its status is not DEADLINE, and TIME minus
+       DEADLINE (signed 32-bit) was zero or positive in the cycle the write
+       address of its completion record was first issued
 
 Stream
 ------
@@ -660,6 +770,30 @@ Tags must be unique among the jobs in the job table (DUP_TAG). A job leaves
 the table when its completion record is written, rejected jobs included, and
 a job with DESC_ERR has no tag to compare. Software should use a running
 sequence number.
+
+Policing in deadline mode
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In deadline mode only jobs with a request take beats (see LLR request port).
+The rules above apply with these changes.
+
+* A job without a request is closed at the stream as soon as it becomes
+  current, and it takes no beat. A rejected or descriptor-error job then
+  completes as above. An accepted job without a request (late or aborted
+  before it took its slot) is closed as an aborted job whose stream never
+  began: its C blocks are passed on as empty blocks marked ABORTED, and HARQ
+  handles them as for any aborted job.
+* The current job is the oldest requested job in sequence that has not
+  closed, and the later jobs of rule 2 are later requested jobs. Jobs without
+  a request count among the last 8 closed jobs of rule 3 but match no beat,
+  as DUP_TAG and DESC_ERR jobs do.
+* Once a cancel has been issued for a job, beats with its tag are discarded
+  up to and including its TLAST, ahead of the rules above. They are neither
+  counted nor set STRAY, and they advance the inactivity timeout as the
+  discard after an earlier job's G LLRs does.
+
+The inactivity timeout stays the guard against a source that breaks the rules
+of the LLR request port. In in-order mode policing is unchanged.
 
 Descrambling and LLR conditioning
 ---------------------------------
@@ -771,8 +905,14 @@ block is not NO_DATA.
 Blocks flagged DTX or ABORTED are not decoded. They report 0 iterations, CRC_OK
 and SYN_OK 0, NOT_DECODED, and their hard bits are written as zeros.
 
-An abort request stops an engine at its next row boundary. The block reports
-the iterations completed, NOT_DECODED and ABORTED, and zero hard bits.
+An abort, from an ABORT write or from a deadline, stops the engine's work on a
+block in any phase (load, iterations, within a row, the check-only pass, the
+CRC check of early termination) within 40 cycles of reaching the engine. The
+engine stops its reads and discards its pipeline and every pending
+write-back. The block reports the iterations it completed, NOT_DECODED and
+ABORTED, and zero hard bits. The next block starts from a clean engine and
+decodes bit-exactly. A block whose decode had finished before the abort
+reached the engine keeps its hard bits and report.
 
 HARQ
 ----
@@ -862,10 +1002,10 @@ remaining writes of the block are still issued, the final header is written
 with VALID 0, and the block is flagged HARQ_WR_ERR.
 
 Ordering. No HARQ read or write of a job's block is issued while an earlier job
-with the same HARQ_BASE is still in the job table. Jobs whose images overlap
-without sharing HARQ_BASE are a software error, and the order of their
-accesses is then free. Reads and writes of different blocks of the block's own
-job and of other HARQ bases may be in flight together in any order.
+(in job sequence) with the same HARQ_BASE is still in the job table. Jobs whose
+images overlap without sharing HARQ_BASE are a software error, and the order of
+their accesses is then free. Reads and writes of different blocks of the
+block's own job and of other HARQ bases may be in flight together in any order.
 
 A block's report, and its job's completion, are written only after the block's
 last HARQ write response.
@@ -948,7 +1088,7 @@ Completion record, 32 bytes:
      - Number of blocks that did not pass
    * -
      - [31:16]
-     - Ring index
+     - Ring index, in the rings of the job's cell
    * - 3
      - [31:0]
      - 0
@@ -959,7 +1099,9 @@ Completion record, 32 bytes:
      - [63:0]
      - 0
 
-Rejected jobs have flags, iterations and block count 0 (ABORT_SEEN may be set).
+Rejected jobs have flags, iterations and block count 0 (ABORT_SEEN and LATE may
+be set). The completion goes to the completion ring of the job's cell (see
+Rings).
 
 Order of writes. For an accepted job, the hard-bit writes, then the reports,
 are issued in block order, and the completion is written after every hard-bit,
@@ -1031,6 +1173,137 @@ For a rejected or DESC_ERR job T_job is 1,000 cycles. The terms are:
 
 The sum over blocks charges every block to one engine and ignores the overlap
 of write-back with decoding, so the bound is loose for jobs of several blocks.
+
+A job in the job table that its deadline aborts is also bounded from the change
+of TIME that made it late. Its engine is free within 64 cycles of that change
+(16 for the late scan, 2 for the abort to reach the engine and 40 for the
+engine to stop). Its completion has its address accepted within T_job cycles
+of the later of that change and the address handshake of the completion of the
+job before it in sequence.
+
+Deadline scheduling
+-------------------
+
+In deadline mode (MODE.DEADLINE 1) the uplink serves up to four cells. Each
+cell has its own descriptor and completion rings in its own register page, and
+the jobs of one cell complete in that cell's ring order. Cells impose no order
+on each other. The job table keeps its eight slots and its job sequence, and
+every unit after the job queue follows that sequence. What the scheduler
+decides is which job takes the next slot. The downlink and UCI paths are not
+affected.
+
+In in-order mode (MODE.DEADLINE 0, the reset value) only cell 0 is served,
+deadlines in descriptors are ignored, ``m_llr_req_o`` stays idle, and the
+block behaves as the rest of this page describes.
+
+In deadline mode bits [15:14] of a tag must equal the job's cell (BAD_CELL).
+Each cell can then number its jobs with a running 14-bit sequence, and tags
+stay unique across the block.
+
+Time base and lateness
+~~~~~~~~~~~~~~~~~~~~~~
+
+Software can write TIME at any time. Deadlines and TIME are compared only
+through their difference taken as a signed 32-bit number, so both wrap freely.
+A job with a deadline is late when TIME minus DEADLINE is zero or positive.
+This is evaluated on every change of TIME, ticks and software writes alike. A
+job that has been found late stays late when TIME is later written back.
+
+The BAD_DEADLINE rule keeps every accepted deadline within 2^30 ticks after
+TIME, well inside the 2^31 range of the compare, and it catches a stale
+descriptor whose deadline has wrapped. A job without a deadline is never late.
+
+Each staged job has an ordering key. It is DEADLINE for a job with a deadline.
+For a job without one it is the TIME of the cycle in which its descriptor's
+last read beat was taken, plus its cell's SLACK, so such a job cannot be
+starved.
+
+Staging
+~~~~~~~
+
+Each enabled cell has one staging entry, and a second one where that is needed
+to keep one cell's job rate at the single-ring rate. A fetched descriptor is
+held and validated in a staging entry of its cell (see Rings for the fetch
+rules). The oldest staged job of a cell is its head. A head becomes eligible
+to move within 400 cycles of its descriptor's last read beat, provided the
+segmentation engine, which downlink validation shares, is free for it in that
+time.
+
+Scheduler order
+~~~~~~~~~~~~~~~
+
+When the next slot in job sequence is free, the scheduler moves one eligible
+head into it. The choice is made in this order:
+
+#. A head that needs no stream moves first, ahead of any compare. That is a
+   rejected job, a descriptor error, a late job, or a job aborted while
+   staged. Several such heads move in round robin over the cells.
+#. Otherwise the head with the earliest key moves, comparing keys by signed
+   difference. Equal keys go round robin over the cells, starting after the
+   cell whose head last moved by this compare.
+
+While a requested job waits for its stream to begin, no head that needs a
+stream moves (see LLR request port). A cell's staged jobs move in ring order,
+so the order within a cell never changes. While a slot is free and a head is
+eligible, each head moves within 4 cycles of the one before it.
+
+In in-order mode cell 0's jobs move as soon as they are validated, which gives
+the behaviour of the other sections.
+
+Late scan and aborts
+~~~~~~~~~~~~~~~~~~~~
+
+Within 16 cycles of the change of TIME that makes a job in the job table late,
+the job's abort is raised with the deadline as its cause, unless the job's
+completion write has started. A requested job whose stream has not ended then
+gets a cancel. The job is handled as any aborted job: ingress closes it,
+blocks not yet started pass as empty markers, a block in an engine stops as
+LDPC decoding describes, and HARQ is handled as for an abort. The status then
+follows Job status and flags (DEADLINE, or the job's own status with LATE).
+
+A staged job that becomes late, or that an ABORT write finds while it is
+staged, moves into the table as a head that needs no stream. It gets no
+request and completes with DEADLINE or ABORTED.
+
+Mode change and reset
+~~~~~~~~~~~~~~~~~~~~~
+
+MODE can change only while MODE.IDLE is 1. A write at any other time is
+ignored and sets IRQ_STATUS.MODE_ERR.
+
+After reset every cell's RING_EN is clear, TIME and TIME_DIV are 0, every
+SLACK is 192000, MODE is 0, the staging entries are empty, no slot is
+requested or cancelled, and ``m_llr_req_o`` has TVALID low. The round robins
+of the fetch and of the scheduler start at cell 0.
+
+LLR request port
+----------------
+
+In deadline mode the block asks the stream source for each job's LLRs on
+``m_llr_req_o``, because the order of the streams is no longer the
+submission order. Each transfer is a single beat. TDATA carries the job's tag,
+TDEST its cell, and TUSER is 0 for a request and 1 for a cancel.
+
+A request is issued for every accepted job that is neither late nor aborted,
+when the job takes its slot, so requests leave in job sequence order. At most
+one requested job waits for its stream to begin. Until the first beat of its
+stream has been taken, no job that needs a stream moves into the job table,
+so no other request is issued.
+
+A cancel carries the tag and cell of the request. It is issued for a requested
+job that an ABORT write or its deadline aborts before its stream has ended,
+within 20 cycles of the change of TIME that made the job late, or within 8
+cycles of the ABORT write. A cancel counts as issued when it is presented
+with TVALID high, and both bounds assume that TREADY is high.
+
+The source must follow these rules:
+
+* It sends the streams of requested jobs in request order and sends no beat
+  for a job it was not asked for.
+* It answers a cancel by ending that job's stream with TLAST within 64 beats
+  of the cancel's handshake. If the stream has not begun, it sends one beat
+  with TLAST, whose data is ignored.
+* Every requested stream ends with exactly one TLAST.
 
 Downlink encoder
 ----------------
@@ -2256,12 +2529,17 @@ Requests that meet
      - The fetch sees the old value and the new descriptors are fetched in later
        cycles. No descriptor is lost or fetched twice.
    * - ABORT naming a job whose completion is being written, a job whose
-       descriptor read is still outstanding, or a tag not in the job table
+       descriptor read is still outstanding, or a tag held by no staged job
+       and no job in the job table
      - Ignored. ABORT_STATUS bit 1 is set, bit 0 cleared.
-   * - ABORT naming a job that is in the job table
+   * - ABORT naming a job that is staged or in the job table
      - The job completes with ABORTED unless its status is already a rejection
        or descriptor error, which keep precedence. ABORT_SEEN is set. Blocks
-       already decoded keep their results but the status is ABORTED.
+       already decoded keep their results but the status is ABORTED. A job
+       that its deadline aborted before the write may complete with ABORTED
+       or DEADLINE.
+   * - ABORT write and a deadline reaching the same job in the same cycle
+     - The job completes with ABORTED.
    * - Two ABORT writes for one job
      - The second has the same effect as the first.
    * - Completion ring full

@@ -29,6 +29,18 @@
 #define WZ_CNT_DROPPED   0x078u
 #define WZ_CNT_BLK_FAIL  0x07Cu
 #define WZ_CNT_HARQ_ERR  0x080u
+#define WZ_SLACK         0x090u
+#define WZ_CNT_CMPL      0x094u
+#define WZ_CNT_MISS      0x098u
+#define WZ_MODE          0x0A0u
+#define WZ_TIME          0x0A4u
+#define WZ_TIME_DIV      0x0A8u
+#define WZ_FATAL_CELL    0x0ACu
+
+/* CELL PAGES, cell k at 0x100 k. Global registers exist in cell 0's page only. */
+#define WZ_CELLS                4u
+#define WZ_CELL_PAGE            0x100u
+#define WZ_CELL_REG(cell, reg)  ((uint32_t)(cell) * WZ_CELL_PAGE + (reg))
 
 /* Field access */
 #define WZ_GET(value, field) (((uint32_t)(value) & field##_MASK) >> field##_SHIFT)
@@ -89,7 +101,15 @@
 #define WZ_IRQ_HARQ_ERR  0x00000010u
 #define WZ_IRQ_OUT_ERR   0x00000020u
 #define WZ_IRQ_REJECT    0x00000040u
-#define WZ_IRQ_ERRORS    0x0000007Eu
+#define WZ_IRQ_MODE_ERR  0x00000080u
+#define WZ_IRQ_MISS_SHIFT  8u
+#define WZ_IRQ_MISS_MASK   0x00000F00u
+#define WZ_IRQ_MISS(cell)  (0x00000100u << (cell))
+#define WZ_IRQ_ERRORS    0x00000FFEu
+
+/* Read-only CMPL levels of cells 1 to 3, bit 12 + k; cell 0 uses WZ_IRQ_CMPL */
+#define WZ_IRQ_CMPL_CELLS_MASK  0x0000E000u
+#define WZ_IRQ_CMPL_CELL(cell)  (0x00001000u << (cell))
 
 /* ABORT and ABORT_STATUS */
 #define WZ_ABORT_TAG_SHIFT       0u
@@ -105,6 +125,26 @@
 #define WZ_TIMEOUT_SHIFT     0u
 #define WZ_TIMEOUT_MASK      0x00FFFFFFu
 
+/* SLACK, CNT_CMPL and CNT_MISS, per cell */
+#define WZ_SLACK_SHIFT  0u
+#define WZ_SLACK_MASK   0x3FFFFFFFu
+#define WZ_SLACK_RESET  192000u
+
+/* MODE, a write is taken only while IDLE is set */
+#define WZ_MODE_DEADLINE_SHIFT  0u
+#define WZ_MODE_DEADLINE_MASK   0x00000001u
+#define WZ_MODE_IDLE_SHIFT      8u
+#define WZ_MODE_IDLE_MASK       0x00000100u
+
+/* TIME, TIME_DIV and FATAL_CELL */
+#define WZ_TIME_DIV_SHIFT    0u
+#define WZ_TIME_DIV_MASK     0x0000FFFFu
+#define WZ_FATAL_CELL_SHIFT  0u
+#define WZ_FATAL_CELL_MASK   0x00000003u
+
+/* Deadlines may lie at most 2^30 ticks after TIME */
+#define WZ_DEADLINE_WINDOW_LOG2  30u
+
 /* DESCRIPTOR, 64 bytes, as byte offsets and fields of 32-bit words */
 #define WZ_DESC_BYTES       64u
 #define WZ_DESC_W0          0x00u
@@ -114,6 +154,7 @@
 #define WZ_DESC_NREF        0x10u
 #define WZ_DESC_C_INIT      0x14u
 #define WZ_DESC_HARQ_ID     0x18u
+#define WZ_DESC_DEADLINE    0x1Cu
 #define WZ_DESC_HARQ_BASE   0x20u
 #define WZ_DESC_OUT_ADDR    0x28u
 #define WZ_DESC_RPT_ADDR    0x30u
@@ -151,6 +192,10 @@
 #define WZ_DESC_C_INIT_MASK    0x7FFFFFFFu
 #define WZ_DESC_HARQ_ID_SHIFT  0u
 #define WZ_DESC_HARQ_ID_MASK   0x0000FFFFu
+#define WZ_DESC_DEADLINE_VALID_SHIFT  31u
+#define WZ_DESC_DEADLINE_VALID_MASK   0x80000000u
+#define WZ_DESC_CELL_SHIFT     14u  /* tag bits holding the cell in deadline mode */
+#define WZ_DESC_CELL_MASK      0x0000C000u
 #define WZ_ADDR_MASK           0x0000FFFFFFFFFFFFull
 #define WZ_HARQ_BASE_ALIGN     4096u
 #define WZ_BUF_ALIGN           16u
@@ -187,6 +232,9 @@
 #define WZ_ST_ABORTED        0x20u
 #define WZ_ST_OUTPUT_ERR     0x21u
 #define WZ_ST_DECODE_FAIL    0x22u
+#define WZ_ST_BAD_CELL       0x40u
+#define WZ_ST_BAD_DEADLINE   0x41u
+#define WZ_ST_DEADLINE       0x42u
 
 /* COMPLETION RECORD, 32 bytes at CMPL_BASE + 32 * (index mod size) */
 #define WZ_CMPL_BYTES  32u
@@ -221,6 +269,7 @@
 #define WZ_JF_NO_DATA         0x0080u
 #define WZ_JF_TB_CRC_OK       0x0100u
 #define WZ_JF_ABORT_SEEN      0x0200u
+#define WZ_JF_LATE            0x0400u
 
 /* REPORT, 16 bytes per code block at RPT_ADDR + 16 r */
 #define WZ_RPT_BYTES  16u
