@@ -130,6 +130,30 @@ wz_seg serves both job queues through a round-robin request arbiter.
 Back-pressure runs from the engines to the stream. When no soft buffer is
 free, rate recovery stalls and ingress lowers TREADY. No LLR is dropped.
 
+Deadline scheduling
+-------------------
+
+Deadline scheduling across four cells is being added to the uplink units and
+is not yet available. It changes which job takes the next slot and leaves the
+job sequence that every unit walks as it is.
+
+* wz_jobq holds the cell pages, TIME and one or two staging entries per cell.
+  It fetches round robin over the cells, validates in staging and moves one
+  staged head into the next slot, no-stream heads first and then the earliest
+  key. It issues requests and cancels on ``m_llr_req`` and scans the slots
+  against TIME to raise the abort with a deadline cause.
+* Each slot also records its cell and its ring index in the cell's rings.
+  The cell and the requested, cancelled and deadline-abort bits reach the
+  consumers in ``wz_slot_state_t``, and wz_out gets the ring index in its
+  context.
+* wz_ingress gives beats only to requested jobs, closes the others at once as
+  aborted at entry, discards a cancelled job's beats up to its TLAST and
+  reports the first beat and the TLAST of each requested stream to wz_jobq
+  (``wz_ing_stream_t``).
+* wz_engine stops a block in any phase within 40 cycles of an abort.
+* wz_out writes each completion into its cell's ring and decides the DEADLINE
+  status and the late flag.
+
 Memories
 --------
 

@@ -17,9 +17,11 @@ downlink and UCI queues and the HARQ unit against the interface
 specification. R4-17 to R4-19 come from the downlink abort weaknesses listed
 before release and from the encoder bench cases written for them. Rows DR-19 to DR-22 come
 from the review of the polar UCI decode plan, whose units sit in wz_top
-inside wz_uci. Each row gives the failing case, its severity, the
+inside wz_uci, and DR-23 to DR-27 from the review of the deadline-scheduling
+plan. Each row gives the failing case, its severity, the
 fix now in the design, and the test or run that covers it. "Not yet written"
-means the covering test does not exist yet.
+means the covering test does not exist yet, and "planned" means that it is
+being written and does not pass yet.
 
 .. list-table::
    :header-rows: 1
@@ -249,6 +251,70 @@ means the covering test does not exist yet.
        (directed tie at a selection) and ``uci_low_snr`` (many CRC failures,
        the best-path rule); proofs of the 16-to-8 selection and the path
        pointers
+   * - DR-23
+     - Deadline mode, with the job table holding A (streaming), L1 (late at
+       entry), L2 (rejected) and B (requested). After A's TLAST, ingress
+       waits on L1 with L2 as its next job, so every beat of B is dropped as
+       foreign. B is zero-filled after the timeout, or the block hangs with
+       the timeout off.
+     - critical
+     - Jobs without a request take no beats. Ingress closes such a job as
+       soon as it becomes current, and the next job is the next requested
+       one, marked by a per-slot requested bit.
+     - Top test ``sched_no_stream`` (late-at-entry, rejected and
+       descriptor-error jobs between two requested jobs, timeout off, both
+       requested jobs bit-exact). Planned, not yet passing.
+   * - DR-24
+     - TB2, a flush job on the base of a valid TB1 image, is late at entry
+       and makes no HARQ access. Its combine retransmission then merges onto
+       TB1's soft values and extends TB1's bitmap.
+     - major
+     - A job late or aborted at entry passes through as an aborted job whose
+       stream never began. Its C empty markers reach wz_harq after the
+       same-base wait, so a flush job writes its headers invalid.
+     - Top test ``sched_late_flush_retx`` (the retransmission reports the
+       prior absent and is bit-exact to a decode without a prior). Planned,
+       not yet passing.
+   * - DR-25
+     - Under sustained load, cell 1's head is a descriptor error, has no
+       deadline and sorts after every job with one, so it never moves.
+       Cell 1's next job, due within one slot, waits behind it and misses.
+     - major
+     - Heads that need no stream move first, ahead of any compare. A job
+       without a deadline is ordered by its staging time plus its cell's
+       SLACK and is never late.
+     - Top test ``sched_slack`` (four cells under load, a descriptor error
+       and a deadline-free job at a head, both within their bounds and the
+       next job of that cell on time). Planned, not yet passing.
+   * - DR-26
+     - Y is requested while X (43 RV2 blocks) streams, then Y becomes late,
+       and its whole stream must still pass, at least 42,000 cycles past the
+       bound. After an overloaded slot, two late streams of about 39,600
+       beats each hold off the next slot's streams while the engines idle,
+       and the next slot misses (about 501,000 against 480,000 cycles).
+     - major
+     - ``m_llr_req`` carries a cancel bit. A requested job aborted or late
+       before its stream ends gets a cancel, and the source ends that stream
+       with TLAST within 64 beats, or sends one TLAST beat if it has not
+       begun. The completion bound counts from the later of the change of
+       TIME and the previous job's completion.
+     - Top test ``sched_cancel`` (cancels before the stream begins, in its
+       first beat and in mid-stream), the overload case ``sched_overload``
+       of ``make sched``, and the source model's check of one TLAST per
+       requested stream. Planned, not yet passing.
+   * - DR-27
+     - The 64-cycle release adds up to 63 cycles with no read-after-write
+       stall: 16 for detection, 2 for the abort vector, 19 circulants to the
+       row boundary, 7 pipeline stages and 19 write-backs. A block still in
+       its 66- to 68-column load is not covered and takes up to 86.
+     - major
+     - An abort, from software or a deadline, stops the engine's work on a
+       block in any phase within 40 cycles. Reads stop, and the pipeline and
+       pending write-backs are discarded.
+     - Top test ``sched_preempt`` (deadlines expiring during load, mid-row,
+       in the check-only pass and under CRC early termination, the engine
+       free within 64 cycles each time and the next block bit-exact).
+       Planned, not yet passing.
    * - R2-1
      - RV2 combine with every prior absent. Systematic columns stay at zero,
        the all-zero hard bits pass CRC24B and CRC24A, and software gets a false
