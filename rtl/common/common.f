@@ -11,4 +11,5 @@ rtl/common/wz_ring_regs.sv
 rtl/common/wz_ring_cmpl.sv
 rtl/common/wz_ring_slot.sv
 rtl/common/wz_ring_jobs.sv
+rtl/common/wz_ring_queue.sv
 rtl/common/wz_seg_val.sv

@@ -98,7 +98,10 @@ module wz_dlq
   logic [RING_IDX_W-1:0] cmpl_head;
   logic [RING_IDX_W-1:0] cmpl_tail;
   logic fetch;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read only by the coverage collector.
   logic cmpl_start;
+  // verilator lint_on UNUSEDSIGNAL
   logic cmpl_ok;
   logic cmpl_fail;
   logic reject;
@@ -148,49 +151,13 @@ module wz_dlq
   );
 
   // DESCRIPTOR FETCH
-  logic [DL_SLOT_W-1:0] head_slot;
   logic [DL_SLOTS-1:0] busy;
   logic [DL_SLOTS-1:0] stored;  // descriptor fully received
   logic [DL_SLOTS-1:0] slot_desc_err;  // a beat of the descriptor returned an error
   logic [RING_IDX_W-1:0] stored_idx;  // one past the last descriptor received
-  logic beat_valid;
-  logic [DL_SLOT_W-1:0] beat_slot;
   logic [1:0] beat_idx;
   logic [SYS_DATA_W-1:0] beat_data;
-  logic beat_last;
-  logic beat_err;
-  axi_req_t fetch_req;
-
-  wz_ring_fetch #(
-      .SLOTS    (DL_SLOTS),
-      .DESC_W   (DESC_BYTES * 8),
-      .ID       (SYS_ID_DLQ),
-      .axi_req_t(axi_req_t),
-      .axi_rsp_t(axi_rsp_t)
-  ) u_fetch (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .running_i   (running),
-      .desc_base_i (desc_base),
-      .ring_mask_i (ring_mask),
-      .desc_head_i (desc_head),
-      .desc_tail_i (desc_tail),
-      .cmpl_tail_i (cmpl_tail),
-      .busy_i      (busy),
-      .fetch_o     (fetch),
-      .head_slot_o (head_slot),
-      .axi_req_o   (fetch_req),
-      .axi_rsp_i   (axi_rsp_i),
-      .beat_valid_o(beat_valid),
-      .beat_slot_o (beat_slot),
-      .beat_idx_o  (beat_idx),
-      .beat_data_o (beat_data),
-      .beat_last_o (beat_last),
-      .beat_err_o  (beat_err),
-      .stored_o    (stored),
-      .desc_err_o  (slot_desc_err),
-      .stored_idx_o(stored_idx)
-  );
+  logic beat_failed;
 
   // Each beat rewrites the whole descriptor of its slot with its own fields
   // replaced, and a failed last beat leaves tag 0.
@@ -301,96 +268,23 @@ module wz_dlq
       .desc_err_o     (desc_err)
   );
 
-  // CROSS-SLOT RULES
+  // JOB TABLE
   wz_ring_state_t [DL_SLOTS-1:0] state;
   logic [DL_SLOTS-1:0][TAG_W-1:0] tags;
-  logic [DL_SLOTS-1:0] abort_match;
-  logic [DL_SLOTS-1:0] close_slot;
-  logic [DL_SLOTS-1:0] free_slot;
-  logic [DL_SLOTS-1:0] issue_slot;
-  logic [DL_SLOTS-1:0] done_slot;
+  dl_desc_t [DL_SLOTS-1:0] beat_desc;
+  dl_desc_t [DL_SLOTS-1:0] slot_desc;
+  wz_seg_rsp_t [DL_SLOTS-1:0] slot_seg;
+  dl_res_t [DL_SLOTS-1:0] slot_res;
   logic [DL_SLOT_W-1:0] job_slot;
   logic [RING_IDX_W-1:0] job_idx;
   dl_res_t done_res;
-  logic cmpl_ready;
 
   assign job_o = '{slot: job_slot, idx: job_idx};
   assign done_res = '{blocks: done_i.blocks, cause: done_i.cause, out_err: done_i.out_err};
 
-  wz_ring_jobs #(
-      .SLOTS(DL_SLOTS),
-      .ISSUE(1'b1)
-  ) u_jobs (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .state_i      (state),
-      .tags_i       (tags),
-      .stored_i     (stored),
-      .desc_err_i   (slot_desc_err),
-      .busy_o       (busy),
-      .busy_count_o (busy_count),
-      .val_slot_i   (val_slot),
-      .dup_tag_o    (dup_tag),
-      .abort_valid_i(abort_valid),
-      .abort_tag_i  (abort_tag),
-      .abort_o      (abort_match),
-      .abort_found_o(abort_found),
-      .close_valid_i(cmpl_start),
-      .close_slot_i (cmpl_slot),
-      .close_o      (close_slot),
-      .free_valid_i (cmpl_ok),
-      .free_slot_i  (cmpl_slot),
-      .free_o       (free_slot),
-      .issue_valid_o(job_valid_o),
-      .issue_ready_i(job_ready_i),
-      .issue_slot_o (job_slot),
-      .issue_idx_o  (job_idx),
-      .issue_o      (issue_slot),
-      .done_valid_i (done_valid_i),
-      .done_slot_i  (done_i.slot),
-      .done_ready_o (done_ready_o),
-      .done_o       (done_slot),
-      .cmpl_idx_i   (cmpl_head),
-      .halted_i     (halted),
-      .cmpl_ready_o (cmpl_ready)
-  );
-
-  // JOB TABLE
   for (genvar s = 0; s < DL_SLOTS; s++) begin : g_slot
-    dl_desc_t slot_desc;
-    wz_seg_rsp_t slot_seg;
-    dl_res_t slot_res;
-
-    wz_ring_slot #(
-        .desc_t    (dl_desc_t),
-        .info_t    (wz_seg_rsp_t),
-        .res_t     (dl_res_t),
-        .ISSUE     (1'b1),
-        .KEEP_FLAGS(1'b0)
-    ) u_slot (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .fetch_i     (fetch && head_slot == DL_SLOT_W'(s)),
-        .fetch_idx_i (desc_head),
-        .beat_i      (beat_valid && beat_slot == DL_SLOT_W'(s)),
-        .beat_desc_i (beat_fields(slot_desc, beat_idx, beat_data, beat_last && beat_err)),
-        .info_i      (seg_take && val_slot == DL_SLOT_W'(s)),
-        .info_data_i (wz_seg_rsp_t'(seg_rsp_i)),
-        .val_write_i (val_write && val_slot == DL_SLOT_W'(s)),
-        .val_status_i(status_q),
-        .issue_i     (issue_slot[s]),
-        .res_i       (done_slot[s]),
-        .res_data_i  (done_res),
-        .abort_i     (abort_match[s]),
-        .close_i     (close_slot[s]),
-        .free_i      (free_slot[s]),
-        .state_o     (state[s]),
-        .desc_o      (slot_desc),
-        .info_o      (slot_seg),
-        .res_o       (slot_res)
-    );
-
-    assign tags[s] = slot_desc.tag;
+    assign tags[s] = slot_desc[s].tag;
+    assign beat_desc[s] = beat_fields(slot_desc[s], beat_idx, beat_data, beat_failed);
 
     always_comb begin
       table_q[s].busy      = state[s].busy;
@@ -402,18 +296,16 @@ module wz_dlq
       table_q[s].closing   = state[s].closing;
       table_q[s].idx       = state[s].idx;
       table_q[s].status    = status_e'(state[s].status);
-      table_q[s].blocks    = slot_res.blocks;
-      table_q[s].cause     = slot_res.cause;
-      table_q[s].out_err   = slot_res.out_err;
-      table_q[s].desc      = slot_desc;
-      table_q[s].seg       = slot_seg;
+      table_q[s].blocks    = slot_res[s].blocks;
+      table_q[s].cause     = slot_res[s].cause;
+      table_q[s].out_err   = slot_res[s].out_err;
+      table_q[s].desc      = slot_desc[s];
+      table_q[s].seg       = slot_seg[s];
     end
   end
 
-  // COMPLETION
+  // COMPLETION RECORD
   logic [CMPL_BYTES*8-1:0] record;
-  addr_t cmpl_addr;
-  axi_req_t cmpl_req;
 
   // verilator lint_off UNUSEDSIGNAL
   // The record takes a few fields of the oldest entry.
@@ -440,30 +332,66 @@ module wz_dlq
   end
   // verilator lint_on UNUSEDSIGNAL
 
-  assign cmpl_addr = cmpl_base + {27'd0, cmpl_head & ring_mask, 5'd0};
-
-  wz_ring_cmpl #(
+  // RING
+  wz_ring_queue #(
+      .SLOTS    (DL_SLOTS),
       .ID       (SYS_ID_DLQ),
+      .desc_t   (dl_desc_t),
+      .info_t   (wz_seg_rsp_t),
+      .res_t    (dl_res_t),
       .axi_req_t(axi_req_t),
       .axi_rsp_t(axi_rsp_t)
-  ) u_cmpl (
+  ) u_ring (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .start_valid_i(cmpl_ready),
-      .record_i     (record),
-      .addr_i       (cmpl_addr),
+      .running_i    (running),
       .halted_i     (halted),
-      .start_o      (cmpl_start),
-      .ok_o         (cmpl_ok),
-      .fail_o       (cmpl_fail),
-      .axi_req_o    (cmpl_req),
+      .desc_base_i  (desc_base),
+      .cmpl_base_i  (cmpl_base),
+      .ring_mask_i  (ring_mask),
+      .desc_head_i  (desc_head),
+      .desc_tail_i  (desc_tail),
+      .cmpl_head_i  (cmpl_head),
+      .cmpl_tail_i  (cmpl_tail),
+      .fetch_o      (fetch),
+      .cmpl_start_o (cmpl_start),
+      .cmpl_ok_o    (cmpl_ok),
+      .cmpl_fail_o  (cmpl_fail),
+      .busy_o       (busy),
+      .busy_count_o (busy_count),
+      .abort_valid_i(abort_valid),
+      .abort_tag_i  (abort_tag),
+      .abort_found_o(abort_found),
+      .beat_idx_o   (beat_idx),
+      .beat_data_o  (beat_data),
+      .beat_failed_o(beat_failed),
+      .beat_desc_i  (beat_desc),
+      .stored_o     (stored),
+      .desc_err_o   (slot_desc_err),
+      .stored_idx_o (stored_idx),
+      .val_slot_i   (val_slot),
+      .tags_i       (tags),
+      .dup_tag_o    (dup_tag),
+      .info_valid_i (seg_take),
+      .info_data_i  (wz_seg_rsp_t'(seg_rsp_i)),
+      .val_write_i  (val_write),
+      .val_status_i (status_q),
+      .issue_valid_o(job_valid_o),
+      .issue_ready_i(job_ready_i),
+      .issue_slot_o (job_slot),
+      .issue_idx_o  (job_idx),
+      .done_valid_i (done_valid_i),
+      .done_slot_i  (done_i.slot),
+      .done_data_i  (done_res),
+      .done_ready_o (done_ready_o),
+      .record_i     (record),
+      .state_o      (state),
+      .desc_o       (slot_desc),
+      .info_o       (slot_seg),
+      .res_o        (slot_res),
+      .axi_req_o    (axi_req_o),
       .axi_rsp_i    (axi_rsp_i)
   );
-
-  // SYSTEM PORT
-  // The fetch drives only the read channels and the writer only the write
-  // channels, each leaving the other half at zero.
-  assign axi_req_o = fetch_req | cmpl_req;
 
   // SLOT STATE
   always_comb begin
@@ -541,10 +469,6 @@ module wz_dlq
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_ok || cmpl_fail |-> table_q[cmpl_slot].closing)
-  else $error("wz_dlq: completion response for a job that is not closing");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (fetch_req & cmpl_req) == '0)
-  else $error("wz_dlq: read and write halves of the system port overlap");
   assert property (@(posedge clk_i) !rst_ni |-> !axi_req_o.ar_valid && !axi_req_o.r_ready &&
                    !axi_req_o.aw_valid && !axi_req_o.w_valid && !axi_req_o.b_ready &&
                    !seg_req_valid_o && !seg_rsp_ready_o && !job_valid_o && !done_ready_o)

@@ -84,7 +84,6 @@ module wz_ucq
   logic [RING_IDX_W-1:0] cmpl_head;
   logic [RING_IDX_W-1:0] cmpl_tail;
   logic fetch;
-  logic cmpl_start;
   logic cmpl_ok;
   logic cmpl_fail;
   logic reject;
@@ -150,49 +149,13 @@ module wz_ucq
   );
 
   // DESCRIPTOR FETCH
-  logic [UCI_SLOT_W-1:0] head_slot;
   logic [UCI_SLOTS-1:0] busy;
   logic [UCI_SLOTS-1:0] stored;  // descriptor fully received
   logic [UCI_SLOTS-1:0] slot_desc_err;  // a beat of the descriptor returned an error
   logic [RING_IDX_W-1:0] stored_idx;  // one past the last descriptor received
-  logic beat_valid;
-  logic [UCI_SLOT_W-1:0] beat_slot;
   logic [1:0] beat_idx;
   logic [SYS_DATA_W-1:0] beat_data;
-  logic beat_last;
-  logic beat_err;
-  axi_req_t fetch_req;
-
-  wz_ring_fetch #(
-      .SLOTS    (UCI_SLOTS),
-      .DESC_W   (DESC_BYTES * 8),
-      .ID       (SYS_ID_UCQ),
-      .axi_req_t(axi_req_t),
-      .axi_rsp_t(axi_rsp_t)
-  ) u_fetch (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .running_i   (running),
-      .desc_base_i (desc_base),
-      .ring_mask_i (ring_mask),
-      .desc_head_i (desc_head),
-      .desc_tail_i (desc_tail),
-      .cmpl_tail_i (cmpl_tail),
-      .busy_i      (busy),
-      .fetch_o     (fetch),
-      .head_slot_o (head_slot),
-      .axi_req_o   (fetch_req),
-      .axi_rsp_i   (axi_rsp_i),
-      .beat_valid_o(beat_valid),
-      .beat_slot_o (beat_slot),
-      .beat_idx_o  (beat_idx),
-      .beat_data_o (beat_data),
-      .beat_last_o (beat_last),
-      .beat_err_o  (beat_err),
-      .stored_o    (stored),
-      .desc_err_o  (slot_desc_err),
-      .stored_idx_o(stored_idx)
-  );
+  logic beat_failed;
 
   // Each beat rewrites the whole descriptor of its slot with its own fields
   // replaced, and a failed last beat leaves tag 0.
@@ -311,59 +274,10 @@ module wz_ucq
   assign reject = val_write && (status_q != ST_OK) && (status_q != ST_DESC_ERR);
   assign desc_err = val_write && (status_q == ST_DESC_ERR);
 
-  // CROSS-SLOT RULES
-  wz_ring_state_t [UCI_SLOTS-1:0] state;
-  logic [UCI_SLOTS-1:0][TAG_W-1:0] tags;
-  logic [UCI_SLOTS-1:0] abort_match;
-  logic [UCI_SLOTS-1:0] close_slot;
-  logic [UCI_SLOTS-1:0] free_slot;
-  logic [UCI_SLOTS-1:0] issue_slots;
-  logic [UCI_SLOTS-1:0] done_slot;
+  // JOB ISSUE
   logic [UCI_SLOT_W-1:0] issue_slot;
   logic [RING_IDX_W-1:0] issue_idx;
-  logic cmpl_ready;
 
-  wz_ring_jobs #(
-      .SLOTS(UCI_SLOTS),
-      .ISSUE(1'b1)
-  ) u_jobs (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .state_i      (state),
-      .tags_i       (tags),
-      .stored_i     (stored),
-      .desc_err_i   (slot_desc_err),
-      .busy_o       (busy),
-      .busy_count_o (busy_count),
-      .val_slot_i   (val_slot),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .dup_tag_o    (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .abort_valid_i(abort_valid),
-      .abort_tag_i  (abort_tag),
-      .abort_o      (abort_match),
-      .abort_found_o(abort_found),
-      .close_valid_i(cmpl_start),
-      .close_slot_i (cmpl_slot),
-      .close_o      (close_slot),
-      .free_valid_i (cmpl_ok),
-      .free_slot_i  (cmpl_slot),
-      .free_o       (free_slot),
-      .issue_valid_o(job_valid_o),
-      .issue_ready_i(job_ready_i),
-      .issue_slot_o (issue_slot),
-      .issue_idx_o  (issue_idx),
-      .issue_o      (issue_slots),
-      .done_valid_i (done_valid_i),
-      .done_slot_i  (done_i.slot),
-      .done_ready_o (done_ready_o),
-      .done_o       (done_slot),
-      .cmpl_idx_i   (cmpl_head),
-      .halted_i     (halted),
-      .cmpl_ready_o (cmpl_ready)
-  );
-
-  // JOB ISSUE
   // verilator lint_off UNUSEDSIGNAL
   // The job takes some fields of the entry.
   always_comb begin
@@ -415,11 +329,8 @@ module wz_ucq
     end
   end
 
-  // COMPLETION
+  // COMPLETION RECORD
   logic [CMPL_BYTES*8-1:0] record;
-  logic [RING_IDX_W-1:0] cmpl_pos;
-  addr_t cmpl_addr;
-  axi_req_t cmpl_req;
 
   // verilator lint_off UNUSEDSIGNAL
   // The record takes a few fields of the oldest entry.
@@ -459,72 +370,20 @@ module wz_ucq
   end
   // verilator lint_on UNUSEDSIGNAL
 
-  assign cmpl_pos  = cmpl_head & ring_mask;
-  assign cmpl_addr = cmpl_base + (addr_t'(cmpl_pos) << $clog2(CMPL_BYTES));
-
-  wz_ring_cmpl #(
-      .ID       (SYS_ID_UCQ),
-      .axi_req_t(axi_req_t),
-      .axi_rsp_t(axi_rsp_t)
-  ) u_cmpl (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_valid_i(cmpl_ready),
-      .record_i     (record),
-      .addr_i       (cmpl_addr),
-      .halted_i     (halted),
-      .start_o      (cmpl_start),
-      .ok_o         (cmpl_ok),
-      .fail_o       (cmpl_fail),
-      .axi_req_o    (cmpl_req),
-      .axi_rsp_i    (axi_rsp_i)
-  );
-
-  // SYSTEM PORT
-  // The fetch drives only the read channels and the writer only the write
-  // channels, each leaving the other half at zero.
-  assign axi_req_o = fetch_req | cmpl_req;
-
   // JOB TABLE
+  wz_ring_state_t [UCI_SLOTS-1:0] state;
+  logic [UCI_SLOTS-1:0][TAG_W-1:0] tags;
+  uci_desc_t [UCI_SLOTS-1:0] beat_desc;
+  uci_desc_t [UCI_SLOTS-1:0] slot_desc;
+  uci_info_t [UCI_SLOTS-1:0] slot_info;
+  wz_uci_done_t [UCI_SLOTS-1:0] slot_res;
   uci_info_t val_info;
 
   assign val_info = '{two_seg: two_seg_q, filler: filler_q, code: code_q};
 
   for (genvar s = 0; s < UCI_SLOTS; s++) begin : g_slot
-    uci_desc_t slot_desc;
-    uci_info_t slot_info;
-    wz_uci_done_t slot_res;
-
-    wz_ring_slot #(
-        .desc_t    (uci_desc_t),
-        .info_t    (uci_info_t),
-        .res_t     (wz_uci_done_t),
-        .ISSUE     (1'b1),
-        .KEEP_FLAGS(1'b0)
-    ) u_slot (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .fetch_i     (fetch && head_slot == UCI_SLOT_W'(s)),
-        .fetch_idx_i (desc_head),
-        .beat_i      (beat_valid && beat_slot == UCI_SLOT_W'(s)),
-        .beat_desc_i (beat_fields(slot_desc, beat_idx, beat_data, beat_last && beat_err)),
-        .info_i      (val_write && val_slot == UCI_SLOT_W'(s)),
-        .info_data_i (val_info),
-        .val_write_i (val_write && val_slot == UCI_SLOT_W'(s)),
-        .val_status_i(status_q),
-        .issue_i     (issue_slots[s]),
-        .res_i       (done_slot[s]),
-        .res_data_i  (done_i),
-        .abort_i     (abort_match[s]),
-        .close_i     (close_slot[s]),
-        .free_i      (free_slot[s]),
-        .state_o     (state[s]),
-        .desc_o      (slot_desc),
-        .info_o      (slot_info),
-        .res_o       (slot_res)
-    );
-
-    assign tags[s] = slot_desc.tag;
+    assign tags[s] = slot_desc[s].tag;
+    assign beat_desc[s] = beat_fields(slot_desc[s], beat_idx, beat_data, beat_failed);
 
     always_comb begin
       table_q[s].busy      = state[s].busy;
@@ -536,13 +395,78 @@ module wz_ucq
       table_q[s].closing   = state[s].closing;
       table_q[s].idx       = state[s].idx;
       table_q[s].status    = state[s].status;
-      table_q[s].two_seg   = slot_info.two_seg;
-      table_q[s].filler    = slot_info.filler;
-      table_q[s].code      = slot_info.code;
-      table_q[s].desc      = slot_desc;
-      table_q[s].res       = slot_res;
+      table_q[s].two_seg   = slot_info[s].two_seg;
+      table_q[s].filler    = slot_info[s].filler;
+      table_q[s].code      = slot_info[s].code;
+      table_q[s].desc      = slot_desc[s];
+      table_q[s].res       = slot_res[s];
     end
   end
+
+  // RING
+  wz_ring_queue #(
+      .SLOTS    (UCI_SLOTS),
+      .ID       (SYS_ID_UCQ),
+      .desc_t   (uci_desc_t),
+      .info_t   (uci_info_t),
+      .res_t    (wz_uci_done_t),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_ring (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .running_i    (running),
+      .halted_i     (halted),
+      .desc_base_i  (desc_base),
+      .cmpl_base_i  (cmpl_base),
+      .ring_mask_i  (ring_mask),
+      .desc_head_i  (desc_head),
+      .desc_tail_i  (desc_tail),
+      .cmpl_head_i  (cmpl_head),
+      .cmpl_tail_i  (cmpl_tail),
+      .fetch_o      (fetch),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .cmpl_start_o (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .cmpl_ok_o    (cmpl_ok),
+      .cmpl_fail_o  (cmpl_fail),
+      .busy_o       (busy),
+      .busy_count_o (busy_count),
+      .abort_valid_i(abort_valid),
+      .abort_tag_i  (abort_tag),
+      .abort_found_o(abort_found),
+      .beat_idx_o   (beat_idx),
+      .beat_data_o  (beat_data),
+      .beat_failed_o(beat_failed),
+      .beat_desc_i  (beat_desc),
+      .stored_o     (stored),
+      .desc_err_o   (slot_desc_err),
+      .stored_idx_o (stored_idx),
+      .val_slot_i   (val_slot),
+      .tags_i       (tags),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .dup_tag_o    (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .info_valid_i (val_write),
+      .info_data_i  (val_info),
+      .val_write_i  (val_write),
+      .val_status_i (status_q),
+      .issue_valid_o(job_valid_o),
+      .issue_ready_i(job_ready_i),
+      .issue_slot_o (issue_slot),
+      .issue_idx_o  (issue_idx),
+      .done_valid_i (done_valid_i),
+      .done_slot_i  (done_i.slot),
+      .done_data_i  (done_i),
+      .done_ready_o (done_ready_o),
+      .record_i     (record),
+      .state_o      (state),
+      .desc_o       (slot_desc),
+      .info_o       (slot_info),
+      .res_o        (slot_res),
+      .axi_req_o    (axi_req_o),
+      .axi_rsp_i    (axi_rsp_i)
+  );
 
   // SLOT STATE
   always_comb begin
@@ -566,14 +490,10 @@ module wz_ucq
                    done_i.bits_written <= table_q[done_i.slot].desc.a &&
                    (table_q[done_i.slot].two_seg || done_i.dtx[1] == 1'b0))
   else $error("wz_ucq: done record with more bits or segments than its job");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_ok || cmpl_fail |-> table_q[cmpl_slot].closing)
-  else $error("wz_ucq: completion response for a job that is not closing");
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid_o |->
                    table_q[issue_slot].status == ST_OK && 32'(job_o.a) >= UCI_A_MIN &&
                    32'(job_o.a) <= UCI_A_MAX && job_o.filler == (job_o.two_seg && job_o.a[0]))
   else $error("wz_ucq: job handed on with parameters out of range");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (fetch_req & cmpl_req) == '0)
-  else $error("wz_ucq: read and write halves of the system port overlap");
   assert property (@(posedge clk_i) !rst_ni |-> !axi_req_o.ar_valid && !axi_req_o.r_ready &&
                    !axi_req_o.aw_valid && !axi_req_o.w_valid && !axi_req_o.b_ready &&
                    !job_valid_o && !done_ready_o)
