@@ -145,7 +145,7 @@ job sequence that every unit walks as it is.
 * Each slot also records its cell and its ring index in the cell's rings.
   The cell and the requested, cancelled and deadline-abort bits reach the
   consumers in ``wz_slot_state_t``, and wz_out gets the ring index in its
-  context.
+  completion context.
 * wz_ingress gives beats only to requested jobs, closes the others at once as
   aborted at entry, discards a cancelled job's beats up to its TLAST and
   reports the first beat and the TLAST of each requested stream to wz_jobq
