@@ -537,3 +537,16 @@ def test_cut_in_mid_stream_leaves_one_form_for_cut_blocks():
     assert expected.blocks[1].aborted["bytes"][1] & top.BF_TRUNCATED
     assert [form for form, _, _ in expected.records] == ["some"]
     assert np.any(np.frombuffer(expected.blocks[0].hard, dtype=np.uint8))
+
+
+def test_moves_without_stream_leave_the_tie_pointer():
+    model = block()
+    held_first(model, tag_of(0, 1))
+    post(model, 3, small(tag_of(3, 1), 500, qm=3))
+    post(model, 0, small(tag_of(0, 2), 500))
+    post(model, 1, small(tag_of(1, 1), 500))
+    enable(model, 1, 3)
+    assert model.find(tag_of(3, 1)).seq == 1
+    model.release(tag_of(0, 1))
+    # cell 0 moved last by the compare, so cell 1 wins the tie although cell 3 moved since
+    assert model.order() == [(0, 0x0001), (1, 0x4001), (0, 0x0002)]

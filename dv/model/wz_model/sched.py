@@ -192,8 +192,9 @@ class Scheduler:
         self.staged = [[] for _ in range(MAX_CELLS)]
         self.table = []  # jobs in sequence order
         self.seq = 0
-        self.fetch_next = 0  # round-robin pointers
+        self.fetch_next = 0
         self.move_next = 0
+        self.free_next = 0  # heads that need no stream have their own round robin
         self.waiting = None  # requested job whose stream has not begun
         self.queue = []  # source queue, jobs in request order
         self.holds = {}  # tag -> beat before which the source stops
@@ -458,16 +459,19 @@ class Scheduler:
                 return False
             self.place(self.staged[0][0])
             return True
-        heads = [self.staged[cell][0] for cell in self.rr_order(self.move_next) if self.staged[cell]]
-        free = [job for job in heads if not self.needs_stream(job)]
+        free = [self.staged[cell][0] for cell in self.rr_order(self.free_next) if self.staged[cell]]
+        free = [job for job in free if not self.needs_stream(job)]
         if free:
+            self.free_next = (free[0].cell + 1) % MAX_CELLS
             self.place(free[0])
             return True
+        heads = [self.staged[cell][0] for cell in self.rr_order(self.move_next) if self.staged[cell]]
         if self.waiting is not None or not heads:
             return False
         # Keys lie within 2^31 of each other, so ordering by the distance from TIME is the
         # order of their signed differences. Heads are already in round-robin order.
         best = min(heads, key=lambda job: signed(job.key - self.time))
+        self.move_next = (best.cell + 1) % MAX_CELLS
         self.place(best)
         return True
 
@@ -480,8 +484,6 @@ class Scheduler:
         job.seq = self.seq
         self.seq += 1
         self.table.append(job)
-        if self.mode:
-            self.move_next = (job.cell + 1) % MAX_CELLS
         if job.accepted and not self.needs_stream(job) and not job.soft_abort:
             job.late_at_entry = True
             job.dl_abort = True
