@@ -1207,7 +1207,9 @@ Software can write TIME at any time. Deadlines and TIME are compared only
 through their difference taken as a signed 32-bit number, so both wrap freely.
 A job with a deadline is late when TIME minus DEADLINE is zero or positive.
 This is evaluated on every change of TIME, ticks and software writes alike. A
-job that has been found late stays late when TIME is later written back.
+staged job is judged against TIME as it stands when the job moves into the job
+table. An abort that lateness has raised is not undone when TIME is later
+written back.
 
 The BAD_DEADLINE rule keeps every accepted deadline within 2^30 ticks after
 TIME, well inside the 2^31 range of the compare, and it catches a stale
@@ -1237,10 +1239,14 @@ head into it. The choice is made in this order:
 
 #. A head that needs no stream moves first, ahead of any compare. That is a
    rejected job, a descriptor error, a late job, or a job aborted while
-   staged. Several such heads move in round robin over the cells.
+   staged.
 #. Otherwise the head with the earliest key moves, comparing keys by signed
-   difference. Equal keys go round robin over the cells, starting after the
-   cell whose head last moved by this compare.
+   difference.
+
+Both steps take the cells in order starting after the cell whose head last
+moved by the compare of step 2. When several heads qualify in step 1, or tie
+on the key in step 2, the first in that order moves. Only step 2 advances the
+starting point.
 
 While a requested job waits for its stream to begin, no head that needs a
 stream moves (see LLR request port). A cell's staged jobs move in ring order,
