@@ -70,6 +70,7 @@ module wz_engine
   logic                    dp_wr_last;
   logic     [         1:0] dp_wr_bank;
   logic                    dp_wr_snap;
+  logic                    dp_flush;
   logic                    wb_valid;
   logic     [   COL_W-1:0] wb_col;
   logic                    wr_done;
@@ -156,6 +157,7 @@ module wz_engine
       .dp_wr_last_o   (dp_wr_last),
       .dp_wr_bank_o   (dp_wr_bank),
       .dp_wr_snap_o   (dp_wr_snap),
+      .dp_flush_o     (dp_flush),
       .wr_done_i      (wr_done),
       .wr_changed_i   (wr_changed),
       .wb_valid_i     (wb_valid),
@@ -188,6 +190,7 @@ module wz_engine
   ) u_dp (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .flush_i     (dp_flush),
       .zc_i        (zc),
       .ld_zc_i     (ld_zc),
       .offset_i    (offset),
@@ -438,7 +441,8 @@ module wz_engine
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_valid_i && !start_ready_o |=>
                    start_valid_i)
   else $error("wz_engine: start valid dropped while stalled");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) res_valid_o |->
+  // The check of a killed block may still drain behind its result.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) res_valid_o && ro_emit |->
                    !ro_head_valid && ro_fill == '0)
   else $error("wz_engine: result issued before the last hard-bit word");
   assert property (@(posedge clk_i) disable iff (!rst_ni) ro_done_q |=> !ro_done_q)

@@ -58,6 +58,7 @@ module wz_ldpc_ctl
     output logic                          dp_wr_last_o,
     output logic           [         1:0] dp_wr_bank_o,
     output logic                          dp_wr_snap_o,
+    output logic                          dp_flush_o,
     input  logic                          wr_done_i,
     input  logic                          wr_changed_i,
     input  logic                          wb_valid_i,
@@ -89,6 +90,10 @@ module wz_ldpc_ctl
 );
 
   localparam int unsigned ROW_BANKS = 4;
+  // The row and write-back done pulses and the restore tail land within three
+  // cycles of a kill, so the block is held one cycle longer before release.
+  localparam int unsigned KILL_CYCLES = 4;
+  localparam int unsigned STOP_BOUND = 40;  // cycles from an abort to the stopped block
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -99,7 +104,8 @@ module wz_ldpc_ctl
     ST_FINISH,
     ST_RESTORE,
     ST_RO_START,
-    ST_RESULT
+    ST_RESULT,
+    ST_KILL
   } state_e;
 
   function automatic logic [1:0] next_bank(logic [1:0] bank);
@@ -133,6 +139,33 @@ module wz_ldpc_ctl
   assign job_abort = slots_i.abort[slot_q];
   assign ld_zc_o   = zc_q;
   assign offset_o  = offset_q;
+
+  // ABORT
+  // The abort bit is registered before it stops a running block, so the only
+  // abort paths left in a single cycle are the setup skip and the result flag.
+  logic                           abort_q;
+  logic                           run_phase;  // block owns the datapath and can be killed
+  logic                           kill;
+  logic [$clog2(KILL_CYCLES)-1:0] kill_cnt_q;
+
+  assign run_phase = (state_q == ST_LOAD) || (state_q == ST_PASS) || (state_q == ST_ITER) ||
+      (state_q == ST_FINISH) || (state_q == ST_RESTORE);
+  assign kill = abort_q && run_phase;
+  assign dp_flush_o = (state_q == ST_KILL);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_q    <= 1'b0;
+      kill_cnt_q <= '0;
+    end else begin
+      abort_q <= job_abort;
+      if (state_q == ST_KILL) begin
+        kill_cnt_q <= kill_cnt_q + 1'b1;
+      end else begin
+        kill_cnt_q <= '0;
+      end
+    end
+  end
 
   // JOB CONTEXT
   // The slot of the offered block is read from a register, so no start port
@@ -312,7 +345,6 @@ module wz_ldpc_ctl
   logic [     EDGE_W-1:0]            wr_slot;
   logic                              rd_last_edge;
   logic                              chain;
-  logic                              row_abort;
   logic                              iter_hold;
   logic                              et_crc_run;
   logic                              chk_due;
@@ -343,13 +375,12 @@ module wz_ldpc_ctl
   // one without a drain, since no decision is taken between them.
   assign chain = !check_pass_q && (et_mode_q == ET_OFF || et_mode_q == ET_CRC) &&
       (iter_q + rd_iter_q + 1'b1 < max_iter_q);
-  assign row_abort = job_abort && !check_pass_q && (next_row_valid || chain);
   assign row_snap = iter_q[0] ^ rd_iter_q[0] ^ (rd_started_q && !next_row_valid);
 
   // The first row of iteration i + 2 overwrites the snapshot of iteration i,
   // so it waits until that snapshot has failed its check.
   assign iter_hold = et_crc_run && rd_started_q && !next_row_valid && chain && !chk_stop &&
-      !job_abort && (rd_iter_q > chk_done);
+      (rd_iter_q > chk_done);
   assign start_row = next_row_valid ? next_row : '0;
   assign start_row_first = !rd_started_q || !next_row_valid;
   assign start_rom_idx = bg2_q ? 7'(start_row) + 7'(BG1_ROWS) : 7'(start_row);
@@ -399,6 +430,7 @@ module wz_ldpc_ctl
       .odd_idx_i (odd_idx_q),
       .zc_i      (zc_q),
       .check_i   (check_pass_q),
+      .flush_i   (dp_flush_o),
       .issue_i   (edge_issue),
       .addr_i    (rd_edge_addr),
       .row_i     (rd_row_q),
@@ -434,6 +466,7 @@ module wz_ldpc_ctl
   logic                      any_data_q;
   logic                      syn_ok_q;
   logic                      res_busy;
+  logic                      chk_orphan;  // check of a killed block still in the sink
   logic                      release_block;  // result latched, next block may start
   logic                      release_wait;  // result follows the final readout
   wz_eng_result_t            res_now;
@@ -462,7 +495,8 @@ module wz_ldpc_ctl
       .no_data_i      (no_data),
       .et_crc_run_i   (et_crc_run),
       .pass_i         (pass_q),
-      .aborted_i      (aborted_q),
+      .kill_i         (kill),
+      .chk_orphan_o   (chk_orphan),
       .iter_i         (iter_q),
       .wr_iters_i     (wr_iters_q),
       .conv_iter_i    (conv_iter_q),
@@ -634,8 +668,11 @@ module wz_ldpc_ctl
       wr_slot_q      <= '0;
       wr_active_q    <= 1'b0;
       wr_bank_q      <= '0;
-    end else if (!pass_q) begin
-      // Both sides restart on bank 0 at every pass.
+    end else if (!pass_q || kill) begin
+      // Both sides restart on bank 0 at every pass. A kill drops the row being
+      // issued and the write-back in progress.
+      rd_active_q    <= 1'b0;
+      wr_active_q    <= 1'b0;
       rd_started_q   <= 1'b0;
       rd_end_q       <= 1'b0;
       rd_iter_q      <= '0;
@@ -658,7 +695,7 @@ module wz_ldpc_ctl
         if (rd_started_q && !next_row_valid) begin
           rd_iter_q <= rd_iter_q + 1'b1;
         end
-        if (row_abort || chk_stop || !(next_row_valid || chain)) begin
+        if (chk_stop || !(next_row_valid || chain)) begin
           rd_end_q <= 1'b1;
         end else begin
           iter_first_q[rows_started_q] <= start_row_first;
@@ -742,7 +779,7 @@ module wz_ldpc_ctl
   assign iter_stop     = (et_mode_q == ET_SYNDROME && converged_now) || iter_next == max_iter_q;
   assign start_ready_o = run_q && ctx_hit && (state_q == ST_IDLE || release_wait);
   assign start_fire    = start_valid_i && start_ready_o;
-  assign ro_begin      = (state_q == ST_RO_START) && !res_busy;
+  assign ro_begin      = (state_q == ST_RO_START) && !res_busy && !chk_orphan;
   assign release_wait  = ro_begin;
   assign release_block = release_wait || (state_q == ST_RESULT && !res_busy);
 
@@ -775,9 +812,6 @@ module wz_ldpc_ctl
       end
       if (wr_done_i) begin
         changed_q <= wr_changed_i || (changed_q && !iter_first_q[rows_written_q]);
-      end
-      if (rd_start && row_abort) begin
-        aborted_q <= 1'b1;
       end
 
       unique case (state_q)
@@ -814,9 +848,7 @@ module wz_ldpc_ctl
               iter_q      <= iter_next;
               converged_q <= converged_now;
             end
-            if (aborted_q) begin
-              state_q <= ST_RESULT;
-            end else if (chk_stop) begin
+            if (chk_stop) begin
               // The block ends with the iteration whose check passed.
               iter_q      <= iter_q + chk_done + 1'b1;
               converged_q <= conv_iter_q[chk_buf];
@@ -876,11 +908,26 @@ module wz_ldpc_ctl
           end
         end
 
+        ST_KILL: begin
+          if (kill_cnt_q == ($bits(kill_cnt_q))'(KILL_CYCLES - 1)) begin
+            state_q <= ST_RESULT;
+          end
+        end
+
         // verilator coverage_off
         // Coverage: default arm of a case over every state, unreachable from reset
         default: state_q <= ST_IDLE;
         // verilator coverage_on
       endcase
+
+      // Kill in any phase that uses the datapath. A kill during the load ends
+      // it with its done pulse, so the dispatch sees exactly one per block.
+      if (kill) begin
+        state_q     <= ST_KILL;
+        pass_q      <= 1'b0;
+        aborted_q   <= 1'b1;
+        load_done_o <= (state_q == ST_LOAD);
+      end
 
       // A start can be taken in the cycle the final readout releases a block.
       if (start_fire) begin
@@ -898,6 +945,24 @@ module wz_ldpc_ctl
   end
 
 `ifndef SYNTHESIS
+  // ABORT BOUND
+  // Cycles since the abort of a block that still holds the datapath. Every
+  // path between two blocks passes a state outside stop_phase.
+  logic       stop_phase;
+  logic [5:0] stop_wait_q;
+
+  assign stop_phase = run_phase || (state_q == ST_SETUP) || (state_q == ST_KILL);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_wait_q <= '0;
+    end else if (!stop_phase) begin
+      stop_wait_q <= '0;
+    end else if ((job_abort || stop_wait_q != '0) && stop_wait_q != '1) begin
+      stop_wait_q <= stop_wait_q + 1'b1;
+    end
+  end
+
   // RING OCCUPANCY
   // Rows started and not yet checked or written back, counted wide because
   // the 3-bit ring pointers would hide an overrun of the row flag rings.
@@ -907,7 +972,7 @@ module wz_ldpc_ctl
   logic [4:0] ring_unchecked_q;
   logic [4:0] ring_unwritten_q;
 
-  assign row_begin = rd_start && !(row_abort || chk_stop || !(next_row_valid || chain));
+  assign row_begin = rd_start && !(chk_stop || !(next_row_valid || chain));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -942,15 +1007,15 @@ module wz_ldpc_ctl
   assert property (@(posedge clk_i) disable iff (!rst_ni) pass_q && !check_pass_q |->
                    rows_started_q - rows_issued_q <= 3'(ROW_BANKS))
   else $error("wz_ldpc_ctl: more rows in flight than banks");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !pass_q |-> front_idle &&
-                   !wr_active_q && !rd_active_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !pass_q && state_q != ST_KILL |->
+                   front_idle && !wr_active_q && !rd_active_q)
   else $error("wz_ldpc_ctl: write-back still pending outside a pass");
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_cmd && !check_pass_q |->
                    !(wr_issue && wr_col == col_f3))
   else $error("wz_ldpc_ctl: column read while its write-back is issued");
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_o |-> rd_col_o < COL_W'(SB_COLS))
   else $error("wz_ldpc_ctl: soft-buffer column out of range");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ld_valid_o && ro_active |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ld_valid_o && ro_active && !sink_check |->
                    ro_issue && load_col_q < COL_W'(ro_col))
   else $error("wz_ldpc_ctl: load overtakes the readout");
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == ST_LOAD && load_last |->
@@ -975,6 +1040,16 @@ module wz_ldpc_ctl
   assert property (@(posedge clk_i) disable iff (!rst_ni) pass_q |->
                    !(row_done_i && ring_unchecked_q == '0) && !(wr_done_i && ring_unwritten_q == '0))
   else $error("wz_ldpc_ctl: row finished that was never started");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(stop_wait_q) <= STOP_BOUND)
+  else $error("wz_ldpc_ctl: aborted block still running after the stop bound");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == ST_KILL |->
+                   !wr_issue && !edge_issue && !rd_valid_o && !ld_valid_o && !rs_issue && !chk_begin)
+  else $error("wz_ldpc_ctl: read, write-back or restore issued after a kill");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == ST_KILL && kill_cnt_q != '0 |->
+                   !dp_wr_valid_o && !(dp_rd_valid_o && !dp_rd_readout_o) && !snap_rs_valid_o)
+  else $error("wz_ldpc_ctl: datapath command of a killed block");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kill |-> !start_fire && !release_block)
+  else $error("wz_ldpc_ctl: kill outside a running block");
 `endif
 
 endmodule

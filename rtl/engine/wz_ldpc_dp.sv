@@ -8,6 +8,7 @@ module wz_ldpc_dp
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
+    input  logic                   flush_i,       // killed block, drop its rows
     input  logic [       ZC_W-1:0] zc_i,
     input  logic [       ZC_W-1:0] ld_zc_i,
     input  logic [   OFFSET_W-1:0] offset_i,
@@ -124,6 +125,22 @@ module wz_ldpc_dp
       mask[lane] = (lane < 32'(bound));
     end
     return mask;
+  endfunction
+
+  // A flush keeps the readout of an earlier block, which may still be in the
+  // pipeline while the killed block loads.
+  function automatic rd_ctl_t rd_keep(rd_ctl_t ctl, logic flush);
+    rd_ctl_t kept;
+    kept = ctl;
+    kept.valid = ctl.valid && (ctl.readout || !flush);
+    return kept;
+  endfunction
+
+  function automatic wr_ctl_t wr_keep(wr_ctl_t ctl, logic flush);
+    wr_ctl_t kept;
+    kept = ctl;
+    kept.valid = ctl.valid && !flush;
+    return kept;
   endfunction
 
   function automatic logic [GROUPS-1:0] group_or(logic [LANES-1:0] bits);
@@ -269,12 +286,12 @@ module wz_ldpc_dp
       rd_s5_q <= '0;
       rd_s6_q <= '0;
     end else begin
-      rd_s1_q <= rd_cmd;
-      rd_s2_q <= rd_s1_q;
-      rd_s3_q <= rd_s2_q;
-      rd_s4_q <= rd_s3_q;
-      rd_s5_q <= rd_s4_q;
-      rd_s6_q <= rd_s5_q;
+      rd_s1_q <= rd_keep(rd_cmd, flush_i);
+      rd_s2_q <= rd_keep(rd_s1_q, flush_i);
+      rd_s3_q <= rd_keep(rd_s2_q, flush_i);
+      rd_s4_q <= rd_keep(rd_s3_q, flush_i);
+      rd_s5_q <= rd_keep(rd_s4_q, flush_i);
+      rd_s6_q <= rd_keep(rd_s5_q, flush_i);
     end
   end
 
@@ -285,7 +302,7 @@ module wz_ldpc_dp
   rec_vec_t             rec_rd_data;
   rec_t     [LANES-1:0] acc;
 
-  assign rec_we = rd_s6_q.valid && rd_s6_q.last && !rd_s6_q.check && !rd_s6_q.readout;
+  assign rec_we = rd_s6_q.valid && rd_s6_q.last && !rd_s6_q.check && !rd_s6_q.readout && !flush_i;
 
   wz_ram_1r1w #(
       .WIDTH(LANES * REC_W),
@@ -550,7 +567,7 @@ module wz_ldpc_dp
       wr_s5_q <= '0;
     end else begin
       wr_s1_q <= '{
-          valid: wr_valid_i,
+          valid: wr_valid_i && !flush_i,
           col: wr_col_i,
           edge_idx: wr_edge_i,
           first: wr_first_i,
@@ -558,10 +575,10 @@ module wz_ldpc_dp
           bank: wr_bank_i,
           snap: wr_snap_i
       };
-      wr_s2_q <= wr_s1_q;
-      wr_s3_q <= wr_s2_q;
-      wr_s4_q <= wr_s3_q;
-      wr_s5_q <= wr_s4_q;
+      wr_s2_q <= wr_keep(wr_s1_q, flush_i);
+      wr_s3_q <= wr_keep(wr_s2_q, flush_i);
+      wr_s4_q <= wr_keep(wr_s3_q, flush_i);
+      wr_s5_q <= wr_keep(wr_s4_q, flush_i);
     end
   end
 
@@ -598,6 +615,9 @@ module wz_ldpc_dp
   // POSTERIOR WRITE PORT
   // A restored lane holds -1 or 0, which keeps only its hard decision.
   post_t rs_post;
+  logic  wb_post;  // write-back reaches the posterior
+
+  assign wb_post = wr_s3_q.valid && !flush_i;
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
@@ -605,13 +625,13 @@ module wz_ldpc_dp
     end
   end
 
-  assign post_wr_en = ld_valid_q || wr_s3_q.valid || rs_valid_i;
+  assign post_wr_en = ld_valid_q || wb_post || rs_valid_i;
 
   always_comb begin
     if (ld_valid_q) begin
       post_wr_addr = ld_col_q;
       post_wr_data = ld_post_q;
-    end else if (wr_s3_q.valid) begin
+    end else if (wb_post) begin
       post_wr_addr = wr_s3_q.col;
       post_wr_data = p_new_s3;
     end else begin
@@ -621,7 +641,7 @@ module wz_ldpc_dp
   end
 
   // SNAPSHOT WRITE
-  assign snap_valid_o = wr_s3_q.valid;
+  assign snap_valid_o = wb_post;
   assign snap_addr_o  = {wr_s3_q.snap, wr_s3_q.col};
 
   always_comb begin
@@ -664,6 +684,13 @@ module wz_ldpc_dp
   assert property (@(posedge clk_i) disable iff (!rst_ni) ld_valid_i |->
                    ld_zc_i != '0 && 32'(ld_zc_i) <= LANES)
   else $error("wz_ldpc_dp: lifting size of the load above the lane count");
+  // Commands stop one cycle into a flush, and the flush holds nothing of the
+  // killed block past its first cycle.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i && $past(
+      flush_i
+  ) |-> !wr_valid_i && !(rd_valid_i && !rd_readout_i) && !wr_s1_q.valid &&
+      !(rd_s1_q.valid && !rd_s1_q.readout))
+  else $error("wz_ldpc_dp: row read or write-back of a killed block");
 `endif
 
 endmodule

@@ -10,6 +10,7 @@ module wz_ldpc_front
     input  logic [            2:0] odd_idx_i,
     input  logic [       ZC_W-1:0] zc_i,
     input  logic                   check_i,     // parity-only pass, nothing is written back
+    input  logic                   flush_i,     // drops every edge and pending column
     // edge issue
     input  logic                   issue_i,
     input  logic [EDGE_ADDR_W-1:0] addr_i,
@@ -58,6 +59,10 @@ module wz_ldpc_front
       edge_f1_q <= '0;
       edge_f2_q <= '0;
       edge_f3_q <= '0;
+    end else if (flush_i) begin
+      edge_f1_q.valid <= 1'b0;
+      edge_f2_q.valid <= 1'b0;
+      edge_f3_q.valid <= 1'b0;
     end else if (advance_o) begin
       edge_f1_q <= '{
           valid: issue_i,
@@ -85,7 +90,7 @@ module wz_ldpc_front
       .shift_o  (f3_shift_o)
   );
 
-  assign f3_read_o  = edge_f3_q.valid && !stall;
+  assign f3_read_o  = edge_f3_q.valid && !stall && !flush_i;
   assign f3_row_o   = edge_f3_q.row;
   assign f3_bank_o  = edge_f3_q.bank;
   assign f3_init_o  = edge_f3_q.init;
@@ -107,6 +112,8 @@ module wz_ldpc_front
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;
+    end else if (flush_i) begin
+      pending_q <= '0;
     end else begin
       if (wb_valid_i) begin
         pending_q[wb_col_i] <= 1'b0;
@@ -126,6 +133,10 @@ module wz_ldpc_front
   else $error("wz_ldpc_front: edge address out of range");
   assert property (@(posedge clk_i) disable iff (!rst_ni) edge_f3_q.valid |-> f3_shift_o < zc_i)
   else $error("wz_ldpc_front: shift not reduced below Zc");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |-> !issue_i)
+  else $error("wz_ldpc_front: edge issued during a flush");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> idle_o && !edge_f3_q.valid)
+  else $error("wz_ldpc_front: edge or pending column left after a flush");
 `endif
 
 endmodule

@@ -18,7 +18,8 @@ module wz_ldpc_term
     // iterations
     input  logic                           et_crc_run_i,
     input  logic                           pass_i,
-    input  logic                           aborted_i,
+    input  logic                           kill_i,
+    output logic                           chk_orphan_o,     // check of a killed block in the sink
     input  logic           [   ITER_W-1:0] iter_i,
     input  logic           [   ITER_W-1:0] wr_iters_i,
     input  logic           [          1:0] conv_iter_i,
@@ -142,10 +143,12 @@ module wz_ldpc_term
   logic              chk_busy_q;
   logic              chk_stop_q;  // a check passed
   logic              chk_buf_q;
+  logic              chk_orphan_q;
 
-  assign chk_due_o = et_crc_run_i && pass_i && !chk_busy_q && !chk_stop_q && !aborted_i &&
+  assign chk_due_o = et_crc_run_i && pass_i && !chk_busy_q && !chk_stop_q &&
       (chk_done_q < wr_iters_i) && (iter_i + chk_done_q + 1'b1 < max_iter_i);
-  assign chk_begin_o = chk_due_o && ro_idle && !res_busy_o;
+  assign chk_begin_o = chk_due_o && ro_idle && !res_busy_o && !chk_orphan_q;
+  assign chk_orphan_o = chk_orphan_q;
   assign chk_pass = ro_crc_zero_i && (!ro_all_zero_i || conv_iter_i[chk_buf_q]) && !no_data_i;
   assign chk_busy_o = chk_busy_q;
   assign chk_stop_o = chk_stop_q;
@@ -158,23 +161,43 @@ module wz_ldpc_term
       chk_busy_q <= 1'b0;
       chk_stop_q <= 1'b0;
       chk_buf_q  <= 1'b0;
-    end else if (!pass_i) begin
-      chk_done_q <= '0;
-      chk_stop_q <= 1'b0;
     end else begin
-      if (chk_begin_o) begin
-        chk_busy_q <= 1'b1;
-        chk_buf_q  <= iter_i[0] ^ chk_done_q[0];
-      end
-      // A verdict that arrives after an abort is ignored.
-      if (chk_busy_q && ro_done_i) begin
-        chk_busy_q <= 1'b0;
-        if (chk_pass && !aborted_i) begin
-          chk_stop_q <= 1'b1;
-        end else begin
-          chk_done_q <= chk_done_q + 1'b1;
+      if (!pass_i) begin
+        chk_done_q <= '0;
+        chk_stop_q <= 1'b0;
+      end else begin
+        if (chk_begin_o) begin
+          chk_busy_q <= 1'b1;
+          chk_buf_q  <= iter_i[0] ^ chk_done_q[0];
+        end
+        if (chk_busy_q && ro_done_i) begin
+          chk_busy_q <= 1'b0;
+          if (chk_pass) begin
+            chk_stop_q <= 1'b1;
+          end else begin
+            chk_done_q <= chk_done_q + 1'b1;
+          end
         end
       end
+
+      // A check cut off by a kill cannot be stopped, because the packer only
+      // empties at its last word. It drains on its own and its verdict is
+      // dropped, while the next block may already load.
+      if (kill_i) begin
+        chk_busy_q <= 1'b0;
+        chk_done_q <= '0;
+        chk_stop_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_orphan_q <= 1'b0;
+    end else if (kill_i && ((chk_busy_q && !ro_done_i) || chk_begin_o)) begin
+      chk_orphan_q <= 1'b1;
+    end else if (ro_done_i) begin
+      chk_orphan_q <= 1'b0;
     end
   end
 
@@ -244,16 +267,23 @@ module wz_ldpc_term
   else $error("wz_ldpc_term: result active in reset");
   assert property (@(posedge clk_i) disable iff (!rst_ni) ro_outstanding_q <= OUT_W'(RO_DEPTH))
   else $error("wz_ldpc_term: readout credit overrun");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_begin_i |-> ro_idle && !chk_busy_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_begin_i |->
+                   ro_idle && !chk_busy_q && !chk_orphan_q)
   else $error("wz_ldpc_term: readout started while the sink is busy");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ro_begin_i && chk_begin_o))
   else $error("wz_ldpc_term: output readout and CRC check start together");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_done_i |-> res_wait_q || chk_busy_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_done_i |->
+                   res_wait_q || chk_busy_q || chk_orphan_q)
   else $error("wz_ldpc_term: readout done without a waiting pass");
   assert property (@(posedge clk_i) disable iff (!rst_ni) release_wait_i |-> release_block_i)
   else $error("wz_ldpc_term: final readout without a released block");
   assert property (@(posedge clk_i) disable iff (!rst_ni) chk_busy_q |-> !res_busy_o)
   else $error("wz_ldpc_term: CRC check overlaps a pending result");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_orphan_q |->
+                   !chk_busy_q && !res_wait_q && !chk_begin_o && !ro_begin_i)
+  else $error("wz_ldpc_term: sink reused before the check of a killed block drained");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kill_i |=> !chk_busy_q && !chk_stop_q)
+  else $error("wz_ldpc_term: CRC check still counted after a kill");
 `endif
 
 endmodule

@@ -126,7 +126,8 @@ done
 
 # KNOWN FAILURES
 # The 16-lane engine on seed 4 runs against the cases listed in
-# known_failures.txt. Its checks count when the listed cases are its only
+# known_failures.txt, without the abort cases, whose next blocks are drawn
+# from the same vectors. Its checks count when the listed cases are its only
 # failures, and a listed case that passes is reported so the list can shrink.
 known=dv/unit/engine/known_failures.txt
 if [[ " ${ENGINE_LANES-16} " == *" 16 "* && -x $build/obj_lanes16/tb_engine ]]; then
@@ -138,7 +139,7 @@ if [[ " ${ENGINE_LANES-16} " == *" 16 "* && -x $build/obj_lanes16/tb_engine ]]; 
     count 1 "known-failure vector generation (see $build/gen_known.log)"
   else
     timeout 600 "$build/obj_lanes16/tb_engine" +dir="$known_vectors" "$random_start" +verilator+seed+4 \
-      +no_check_hold >"$known_log" 2>&1
+      +no_check_hold +no_aborts >"$known_log" 2>&1
     rc=$?
     line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$known_log" | tail -n 1)
     listed=$(grep -v '^#' "$known" | cut -d'|' -f1 | tr -d ' ' | sort -u)

@@ -588,10 +588,14 @@ module tb_engine
     logic [MAX_LANES-1:0] hd[BG1_SYS_COLS];
   } pair_block_t;
 
-  function automatic bit read_pair_block(int fd_c, int fd_s, int fd_e, ref pair_block_t blk);
+  // The engine vector files have no stall column, so fields is 12 there and
+  // the stall reads as 0.
+  function automatic bit read_pair_block(int fd_c, int fd_s, int fd_e, int fields,
+                                         ref pair_block_t blk);
     string line;
     line = next_line(fd_c);
     if (line == "") return 1'b0;
+    if (fields == 12) line = {line, " 0"};
     if ($sscanf(
             line,
             "%d %d %d %d %d %d %d %d %d %d %d %d %d",
@@ -609,7 +613,7 @@ module tb_engine
             blk.tc.offset,
             blk.stall
         ) != 13) begin
-      $display("bad overlap case line: %s", line);
+      $display("bad case line: %s", line);
       return 1'b0;
     end
     line = next_line(fd_s);
@@ -620,7 +624,7 @@ module tb_engine
     end
     line = next_line(fd_e);
     if ($sscanf(line, "%d %d %d %d", blk.iter, blk.syn, blk.crc, blk.nodata) != 4) begin
-      $display("bad overlap expectation line: %s", line);
+      $display("bad expectation line: %s", line);
       return 1'b0;
     end
     for (int col = 0; col < BG1_SYS_COLS; col++) begin
@@ -672,8 +676,8 @@ module tb_engine
     end
 
     forever begin
-      if (!read_pair_block(fd_c, fd_s, fd_e, blk[0])) break;
-      if (!read_pair_block(fd_c, fd_s, fd_e, blk[1])) begin
+      if (!read_pair_block(fd_c, fd_s, fd_e, 13, blk[0])) break;
+      if (!read_pair_block(fd_c, fd_s, fd_e, 13, blk[1])) begin
         $display("overlap case %0d has no second block", blk[0].index);
         failed++;
         break;
@@ -873,16 +877,353 @@ module tb_engine
     end
   endtask
 
+  // ABORTS IN EVERY PHASE
+  // A block is aborted in one phase after a given number of cycles in that
+  // phase, and a block of the vectors is offered as soon as the abort is
+  // raised. The aborted block must be reported not decoded, the engine must
+  // issue its result and take the next block within STOP_BOUND cycles of the
+  // abort reaching it, and the next block must decode as the model does.
+  localparam int unsigned STOP_BOUND = 40;
+
+  typedef enum int {
+    PH_LOAD,
+    PH_ROW,
+    PH_CHECK_PASS,
+    PH_CRC_CHECK,
+    PH_RESTORE
+  } phase_e;
+
+  string phase_names[5] = '{"load", "mid-row", "check-only pass", "CRC check", "restore"};
+
+  pair_block_t abort_blk;
+  pair_block_t next_blk;
+  pair_block_t vecs[$];
+  int worst_free[5] = '{0, 0, 0, 0, 0};
+  int worst_stop[5] = '{0, 0, 0, 0, 0};
+
+  bit abort_watch = 1'b0;
+  int abort_slot;
+  longint abort_cycle;  // first edge that samples the abort
+  longint abort_res_cycle;  // result of the aborted block issued
+  longint abort_free_cycle;  // next block taken
+  longint abort_last_cmd;  // last read, write-back or restore before the next block
+
+  always @(posedge clk) begin
+    if (abort_watch) begin
+      if (abort_cycle < 0 && slots.abort[abort_slot]) begin
+        abort_cycle <= cycle;
+      end
+      if (abort_res_cycle < 0 && res_valid && res.rob == pair_rob[0]) begin
+        abort_res_cycle <= cycle;
+      end
+      if (abort_free_cycle < 0 && abort_cycle >= 0 && start_valid && start_ready) begin
+        abort_free_cycle <= cycle;
+      end
+      if (abort_free_cycle < 0 && (rd_valid || u_dut.u_ctl.dp_wr_valid_o ||
+                                   u_dut.u_ctl.snap_rs_valid_o ||
+                                   (u_dut.u_ctl.dp_rd_valid_o && !u_dut.u_ctl.dp_rd_readout_o))) begin
+        abort_last_cmd <= cycle;
+      end
+    end
+  end
+
+  function automatic bit at_phase(phase_e phase);
+    case (phase)
+      PH_LOAD: return u_dut.u_ctl.ld_valid_o;
+      PH_ROW:
+      return u_dut.u_ctl.rd_active_q && u_dut.u_ctl.rd_edge_q != '0 && !u_dut.u_ctl.check_pass_q;
+      PH_CHECK_PASS: return u_dut.u_ctl.check_pass_q && u_dut.u_ctl.pass_q;
+      PH_CRC_CHECK: return u_dut.u_ctl.u_term.chk_busy_q;
+      default: return u_dut.u_ctl.rs_issue;
+    endcase
+  endfunction
+
+  // Noise at Zc equal to the lane count. The CRC check case has data in the
+  // RV0 columns only and never passes, so every iteration is checked.
+  task automatic noise_block(phase_e phase, int bg2);
+    int sys_cols;
+    sys_cols = (bg2 != 0) ? BG2_SYS_COLS : BG1_SYS_COLS;
+    abort_blk.tc = '{
+        bg2: bg2,
+        zc: int'(LANES),
+        ils: set_index(LANES),
+        kp: sys_cols * LANES,
+        k: sys_cols * LANES,
+        f: 0,
+        c: 2,
+        crc_sel: 1,
+        max_iter: (phase == PH_CHECK_PASS) ? 2 : 8,
+        et_mode: (phase == PH_CRC_CHECK) ? 2 : 0,
+        offset: 1,
+        has_data: (phase == PH_CRC_CHECK) ? SB_COLS'((1 << 24) - 1) : '1
+    };
+    for (int col = 0; col < SB_COLS; col++) begin
+      abort_blk.sb[col] = (phase == PH_CRC_CHECK && col >= 24) ? '0 : noise();
+    end
+  endtask
+
+  task automatic run_abort(int number, phase_e phase, int offset);
+    int slot[2];
+    int wait_cycles;
+    int phase_cycles;
+    int blk_done_before;
+    int free_cycles;
+    int stop_cycles;
+    bit fired;
+    bit next_sb;
+    bit accepted;
+    bit ok;
+
+    slot[0] = $urandom_range(NUM_SLOTS - 1);
+    slot[1] = (slot[0] + 1 + $urandom_range(NUM_SLOTS - 2)) % NUM_SLOTS;
+    pair_rob[0] = ROB_W'($urandom);
+    pair_rob[1] = pair_rob[0] + ROB_W'(1 + $urandom_range(100));
+    clear_table();
+    job_ctx[slot[0]] = make_ctx(abort_blk.tc);
+    job_ctx[slot[1]] = make_ctx(next_blk.tc);
+    job_abort[slot[0]] = 1'b0;
+    job_abort[slot[1]] = 1'b0;
+    sb_mem = abort_blk.sb;
+    pair_hd_count = '{0, 0};
+    pair_hd_errors = 0;
+    pair_loads = 0;
+    for (int col = 0; col < BG1_SYS_COLS; col++) begin
+      pair_hd[0][col] = '0;
+      pair_hd[1][col] = '0;
+    end
+    pair_res.delete();
+    pair_stall = 0;
+    pair_stalled = 1'b0;
+    pair_mode = 1'b1;
+    blk_done_before = blk_done_count;
+    abort_slot = slot[0];
+    abort_cycle = -1;
+    abort_res_cycle = -1;
+    abort_free_cycle = -1;
+    abort_last_cmd = -1;
+    abort_watch = 1'b1;
+
+    // Aborted block
+    start = '0;
+    start.alloc.tag.slot = SLOT_W'(slot[0]);
+    start.alloc.rob = pair_rob[0];
+    start.has_data = abort_blk.tc.has_data;
+    start.touched = abort_blk.tc.has_data;
+    start_valid = 1'b1;
+    do begin
+      @(posedge clk);
+    end while (!start_ready);
+    #1;
+    start_valid = 1'b0;
+    start = '0;
+
+    // Abort point
+    fired = 1'b0;
+    phase_cycles = 0;
+    wait_cycles = 0;
+    while (!fired && pair_res.size() == 0 && wait_cycles < CASE_CYCLES) begin
+      if (at_phase(phase)) begin
+        if (phase_cycles == offset) begin
+          fired = 1'b1;
+          job_abort[slot[0]] = 1'b1;
+        end
+        phase_cycles++;
+      end
+      if (!fired) begin
+        @(posedge clk);
+        #1;
+        wait_cycles++;
+      end
+    end
+
+    // Next block, offered at once. Its soft-buffer columns replace the
+    // aborted block's once that block has ended its load.
+    start = '0;
+    start.alloc.tag.slot = SLOT_W'(slot[1]);
+    start.alloc.rob = pair_rob[1];
+    start.has_data = next_blk.tc.has_data;
+    start.touched = next_blk.tc.has_data;
+    start_valid = fired;
+    next_sb = 1'b0;
+    while (fired && pair_res.size() < 2 && wait_cycles < CASE_CYCLES) begin
+      @(posedge clk);
+      accepted = start_valid && start_ready;
+      #1;
+      wait_cycles++;
+      if (accepted) begin
+        start_valid = 1'b0;
+        start = '0;
+      end
+      if (!next_sb && pair_loads != 0) begin
+        sb_mem  = next_blk.sb;
+        next_sb = 1'b1;
+      end
+    end
+    start_valid = 1'b0;
+    start = '0;
+    repeat (3) @(posedge clk);
+    #1;
+    pair_mode = 1'b0;
+    abort_watch = 1'b0;
+
+    ok = check(wait_cycles < CASE_CYCLES, "watchdog expired", number);
+    ok &= check(fired, "abort point not reached", number);
+    free_cycles = 0;
+    stop_cycles = 0;
+    if (ok) begin
+      ok &= check(
+          abort_cycle >= 0 && abort_res_cycle >= 0 && abort_free_cycle >= 0,
+          "abort, result or next start not seen",
+          number
+      );
+      free_cycles = int'((abort_res_cycle > abort_free_cycle ? abort_res_cycle : abort_free_cycle) -
+                         abort_cycle);
+      stop_cycles = (abort_last_cmd > abort_cycle) ? int'(abort_last_cmd - abort_cycle) : 0;
+      ok &= check(
+          free_cycles <= STOP_BOUND,
+          $sformatf(
+              "engine free %0d cycles after the abort, bound %0d", free_cycles, STOP_BOUND
+          ),
+          number
+      );
+      ok &= check(
+          pair_res.size() == 2 && pair_res[0].rob == pair_rob[0], "results out of order", number
+      );
+    end
+    if (ok) begin
+      ok &= check(
+          !pair_res[0].decoded && !pair_res[0].syn_ok && !pair_res[0].crc_ok &&
+                  pair_res[0].info.flags[BF_ABORTED],
+          "aborted block reported decoded",
+          number
+      );
+      ok &= check(
+          pair_hd_count[0] == 0 && pair_hd_errors == 0,
+          $sformatf(
+              "%0d hard-bit words of the aborted block, %0d stray", pair_hd_count[0], pair_hd_errors
+          ),
+          number
+      );
+      ok &= check(
+          pair_loads == 2 && blk_done_count == blk_done_before + 2,
+          $sformatf(
+              "%0d load_done and %0d blk_done pulses for two blocks",
+              pair_loads,
+              blk_done_count - blk_done_before
+          ),
+          number
+      );
+      ok &= check_pair_block(next_blk, 1, pair_res[1]);
+    end
+    if (free_cycles > worst_free[phase]) worst_free[phase] = free_cycles;
+    if (stop_cycles > worst_stop[phase]) worst_stop[phase] = stop_cycles;
+    $display(
+        "case %0d abort in %s at %0d, bg2 %0d zc %0d, then case %0d: free after %0d cycles, commands stop after %0d: %s",
+        number, phase_names[phase], offset, abort_blk.tc.bg2, abort_blk.tc.zc, next_blk.index,
+        free_cycles, stop_cycles, ok ? "PASS" : "FAIL");
+    if (ok) passed++;
+    else failed++;
+  endtask
+
+  task automatic run_aborts(string dir);
+    int fd_c;
+    int fd_s;
+    int fd_e;
+    int number;
+    int restore_cases[$];
+    pair_block_t blk;
+    // phase, offset, base graph 2
+    int plan[31][3] = '{
+        '{PH_LOAD, 0, 0},
+        '{PH_LOAD, 1, 1},
+        '{PH_LOAD, 9, 0},
+        '{PH_LOAD, 33, 1},
+        '{PH_LOAD, 51, 1},
+        '{PH_LOAD, 62, 0},
+        '{PH_LOAD, 65, 0},
+        '{PH_LOAD, 66, 0},
+        '{PH_LOAD, 67, 0},
+        '{PH_ROW, 0, 0},
+        '{PH_ROW, 1, 1},
+        '{PH_ROW, 7, 0},
+        '{PH_ROW, 40, 1},
+        '{PH_ROW, 333, 0},
+        '{PH_ROW, 1201, 0},
+        '{PH_ROW, 1100, 1},
+        '{PH_CHECK_PASS, 0, 0},
+        '{PH_CHECK_PASS, 1, 0},
+        '{PH_CHECK_PASS, 6, 0},
+        '{PH_CHECK_PASS, 45, 0},
+        '{PH_CHECK_PASS, 200, 0},
+        '{PH_CRC_CHECK, 0, 0},
+        '{PH_CRC_CHECK, 1, 0},
+        '{PH_CRC_CHECK, 5, 0},
+        '{PH_CRC_CHECK, 17, 0},
+        '{PH_CRC_CHECK, 40, 0},
+        '{PH_CRC_CHECK, 95, 0},
+        '{PH_RESTORE, 0, 0},
+        '{PH_RESTORE, 1, 0},
+        '{PH_RESTORE, 20, 0},
+        '{PH_RESTORE, 48, 0}
+    };
+
+    fd_c = $fopen({dir, "/engine_cases.txt"}, "r");
+    fd_s = $fopen({dir, "/engine_sb.txt"}, "r");
+    fd_e = $fopen({dir, "/engine_exp.txt"}, "r");
+    if (fd_c == 0 || fd_s == 0 || fd_e == 0) begin
+      $display("cannot open vector files in %s", dir);
+      failed++;
+      return;
+    end
+    while (read_pair_block(
+        fd_c, fd_s, fd_e, 12, blk
+    )) begin
+      // Blocks stopped by a passing check before their last iteration restore the snapshot.
+      if (blk.tc.et_mode == 2 && blk.crc != 0 && blk.iter < blk.tc.max_iter) begin
+        restore_cases.push_back(vecs.size());
+      end
+      vecs.push_back(blk);
+    end
+    $fclose(fd_c);
+    $fclose(fd_s);
+    $fclose(fd_e);
+    if (vecs.size() == 0 || restore_cases.size() == 0) begin
+      $display("abort cases: %0d vector blocks, %0d of them restore", vecs.size(),
+               restore_cases.size());
+      failed++;
+      return;
+    end
+
+    number = 3000;
+    foreach (plan[step]) begin
+      phase_e phase;
+      phase = phase_e'(plan[step][0]);
+      if (phase == PH_RESTORE) begin
+        abort_blk = vecs[restore_cases[step%restore_cases.size()]];
+      end else begin
+        noise_block(phase, plan[step][2]);
+      end
+      next_blk = vecs[(step*7)%vecs.size()];
+      run_abort(number, phase, plan[step][1]);
+      number++;
+    end
+    $display(
+        "abort worst cycles to free (commands stop): %s %0d (%0d), %s %0d (%0d), %s %0d (%0d), %s %0d (%0d), %s %0d (%0d)",
+        phase_names[0], worst_free[0], worst_stop[0], phase_names[1], worst_free[1], worst_stop[1],
+        phase_names[2], worst_free[2], worst_stop[2], phase_names[3], worst_free[3], worst_stop[3],
+        phase_names[4], worst_free[4], worst_stop[4]);
+  endtask
+
   // MAIN
   string dir;
 
   initial begin
     clear_table();
-    start       = '0;
-    start_valid = 1'b0;
-    ready_pct   = 70;
-    measure     = $test$plusargs("measure");
-    long_stalls = $test$plusargs("long_stalls");
+    start         = '0;
+    start_valid   = 1'b0;
+    ready_pct     = 70;
+    measure       = $test$plusargs("measure");
+    long_stalls   = $test$plusargs("long_stalls");
     no_check_hold = $test$plusargs("no_check_hold");
     if (!$value$plusargs("dir=%s", dir)) dir = "build/engine/vectors";
     if ($value$plusargs("ready=%d", ready_pct)) begin
@@ -899,6 +1240,9 @@ module tb_engine
     if (!measure) begin
       run_skips();
       run_overlap(dir);
+      if (!$test$plusargs("no_aborts")) begin
+        run_aborts(dir);
+      end
     end
 
     $display("ET CRC blocks stopped by an overlapped check: %0d, after the last row: %0d",
