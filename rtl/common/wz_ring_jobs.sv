@@ -140,11 +140,13 @@ module wz_ring_jobs
 `ifndef SYNTHESIS
     // ASSERTIONS
     logic [SLOTS-1:0] older_pending;
+    logic [SLOTS-1:0][RING_IDX_W-1:0] idx_distance;  // ring index minus that of the done job
 
     always_comb begin
       for (int unsigned s = 0; s < SLOTS; s++) begin
+        idx_distance[s] = state_i[s].idx - state_i[done_slot_i].idx;
         older_pending[s] = state_i[s].issued && !state_i[s].done &&
-            ((state_i[s].idx - state_i[done_slot_i].idx) >= 16'h8000);
+            idx_distance[s][RING_IDX_W-1];
       end
     end
 
