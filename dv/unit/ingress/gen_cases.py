@@ -3,7 +3,10 @@
 
 The expected values follow the Stream and Descrambling sections of the
 interface specification, with the scrambling sequence taken from py3gpp. A job
-with DESCR_OFF set has its LLRs clamped and not descrambled.
+with DESCR_OFF set has its LLRs clamped and not descrambled. Cases in deadline
+mode follow the stream policing rules of the architecture's deadline
+scheduling section: only requested jobs take beats, and a cancelled stream is
+discarded up to its TLAST.
 """
 
 import argparse
@@ -34,7 +37,8 @@ class ScenarioError(Exception):
 
 
 class Job:
-    def __init__(self, idx, tag, e0, e1, n_e0, c, status=ST_OK, c_init=None, ready=True, descr_off=False):
+    def __init__(self, idx, tag, e0, e1, n_e0, c, status=ST_OK, c_init=None, ready=True, descr_off=False,
+                 requested=False):
         self.idx = idx
         self.slot = idx % NUM_SLOTS
         self.tag = tag
@@ -53,6 +57,8 @@ class Job:
         self.state = "wait"
         self.received = []
         self.overrun = False
+        self.requested = requested
+        self.begun = False
 
     @property
     def lengths(self):
@@ -69,12 +75,13 @@ class Job:
     def line(self):
         return (f"J {self.slot} {self.idx} {self.tag} {int(self.accepted)} {self.status} "
                 f"{self.c} {self.e0} {self.e1} {self.n_e0} {self.g} {self.c_init} {int(self.ready)} "
-                f"{int(self.descr_off)}")
+                f"{int(self.descr_off)} {int(self.requested)}")
 
 
 class Scenario:
-    def __init__(self, name, seed, timeout=0, dtx=0, max_gap=3, stall_pct=30):
+    def __init__(self, name, seed, timeout=0, dtx=0, max_gap=3, stall_pct=30, deadline=False):
         self.name = name
+        self.deadline = deadline
         self.rng = random.Random(seed)
         self.timeout = timeout
         self.dtx = dtx
@@ -85,12 +92,15 @@ class Scenario:
 
     # STIMULUS HELPERS
     def job(self, e0, e1=None, n_e0=None, c=1, tag=None, status=ST_OK, ready=True, install=True,
-            descr_off=False):
+            descr_off=False, requested=None):
         idx = len(self.jobs)
         e1 = e0 if e1 is None else e1
         n_e0 = c if n_e0 is None else n_e0
         tag = 0x100 + 3 * idx if tag is None else tag
-        job = Job(idx, tag, e0, e1, n_e0, c, status=status, ready=ready, descr_off=descr_off)
+        if requested is None:
+            requested = self.deadline and status == ST_OK
+        job = Job(idx, tag, e0, e1, n_e0, c, status=status, ready=ready, descr_off=descr_off,
+                  requested=requested)
         self.jobs.append(job)
         if install:
             self.cmds.append(("J", job))
@@ -120,6 +130,9 @@ class Scenario:
 
     def abort(self, job):
         self.cmds.append(("A", job))
+
+    def cancel(self, job, abort=True):
+        self.cmds.append(("K", job, abort))
 
     def validate(self, job, delay):
         self.cmds.append(("V", job, delay))
@@ -152,6 +165,8 @@ class Model:
         self.flags = []
         self.stray = 0
         self.discard = None  # closed job that took its G LLRs without TLAST
+        self.cancelled = []  # cancelled jobs whose streams are discarded up to TLAST, oldest first
+        self.progress = []
 
     # JOB ORDER
     def current(self):
@@ -164,20 +179,29 @@ class Model:
             if not job.takes_beats:
                 self.close(job)
                 continue
-            if job.aborted:
+            if job.aborted or not self.streams(job):
                 if job.accepted:
                     self.flags.append((job.slot, 1, 0, 0))
                     self.emit(job, "abort")
+                    if self.sc.deadline and job.requested:
+                        self.cancelled.append(job)
                 self.close(job)
                 continue
             job.state = "stream" if job.accepted else "reject"
             return job
 
+    def streams(self, job):
+        return job.takes_beats and (job.requested or not self.sc.deadline)
+
     def close(self, job):
         # A job that takes no beats takes its place in the history but enters no tag.
         job.state = "closed"
-        self.hist.append(job.tag if job.takes_beats else None)
+        self.hist.append(job.tag if self.streams(job) else None)
         self.cur += 1
+
+    def report(self, job, first, last):
+        if first or last:
+            self.progress.append((job.slot, int(first), int(last)))
 
     def later_match(self, tag):
         idx = self.cur + 1
@@ -185,7 +209,7 @@ class Model:
             job = self.by_idx.get(idx)
             if job is None or not job.installed or not job.validated:
                 return False
-            if job.takes_beats and job.tag == tag:
+            if self.streams(job) and job.tag == tag:
                 return True
             idx += 1
         return False
@@ -209,6 +233,10 @@ class Model:
         job.validated = True
 
     def beat(self, tag, tlast, lanes):
+        if self.sc.deadline:
+            # Jobs that take no stream close on their own, so a cancelled one is discarding
+            # before its beat arrives.
+            self.current()
         if self.discard is not None:
             job = self.discard
             if tag == job.tag:
@@ -217,8 +245,17 @@ class Model:
                     job.overrun = True
                 if tlast:
                     self.discard = None
+                    if job.requested and self.sc.deadline:
+                        self.report(job, False, True)
                 return
             self.discard = None
+        for job in self.cancelled:
+            if tag == job.tag:
+                self.report(job, not job.begun, tlast)
+                job.begun = True
+                if tlast:
+                    self.cancelled.remove(job)
+                return
         while True:
             job = self.current()
             if job is None:
@@ -247,6 +284,11 @@ class Model:
             return
 
     def consume(self, job, tlast, lanes):
+        if job.requested and self.sc.deadline:
+            # A later stream has begun, so every cancelled one before it has ended.
+            self.cancelled = []
+            self.report(job, not job.begun, tlast)
+            job.begun = True
         start = len(job.received)
         count = min(BEAT_LLRS, job.g - start)
         seq = job.prbs
@@ -281,6 +323,8 @@ class Model:
         if job.state == "stream":
             self.flags.append((job.slot, 1, 0, 0))
             self.emit(job, "abort")
+            if self.sc.deadline and job.requested:
+                self.cancelled.append(job)
         self.close(job)
 
     # OUTPUT BEATS
@@ -323,7 +367,7 @@ class Model:
                 self.beat(cmd[1], cmd[2], cmd[3])
             elif kind == "V":
                 self.validate(cmd[1])
-            elif kind == "A":
+            elif kind in ("A", "K"):
                 self.abort(cmd[1])
             elif kind == "T":
                 self.time_out()
@@ -342,6 +386,8 @@ def write_case(sc, model, out_dir):
     with open(out_dir / f"{sc.name}.stim", "w") as f:
         f.write(f"C {sc.timeout} {sc.dtx} {sc.max_gap} {sc.stall_pct} "
                 f"{sc.rng.randint(1, 1 << 30)}\n")
+        if sc.deadline:
+            f.write("M 1\n")
         for cmd in sc.cmds:
             kind = cmd[0]
             if kind == "J":
@@ -354,6 +400,8 @@ def write_case(sc, model, out_dir):
                 f.write(f"I {cmd[1]} {sc.timeout}\n")
             elif kind == "A":
                 f.write(f"A {cmd[1].slot}\n")
+            elif kind == "K":
+                f.write(f"K {cmd[1].slot} {int(cmd[2])}\n")
             elif kind == "V":
                 f.write(f"V {cmd[1].slot} {cmd[2]}\n")
             elif kind == "W":
@@ -364,13 +412,15 @@ def write_case(sc, model, out_dir):
                 f.write(f"R {cmd[1]} {cmd[2]}\n")
         f.write("E\n")
     with open(out_dir / f"{sc.name}.exp", "w") as f:
-        f.write(f"N {len(model.beats)} {len(model.flags)} {model.stray}\n")
+        f.write(f"N {len(model.beats)} {len(model.flags)} {model.stray} {len(model.progress)}\n")
         for b in model.beats:
             slot, idx, blk, tlast, count, first, last, lanes, e, flags, sat, mag = b
             f.write(f"B {slot} {idx} {blk} {tlast} {count} {first} {last} {lanes_hex(lanes)} "
                     f"{e} {flags} {sat} {mag}\n")
         for slot, trunc, over, tout in model.flags:
             f.write(f"F {slot} {trunc} {over} {tout}\n")
+        for slot, first, last in model.progress:
+            f.write(f"G {slot} {first} {last}\n")
 
 
 # SCENARIOS
@@ -737,13 +787,170 @@ def case_random(seed):
     return sc
 
 
+# DEADLINE MODE
+def no_stream(name, seed, lead):
+    """Jobs without a request between two requested jobs, with the timeout off. With lead set,
+    the first requested job comes after them and its beats wait at the port."""
+    sc = Scenario(name, seed, deadline=True)
+    a = None if lead else sc.job(e0=44, e1=45, n_e0=1, c=2)
+    sc.job(e0=30, c=3, requested=False)
+    sc.job(e0=40, c=2, status=ST_BAD_TBS)
+    sc.job(e0=20, c=1, tag=0, status=ST_DESC_ERR)
+    late = sc.job(e0=25, e1=26, n_e0=1, c=2, requested=False)
+    sc.job(e0=20, c=1, tag=late.tag + 1, status=ST_DUP_TAG)
+    b = sc.job(e0=50, e1=51, n_e0=1, c=3)
+    sc.abort(late)
+    if a is not None:
+        sc.stream(a)
+    sc.stream(b)
+    return sc
+
+
+def case_dl_no_stream(seed):
+    return no_stream("dl_no_stream", seed, lead=False)
+
+
+def case_dl_no_stream_lead(seed):
+    return no_stream("dl_no_stream_lead", seed, lead=True)
+
+
+def case_dl_cancel_before(seed):
+    # Job a is cancelled while x still streams and job b once it is current, neither stream
+    # having begun. Each answer is one TLAST beat.
+    sc = Scenario("dl_cancel_before", seed, deadline=True)
+    x = sc.job(e0=60, c=2)
+    a = sc.job(e0=40, e1=41, n_e0=1, c=3)
+    b = sc.job(e0=33, c=2)
+    c = sc.job(e0=50, c=2)
+    sc.stream(x, beats=3, tlast=False)
+    sc.cancel(a)
+    sc.stream(x, start=3)
+    sc.beat(a.tag, tlast=True)
+    sc.cancel(b, abort=False)
+    sc.beat(b.tag, tlast=True)
+    sc.stream(c)
+    return sc
+
+
+def case_dl_cancel_first(seed):
+    sc = Scenario("dl_cancel_first", seed, deadline=True)
+    a = sc.job(e0=40, c=3)
+    b = sc.job(e0=36, e1=37, n_e0=1, c=2)
+    sc.stream(a, beats=1, tlast=False)
+    sc.cancel(a)
+    sc.beat(a.tag)
+    sc.beat(a.tag, tlast=True)
+    sc.stream(b)
+    return sc
+
+
+def case_dl_cancel_mid(seed):
+    sc = Scenario("dl_cancel_mid", seed, deadline=True)
+    a = sc.job(e0=50, e1=51, n_e0=1, c=3)
+    b = sc.job(e0=45, c=2)
+    sc.stream(a, beats=6, tlast=False)
+    sc.cancel(a)
+    sc.stream(a, beats=4, start=6)
+    sc.stream(b)
+    return sc
+
+
+def case_dl_cancel_two(seed):
+    # Two cancelled streams are discarded at once, one mid-stream and one not yet begun.
+    sc = Scenario("dl_cancel_two", seed, deadline=True)
+    a = sc.job(e0=48, c=3)
+    b = sc.job(e0=30, c=2)
+    c = sc.job(e0=41, e1=42, n_e0=1, c=2)
+    sc.stream(a, beats=3, tlast=False)
+    sc.cancel(a)
+    sc.cancel(b)
+    sc.beat(a.tag)
+    sc.beat(a.tag, tlast=True)
+    sc.beat(b.tag, tlast=True)
+    sc.stream(c)
+    return sc
+
+
+def case_dl_overrun_cancel(seed):
+    # Job a overruns and waits in the overrun discard while job b is cancelled before its
+    # stream begins.
+    sc = Scenario("dl_overrun_cancel", seed, deadline=True)
+    a = sc.job(e0=40, c=2)
+    b = sc.job(e0=30, c=2)
+    c = sc.job(e0=26, c=1)
+    sc.stream(a, tlast=False)
+    sc.cancel(b)
+    sc.beat(a.tag)
+    sc.beat(a.tag, tlast=True)
+    sc.beat(b.tag, tlast=True)
+    sc.stream(c)
+    return sc
+
+
+def case_dl_progress(seed):
+    sc = Scenario("dl_progress", seed, deadline=True)
+    single = sc.job(e0=10, c=1)
+    early = sc.job(e0=60, e1=61, n_e0=1, c=2)
+    whole = sc.job(e0=33, c=2)
+    over = sc.job(e0=40, c=1)
+    last = sc.job(e0=20, c=1)
+    sc.stream(single)
+    sc.stream(early, beats=4)
+    sc.stream(whole)
+    sc.stream(over, tlast=False)
+    sc.beat(over.tag)
+    sc.beat(over.tag, tlast=True)
+    sc.stream(last)
+    return sc
+
+
+def case_dl_guard(seed):
+    # A source that breaks the rules: a requested stream stops and is timed out, and a
+    # cancelled stream never sends its TLAST, so the next stream ends its discard. A late beat
+    # of the cancelled job then falls to the history.
+    sc = Scenario("dl_guard", seed, timeout=80, max_gap=0, stall_pct=0, deadline=True)
+    a = sc.job(e0=64, c=2)
+    b = sc.job(e0=40, e1=41, n_e0=1, c=2)
+    c = sc.job(e0=35, c=2)
+    sc.stream(a, beats=2, tlast=False)
+    sc.time_out()
+    sc.stream(b, beats=2, tlast=False)
+    sc.cancel(b)
+    sc.stream(c, beats=2, tlast=False)
+    sc.beat(b.tag, tlast=True)
+    sc.stream(c, start=2)
+    return sc
+
+
+def case_dl_foreign(seed):
+    # Jobs without a request never claim a beat. A beat with the tag of a later one is stray,
+    # and so is one that arrives after it has closed, since it enters no tag in the history.
+    sc = Scenario("dl_foreign", seed, deadline=True)
+    a = sc.job(e0=64, c=2)
+    late = sc.job(e0=30, c=1, requested=False)
+    rejected = sc.job(e0=30, c=1, status=ST_BAD_TBS)
+    b = sc.job(e0=40, c=2)
+    sc.stream(a, beats=2, tlast=False)
+    sc.beat(late.tag)
+    sc.beat(rejected.tag, tlast=True)
+    sc.stream(a, start=2)
+    sc.stream(b, beats=2, tlast=False)
+    sc.beat(late.tag)
+    sc.beat(rejected.tag)
+    sc.stream(b, start=2)
+    return sc
+
+
 CASES = [case_back_to_back, case_g_not_multiple, case_saturation, case_descr_off, case_early_tlast,
          case_overrun,
          case_foreign_tag, case_late_beats, case_lost_streams, case_timeout, case_rejected_silent,
          case_rejected_then_silent,
          case_backpressure, case_abort, case_overrun_abort_refill, case_overrun_abort_own,
          case_overrun_stop, case_rejected_departed, case_silent_departed, case_dtx,
-         case_rejected, case_wait_validation, case_reuse_unvalidated, case_recycle, case_throughput]
+         case_rejected, case_wait_validation, case_reuse_unvalidated, case_recycle, case_throughput,
+         case_dl_no_stream, case_dl_no_stream_lead, case_dl_cancel_before, case_dl_cancel_first,
+         case_dl_cancel_mid, case_dl_cancel_two, case_dl_overrun_cancel, case_dl_progress,
+         case_dl_guard, case_dl_foreign]
 
 
 def main():

@@ -24,25 +24,29 @@ module tb_ingress;
   wz_ing_flags_t                  flags;
   logic                           flags_valid;
   logic                           stray;
+  wz_ing_stream_t                 progress;
+  logic                           progress_valid;
 
   wz_ingress u_dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .llr_req_i        (llr_req),
-      .llr_rsp_o        (llr_rsp),
-      .slots_i          (slots),
-      .tags_i           (tags),
-      .ctx_slot_o       (ctx_slot),
-      .ctx_i            (ctx),
-      .pack_ctx_slot_o  (pack_ctx_slot),
-      .pack_ctx_i       (pack_ctx),
-      .regs_i           (regs),
-      .beat_o           (beat),
-      .beat_valid_o     (beat_valid),
-      .beat_ready_i     (beat_ready),
-      .ing_flags_o      (flags),
-      .ing_flags_valid_o(flags_valid),
-      .stray_o          (stray)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .llr_req_i         (llr_req),
+      .llr_rsp_o         (llr_rsp),
+      .slots_i           (slots),
+      .tags_i            (tags),
+      .ctx_slot_o        (ctx_slot),
+      .ctx_i             (ctx),
+      .pack_ctx_slot_o   (pack_ctx_slot),
+      .pack_ctx_i        (pack_ctx),
+      .regs_i            (regs),
+      .beat_o            (beat),
+      .beat_valid_o      (beat_valid),
+      .beat_ready_i      (beat_ready),
+      .ing_flags_o       (flags),
+      .ing_flags_valid_o (flags_valid),
+      .stray_o           (stray),
+      .ing_stream_o      (progress),
+      .ing_stream_valid_o(progress_valid)
   );
 
   initial clk = 1'b0;
@@ -65,10 +69,16 @@ module tb_ingress;
   endfunction
 
   logic [RING_IDX_W-1:0] fetch_head = '0;  // one past the newest job placed in the table
+  logic                  deadline_mode;
+  logic [ NUM_SLOTS-1:0] requested;
+  logic [ NUM_SLOTS-1:0] cancelled;
 
   always_comb begin
     slots = '0;
     slots.head = fetch_head;
+    slots.deadline_mode = deadline_mode;
+    slots.requested = requested;
+    slots.cancelled = cancelled;
     for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
       slots.busy[slot] = job_table[slot].busy;
       slots.ready[slot] = job_table[slot].ready;
@@ -110,21 +120,29 @@ module tb_ingress;
     int unsigned timeout;
   } exp_flag_t;
 
-  exp_beat_t   exp_beats                                                    [$];
-  exp_flag_t   exp_flags                                                    [$];
-  int unsigned exp_stray;
-  int unsigned beats_seen;
-  int unsigned flags_seen;
-  int unsigned stray_seen;
-  int unsigned idle_ready;  // cycles with TREADY high and no beat presented
-  int unsigned errors;
-  int unsigned cycle;
-  int unsigned stall_pct;
-  int unsigned sink_hold;
-  int unsigned max_gap;
-  int          jobs_done                                                    [int unsigned];
-  int unsigned handshakes                                                   [$];
-  string       case_name;
+  typedef struct {
+    int unsigned slot;
+    int unsigned first;
+    int unsigned last;
+  } exp_progress_t;
+
+  exp_beat_t     exp_beats                                                    [$];
+  exp_flag_t     exp_flags                                                    [$];
+  exp_progress_t exp_progress                                                 [$];
+  int unsigned   exp_stray;
+  int unsigned   progress_seen;
+  int unsigned   beats_seen;
+  int unsigned   flags_seen;
+  int unsigned   stray_seen;
+  int unsigned   idle_ready;  // cycles with TREADY high and no beat presented
+  int unsigned   errors;
+  int unsigned   cycle;
+  int unsigned   stall_pct;
+  int unsigned   sink_hold;
+  int unsigned   max_gap;
+  int            jobs_done                                                    [int unsigned];
+  int unsigned   handshakes                                                   [$];
+  string         case_name;
 
   task automatic fail(string msg);
     errors++;
@@ -133,13 +151,14 @@ module tb_ingress;
 
   task automatic read_expected(string path);
     int fd;
-    int unsigned n_beats, n_flags;
+    int unsigned n_beats, n_flags, n_progress;
     string kind;
     exp_beat_t b;
     exp_flag_t f;
+    exp_progress_t p;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
-    void'($fscanf(fd, "%s %d %d %d", kind, n_beats, n_flags, exp_stray));
+    void'($fscanf(fd, "%s %d %d %d %d", kind, n_beats, n_flags, exp_stray, n_progress));
     for (int unsigned n = 0; n < n_beats; n++) begin
       void'($fscanf(
           fd,
@@ -163,6 +182,10 @@ module tb_ingress;
     for (int unsigned n = 0; n < n_flags; n++) begin
       void'($fscanf(fd, "%s %d %d %d %d", kind, f.slot, f.truncated, f.overrun, f.timeout));
       exp_flags.push_back(f);
+    end
+    for (int unsigned n = 0; n < n_progress; n++) begin
+      void'($fscanf(fd, "%s %d %d %d", kind, p.slot, p.first, p.last));
+      exp_progress.push_back(p);
     end
     $fclose(fd);
   endtask
@@ -250,6 +273,32 @@ module tb_ingress;
           end
         end
       end
+      if (progress_valid) begin
+        progress_seen++;
+        if (exp_progress.size() == 0) begin
+          fail($sformatf(
+               "unexpected stream progress slot %0d first %0d last %0d",
+               progress.slot,
+               progress.first,
+               progress.last
+               ));
+        end else begin
+          exp_progress_t p;
+          p = exp_progress.pop_front();
+          if (progress.slot != SLOT_W'(p.slot) || progress.first != p.first[0] ||
+              progress.last != p.last[0]) begin
+            fail($sformatf(
+                 "stream progress slot %0d first %0d last %0d, expected slot %0d first %0d last %0d",
+                 progress.slot,
+                 progress.first,
+                 progress.last,
+                 p.slot,
+                 p.first,
+                 p.last
+                 ));
+          end
+        end
+      end
       if (stray) stray_seen++;
       if (!llr_req.tvalid && llr_rsp.tready) idle_ready++;
       if (llr_req.tvalid && llr_rsp.tready) handshakes.push_back(cycle);
@@ -261,7 +310,7 @@ module tb_ingress;
   end
 
   always @(posedge clk) begin
-    if (!rst_n && (llr_rsp.tready || beat_valid || flags_valid || stray)) begin
+    if (!rst_n && (llr_rsp.tready || beat_valid || flags_valid || stray || progress_valid)) begin
       fail("output active in reset");
     end
   end
@@ -357,7 +406,7 @@ module tb_ingress;
   task automatic run_stimulus(string path);
     int fd;
     string kind;
-    int unsigned a, b, c, d, e, f, g, h, i, j, k, l, m;
+    int unsigned a, b, c, d, e, f, g, h, i, j, k, l, m, n;
     logic [BEAT_W-1:0] data;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
@@ -375,10 +424,28 @@ module tb_ingress;
         end
         "J": begin
           void'($fscanf(
-              fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d", a, b, c, d, e, f, g, h, i, j, k, l, m
+              fd,
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+              a,
+              b,
+              c,
+              d,
+              e,
+              f,
+              g,
+              h,
+              i,
+              j,
+              k,
+              l,
+              m,
+              n
           ));
           @(negedge clk);
           job_table[a] = make_job(b, c, d, e, f, g, h, i, j, k, l, m);
+          // The requested bit is set as the job takes its slot.
+          requested[a] = n[0];
+          cancelled[a] = 1'b0;
           // Jobs are placed in ring order, so the fetch index follows the newest one.
           if (16'(b + 1 - fetch_head) != 0 && 16'(b + 1 - fetch_head) < 16'h8000) begin
             fetch_head = 16'(b + 1);
@@ -405,6 +472,17 @@ module tb_ingress;
           job_table[a].abort = 1'b1;
           idle_source(ABORT_HOLD);
         end
+        "K": begin
+          // A cancel follows the abort of a requested job, or comes on its own.
+          void'($fscanf(fd, "%d %d", a, b));
+          if (b != 0) job_table[a].abort = 1'b1;
+          cancelled[a] = 1'b1;
+          idle_source(ABORT_HOLD);
+        end
+        "M": begin
+          void'($fscanf(fd, "%d", a));
+          deadline_mode = a[0];
+        end
         "V": begin
           void'($fscanf(fd, "%d %d", a, b));
           validate_later(a, b);
@@ -417,6 +495,8 @@ module tb_ingress;
           void'($fscanf(fd, "%d", a));
           @(negedge clk);
           job_table[a] = '0;
+          requested[a] = 1'b0;
+          cancelled[a] = 1'b0;
         end
         "R": begin
           void'($fscanf(fd, "%d %d", a, b));
@@ -433,8 +513,11 @@ module tb_ingress;
     if (exp_beats.size() != 0) fail($sformatf("%0d expected beats missing", exp_beats.size()));
     if (exp_flags.size() != 0)
       fail($sformatf("%0d expected flag pulses missing", exp_flags.size()));
+    if (exp_progress.size() != 0)
+      fail($sformatf("%0d expected stream progress reports missing", exp_progress.size()));
     if (stray_seen != exp_stray) fail($sformatf("stray %0d, expected %0d", stray_seen, exp_stray));
-    $display("beats %0d flags %0d stray %0d cycles %0d", beats_seen, flags_seen, stray_seen, cycle);
+    $display("beats %0d flags %0d stray %0d progress %0d cycles %0d", beats_seen, flags_seen,
+             stray_seen, progress_seen, cycle);
     if (errors == 0) $display("CASE %s PASS", case_name);
     else $display("CASE %s FAIL (%0d errors)", case_name, errors);
     $finish;
@@ -449,6 +532,10 @@ module tb_ingress;
     beats_seen     = 0;
     flags_seen     = 0;
     stray_seen     = 0;
+    progress_seen  = 0;
+    deadline_mode  = 1'b0;
+    requested      = '0;
+    cancelled      = '0;
     idle_ready     = 0;
     sink_hold      = 0;
     stall_pct      = 0;
