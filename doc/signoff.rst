@@ -472,12 +472,20 @@ and the store banks at list size 8 (1,024 by 31 bits, register-file macros) as
 ``PNR_UNITS`` takes a unit, which runs all of its sub-units, or single
 sub-units. ``scripts/pnr_report.py`` prints the rows of the sub-units under
 their unit, which counts as laid out only when every sub-unit is. A row is
-stale, and fails, when a source file that the layout's top references (found
-by slang from the top and its parameters), ``syn/config.mk``,
-``syn/constraints.sdc``, the layout's line of ``syn/pnr_split.txt`` or its
-lines of ``syn/port_budgets.txt`` differ
-between the row's commit and the commit reported, when the run had local
-changes under ``rtl`` or ``syn``, or when its commit is not in the history.
+stale, and fails, when one of the following differs between the row's commit
+and the commit reported:
+
+* a source file that the layout's top references (found by slang from the top
+  and its parameters)
+* ``syn/config.mk`` or ``syn/constraints.sdc``
+* a flow hook, which is ``syn/run_pnr.sh`` or a Tcl file in ``syn`` that
+  ``syn/run_pnr.sh``, ``syn/config.mk`` or another hook names
+* the layout's line of ``syn/pnr_split.txt`` or its lines of
+  ``syn/port_budgets.txt``
+
+A row is also stale when the run had local changes under ``rtl`` or ``syn``,
+or when its commit is not in the history.
+
 ``PNR_RESUME=1`` continues a stopped layout from the last stage result in its
 build folder, on the commit it was started on, and notes each resumption in
 ``resumed.txt``. ``PNR_SYNTH_ONLY=1`` stops each layout after synthesis and the size check, and
@@ -1538,9 +1546,7 @@ A release is named when ``make pnr-release RELEASE_COMMIT=<commit>`` passes.
 It takes every layout of the default units from its build folder, or else
 from its newest line in ``syn/layout_record.tsv``, and passes it only when it
 routed with no DRC, no unrouted net and no negative slack at either corner,
-and is not stale against that commit (the sources that the layout's top
-references, ``syn/config.mk``, ``syn/constraints.sdc``, its line of
-``syn/pnr_split.txt`` and its lines of ``syn/port_budgets.txt``).
+and is not stale against that commit by the rule given under Sub-units.
 ``scripts/pnr_report.py`` writes a record line for every layout whose flow
 has ended when it reads its build folder, and nothing is written into the
 record by hand.

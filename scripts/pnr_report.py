@@ -12,15 +12,28 @@ import tarfile
 import tempfile
 from pathlib import Path
 
+ROOT = Path(__file__).resolve().parent.parent
+SPLIT_TABLE = ROOT / "syn" / "pnr_split.txt"
+# Read by every layout besides its RTL and the flow hooks
+FLOW_SETUP = ["syn/config.mk", "syn/constraints.sdc"]
+# Hold repair runs after clock-tree synthesis and again after global routing.
+HOLD_REPAIRS = [("4_1_cts", "cts"), ("5_1_grt", "globalroute")]
+STAGES = [("5_1_grt", "globalroute"), ("4_1_cts", "cts"), ("3_4_place_resized", "placeopt"),
+          ("2_1_floorplan", "floorplan")]
+
 
 class ReportError(Exception):
     pass
 
 
-def read_json(path):
+def text_of(path):
     if not path.is_file():
         raise ReportError(f"missing {path}")
-    return json.loads(path.read_text())
+    return path.read_text()
+
+
+def read_json(path):
+    return json.loads(text_of(path))
 
 
 def metric(data, key, path):
@@ -30,11 +43,8 @@ def metric(data, key, path):
 
 
 def signoff(path, corners):
-    if not path.is_file():
-        raise ReportError(f"missing {path}")
-    found = {}
-    unrouted = None
-    for line in path.read_text().splitlines():
+    found, unrouted = {}, None
+    for line in text_of(path).splitlines():
         corner = re.fullmatch(r"corner (\w+) setup (-?[0-9.]+) hold (-?[0-9.]+)", line.strip())
         nets = re.fullmatch(r"unrouted (\d+)", line.strip())
         if corner:
@@ -53,13 +63,10 @@ def signoff(path, corners):
 
 def port_clock(path):
     """Clock arrival at the sinks the port delays were moved to after clock-tree synthesis."""
-    if not path.is_file():
-        raise ReportError(f"missing {path}")
-    lines = path.read_text().splitlines()
+    lines = text_of(path).splitlines()
     if lines == ["no clock sinks"]:
         return "no sinks"
-    found = {}
-    budgets = 0
+    found, budgets = {}, 0
     for line in lines:
         sinks = re.fullmatch(r"sinks (\d+)", line)
         side = re.fullmatch(r"(inputs|outputs) \S+ (-?[0-9.]+)", line)
@@ -81,13 +88,10 @@ def port_clock(path):
 
 def unit_row(work, unit, corners):
     logs = work / "logs" / "asap7" / unit / "base"
-    finish_path = logs / "6_report.json"
-    route_path = logs / "5_2_route.json"
-    finish = read_json(finish_path)
-    route = read_json(route_path)
+    finish_path, route_path, commit = logs / "6_report.json", logs / "5_2_route.json", work / "commit.txt"
+    finish, route = read_json(finish_path), read_json(route_path)
     row = {
-        "unit": unit,
-        "commit": next(iter((work / "commit.txt").read_text().split()), None) if (work / "commit.txt").is_file() else None,
+        "commit": next(iter(commit.read_text().split()), None) if commit.is_file() else None,
         "cells": metric(finish, "finish__design__instance__count__stdcell", finish_path),
         "macros": metric(finish, "finish__design__instance__count__macros", finish_path),
         "area": metric(finish, "finish__design__instance__area", finish_path),
@@ -100,24 +104,12 @@ def unit_row(work, unit, corners):
     runtime = work / "runtime_s.txt"
     row["minutes"] = round(int(runtime.read_text()) / 60) if runtime.is_file() else None
     if row["commit"] is None:
-        raise ReportError(f"missing or empty {work / 'commit.txt'}")
+        raise ReportError(f"missing or empty {commit}")
     return row
 
 
-# Hold repair runs after clock-tree synthesis and again after global routing.
-HOLD_REPAIRS = [("4_1_cts", "cts"), ("5_1_grt", "globalroute")]
-
-
-def hold_buffers(logs):
-    total = 0
-    for stage, prefix in HOLD_REPAIRS:
-        path = logs / f"{stage}.json"
-        total += metric(read_json(path), f"{prefix}__design__instance__count__hold_buffer", path)
-    return total
-
-
-def reached_hold_buffers(logs, last):
-    """Hold buffers of the repairs up to a stage that finished."""
+def hold_buffers(logs, last=None):
+    """Hold buffers of the repairs, up to the stage last where it is given."""
     total = 0
     for stage, prefix in HOLD_REPAIRS:
         path = logs / f"{stage}.json"
@@ -144,52 +136,28 @@ def stopped_repair(logs):
     return None
 
 
-STAGES = [
-    ("5_1_grt", "globalroute"),
-    ("4_1_cts", "cts"),
-    ("3_4_place_resized", "placeopt"),
-    ("2_1_floorplan", "floorplan"),
-]
-
-
-def last_stage(work, unit):
-    """The furthest stage with timing, for a unit whose layout did not finish."""
-    logs = work / "logs" / "asap7" / unit / "base"
-    stop = stopped_repair(logs)
-    reached = furthest_stage(work, unit, logs)
-    return f"{stop}; {reached}" if stop else reached
-
-
 def furthest_stage(work, unit, logs):
+    """The furthest stage with timing, for a unit whose layout did not finish."""
     for stage, prefix in STAGES:
         path = logs / f"{stage}.json"
         if not path.is_file():
             continue
         data = json.loads(path.read_text())
-        setup = data.get(f"{prefix}__timing__setup__ws")
-        hold = data.get(f"{prefix}__timing__hold__ws")
-        cells = data.get(f"{prefix}__design__instance__count__stdcell")
+        setup, hold = (data.get(f"{prefix}__timing__{kind}__ws") for kind in ("setup", "hold"))
         if setup is None or hold is None:
             continue
         held = ""
-        if any(repair == stage for repair, _ in HOLD_REPAIRS):
+        if stage in dict(HOLD_REPAIRS):
             try:
-                held = f", {reached_hold_buffers(logs, stage)} hold buffers"
+                held = f", {hold_buffers(logs, stage)} hold buffers"
             except (ReportError, json.JSONDecodeError) as error:
                 held = f", hold buffers not read: {error}"
+        cells = data.get(f"{prefix}__design__instance__count__stdcell")
         return f"last stage {stage}, {cells} cells{held}, worst of the corners setup {setup:.1f} hold {hold:.1f}"
     try:
-        cells, pins = synth_size(work, unit)
-        return f"synthesized only, {cells} cells, {pins} port bits"
+        return "synthesized only, {} cells, {} port bits".format(*synth_size(work, unit))
     except ReportError:
-        pass
-    return "no stage with timing"
-
-
-ROOT = Path(__file__).resolve().parent.parent
-SPLIT_TABLE = ROOT / "syn" / "pnr_split.txt"
-# Read by every layout besides its RTL
-FLOW_SETUP = ["syn/config.mk", "syn/constraints.sdc"]
+        return "no stage with timing"
 
 
 def table_rows(text, width, name):
@@ -206,28 +174,20 @@ def table_rows(text, width, name):
 def read_split(path, text=None):
     """Layouts of the units laid out by sub-unit, by unit, in table order."""
     split = {}
-    text = path.read_text() if text is None else text
-    for number, fields in table_rows(text, 6, path):
+    for number, fields in table_rows(path.read_text() if text is None else text, 6, path):
         if not fields[3].isdigit():
             raise ReportError(f"unparsed line {number} in {path}")
         unit, layout, top, count, params, cut = fields
-        split.setdefault(unit, []).append({
-            "layout": layout,
-            "top": top,
-            "count": int(count),
-            "params": "" if params == "-" else params.replace(",", " "),
-            "cut": "" if cut == "-" else cut.replace(",", " "),
-        })
+        split.setdefault(unit, []).append({"layout": layout, "top": top, "count": int(count),
+                                           "params": "" if params == "-" else params.replace(",", " "),
+                                           "cut": "" if cut == "-" else cut.replace(",", " ")})
     return split
 
 
 def synth_size(work, layout):
     path = work / "reports" / "asap7" / layout / "base" / "synth_stat.txt"
-    if not path.is_file():
-        raise ReportError(f"missing {path}")
-    text = path.read_text()
-    cells = re.search(r"^\s*(\d+)\s+\S+\s+cells$", text, re.M)
-    pins = re.search(r"^\s*(\d+)\s+-?\s*port bits$", text, re.M)
+    text = text_of(path)
+    cells, pins = (re.search(rf"^\s*(\d+)\s+{kind}$", text, re.M) for kind in (r"\S+\s+cells", r"-?\s*port bits"))
     if not cells or not pins:
         raise ReportError(f"no cell or port count in {path}")
     return int(cells.group(1)), int(pins.group(1))
@@ -240,8 +200,12 @@ def git(*args):
     return run.stdout
 
 
+def git_ok(*args):
+    return not subprocess.run(["git", "-C", str(ROOT), *args], capture_output=True).returncode
+
+
 def layout_files(layout, tree=ROOT):
-    """Sources that the layout's top references, from slang's dependency list, and the flow setup."""
+    """Sources that the layout's top references, from slang's dependency list, the flow setup and hooks."""
     run = subprocess.run([str(tree / "syn" / "run_pnr.sh"), "--files", layout], capture_output=True, text=True)
     if run.returncode:
         raise ReportError(f"syn/run_pnr.sh --files {layout}: {run.stderr.strip()}")
@@ -271,22 +235,40 @@ def layout_files(layout, tree=ROOT):
         used = [os.path.relpath(tree / f, tree) for f in deps.read_text().split()]
     if not used:
         raise ReportError(f"no dependency list for {layout}")
-    return used + FLOW_SETUP
+    return used + FLOW_SETUP + flow_hooks(tree)
+
+
+def flow_hooks(tree):
+    """syn/run_pnr.sh and the Tcl files of syn/ that it or syn/config.mk hands to the flow."""
+    # Hooks are found by file name. Every name ending in .tcl in run_pnr.sh,
+    # config.mk or a hook found so far counts when syn/ of the tree holds that
+    # file. The flow's own scripts, such as load.tcl, are not in syn/ and drop out.
+    hooks, unread = ["syn/run_pnr.sh"], ["syn/run_pnr.sh", FLOW_SETUP[0]]
+    while unread:
+        for name in re.findall(r"[\w.-]+\.tcl\b", (tree / unread.pop()).read_text()):
+            if f"syn/{name}" not in hooks and (tree / "syn" / name).is_file():
+                hooks.append(f"syn/{name}")
+                unread.append(f"syn/{name}")
+    return hooks
+
+
+def at_commit(commit, path):
+    """A file's text at a commit, None where the commit has no such file."""
+    if not git("ls-tree", "--name-only", commit, "--", path).strip():
+        return None
+    return git("show", f"{commit}:{path}")
 
 
 def split_row(commit, layout):
     """The layout's row in the split table of a commit, None where it is laid out whole."""
-    if not git("ls-tree", "--name-only", commit, "--", "syn/pnr_split.txt").strip():
-        return None
-    table = read_split(SPLIT_TABLE, git("show", f"{commit}:syn/pnr_split.txt"))
+    text = at_commit(commit, "syn/pnr_split.txt")
+    table = read_split(SPLIT_TABLE, text) if text is not None else {}
     return next((row for rows in table.values() for row in rows if row["layout"] == layout), None)
 
 
 def budget_rows(commit, layout):
     """The layout's rows in the port budget table of a commit."""
-    if not git("ls-tree", "--name-only", commit, "--", "syn/port_budgets.txt").strip():
-        return []
-    text = git("show", f"{commit}:syn/port_budgets.txt")
+    text = at_commit(commit, "syn/port_budgets.txt") or ""
     return [fields[1:] for _, fields in table_rows(text, 4, f"syn/port_budgets.txt of {commit}")
             if fields[0] == layout]
 
@@ -300,16 +282,9 @@ def run_commit(work):
     return lines[0].split()[0], [line.strip() for line in lines[1:] if line.strip()]
 
 
-def stale(work, layout):
-    """Why a layout row does not stand for HEAD, None when it does."""
-    commit, local = run_commit(work)
-    return stale_since(commit, local, layout)
-
-
 def stale_since(commit, local, layout, against="HEAD", tree=ROOT):
     """Why a layout run on a commit does not stand for another, with the sources listed from that one's tree."""
-    if subprocess.run(["git", "-C", str(ROOT), "cat-file", "-e", f"{commit}^{{commit}}"],
-                      capture_output=True).returncode:
+    if not git_ok("cat-file", "-e", f"{commit}^{{commit}}"):
         return f"commit {commit} not in the history"
     if local:
         return f"local changes in rtl or syn at the run: {', '.join(local)}"
@@ -366,8 +341,11 @@ def read_folder(work, layout, corners):
     """The figures of a routed layout, or why it is not routed and how far it got."""
     try:
         return unit_row(work, layout, corners), None
-    except (ReportError, ValueError, json.JSONDecodeError) as error:
-        return None, f"{error} ({last_stage(work, layout)})"
+    except (ReportError, ValueError) as error:
+        logs = work / "logs" / "asap7" / layout / "base"
+        stop = stopped_repair(logs)
+        reached = furthest_stage(work, layout, logs)
+        return None, f"{error} ({stop}; {reached})" if stop else f"{error} ({reached})"
 
 
 def record_entry(work, layout, row, failure):
@@ -392,9 +370,7 @@ def record_entry(work, layout, row, failure):
 
 def parse_record(text, path):
     lines = text.splitlines()
-    if not lines:
-        return []
-    if lines[:2] != [RECORD_NOTE, "\t".join(RECORD_HEADS)]:
+    if lines and lines[:2] != [RECORD_NOTE, "\t".join(RECORD_HEADS)]:
         raise ReportError(f"{path} does not start with the generated note and column heads")
     entries = []
     for number, line in enumerate(lines[2:], 3):
@@ -403,11 +379,6 @@ def parse_record(text, path):
             raise ReportError(f"unparsed line {number} in {path}")
         entries.append(dict(zip(RECORD_HEADS, fields)))
     return entries
-
-
-def ancestor(commit, of):
-    return not subprocess.run(["git", "-C", str(ROOT), "merge-base", "--is-ancestor", commit, of],
-                              capture_output=True).returncode
 
 
 def merge_entry(entries, entry):
@@ -424,7 +395,8 @@ def merge_entry(entries, entry):
     # The layout's last line is the one that counts, so an earlier commit read
     # later goes before the lines of the commits that follow it.
     later = [i for i in same
-             if entries[i]["commit"] != entry["commit"] and ancestor(entry["commit"], entries[i]["commit"])]
+             if entries[i]["commit"] != entry["commit"]
+             and git_ok("merge-base", "--is-ancestor", entry["commit"], entries[i]["commit"])]
     entries.insert(later[0] if later else same[-1] + 1 if same else len(entries), entry)
 
 
@@ -448,6 +420,15 @@ def add_to_record(path, new):
 
 def shown(path):
     return os.path.relpath(path, ROOT) if path.resolve().is_relative_to(ROOT) else str(path)
+
+
+def record(path, read):
+    """add_to_record, None after printing why it failed."""
+    try:
+        return add_to_record(path, read)
+    except (ReportError, OSError) as error:
+        print(f"FAIL: not recorded in {shown(path)}: {error}")
+        return None
 
 
 # RELEASE CHECK
@@ -496,13 +477,12 @@ def release_faults(entry, release, tree):
     return faults
 
 
-def release_check(build, corners, release, record_path, record):
-    run = subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--verify", "--quiet", f"{release}^{{commit}}"],
-                         capture_output=True, text=True)
-    if run.returncode:
+def release_check(build, corners, release, record_path, recording):
+    try:
+        commit = git("rev-parse", "--verify", "--quiet", f"{release}^{{commit}}").strip()
+    except ReportError:
         print(f"FAIL: no commit {release}")
         return 1
-    commit = run.stdout.strip()
     short = git("rev-parse", "--short", commit).strip()
     try:
         entries = parse_record(record_path.read_text(), record_path) if record_path.is_file() else []
@@ -554,12 +534,8 @@ def release_check(build, corners, release, record_path, record):
             print(" | ".join([unit, layout, source, *figures, verdict]))
 
     print(f"release {short}: {len(owners)} layouts, {failed} not laid out clean on its sources")
-    if record and read:
-        try:
-            add_to_record(record_path, read)
-        except (ReportError, OSError) as error:
-            print(f"FAIL: not recorded in {shown(record_path)}: {error}")
-            return 1
+    if recording and read and record(record_path, read) is None:
+        return 1
     return 1 if failed else 0
 
 
@@ -617,7 +593,7 @@ def main():
             print(f"{label} | FAIL: {failure}")
             return 1
         try:
-            reason = stale(build / name, name)
+            reason = stale_since(*run_commit(build / name), name)
         except (ReportError, OSError, IndexError) as error:
             print(f"{label} | {row['commit']} | FAIL: freshness not checked: {error}")
             return 1
@@ -647,10 +623,8 @@ def main():
 
     # RECORD
     if args.record and read:
-        try:
-            recorded = add_to_record(args.record_file, read)
-        except (ReportError, OSError) as error:
-            print(f"FAIL: not recorded in {shown(args.record_file)}: {error}")
+        recorded = record(args.record_file, read)
+        if recorded is None:
             return 1
         print(f"recorded in {shown(args.record_file)}: {', '.join(recorded) or 'none'}")
         unread += [f"{e['layout']} (flow not ended)" for e in read if e["layout"] not in recorded]
