@@ -55,6 +55,8 @@ MODE = 0x0A0
 TIME = 0x0A4
 TIME_DIV = 0x0A8
 FATAL_CELL = 0x0AC
+ID = 0x000
+ID_VALUE = 0x575A_0100
 GLOBAL_OFFSETS = (RESTART, IRQ_STATUS, IRQ_ENABLE, FATAL_INDEX, ABORT, ABORT_STATUS, DTX_THRESH, TIMEOUT,
                   MODE, TIME, TIME_DIV, FATAL_CELL)
 CELL_OFFSETS = (CTRL, STATUS, DESC_BASE_LO, DESC_BASE_HI, RING_LOG2, DESC_TAIL, DESC_HEAD, CMPL_BASE_LO,
@@ -113,6 +115,7 @@ class Job:
     sent: int = 0  # beats the source has sent
     late_flag: bool = None  # decided when the completion write is first issued
     write_failed: bool = False
+    found_late: bool = False  # a staged job stays late when TIME is written back
 
     @property
     def tag(self):
@@ -259,8 +262,10 @@ class Scheduler:
 
     def read(self, addr):
         page, offset = addr // PAGE, addr % PAGE
-        if page >= MAX_CELLS or (offset in GLOBAL_OFFSETS and page):
+        if page >= MAX_CELLS or (offset in GLOBAL_OFFSETS + (ID,) and page):
             return 0
+        if offset == ID:
+            return ID_VALUE
         if offset == CTRL:
             return self.ctrl[page]
         if offset == STATUS:
@@ -328,6 +333,9 @@ class Scheduler:
         self.set_time(self.time + ticks)
 
     def late_scan(self):
+        for job in [j for cell in self.staged for j in cell]:
+            if job.has_deadline and job.accepted and is_late(self.time, job.desc.deadline):
+                job.found_late = True
         for job in self.table:
             if not job.has_deadline or not job.accepted or job.soft_abort or job.dl_abort:
                 continue
@@ -447,7 +455,7 @@ class Scheduler:
         return job
 
     def needs_stream(self, job):
-        if not job.accepted or job.soft_abort:
+        if not job.accepted or job.soft_abort or job.found_late:
             return False
         return not (job.has_deadline and is_late(self.time, job.desc.deadline))
 
@@ -629,10 +637,13 @@ class Expectation:
     harq: list = dataclasses.field(default_factory=list)  # (addr, length) the job may write
 
 
+SCRATCH_BASE = 1 << 47  # descriptor address of single runs, which no fault names
+
+
 def single_run(sched, job, beats, base, faults, cut=None):
     """top.run on one job, with its own writes kept apart from the memory before it."""
     cfg = top.Config(
-        desc_base=sched.desc_base[job.cell],
+        desc_base=SCRATCH_BASE,
         cmpl_base=0,
         ring_log2=sched.ring_log2[job.cell],
         dtx_thresh=sched.dtx_thresh,
@@ -666,14 +677,14 @@ def record_mask(open_bits=0, iterations=False, failed=False):
     return bytes(mask)
 
 
-def block_ranges(job, res):
+def block_ranges(job, res=None):
     """(address, length) of each block's hard bits."""
     sg = job.sg
     per_block = (sg.kp - sg.l_cb) // 8
     return [(job.desc.out_addr + r * per_block, per_block) for r in range(sg.c)]
 
 
-def evaluate(sched, memory, faults=(), any_jobs=()):
+def evaluate(sched, memory, faults=(), any_jobs=(), keep_harq=True):
     """Expected outcome of every completed job, in sequence order.
 
     memory holds the preload and receives the writes of exact jobs and the HARQ writes of
@@ -681,6 +692,7 @@ def evaluate(sched, memory, faults=(), any_jobs=()):
     open (overload), whose HARQ images are then not predicted.
     """
     out = []
+    memory.keep_harq = keep_harq
     for job in sched.by_seq():
         if job.phase != "done":
             raise ValueError(f"job {job.cell}/{job.index} did not complete")
@@ -729,10 +741,19 @@ def keep(exp, job, res, mem, memory, status, flags, mask):
         mask = bytes(mask)
     exp.records.append(("exact", rec, mask))
     exp.harq = list(res.harq_writes)
-    merge(mem, memory)
+    merge(mem, memory, harq_writes=res.harq_writes)
 
 
-def merge(mem, memory, only=None):
+def merge(mem, memory, only=None, harq_writes=()):
+    """Copy one job's writes into the memory, only the listed ranges when only is given.
+    Long runs drop the HARQ images here to keep the memory small."""
+    if not getattr(memory, "keep_harq", True):
+        for addr, length in harq_writes:
+            for offset in range(length):
+                mem.data.pop(addr + offset, None)
+            mem.written.pop(addr, None)
+        if only is not None:
+            return
     for addr, value in mem.data.items():
         memory.data[addr] = value
     for addr, length in mem.written.items():
@@ -796,7 +817,7 @@ def evaluate_preempt(exp, sched, job, beats, memory, faults, cut):
         full_res, _ = single_run(sched, job, closed_stream(beats[:taken]), memory, faults, False)
     exp.blocks = forms(job, full_res, cut_res, fully)
     exp.harq = list(cut_res.harq_writes)
-    merge(cut_mem, memory, only=cut_res.harq_writes)
+    merge(cut_mem, memory, only=cut_res.harq_writes, harq_writes=cut_res.harq_writes)
 
     open_bits = ABORT_SEEN_BIT
     some = cut_res.flags & ~top.JF_ABORT_SEEN & ~top.JF_TB_CRC_OK
@@ -821,3 +842,27 @@ def evaluate_any(exp, sched, job, beats, memory, faults):
     exp.records.append(("some", record_bytes(job, ST_DEADLINE, cut_res.flags & ~top.JF_ABORT_SEEN), bytes(some_mask)))
     rec = record_bytes(job, full_res.status, full_res.flags, full_res.max_iterations, full_res.failed_blocks)
     exp.records.append(("all", rec, record_mask(open_bits)))
+
+
+def allow_deadline(exp, memory):
+    """An ABORT write that meets the deadline: the job may also complete with DEADLINE.
+
+    Only for a job aborted before its stream began, whose blocks are all empty markers.
+    Its hard bits and reports move from the memory to the block forms.
+    """
+    job = exp.job
+    assert exp.cls == "exact" and exp.status == seg.ST_ABORTED and job.cut == 0
+    for addr, length in block_ranges(job, None):
+        memory.written.pop(addr, None)
+    exp.blocks = []
+    for r, (addr, length) in enumerate(block_ranges(job, None)):
+        report = memory.read(job.desc.rpt_addr + 16 * r, 16)
+        memory.written.pop(job.desc.rpt_addr + 16 * r, None)
+        exp.blocks.append(BlockForms(hard_addr=addr, hard=bytes(length),
+                                     aborted={"pass": 0, "bytes": report, "mask": bytes([0xFF] * 16)}))
+    memory.written.pop(job.desc.out_addr, None)
+    _, aborted, mask = exp.records[0]
+    flags = exp.flags & ~JF_LATE
+    exp.records = [("some", aborted, record_mask(failed=True)),
+                   ("some", record_bytes(job, ST_DEADLINE, flags), record_mask(failed=True))]
+    exp.cls = "preempt"
