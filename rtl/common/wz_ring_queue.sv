@@ -1,4 +1,4 @@
-// Ring core of the downlink and UCI queues: descriptor fetch, slots, cross-slot rules and completion writer.
+// Ring core shared by the downlink and UCI queues, from descriptor fetch to completion write.
 module wz_ring_queue
   import wz_pkg::*;
   import wz_ring_pkg::*;
@@ -43,7 +43,7 @@ module wz_ring_queue
     output logic  [BEAT_IDX_W-1:0] beat_idx_o,
     output logic  [SYS_DATA_W-1:0] beat_data_o,
     output logic                   beat_failed_o,  // last beat, with a failed beat in the burst
-    input  desc_t [     SLOTS-1:0] beat_desc_i,    // each slot's descriptor with the beat merged in
+    input  desc_t [     SLOTS-1:0] beat_desc_i,    // slot descriptors with the beat merged in
     output logic  [     SLOTS-1:0] stored_o,
     output logic  [     SLOTS-1:0] desc_err_o,
     output logic  [RING_IDX_W-1:0] stored_idx_o,
