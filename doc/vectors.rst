@@ -443,13 +443,16 @@ cycles decimal.
    * - ``wait_cmpl K COUNT``
      - Wait until COUNT completion records of cell K have been written with
        an OKAY response since the last reset
+   * - ``wait_rd ADDR DATA MASK``
+     - Read ADDR until PRDATA AND MASK equals DATA
    * - ``wait_idle``
      - Read MODE until its IDLE bit is 1
    * - ``release TAG``
      - The source resumes TAG's stream, held by ``source.txt``
    * - ``reset N``
      - Hold ``rst_n`` low for N cycles. The next line is issued in the first
-       cycle after its release, and the cycle count of ``at`` restarts there
+       cycle after its release, and the cycle count of ``at`` restarts there.
+       The source drops every stream it has queued or begun
 
 The run ends when the script has run to its end and every cell has written
 the JOBS completion records of its ``cell`` line. Writes and read-back made
@@ -532,6 +535,8 @@ is illegal for that block.
      - The completion record when every block is in form ``d`` (FORM
        ``all``) or when at least one is in form ``a`` (FORM ``some``)
 
+A form can have more than one record line, and the record must then match one
+of them (an ABORT write that meets the deadline allows ABORTED and DEADLINE).
 In a ``some`` record byte 8 (blocks that did not pass) is masked, and it must
 equal the number of blocks in form ``a`` plus the blocks in form ``d`` with
 PASS 0. The aborted lines of an ``any`` job compare only the ABORTED and
@@ -563,7 +568,8 @@ Deadline scheduling tests
        mid-stream
    * - ``sched_preempt``
      - Deadlines passing in load, mid-row, in the check-only pass and under CRC
-       early termination, with a job behind each preempted one
+       early termination, while a failed completion write of the job ahead
+       holds the preempted job's completion
    * - ``sched_late_stages``
      - Deadlines passing in HARQ prefill, in write-back and while the
        completion waits
@@ -590,4 +596,12 @@ Deadline scheduling tests
    * - ``sched_mixed_inorder``
      - The same traffic in in-order mode, cell 3's jobs in cell 0's ring
    * - ``sched_overload``
-     - One slot at about 150 % load, then slots at about 70 %
+     - One slot at about 150 % load, then a slot at about 70 %
+
+The slot tests count load in BG1 Zc 384 blocks of 8 iterations at 1,225
+cycles each, the rate of the uplink RV2 slot case. Cells 0 to 2 get one RV2
+flush job per slot (43 blocks at 90 % load) with its deadline 1.5 slots after
+the slot starts. Cell 3 gets small BG2 jobs posted at random times, each due
+one slot after it is posted. The jobs of the overloaded slot are of class
+``any``, and every job of the slot after it is ``exact``. The slot tests do not
+compare HARQ images, and ``max_cycles`` is three slots past the last post.

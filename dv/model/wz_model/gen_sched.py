@@ -60,6 +60,7 @@ class SchedRun:
         self.notes = []
         self.busy_until = 0  # last cycle of an at command
         self.ties = []  # tags whose ABORT write meets their deadline
+        self.slot_bound = 0  # watchdog cycles after the last post of slot traffic
 
     # COMMANDS
 
@@ -204,6 +205,8 @@ class SchedRun:
     # FILES
 
     def max_cycles(self):
+        if self.slot_bound:
+            return self.busy_until + self.slot_bound
         cycles = 50_000 + self.busy_until
         lat = max(self.latency["sys"][1], self.latency["harq"][1], self.source_latency[1])
         for cell, beats, _ in self.streams.values():
@@ -769,6 +772,7 @@ def slot_traffic(run, slots, loads, deadline_mode=True, any_slots=()):
     run.check_harq = False
     run.cancel_beats_max = 63
     run.certain_order = False
+    run.slot_bound = 3 * SLOT_CYCLES
     capacity = SLOT_CYCLES // BLOCK_CYCLES
     events = []
     for slot in range(slots):
