@@ -2,12 +2,13 @@ import dataclasses
 import os
 import struct
 import sys
+import tempfile
 
 import numpy as np
 
 sys.path.insert(0, os.path.abspath(os.path.join(os.path.dirname(__file__), "..")))
 
-from wz_model import gen_top, harq, sched, seg, top  # noqa: E402
+from wz_model import gen_sched, gen_top, harq, sched, seg, top  # noqa: E402
 from wz_model.sched import PAGE  # noqa: E402
 
 DESC_BASE = 0x1000_0000
@@ -550,3 +551,80 @@ def test_moves_without_stream_leave_the_tie_pointer():
     model.release(tag_of(0, 1))
     # cell 0 moved last by the compare, so cell 1 wins the tie although cell 3 moved since
     assert model.order() == [(0, 0x0001), (1, 0x4001), (0, 0x0002)]
+
+
+# GENERATOR
+
+
+def generated(name, seed=1):
+    run = gen_sched.build(name, seed)
+    directory = tempfile.mkdtemp()
+    expectations = run.write(directory)
+    files = {}
+    for entry in os.listdir(directory):
+        with open(os.path.join(directory, entry), encoding="ascii") as handle:
+            files[entry] = handle.read().splitlines()
+    return run, expectations, files
+
+
+def test_generator_order_has_competing_heads():
+    run, expectations, files = generated("sched_order")
+    requests = [line.split() for line in files["requests.txt"]]
+    assert len(requests) == 17 and all(cancel == "0" for _, _, cancel in requests)
+    deadlines = {job.tag: job.desc.deadline for job in run.model.jobs}
+    # after the held first job, each request names the earliest of the four heads
+    staged = {cell: [j for j in run.model.jobs if j.cell == cell] for cell in range(4)}
+    position = {cell: 0 for cell in range(4)}
+    position[0] = 1
+    competing = 0
+    for cell, tag, _ in requests[1:]:
+        heads = [staged[c][position[c]] for c in range(4) if position[c] < len(staged[c])]
+        earliest = min(sched.signed(deadlines[job.tag] - gen_sched.TIME_START) for job in heads)
+        competing += len(heads) == 4
+        assert sched.signed(deadlines[int(tag, 16)] - gen_sched.TIME_START) == earliest
+        position[int(cell)] += 1
+    assert competing >= 8
+    assert {exp.cls for exp in expectations} == {"exact"}
+
+
+def test_generator_no_stream_keeps_both_requested_jobs_exact():
+    run, expectations, files = generated("sched_no_stream")
+    assert files["requests.txt"] == ["1 4001 0", "1 4006 0", "2 8002 0"]
+    memory = {}
+    for line in files["mem_init.txt"]:
+        addr, data = line.split()
+        memory[int(addr, 16)] = bytes.fromhex(data)
+    expect = dict(line.split() for line in files["expect.txt"] if not line.startswith("#"))
+    for tag in (0x4001, 0x4006):
+        job = run.model.find(tag)
+        reference = alone(job.desc, run.model.streams[tag])
+        assert reference.status == seg.ST_OK
+        head = reference.hard_bytes[:64].hex()
+        assert expect[f"{job.desc.out_addr:x}"] == head
+
+
+def test_generator_cancel_outcomes():
+    run, expectations, files = generated("sched_cancel")
+    outcomes = [line.split() for line in files["outcomes.txt"]]
+    jobs = [line for line in outcomes if line[0] == "job"]
+    assert [line[3] for line in jobs] == ["4001", "8001", "c001"]
+    reports = {(line[3], line[4]) for line in outcomes if line[0] == "report" and line[2] == "0"}
+    # the job cut in mid-stream may have decoded its first block, the others cannot
+    assert ("0", "d") in reports and ("1", "a") in reports and ("1", "d") not in reports
+    assert "3 c001 1" in files["requests.txt"] and "1 4001 1" in files["requests.txt"]
+
+
+def test_generator_abort_tie_allows_both_statuses():
+    run, expectations, files = generated("sched_abort_tie")
+    records = [line.split() for line in files["outcomes.txt"] if line.startswith("record")]
+    statuses = sorted(bytes.fromhex(line[5])[2] for line in records)
+    assert statuses == [seg.ST_ABORTED, sched.ST_DEADLINE]
+    assert "rd 054 1 ffffffff" in files["commands.txt"]
+
+
+def test_generator_every_test_builds():
+    for name in gen_sched.TESTS:
+        if name in ("sched_mixed", "sched_mixed_inorder", "sched_overload"):
+            continue
+        run = gen_sched.build(name, 2)
+        assert run.model.completions, name

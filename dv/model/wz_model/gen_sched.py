@@ -16,7 +16,7 @@ TIME_DIV_SLOW = 0xFFFF  # directed tests move TIME by writes, a tick is 65,536 c
 TIME_START = 0x7000_0000
 FAR = 1 << 24  # a deadline no tick of a directed run can reach
 DRAIN_DELAY = 1000  # cycles for beats in the input buffer to be taken before a TIME write
-ID_VALUE = 0x575A_0100
+WINDOW_MARGIN = 64  # ticks past the window, so a few ticks before validation do not let it in
 
 SLOT_CYCLES = 192_000
 # The uplink RV2 slot case decodes 141 BG1 Zc 384 blocks of 8 iterations within 172,800
@@ -600,7 +600,7 @@ def t_time(run):
     run.job(1, 0xFFFF_FF80, shape="long")  # before the wrap, found late while staged
     run.job(1, 0xFFFF_FFF0 + 0x400, shape="long")  # past the wrap
     run.job(2, 0x0000_0200, shape="long")
-    run.job(2, near_wrap + (1 << 30) + 1, shape="one", accepted=False)  # outside the window
+    run.job(2, near_wrap + (1 << 30) + WINDOW_MARGIN, shape="one", accepted=False)  # outside the window
     run.job(3, 0x0000_0100, shape="long", tag=1 << 14 | 0x3F, accepted=False)  # tag of cell 1
     run.job(3, near_wrap + 0x90, shape="long")
     run.post(0)
@@ -683,8 +683,6 @@ def t_shared_base(run):
     run.combine_on(2, first, bits, deadline=TIME_START + 2000, ebn0=3.0)
     run.job(2, TIME_START + 3000, shape="two")
     run.combine_on(3, first, bits, deadline=TIME_START + 2500, ebn0=3.0)
-    hold = run.streams[first.tag]
-    del hold
     run.hold(first.tag, 0)
     run.post(1)
     run.enable(1)
@@ -701,10 +699,11 @@ def t_shared_base(run):
 
 def t_reset(run):
     run.start()
+    # every first job is due before every held second job, so the first jobs all stream
     for cell in range(4):
-        for _ in range(2):
-            run.job(cell, deadline_draw(run.rng, 1000, 9000), shape="two")
-        run.hold(run.model.descriptors[cell][1].tag, 7)
+        run.job(cell, deadline_draw(run.rng, 1000, 4000), shape="two")
+        held = run.job(cell, deadline_draw(run.rng, 5000, 9000), shape="two")
+        run.hold(held.tag, 7)
     for cell in range(4):
         run.post(cell)
     run.enable(0, 1, 2, 3)
@@ -749,7 +748,8 @@ def t_random(run):
             elif kind == "cell":
                 run.job(cell, deadline, tag=((cell + 1) % 4) << 14 | 0x3000 | number, accepted=False)
             elif kind == "window":
-                run.job(cell, TIME_START + (1 << 30) + int(run.rng.integers(1, 1 << 20)), accepted=False)
+                run.job(cell, TIME_START + (1 << 30) + WINDOW_MARGIN + int(run.rng.integers(0, 1 << 20)),
+                        accepted=False)
             else:
                 run.desc_error(cell, run.counts[cell])
                 run.job(cell, deadline, shape=shape)
