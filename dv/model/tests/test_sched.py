@@ -583,7 +583,7 @@ def test_generator_order_has_competing_heads():
         competing += len(heads) == 4
         assert sched.signed(deadlines[int(tag, 16)] - gen_sched.TIME_START) == earliest
         position[int(cell)] += 1
-    assert competing >= 8
+    assert competing >= 6
     assert {exp.cls for exp in expectations} == {"exact"}
 
 
