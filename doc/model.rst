@@ -448,3 +448,84 @@ LLRs as round(clip(A (1 - 2b) + n)) in 8 bits with amplitude A and Gaussian
 noise n. Note that the check-node inputs saturate at 63, so amplitudes above
 about 16 converge more slowly, and an offset above a quarter of A starves the
 check messages. The generators keep most cases in the range that converges.
+
+Deadline scheduling
+-------------------
+
+The scheduler model (``sched``) follows the job queue of deadline mode at the
+transaction level. It holds the registers of the four cell pages and the
+global ones, fetches descriptors round robin over the cells into staging
+entries, validates them (today's rules, then BAD_CELL and BAD_DEADLINE, with
+DUP_TAG over the job table and every staged job) and moves staged heads into
+the job table by the order rule. It issues the requests and cancels of
+``m_llr_req``, models the source that answers them, and tracks lateness,
+software aborts, the completion-write halt, MODE_ERR, the per-cell counters and
+the MISS causes. The data of each job comes from the top-level model, which
+decodes the job alone on the memory left by the jobs before it in sequence, so
+a HARQ base shared by two cells follows the job sequence.
+
+Every change runs to rest before the next one. Fetches and moves come first,
+then the source sends its streams, then jobs finish their blocks and complete.
+A stream therefore always begins with every posted descriptor staged. The
+generator makes the testbench match this with held streams, waits on fetches
+and streams that last longer than the staging bound, and failed completion
+writes that hold a completion while TIME is written.
+
+TIME does not tick in the model. The directed tests set TIME_DIV to 0xFFFF
+(65,536 cycles a tick), move TIME by writes and keep every deadline and key
+at least 64 ticks from the value TIME has when it matters. The slot tests run
+at TIME_DIV 0 and expect every job that is not of class ``any`` to meet its
+deadline, which is their target.
+
+Outcomes that depend on timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Question
+     - How it is settled
+   * - Order of requests
+     - Certain by construction in the directed tests (``requests.txt``),
+       otherwise left to the order checker
+   * - Where a deadline cuts a stream
+     - Certain. The stream is held at a beat, and TIME is written 1,000 cycles
+       later, once the beats in the input buffer have been taken
+   * - Whether a block with all its LLRs finished before the abort reached its
+       engine
+     - Both forms are accepted (decoded bit-exactly, or ABORTED with zero hard
+       bits and ITERATIONS masked)
+   * - DEADLINE or the job's own status with LATE, when every block had its
+       LLRs
+     - Both records are accepted. The completion of the job ahead fails, so
+       the record is certainly written after the TIME write
+   * - An ABORT write meeting the deadline
+     - ABORTED and DEADLINE are both accepted, because the write cannot be
+       placed in the cycle of the tick from the bus
+   * - A deadline during HARQ prefill of a combine job
+     - Whether the held beat was taken is open, so the job is of class ``any``
+   * - Jobs of an overloaded slot
+     - Class ``any``
+   * - ABORT_SEEN of a job that only its deadline aborted
+     - Masked. The specification defines ABORT_SEEN for an abort request and
+       does not say whether a deadline abort sets it
+
+Readings of the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model takes these readings, and the hand-worked tests in
+``tests/test_sched.py`` check them:
+
+* The compare round robin starts after the cell whose head last moved by the
+  compare, and heads that need no stream have a round robin of their own.
+* The key of a job without a deadline uses the SLACK of its cell when it is
+  staged.
+* A staged job found late stays late when TIME is written back, and moves
+  without a request when it becomes head.
+* LATE is set on any status but DEADLINE, so a rejected or software-aborted
+  job whose deadline has passed carries it and counts in CNT_MISS.
+* A software abort after the deadline abort gives ABORTED, as the status
+  precedence orders them. The vectors accept DEADLINE as well, as the
+  interface specification allows.
+* One or two staging entries per cell give the same result in every test,
+  and the model runs with two.
