@@ -469,6 +469,24 @@ module wz_harq_wb
   else $error("wz_harq_wb: release lost");
   assert property (@(posedge clk_i) disable iff (!rst_ni) rel_count <= 2'd1)
   else $error("wz_harq_wb: release queue backed up");
+
+  // Aborted and DTX blocks in flush mode, those of a job aborted at entry included
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc && !rec_i.skip && !rec_i.combine && dtx_abort |-> alloc_mode == WB_HEADER)
+  else $error("wz_harq_wb: flush block without data leaves its header untouched");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ord_advance && (mode_q[ord_ptr_q] != WB_NOTHING) |-> !harq_wait_i[rec_q[ord_ptr_q].slot])
+  else $error("wz_harq_wb: write-back started during the same-base wait");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gen_start |-> !harq_wait_i[rec_q[gen_ctx].slot])
+  else $error("wz_harq_wb: header written during the same-base wait");
+  for (genvar c = 0; c < CTX_NUM; c++) begin : g_header_only
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (state_q[c] != WS_DONE) ##1 (state_q[c] == WS_DONE) && (mode_q[c] == WB_HEADER) |->
+        $past(
+        resp_valid && (resp.ctx == CTX_W'(c)) && (resp.kind == WK_HDR0)
+    ))
+    else $error("wz_harq_wb: header-only block done before its header was answered");
+  end
 `endif
 
 endmodule

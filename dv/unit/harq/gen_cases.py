@@ -465,6 +465,29 @@ def build(rng):
     c.cmds.append(f"hold {job.slot} 300 2 {job.image(0):012x}")
     cases.append(c.finish())
 
+    # A flush job aborted at entry (empty blocks with the abort flag) behind an earlier job on
+    # its base that left a valid image. Its headers are written invalid after the same-base
+    # wait, so the combine retransmission behind it finds no prior.
+    c = Case("abort_at_entry_flush", rng)
+    earlier = Job(0, 0x120, 0x12_0000_0000, 1, 0x1200, 0, 64, 4224, 1400)
+    flush = Job(1, 0x121, 0x12_0000_0000, 0, 0x1200, 0, 64, 4224, 1400)
+    retx = Job(2, 0x122, 0x12_0000_0000, 1, 0x1200, 0, 64, 4224, 1400)
+    for j in (earlier, flush, retx):
+        c.job(j)
+    for blk in range(2):
+        c.write_image(earlier, blk, 1, 0b1111 << blk)
+    c.cmds.append(f"release 0 300 {flush.image(0):012x}")
+    c.cmds.append("release_done 1 2")
+    for blk in range(2):
+        c.prefill(blk, blk, flush, blk, 0)
+    for blk in range(2):
+        c.writeback(blk, blk, flush, blk, [], 1 << BF_ABORTED, "none", 0, (0, 0, 0))
+    for blk in range(2):
+        c.prefill(blk + 2, blk + 2, retx, blk, 1)
+    c.writeback(2, 2, retx, 0, [0, 5], 0, "absent", 0, (1, 0, 0))
+    c.writeback(3, 3, retx, 1, [1, 2, 9], 0, "absent", 0, (1, 0, 0))
+    cases.append(c.finish())
+
     # Back-to-back combine blocks against full priors, four blocks ahead
     for name, zc, ncb, kp, blocks, cols in STREAMS:
         c = Case(name, rng)

@@ -422,6 +422,7 @@ module tb_harq;
   pf_exp_t pf_exp[$];
   done_exp_t done_exp[$];
   int harq_err_count = 0;
+  int done_count = 0;  // done handshakes of the case
   int harq_err_expected = 0;
 
   always @(posedge clk or negedge rst_n) begin
@@ -453,6 +454,7 @@ module tb_harq;
           fail("unexpected done");
         end else begin
           done_exp_t exp;
+          done_count++;
           exp = done_exp.pop_front();
           if (done.rob != exp.rob || done.flags.prior_absent != exp.prior_absent ||
               done.flags.integrity != exp.integrity || done.flags.wr_err != exp.wr_err) begin
@@ -630,6 +632,7 @@ module tb_harq;
     wb_count = 0;
     released_count = 0;
     harq_err_count = 0;
+    done_count = 0;
     harq_err_expected = 0;
     rd_outstanding_max = 0;
     lat_lo = 2;
@@ -759,6 +762,19 @@ module tb_harq;
             table_state.busy[release_slot] = 1'b0;
             @(posedge clk);
             watch_on = 0;
+          end
+        join_none
+      end else if (cmd == "release_done") begin
+        // The job of a slot leaves the table once the case has seen a number of done reports,
+        // as wz_jobq frees a slot after the job's last block.
+        int slot;
+        int count;
+        void'($fscanf(fd, "%d %d", slot, count));
+        fork
+          begin
+            while (done_count < count) @(posedge clk);
+            @(negedge clk);
+            table_state.busy[slot] = 1'b0;
           end
         join_none
       end else if (cmd == "hold") begin
