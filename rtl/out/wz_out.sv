@@ -111,10 +111,7 @@ module wz_out
   walk_state_e                     walk_q;
   logic           [RING_IDX_W-1:0] seq_q;
   logic           [    SLOT_W-1:0] slot;
-  // verilator lint_off UNUSEDSIGNAL
-  // A block result carries more than the walker needs.
   wz_eng_result_t                  blk_res_q;
-  // verilator lint_on UNUSEDSIGNAL
   logic           [RING_IDX_W-1:0] look_seq;  // job whose context is read
   logic           [    SLOT_W-1:0] look_slot;
   logic                            look_ready;
@@ -181,47 +178,23 @@ module wz_out
   assign tb_push.addr = out_addr_q;
   assign tb_push.b_bits = b_bits_q;
 
-  // Block outcome
-  logic                           blk_pass;
-  logic         [BLK_FLAGS_W-1:0] blk_flags;
-  out_summary_t                   acc_next;
+  // BLOCK OUTCOME
+  logic         blk_pass;
+  out_summary_t acc_next;
 
-  assign blk_pass = blk_res_q.crc_ok || (crc_none_q && blk_res_q.syn_ok && !blk_res_q.no_data);
-
-  always_comb begin
-    blk_flags                    = '0;
-    blk_flags[BF_DTX]            = blk_res_q.info.flags[BF_DTX];
-    blk_flags[BF_ABORTED]        = blk_res_q.info.flags[BF_ABORTED];
-    blk_flags[BF_PRIOR_ABSENT]   = blk_harq_q.prior_absent;
-    blk_flags[BF_HARQ_INTEGRITY] = blk_harq_q.integrity;
-    blk_flags[BF_HARQ_WR_ERR]    = blk_harq_q.wr_err;
-    blk_flags[BF_NO_DATA]        = blk_res_q.no_data;
-    blk_flags[BF_TRUNCATED]      = blk_res_q.info.flags[BF_TRUNCATED];
-    blk_flags[BF_NOT_DECODED]    = !blk_res_q.decoded;
-
-    rpt_push.slot                = slot;
-    rpt_push.addr                = rpt_addr_q;
-    rpt_push.last                = (blk_q == last_blk_q);
-    rpt_push.data                = '0;
-    rpt_push.data[5:0]           = blk_res_q.iterations;
-    rpt_push.data[6]             = blk_res_q.syn_ok;
-    rpt_push.data[7]             = blk_res_q.crc_ok;
-    rpt_push.data[15:8]          = blk_flags;
-    rpt_push.data[23:16]         = blk_q;
-    rpt_push.data[32+:SAT_CNT_W] = blk_res_q.info.sat_cnt;
-    rpt_push.data[64+:MAG_SUM_W] = blk_res_q.info.mag_sum;
-    rpt_push.data[96+:E_W]       = blk_res_q.info.e;
-
-    acc_next                     = acc_q;
-    acc_next.all_pass            = acc_q.all_pass && blk_pass;
-    acc_next.dtx                 = acc_q.dtx || blk_flags[BF_DTX];
-    acc_next.prior_absent        = acc_q.prior_absent || blk_harq_q.prior_absent;
-    acc_next.integrity           = acc_q.integrity || blk_harq_q.integrity;
-    acc_next.wr_err              = acc_q.wr_err || blk_harq_q.wr_err;
-    acc_next.no_data             = acc_q.no_data || blk_res_q.no_data;
-    if (blk_res_q.iterations > acc_q.max_iter) acc_next.max_iter = blk_res_q.iterations;
-    if (!blk_pass) acc_next.fail_count = acc_q.fail_count + 1'b1;
-  end
+  wz_out_blk u_blk (
+      .slot_i    (slot),
+      .res_i     (blk_res_q),
+      .harq_i    (blk_harq_q),
+      .crc_none_i(crc_none_q),
+      .rpt_addr_i(rpt_addr_q),
+      .blk_i     (blk_q),
+      .last_i    (blk_q == last_blk_q),
+      .acc_i     (acc_q),
+      .pass_o    (blk_pass),
+      .rpt_o     (rpt_push),
+      .acc_o     (acc_next)
+  );
 
   assign summary_push = acc_q;
   assign blk_fail_o   = block_done && !blk_pass;
@@ -595,6 +568,9 @@ module wz_out
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_q == WALK_START && accepted_q |->
                    payload_q != '0 && zc_q != '0)
   else $error("wz_out: accepted job without payload");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_q == WALK_BLOCK_END &&
+                   !blk_res_q.decoded |-> !blk_pass && !blk_res_q.syn_ok)
+  else $error("wz_out: block not decoded but reported as passing");
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_q == WALK_IDLE && ctx_ready_q |->
                    slots_i.busy[slot] && slots_i.ready[slot] && slots_i.lap[slot] == seq_q[SLOT_W])
   else $error("wz_out: job left the table before the walker took it");
