@@ -40,6 +40,7 @@ class SchedRun:
         self.rng = np.random.default_rng(seed)
         self.stim = gen_top.TopRun(seed)
         self.model = sched.Scheduler()
+        self.model.auto_consume = False  # the script never writes CMPL_TAIL, rings are sized to the jobs
         self.preload = top.Memory()
         self.faults = []
         self.commands = []
