@@ -105,8 +105,9 @@ elif ! rm -rf "$top/obj" || ! mkdir -p "$top" || ! /usr/bin/time -v verilator --
   -j "${GL_JOBS:-2}" -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0" \
   -Mdir "$top/obj" -o Vwz_tb --top-module wz_tb -I"$build" -Idv/tb \
   dv/macros/fake*.sv "$functional" rtl/common/wz_pkg.sv dv/gl/wz_top.sv dv/tb/wz_tb_pkg.sv \
-  dv/bfm/wz_apb_master.sv dv/bfm/wz_llr_source.sv dv/bfm/wz_axi_mem.sv dv/bfm/wz_cmpl_checker.sv \
-  dv/bfm/wz_dl_checker.sv dv/bfm/wz_uci_checker.sv dv/tb/wz_sva_top.sv dv/tb/wz_tb.sv >"$top/build.log" 2>&1; then
+  dv/bfm/wz_apb_master.sv dv/bfm/wz_llr_source.sv dv/bfm/wz_llr_req_source.sv dv/bfm/wz_axi_mem.sv \
+  dv/bfm/wz_cmpl_checker.sv dv/bfm/wz_dl_checker.sv dv/bfm/wz_uci_checker.sv dv/bfm/wz_sched_checker.sv \
+  dv/tb/wz_sva_top.sv dv/tb/wz_tb.sv >"$top/build.log" 2>&1; then
   fail "top-level build, see $top/build.log"
 else
   built=1

@@ -13,9 +13,9 @@ fi
 list=${1:-dv/tests/cases/top_suite.txt}
 seed=${SEED:-1}
 jobs=${JOBS:-$(nproc)}
-logs=build/top/suite
+logs=${TOP_BUILD_ROOT:-build}/top/suite
 if [[ -n "${WZ_COVERAGE:-}" ]]; then
-  logs=build/cov/top/suite
+  logs=${TOP_BUILD_ROOT:-build}/cov/top/suite
 fi
 export logs
 mkdir -p "$logs"

@@ -5,12 +5,14 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 
 # WZ_COVERAGE=1 builds an instrumented copy into build/cov/top and writes coverage.dat per run.
-base=build/top
+# TOP_BUILD_ROOT moves both under another folder than build.
+build_root=${TOP_BUILD_ROOT:-build}
+base=$build_root/top
 coverage_flags=()
 coverage_args=()
 coverage_dirs=()
 if [[ -n "${WZ_COVERAGE:-}" ]]; then
-  base=build/cov/top
+  base=$build_root/cov/top
   coverage_flags=(--coverage-line --coverage-user)
   coverage_dirs=(dv/cov)
 fi
@@ -23,8 +25,8 @@ obj=$base/obj
 if [[ "$engines" != 2 ]]; then
   obj=$base/obj_engines$engines
 fi
-# The downlink and UCI sides of the testbench are include files.
-include_flags=(-Idv/tb)
+# The downlink, UCI and scheduling sides of the testbench are include files.
+include_flags=(-Idv/tb +define+WZ_DESIGN_PROBES)
 binary=$obj/Vwz_tb
 sim_timeout=${TOP_TIMEOUT:-3600}
 
@@ -32,10 +34,12 @@ sources=(
   dv/tb/wz_tb_pkg.sv
   dv/bfm/wz_apb_master.sv
   dv/bfm/wz_llr_source.sv
+  dv/bfm/wz_llr_req_source.sv
   dv/bfm/wz_axi_mem.sv
   dv/bfm/wz_cmpl_checker.sv
   dv/bfm/wz_dl_checker.sv
   dv/bfm/wz_uci_checker.sv
+  dv/bfm/wz_sched_checker.sv
   dv/tb/wz_sva_top.sv
   dv/tb/wz_tb.sv
 )
@@ -101,6 +105,9 @@ fi
 if [[ "$test" == uci_* ]]; then
   generator=gen_uci
   [[ "$test" == uci_reset ]] && extra+=(+reset_mid_traffic)
+fi
+if [[ "$test" == sched_* ]]; then
+  generator=gen_sched
 fi
 if [[ "$test" == reset_mid_traffic ]]; then
   # The seed picks the job set under the reset, unless RESET_BASE_TEST names one.

@@ -136,6 +136,8 @@ module wz_tb #(
 
   // DUT PORTS
   llr_req_t      llr_req;
+  llr_req_t      ring_stream_req;  // wz_llr_source, ring order
+  llr_req_t      sched_stream_req;  // wz_llr_req_source, request order
   llr_rsp_t      llr_rsp;
   llr_cmd_req_t  llr_cmd_req;
   llr_cmd_rsp_t  llr_cmd_rsp;
@@ -177,8 +179,6 @@ module wz_tb #(
   );
 
   // MODELS
-  assign llr_cmd_rsp.tready = 1'b1;
-
   wz_apb_master u_apb (
       .clk  (clk),
       .rst_n(rst_n),
@@ -191,7 +191,7 @@ module wz_tb #(
       .rst_n    (rst_n),
       .enable_i (stream_enable),
       .gap_pct_i(gap_pct),
-      .req_o    (llr_req),
+      .req_o    (ring_stream_req),
       .rsp_i    (llr_rsp)
   );
 
@@ -1198,6 +1198,8 @@ module wz_tb #(
     end
   endtask
 
+  `include "wz_tb_sched.svh"
+
   // MAIN SEQUENCE
   initial begin
     string expect_path;
@@ -1232,6 +1234,13 @@ module wz_tb #(
     if (!$value$plusargs("dir=%s", vector_dir)) begin
       fail("no +dir= given");
       finish_run(1);
+    end
+    // $finish takes effect at the end of the time step, so a scheduling run parks here
+    // rather than falling through to the ring-order sequence.
+    sched_run = $test$plusargs("sched");
+    if (sched_run) begin
+      run_sched();
+      forever @(posedge clk);
     end
 
     read_config({vector_dir, "/config.txt"});
