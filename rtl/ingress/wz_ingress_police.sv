@@ -197,8 +197,7 @@ module wz_ingress_police
   logic          disc_wait;  // head beat left to the discard, counted as dropped
   logic          disc_open;
   logic          disc_take;
-  logic          cancel_open;
-  logic          cancel_begun;
+  logic          to_cancel;
   logic          idle_fire;
   logic          issue;
   chunk_kind_e   issue_kind;
@@ -208,25 +207,24 @@ module wz_ingress_police
   logic          rem_step;
 
   always_comb begin
-    state_d      = state_q;
-    tready       = 1'b0;
-    consume      = 1'b0;
-    drop         = 1'b0;
-    stray        = 1'b0;
-    close        = 1'b0;
-    skip         = 1'b0;
-    idle_count   = 1'b0;
-    disc_wait    = 1'b0;
-    disc_open    = 1'b0;
-    disc_take    = 1'b0;
-    cancel_open  = 1'b0;
-    cancel_begun = 1'b0;
-    issue        = 1'b0;
-    issue_kind   = CHUNK_DATA;
-    flag_valid   = 1'b0;
-    flag         = '{slot: cur_slot, idx: seq_q, default: 1'b0};
-    load         = 1'b0;
-    rem_step     = 1'b0;
+    state_d    = state_q;
+    tready     = 1'b0;
+    consume    = 1'b0;
+    drop       = 1'b0;
+    stray      = 1'b0;
+    close      = 1'b0;
+    skip       = 1'b0;
+    idle_count = 1'b0;
+    disc_wait  = 1'b0;
+    disc_open  = 1'b0;
+    disc_take  = 1'b0;
+    to_cancel  = 1'b0;
+    issue      = 1'b0;
+    issue_kind = CHUNK_DATA;
+    flag_valid = 1'b0;
+    flag       = '{slot: cur_slot, idx: seq_q, default: 1'b0};
+    load       = 1'b0;
+    rem_step   = 1'b0;
 
     case (state_q)
       JOB_IDLE: begin
@@ -264,7 +262,7 @@ module wz_ingress_police
             flag_valid     = 1'b1;
             flag.truncated = 1'b1;
             state_d        = JOB_ABORT;
-            cancel_open    = cur_requested;
+            to_cancel      = cur_requested;
           end else begin
             close = 1'b1;
           end
@@ -278,8 +276,7 @@ module wz_ingress_police
           flag_valid     = 1'b1;
           flag.truncated = 1'b1;
           state_d        = JOB_ABORT;
-          cancel_open    = requested_q;
-          cancel_begun   = begun_q;
+          to_cancel      = requested_q;
         end else if (!tvalid) begin
           tready = issue_ok_i;
         end else if (disc_hit) begin
@@ -410,11 +407,11 @@ module wz_ingress_police
   ) u_cancel (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .open_i      (cancel_open),
+      .open_i      (to_cancel),
       .open_tag_i  (load ? cur_tag : cur_tag_q),
       .open_slot_i (cur_slot),
       .open_idx_i  (seq_q),
-      .open_begun_i(cancel_begun),
+      .open_begun_i(!load && begun_q),
       .tvalid_i    (tvalid),
       .tuser_i     (tuser),
       .tlast_i     (tlast),
@@ -594,7 +591,7 @@ module wz_ingress_police
   else $error("wz_ingress: accepted job that takes no beats");
 
   // Deadline mode
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !deadline |-> !cancel_open && !cancel_hit)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !deadline |-> !to_cancel && !cancel_hit)
   else $error("wz_ingress: cancelled stream in in-order mode");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !deadline |-> !progress_valid)
   else $error("wz_ingress: stream progress in in-order mode");
