@@ -23,6 +23,7 @@ module wz_ring_fetch
     input  logic     [RING_IDX_W-1:0] desc_head_i,
     input  logic     [RING_IDX_W-1:0] desc_tail_i,
     input  logic     [RING_IDX_W-1:0] cmpl_tail_i,
+    input  logic     [RING_IDX_W-1:0] ring_offset_i = '0,  // ring index minus desc_head_i
     input  logic     [     SLOTS-1:0] busy_i,
     output logic                      fetch_o,       // DESC_HEAD advances, its slot taken
     output logic     [SLOT_IDX_W-1:0] head_slot_o,
@@ -73,7 +74,7 @@ module wz_ring_fetch
 
   assign head_slot = desc_head_i[SLOT_IDX_W-1:0];
   assign ring_used = desc_head_i - cmpl_tail_i;
-  assign ring_pos = desc_head_i & ring_mask_i;
+  assign ring_pos = (desc_head_i + ring_offset_i) & ring_mask_i;
   assign can_fetch = (fetch_state_q == F_IDLE) && running_i && (desc_head_i != desc_tail_i) &&
       !busy_i[head_slot] && (ring_used <= ring_mask_i);
   assign fetch_o = can_fetch;

@@ -131,7 +131,7 @@ module wz_ring_slot
   else $error("wz_ring_slot: job fetched into a busy slot");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (beat_i || info_i || val_write_i || issue_i || res_i || abort_i || close_i || free_i) |->
-                   state_q.busy)
+                   state_q.busy || fetch_i)
   else $error("wz_ring_slot: write to a free slot");
   assert property (@(posedge clk_i) disable iff (!rst_ni) val_write_i |-> !state_q.ready)
   else $error("wz_ring_slot: slot validated twice");

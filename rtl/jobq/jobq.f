@@ -1,3 +1,4 @@
+rtl/jobq/wz_jobq_pkg.sv
 rtl/jobq/wz_jobq_regs.sv
 rtl/jobq/wz_jobq_hmask.sv
 rtl/jobq/wz_jobq_entry.sv

@@ -1,6 +1,7 @@
 // Job queue with descriptor fetch, validation and the job table.
 module wz_jobq
   import wz_pkg::*;
+  import wz_jobq_pkg::*;
 #(
     parameter wz_cfg_t CFG = WZ_CFG_DEFAULT,
     parameter type apb_req_t = wz_pkg::apb_req_t,
@@ -52,10 +53,7 @@ module wz_jobq
     input  wz_events_t                  events_i,
     input  logic           [SLOT_W-1:0] cmpl_start_slot_i,
     input  logic                        cmpl_start_valid_i,
-    // verilator lint_off UNUSEDSIGNAL
-    // The miss bit is counted per cell in deadline mode.
     input  wz_cmpl_done_t               cmpl_done_i,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic                        cmpl_done_valid_i,
     output logic                        irq_o
 );
@@ -73,6 +71,22 @@ module wz_jobq
   end
 
   // REGISTER FILE
+  localparam int unsigned CELLS = CFG.cells;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The rings of cells 1 to 3, the time base and the slack feed the deadline scheduler.
+  logic [CELLS-1:0] cell_running;
+  addr_t [CELLS-1:0] cell_desc_base;
+  logic [CELLS-1:0][RING_IDX_W-1:0] cell_ring_mask;
+  logic [CELLS-1:0][RING_IDX_W-1:0] cell_desc_head;
+  logic [CELLS-1:0][RING_IDX_W-1:0] cell_desc_tail;
+  logic [CELLS-1:0][RING_IDX_W-1:0] cell_cmpl_tail;
+  logic time_change;
+  logic [CELLS-1:0][SLACK_W-1:0] slack;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [CELLS-1:0] cell_fetch;
+  logic [CELLS-1:0][SLOT_W:0] cell_busy_count;
+  logic [CELL_W-1:0] cmpl_cell;
   logic running;
   addr_t desc_base;
   logic [RING_IDX_W-1:0] ring_mask;
@@ -91,7 +105,25 @@ module wz_jobq
   logic [RING_IDX_W-1:0] cmpl_idx;
   logic [NUM_SLOTS-1:0] busy;
 
+  // In-order mode serves cell 0 only.
+  assign running = cell_running[0];
+  assign desc_base = cell_desc_base[0];
+  assign ring_mask = cell_ring_mask[0];
+  assign desc_head = cell_desc_head[0];
+  assign desc_tail = cell_desc_tail[0];
+  assign cmpl_tail = cell_cmpl_tail[0];
+
+  always_comb begin
+    cell_fetch = '0;
+    cell_fetch[0] = fetch;
+    cell_busy_count = '0;
+    cell_busy_count[0] = busy_count;
+  end
+
+  assign cmpl_cell = slots_o.cell_id[cmpl_done_i.slot];
+
   wz_jobq_regs #(
+      .CFG      (CFG),
       .apb_req_t(apb_req_t),
       .apb_rsp_t(apb_rsp_t)
   ) u_regs (
@@ -99,23 +131,27 @@ module wz_jobq
       .rst_ni         (rst_ni),
       .apb_req_i      (apb_req_i),
       .apb_rsp_o      (apb_rsp_o),
-      .running_o      (running),
-      .desc_base_o    (desc_base),
-      .ring_mask_o    (ring_mask),
-      .desc_head_o    (desc_head),
-      .desc_tail_o    (desc_tail),
-      .cmpl_tail_o    (cmpl_tail),
-      .fetch_i        (fetch),
+      .running_o      (cell_running),
+      .desc_base_o    (cell_desc_base),
+      .ring_mask_o    (cell_ring_mask),
+      .desc_head_o    (cell_desc_head),
+      .desc_tail_o    (cell_desc_tail),
+      .cmpl_tail_o    (cell_cmpl_tail),
+      .fetch_i        (cell_fetch),
       .cmpl_ok_i      (cmpl_ok),
       .cmpl_fail_i    (cmpl_fail),
       .cmpl_fail_idx_i(cmpl_idx),
+      .cmpl_cell_i    (cmpl_cell),
+      .cmpl_miss_i    (cmpl_done_i.miss),
       .reject_i       (reject),
       .desc_err_i     (desc_err),
       .events_i       (events_i),
-      .busy_count_i   (busy_count),
+      .busy_count_i   (cell_busy_count),
       .abort_valid_o  (abort_valid),
       .abort_tag_o    (abort_tag),
       .abort_found_i  (abort_found),
+      .time_change_o  (time_change),
+      .slack_o        (slack),
       .regs_o         (regs_o),
       .irq_o          (irq_o)
   );
@@ -184,18 +220,7 @@ module wz_jobq
   logic dup_tag;
 
   // UPLINK CHECKS
-  always_comb begin
-    own_status = ST_OK;
-    if ((desc.max_iter == '0) || (desc.max_iter > ITER_W'(MAX_ITER))) own_status = ST_BAD_ITER;
-    else if ((desc.et_mode_raw == 2'd3) ||
-             (desc.et_mode_raw == ET_CRC && desc.crc_type_raw == CRC_TYPE_NONE))
-      own_status = ST_BAD_ET;
-    else if (desc.offset_raw > 5'd15) own_status = ST_BAD_OFFSET;
-    else if ((desc.harq_base[11:0] != '0) || (desc.out_addr[3:0] != '0) ||
-             (desc.rpt_addr[3:0] != '0))
-      own_status = ST_BAD_ALIGN;
-    else if (dup_tag) own_status = ST_DUP_TAG;
-  end
+  assign own_status = wz_uplink_status(desc, dup_tag);
 
   // Slot number bits past the count
   if (SLOTS < NUM_SLOTS) begin : g_slot_pad
@@ -236,11 +261,7 @@ module wz_jobq
   // Code-block CRC
   crc_sel_e cb_crc_sel;
 
-  always_comb begin
-    if (seg_q.c > (CB_W + 2)'('d1)) cb_crc_sel = CRC_SEL_24B;
-    else if (desc.crc_type_raw == CRC_TYPE_16) cb_crc_sel = CRC_SEL_16;
-    else cb_crc_sel = CRC_SEL_24A;
-  end
+  assign cb_crc_sel = wz_cb_crc(seg_q.c, desc.crc_type_raw);
 
   // JOB TABLE
   logic [SLOTS-1:0] same_page;
@@ -354,6 +375,7 @@ module wz_jobq
     slots_o.takes_beats = takes_beats;
     slots_o.harq_wait   = harq_wait;
     slots_o.head        = desc_head;
+    slots_o.deadline_mode = regs_o.deadline_mode;
   end
 
 `ifndef SYNTHESIS

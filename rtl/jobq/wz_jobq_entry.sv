@@ -2,6 +2,7 @@
 module wz_jobq_entry
   import wz_pkg::*;
   import wz_ring_pkg::*;
+  import wz_jobq_pkg::*;
 (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -111,47 +112,7 @@ module wz_jobq_entry
   );
 
   // Each beat rewrites the whole descriptor with its own fields replaced.
-  always_comb begin
-    logic [SYS_DATA_W-1:0] data;
-    data = beat_data_i;
-    beat_desc = desc;
-    unique case (beat_idx_i)
-      2'd0: begin
-        beat_desc.tag = data[15:0];
-        beat_desc.crc_type = crc_type_e'(data[17:16]);
-        beat_desc.crc_type_raw = data[17:16];
-        beat_desc.bg2 = data[18];
-        beat_desc.lbrm = data[19];
-        beat_desc.combine = data[20];
-        beat_desc.rv = data[22:21];
-        beat_desc.qm = data[27:24];
-        beat_desc.layers = data[30:28];
-        beat_desc.descr_off = data[31];
-        beat_desc.zc = data[32+:ZC_W];
-        beat_desc.max_iter = data[48+:ITER_W];
-        beat_desc.et_mode_raw = data[55:54];
-        beat_desc.offset_raw = data[60:56];
-        beat_desc.tbs_raw = data[95:64];
-        beat_desc.g_raw = data[127:96];
-      end
-      2'd1: begin
-        beat_desc.n_ref   = data[31:0];
-        beat_desc.c_init  = data[62:32];
-        beat_desc.harq_id = data[79:64];
-      end
-      2'd2: begin
-        beat_desc.harq_base = data[63:0];
-        beat_desc.out_addr  = data[127:64];
-      end
-      2'd3: begin
-        beat_desc.rpt_addr = data[63:0];
-        beat_desc.cookie   = data[127:64];
-      end
-    endcase
-    if (beat_last_i && beat_err_i) begin
-      beat_desc.tag = '0;
-    end
-  end
+  assign beat_desc = wz_desc_beat(desc, beat_idx_i, beat_data_i, beat_last_i, beat_err_i, 1'b0);
 
   // ENTRY
   always_comb begin

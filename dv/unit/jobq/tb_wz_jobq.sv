@@ -60,6 +60,18 @@ module tb_wz_jobq;
   localparam logic [11:0] R_CNT_DROPPED = 12'h078;
   localparam logic [11:0] R_CNT_BLK_FAIL = 12'h07C;
   localparam logic [11:0] R_CNT_HARQ_ERR = 12'h080;
+  localparam logic [11:0] R_SLACK = 12'h090;
+  localparam logic [11:0] R_CNT_CMPL = 12'h094;
+  localparam logic [11:0] R_CNT_MISS = 12'h098;
+  localparam logic [11:0] R_MODE = 12'h0A0;
+  localparam logic [11:0] R_TIME = 12'h0A4;
+  localparam logic [11:0] R_TIME_DIV = 12'h0A8;
+  localparam logic [11:0] R_FATAL_CELL = 12'h0AC;
+  localparam logic [11:0] CELL_PAGE = 12'h100;  // cell k's ring registers at k * CELL_PAGE
+  localparam int unsigned CELLS = CFG.cells;
+  localparam int unsigned IRQ_MODE_ERR = 7;
+  localparam int unsigned IRQ_MISS = 8;  // cell k at IRQ_MISS + k
+  localparam int unsigned IRQ_CELL_LEVEL = 12;  // cell k above 0 at IRQ_CELL_LEVEL + k
 
   localparam logic [47:0] DESC_BASE = 48'h0001_2345_6000;
   localparam logic [47:0] CMPL_BASE = 48'h0000_7700_0020;
@@ -801,6 +813,7 @@ module tb_wz_jobq;
     repeat (2) @(negedge clk);
     cmpl_done.slot = SLOT_W'(index);
     cmpl_done.ok = ok;
+    cmpl_done.miss = cmpl_miss;
     cmpl_done_valid = 1'b1;
     @(negedge clk);
     cmpl_done_valid = 1'b0;
@@ -974,6 +987,233 @@ module tb_wz_jobq;
     complete_all_until(next_index);
   endtask
 
+  // CELL PAGES
+  logic cmpl_miss;  // miss bit of the next completion report
+  longint unsigned release_cycle;
+
+  function automatic logic [11:0] cell_reg(int unsigned k, logic [11:0] offset);
+    return 12'(k) * CELL_PAGE + offset;
+  endfunction
+
+  // Pages 1 and up hold only the ring registers of their cell, SLACK and the two counters.
+  task automatic cell_page_reset_checks();
+    logic [11:0] ring_regs[$] = '{
+        R_CTRL,
+        R_DESC_BASE_LO,
+        R_DESC_BASE_HI,
+        R_RING_LOG2,
+        R_DESC_TAIL,
+        R_DESC_HEAD,
+        R_CMPL_BASE_LO,
+        R_CMPL_BASE_HI,
+        R_CMPL_HEAD,
+        R_CMPL_TAIL,
+        R_CNT_CMPL,
+        R_CNT_MISS
+    };
+    logic [11:0] shared_regs[$] = '{
+        R_ID,
+        R_RESTART,
+        R_IRQ_STATUS,
+        R_IRQ_ENABLE,
+        R_FATAL_INDEX,
+        R_ABORT_STATUS,
+        R_DTX_THRESH,
+        R_TIMEOUT,
+        R_CNT_DONE,
+        R_CNT_REJECTED,
+        R_CNT_DROPPED,
+        R_CNT_BLK_FAIL,
+        R_CNT_HARQ_ERR,
+        R_MODE,
+        R_TIME,
+        R_TIME_DIV,
+        R_FATAL_CELL
+    };
+    logic [31:0] value;
+
+    for (int unsigned k = 0; k < CELLS; k++) begin
+      foreach (ring_regs[i]) expect_reg(cell_reg(k, ring_regs[i]), 0);
+      expect_reg(cell_reg(k, R_SLACK), SLACK_RESET);
+      if (k > 0) begin
+        expect_reg(cell_reg(k, R_STATUS), 32'h4);
+        foreach (shared_regs[i]) expect_reg(cell_reg(k, shared_regs[i]), 0);
+      end
+    end
+    for (int unsigned k = CELLS; k < 8; k++) begin
+      expect_reg(cell_reg(k, R_SLACK), 0);
+      expect_reg(cell_reg(k, R_CTRL), 0);
+    end
+    expect_reg(R_MODE, 32'h100);
+    expect_reg(R_TIME_DIV, 0);
+    expect_reg(R_FATAL_CELL, 0);
+    check("deadline mode after reset", 64'(regs.deadline_mode), 0);
+    check("m_llr_req idle after reset", 64'(slots.requested | slots.cancelled | slots.dl_abort), 0);
+
+    // TIME starts at 0 and advances every cycle with TIME_DIV 0. The read data is taken in
+    // the setup phase, one cycle before the access phase that returns it.
+    apb_read(R_TIME, value);
+    check("TIME counts cycles from reset",
+          64'((cycle - release_cycle) - 64'(value) inside {[1 : 4]}), 1);
+  endtask
+
+  // Every page keeps its own values, and the shared offsets of pages 1 and up ignore writes.
+  task automatic cell_page_rw_checks();
+    for (int unsigned k = 1; k < CELLS; k++) begin
+      apb_write(cell_reg(k, R_DESC_BASE_LO), 32'hFFFF_FFFF - k);
+      apb_write(cell_reg(k, R_DESC_BASE_HI), 32'hFFFF_0000 + k);
+      apb_write(cell_reg(k, R_CMPL_BASE_LO), 32'h1234_5678 + k);
+      apb_write(cell_reg(k, R_CMPL_BASE_HI), 32'h0000_0100 + k);
+      apb_write(cell_reg(k, R_RING_LOG2), 32'(k + 4));
+      apb_write(cell_reg(k, R_DESC_TAIL), 32'h1_0000 + k);
+      apb_write(cell_reg(k, R_CMPL_TAIL), 32'h1_0000);
+      apb_write(cell_reg(k, R_SLACK), 32'hFFFF_FFF0 + k);
+      apb_write(cell_reg(k, R_CNT_CMPL), 32'hFFFF_FFFF);
+      apb_write(cell_reg(k, R_CNT_MISS), 32'hFFFF_FFFF);
+      apb_write(cell_reg(k, R_DESC_HEAD), 32'hFFFF_FFFF);
+      apb_write(cell_reg(k, R_CMPL_HEAD), 32'hFFFF_FFFF);
+      apb_write(cell_reg(k, R_IRQ_ENABLE), 32'hFFFF_FFFF);
+      apb_write(cell_reg(k, R_DTX_THRESH), 32'hFFFF_FFFF);
+      apb_write(cell_reg(k, R_TIME_DIV), 32'hFFFF_FFFF);
+      apb_write(cell_reg(k, R_MODE), 32'hFFFF_FFFF);
+      apb_write(cell_reg(k, R_ABORT), 32'h8000_0000);
+    end
+    for (int unsigned k = 1; k < CELLS; k++) begin
+      expect_reg(cell_reg(k, R_DESC_BASE_LO), (32'hFFFF_FFFF - k) & 32'hFFFF_FFC0);
+      expect_reg(cell_reg(k, R_DESC_BASE_HI), 32'h0000_0000 + k);
+      expect_reg(cell_reg(k, R_CMPL_BASE_LO), (32'h1234_5678 + k) & 32'hFFFF_FFE0);
+      expect_reg(cell_reg(k, R_CMPL_BASE_HI), 32'h0000_0100 + k);
+      expect_reg(cell_reg(k, R_RING_LOG2), 32'(k + 4));
+      expect_reg(cell_reg(k, R_DESC_TAIL), k);
+      expect_reg(cell_reg(k, R_CMPL_TAIL), 0);
+      expect_reg(cell_reg(k, R_SLACK), (32'hFFFF_FFF0 + k) & 32'h3FFF_FFFF);
+      expect_reg(cell_reg(k, R_CNT_CMPL), 0);
+      expect_reg(cell_reg(k, R_CNT_MISS), 0);
+      expect_reg(cell_reg(k, R_DESC_HEAD), 0);
+      expect_reg(cell_reg(k, R_CMPL_HEAD), 0);
+      expect_reg(cell_reg(k, R_IRQ_ENABLE), 0);
+      check($sformatf("cell %0d rings hidden in in-order mode", k),
+            64'({regs.cmpl_base[k], regs.ring_mask[k]}), 0);
+      apb_write(R_MODE, 1);
+      check($sformatf("cell %0d completion base to the units", k), 64'(regs.cmpl_base[k]),
+            {16'd0, 16'h0100 + 16'(k), (32'h1234_5678 + k) & 32'hFFFF_FFE0});
+      check($sformatf("cell %0d ring mask to the units", k), 64'(regs.ring_mask[k]),
+            64'((1 << (k + 4)) - 1));
+      apb_write(R_MODE, 0);
+    end
+    expect_reg(R_IRQ_ENABLE, 0);
+    expect_reg(R_DTX_THRESH, 0);
+    expect_reg(R_TIME_DIV, 0);
+    expect_reg(R_MODE, 32'h100);
+    expect_reg(R_ABORT_STATUS, 0);
+    expect_reg(R_DESC_BASE_LO, 0);
+    expect_reg(R_SLACK, SLACK_RESET);
+
+    // completion level of a cell above 0, with and without its CMPL_IE
+    for (int unsigned k = 1; k < CELLS; k++) begin
+      apb_write(cell_reg(k, R_CMPL_TAIL), 5);
+      expect_reg(R_IRQ_STATUS, 32'(1) << (IRQ_CELL_LEVEL + k));
+      apb_write(R_IRQ_STATUS, 32'hFFFF_FFFF);
+      expect_reg(R_IRQ_STATUS, 32'(1) << (IRQ_CELL_LEVEL + k));
+      repeat (2) @(negedge clk);
+      check($sformatf("cell %0d level without CMPL_IE", k), 64'(irq), 0);
+      apb_write(cell_reg(k, R_CTRL), 32'h2);
+      repeat (2) @(negedge clk);
+      check($sformatf("cell %0d level with CMPL_IE", k), 64'(irq), 1);
+      apb_write(cell_reg(k, R_CMPL_TAIL), 0);
+      repeat (2) @(negedge clk);
+      check($sformatf("cell %0d level cleared", k), 64'(irq), 0);
+      apb_write(cell_reg(k, R_CTRL), 0);
+      apb_write(cell_reg(k, R_SLACK), SLACK_RESET);
+      apb_write(cell_reg(k, R_RING_LOG2), 0);
+      apb_write(cell_reg(k, R_DESC_TAIL), 0);
+    end
+    expect_reg(R_IRQ_STATUS, 0);
+  endtask
+
+  // MODE is written only while every cell is disabled and the block holds no job.
+  task automatic mode_checks();
+    logic [31:0] ctrl;
+
+    apb_read(R_CTRL, ctrl);
+    apb_write(R_IRQ_STATUS, 32'hFFFF_FFFF);
+    apb_write(R_IRQ_ENABLE, 32'(1) << IRQ_MODE_ERR);
+    expect_reg(R_IRQ_ENABLE, 32'(1) << IRQ_MODE_ERR);
+    expect_reg(R_MODE, {23'd0, !ctrl[0], 8'd0});
+    if (ctrl[0]) begin
+      apb_write(R_MODE, 1);
+      expect_reg(R_MODE, 0);
+      check("mode change while a cell is enabled", 64'(regs.deadline_mode), 0);
+      expect_reg(R_IRQ_STATUS, 32'(1) << IRQ_MODE_ERR);
+      repeat (2) @(negedge clk);
+      check("irq for MODE_ERR", 64'(irq), 1);
+      apb_write(R_IRQ_STATUS, 32'(1) << IRQ_MODE_ERR);
+      repeat (2) @(negedge clk);
+      check("irq after clearing MODE_ERR", 64'(irq), 0);
+    end
+    for (int unsigned k = 1; k < CELLS; k++) begin
+      apb_write(cell_reg(k, R_CTRL), 1);
+      expect_reg(R_MODE, 0);
+      apb_write(R_MODE, 1);
+      check($sformatf("mode change while cell %0d is enabled", k), 64'(regs.deadline_mode), 0);
+      expect_reg(R_IRQ_STATUS, 32'(1) << IRQ_MODE_ERR);
+      apb_write(R_IRQ_STATUS, 32'(1) << IRQ_MODE_ERR);
+      apb_write(cell_reg(k, R_CTRL), 0);
+    end
+    apb_write(R_CTRL, 0);
+    expect_reg(R_MODE, 32'h100);
+    apb_write(R_MODE, 32'hFFFF_FFFF);
+    expect_reg(R_MODE, 32'h101);
+    check("deadline mode to the units", 64'({regs.deadline_mode, slots.deadline_mode}), 3);
+    apb_write(R_MODE, 0);
+    expect_reg(R_MODE, 32'h100);
+    check("in-order mode to the units", 64'({regs.deadline_mode, slots.deadline_mode}), 0);
+    expect_reg(R_IRQ_STATUS, 0);
+    apb_write(R_IRQ_ENABLE, 0);
+    apb_write(R_CTRL, ctrl);
+  endtask
+
+  // TIME advances by one every TIME_DIV + 1 cycles, from the value software writes.
+  task automatic time_checks();
+    int unsigned changes;
+    logic [31:0] start;
+    logic [31:0] after;
+
+    apb_write(R_TIME_DIV, 32'hFFFF_0003);
+    expect_reg(R_TIME_DIV, 32'h0003);
+    apb_write(R_TIME, 32'hFFFF_FFF0);
+    changes = 0;
+    @(negedge clk);
+    for (int unsigned i = 0; i < 400; i++) begin
+      @(negedge clk);
+      changes += 32'(dut.time_change);
+    end
+    check("TIME changes with TIME_DIV 3", 64'(changes), 100);
+    apb_read(R_TIME, after);
+    check("TIME wrapped past zero", 64'(after inside {[32'd80 : 32'd90]}), 1);
+    check("TIME to the units", 64'((regs.time_now - after) inside {[0 : 1]}), 1);
+
+    apb_write(R_TIME_DIV, 9);
+    apb_read(R_TIME, start);
+    repeat (200) @(negedge clk);
+    apb_read(R_TIME, after);
+    check("TIME with TIME_DIV 9", 64'((after - start) inside {[32'd20 : 32'd21]}), 1);
+
+    // a write is a change of TIME even without a tick
+    apb_write(R_TIME_DIV, 16'hFFFF);
+    changes = 0;
+    fork
+      apb_write(R_TIME, 32'h7FFF_FFFF);
+      repeat (4) begin
+        @(negedge clk);
+        changes += 32'(dut.time_change);
+      end
+    join
+    check("TIME write is a change", 64'(changes), 1);
+    expect_reg(R_TIME, 32'h7FFF_FFFF);
+    apb_write(R_TIME_DIV, 0);
+  endtask
+
   // SEQUENCE
   logic [31:0] value;
 
@@ -1029,6 +1269,7 @@ module tb_wz_jobq;
     cmpl_done = '0;
     cmpl_done_valid = 1'b0;
     stray_with_access = 1'b0;
+    cmpl_miss = 1'b0;
     passed = 0;
     failed = 0;
     seg_requests = 0;
@@ -1050,6 +1291,7 @@ module tb_wz_jobq;
     apb_req.psel = 1'b1;
     apb_req.paddr = R_ID;
     rst_n = 1'b1;
+    release_cycle = cycle;
     @(negedge clk);
     apb_req.penable = 1'b1;
     #0.5ns;
@@ -1066,6 +1308,8 @@ module tb_wz_jobq;
     expect_reg(12'h034, 0);
     expect_reg(12'h0FC, 0);
     expect_reg(12'hFFC, 0);
+    cell_page_reset_checks();
+    cell_page_rw_checks();
 
     // RW FIELDS
     apb_write(R_DESC_BASE_LO, 32'hFFFF_FFFF);
@@ -1082,7 +1326,8 @@ module tb_wz_jobq;
     apb_write(R_RING_LOG2, 32'd12);
     check("ring_mask for log2 12", 64'(regs.ring_mask), 64'hFFF);
     apb_write(R_IRQ_ENABLE, 32'hFFFF_FFFF);
-    expect_reg(R_IRQ_ENABLE, 32'h7E);
+    // MODE_ERR and the miss causes of the cells are enabled above REJECT.
+    expect_reg(R_IRQ_ENABLE, 32'hFFE);
     apb_write(R_DTX_THRESH, 32'hFFFF_FFFF);
     expect_reg(R_DTX_THRESH, 32'h7F);
     apb_write(R_TIMEOUT, 32'hFFFF_FFFF);
@@ -1552,6 +1797,8 @@ module tb_wz_jobq;
     expect_reg(R_FATAL_INDEX, base_index);
     expect_reg(R_CMPL_HEAD, base_index);
     expect_reg(R_IRQ_STATUS, 32'h4);
+    expect_reg(R_FATAL_CELL, 0);
+    for (int unsigned k = 1; k < CELLS; k++) expect_reg(cell_reg(k, R_STATUS), 32'h6);
     check("slot stays busy", 64'(job_table[slot_of(base_index)].busy), 1);
     check("rings_running while halted", 64'(regs.rings_running), 0);
     post(good(16'h0701));
@@ -1561,6 +1808,7 @@ module tb_wz_jobq;
     apb_write(R_RESTART, 1);
     expect_job(base_index + 1, ST_OK, 16'h0701);
     expect_reg(R_STATUS, {24'd0, 4'd2, 4'b0001});
+    for (int unsigned k = 1; k < CELLS; k++) expect_reg(cell_reg(k, R_STATUS), 32'h4);
     complete(slot_of(base_index), 1'b1);
     done_count++;
     expect_reg(R_CMPL_HEAD, base_index + 1);
@@ -1825,6 +2073,37 @@ module tb_wz_jobq;
     repeat (2) @(negedge clk);
     check("irq cleared", 64'(irq), 0);
     expect_reg(R_STATUS, 32'h5);
+
+    // COMPLETION COUNTS AND MISSES
+    expect_reg(R_CNT_CMPL, done_count);
+    expect_reg(R_CNT_DONE, done_count);
+    expect_reg(R_CNT_MISS, 0);
+    apb_write(R_IRQ_ENABLE, 32'(1) << IRQ_MISS);
+    base_index = next_index;
+    post(good(16'h0B00));
+    ring_doorbell();
+    wait_validated(base_index);
+    cmpl_miss = 1'b1;
+    complete(slot_of(base_index), 1'b1);
+    cmpl_miss = 1'b0;
+    done_count++;
+    apb_write(R_CMPL_TAIL, 32'(done_count));
+    expect_reg(R_CNT_CMPL, done_count);
+    expect_reg(R_CNT_MISS, 1);
+    for (int unsigned k = 1; k < CELLS; k++) begin
+      expect_reg(cell_reg(k, R_CNT_CMPL), 0);
+      expect_reg(cell_reg(k, R_CNT_MISS), 0);
+    end
+    expect_reg(R_IRQ_STATUS, 32'(1) << IRQ_MISS);
+    check("irq for a miss", 64'(irq), 1);
+    apb_write(R_IRQ_STATUS, 32'(1) << IRQ_MISS);
+    repeat (2) @(negedge clk);
+    check("irq after clearing the miss", 64'(irq), 0);
+    apb_write(R_IRQ_ENABLE, 0);
+
+    // MODE AND TIME
+    mode_checks();
+    time_checks();
 
     // COVERAGE OF THE PER-CYCLE CHECKS
     check("context reads compared", 64'(ctx_reads > 10000), 1);
