@@ -513,15 +513,11 @@ Outcomes that depend on timing
 Readings of the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The model takes these readings, and the hand-worked tests in
-``tests/test_sched.py`` check them:
+Where the specification leaves a choice, the model takes these readings, and
+the hand-worked tests in ``tests/test_sched.py`` check them:
 
-* The compare round robin starts after the cell whose head last moved by the
-  compare, and heads that need no stream have a round robin of their own.
 * The key of a job without a deadline uses the SLACK of its cell when it is
   staged.
-* A staged job found late stays late when TIME is written back, and moves
-  without a request when it becomes head.
 * LATE is set on any status but DEADLINE, so a rejected or software-aborted
   job whose deadline has passed carries it and counts in CNT_MISS.
 * A software abort after the deadline abort gives ABORTED, as the status

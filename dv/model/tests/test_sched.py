@@ -628,3 +628,16 @@ def test_generator_every_test_builds():
             continue
         run = gen_sched.build(name, 2)
         assert run.model.completions, name
+
+
+def test_staged_job_is_judged_when_it_moves():
+    model = block(time=100)
+    held_first(model, tag_of(0, 1))
+    post(model, 1, small(tag_of(1, 1), 9000), small(tag_of(1, 2), 500))
+    enable(model, 1)
+    assert [job.tag for job in model.staged[1]] == [0x4001, 0x4002]
+    model.write(sched.TIME, 600)
+    model.write(sched.TIME, 100)
+    model.release(tag_of(0, 1))
+    assert model.order() == [(0, 0x0001), (1, 0x4001), (1, 0x4002)]
+    assert status_of(model, 1, 1) == (seg.ST_OK, False)

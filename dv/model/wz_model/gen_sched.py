@@ -598,7 +598,7 @@ def t_time(run):
     run.start(time=near_wrap)
     first = run.job(0, near_wrap + 0x800, shape="long")
     run.hold(first.tag, 0)
-    run.job(1, 0xFFFF_FF80, shape="long")  # before the wrap, found late while staged
+    run.job(1, 0xFFFF_FF80, shape="long")  # before the wrap, late while it is the head
     run.job(1, 0xFFFF_FFF0 + 0x400, shape="long")  # past the wrap
     run.job(2, 0x0000_0200, shape="long")
     run.job(2, near_wrap + (1 << 30) + WINDOW_MARGIN, shape="one", accepted=False)  # outside the window
@@ -614,6 +614,7 @@ def t_time(run):
     run.wait("delay", 500)
     # forward past the first deadlines, then back
     run.time(near_wrap + 0x90)
+    run.wait("delay", 200)
     run.time(near_wrap)
     run.release(first.tag)
     run.finish()

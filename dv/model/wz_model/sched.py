@@ -115,7 +115,6 @@ class Job:
     sent: int = 0  # beats the source has sent
     late_flag: bool = None  # decided when the completion write is first issued
     write_failed: bool = False
-    found_late: bool = False  # a staged job stays late when TIME is written back
 
     @property
     def tag(self):
@@ -197,7 +196,6 @@ class Scheduler:
         self.seq = 0
         self.fetch_next = 0
         self.move_next = 0
-        self.free_next = 0  # heads that need no stream have their own round robin
         self.waiting = None  # requested job whose stream has not begun
         self.queue = []  # source queue, jobs in request order
         self.holds = {}  # tag -> beat before which the source stops
@@ -333,9 +331,6 @@ class Scheduler:
         self.set_time(self.time + ticks)
 
     def late_scan(self):
-        for job in [j for cell in self.staged for j in cell]:
-            if job.has_deadline and job.accepted and is_late(self.time, job.desc.deadline):
-                job.found_late = True
         for job in self.table:
             if not job.has_deadline or not job.accepted or job.soft_abort or job.dl_abort:
                 continue
@@ -455,7 +450,7 @@ class Scheduler:
         return job
 
     def needs_stream(self, job):
-        if not job.accepted or job.soft_abort or job.found_late:
+        if not job.accepted or job.soft_abort:
             return False
         return not (job.has_deadline and is_late(self.time, job.desc.deadline))
 
@@ -467,13 +462,13 @@ class Scheduler:
                 return False
             self.place(self.staged[0][0])
             return True
-        free = [self.staged[cell][0] for cell in self.rr_order(self.free_next) if self.staged[cell]]
-        free = [job for job in free if not self.needs_stream(job)]
+        # Both steps take the cells from the one after the last compare winner, and only
+        # the compare moves that starting point.
+        heads = [self.staged[cell][0] for cell in self.rr_order(self.move_next) if self.staged[cell]]
+        free = [job for job in heads if not self.needs_stream(job)]
         if free:
-            self.free_next = (free[0].cell + 1) % MAX_CELLS
             self.place(free[0])
             return True
-        heads = [self.staged[cell][0] for cell in self.rr_order(self.move_next) if self.staged[cell]]
         if self.waiting is not None or not heads:
             return False
         # Keys lie within 2^31 of each other, so ordering by the distance from TIME is the
