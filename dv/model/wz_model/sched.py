@@ -99,7 +99,6 @@ class Job:
     status: int = seg.ST_OK
     sg: object = None
     c_field: int = 0
-    staged_at: int = 0
     key: int = 0
     deadline_mode: bool = False
     seq: int = None
@@ -114,7 +113,6 @@ class Job:
     stream: str = "none"  # none, queued, begun, ended
     sent: int = 0  # beats the source has sent
     late_flag: bool = None  # decided when the completion write is first issued
-    write_failed: bool = False
 
     @property
     def tag(self):
@@ -423,7 +421,7 @@ class Scheduler:
         index = self.desc_head[cell]
         self.desc_head[cell] = (index + 1) & 0xFFFF
         size = 1 << self.ring_log2[cell]
-        job = Job(cell=cell, index=index, staged_at=self.time, deadline_mode=bool(self.mode))
+        job = Job(cell=cell, index=index, deadline_mode=bool(self.mode))
         if (cell, index) in self.desc_faults:
             self.desc_faults.discard((cell, index))
             job.status = seg.ST_DESC_ERR
@@ -552,7 +550,6 @@ class Scheduler:
             )
         if (job.cell, job.index) in self.cmpl_faults:
             self.cmpl_faults.discard((job.cell, job.index))
-            job.write_failed = True
             self.halted = True
             self.irq_status |= IRQ_FATAL
             self.fatal_index = job.index & 0xFFFF
@@ -576,8 +573,8 @@ class Scheduler:
         return self.status_of(job) == ST_DEADLINE or bool(job.late_flag)
 
     def status_of(self, job):
-        """Status when it does not depend on the decode. Preempted jobs whose every block may
-        have finished are counted as DEADLINE only when some block was cut off."""
+        """The status as far as it does not depend on the decode. A preempted job whose every
+        block may have finished counts as OK here, and its LATE flag makes it a miss anyway."""
         if not job.accepted:
             return job.status
         if job.soft_abort:
