@@ -828,7 +828,7 @@ def evaluate_any(exp, sched, job, beats, memory, faults):
     exp.blocks = forms(job, full_res, cut_res, [True] * job.sg.c, any_mask=True)
     exp.harq = sorted(set(cut_res.harq_writes) | set(full_res.harq_writes))
     exp.status, exp.flags = ST_DEADLINE, cut_res.flags
-    open_bits = ABORT_SEEN_BIT | LATE_BIT | (top.JF_TRUNCATED >> 8)
+    open_bits = ABORT_SEEN_BIT | LATE_BIT
     some_mask = bytearray(record_mask(open_bits, True, True))
     some_mask[4] &= ~top.JF_TRUNCATED & 0xFF
     exp.records.append(("some", record_bytes(job, ST_DEADLINE, cut_res.flags & ~top.JF_ABORT_SEEN), bytes(some_mask)))
