@@ -470,6 +470,7 @@ module wz_out
   logic        [2*SYS_DATA_W-1:0] cmpl_data;
   logic                           cmpl_valid;
   logic                           cmpl_taken;
+  logic                           cmpl_hold;
   logic                           issue_valid;
   out_wr_tag_t                    issue_tag;
   logic                           issue_end;
@@ -497,6 +498,7 @@ module wz_out
       .cmpl_data_i  (cmpl_data),
       .cmpl_valid_i (cmpl_valid),
       .cmpl_taken_o (cmpl_taken),
+      .cmpl_hold_i  (cmpl_hold),
       .axi_req_o    (axi_req_o),
       .axi_rsp_i    (axi_rsp_i),
       .issue_valid_o(issue_valid),
@@ -534,6 +536,7 @@ module wz_out
       .cmpl_data_o       (cmpl_data),
       .cmpl_valid_o      (cmpl_valid),
       .cmpl_taken_i      (cmpl_taken),
+      .cmpl_hold_o       (cmpl_hold),
       .cmpl_start_slot_o (cmpl_start_slot_o),
       .cmpl_start_valid_o(cmpl_start_valid_o),
       .cmpl_done_o       (cmpl_done_o),

@@ -58,6 +58,7 @@ module wz_out_blk
     acc_o.integrity    = acc_i.integrity || harq_i.integrity;
     acc_o.wr_err       = acc_i.wr_err || harq_i.wr_err;
     acc_o.no_data      = acc_i.no_data || res_i.no_data;
+    acc_o.undecoded    = acc_i.undecoded || !res_i.decoded;
     if (res_i.iterations > acc_i.max_iter) acc_o.max_iter = res_i.iterations;
     if (!pass_o) acc_o.fail_count = acc_i.fail_count + 1'b1;
   end

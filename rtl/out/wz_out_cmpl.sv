@@ -14,10 +14,7 @@ module wz_out_cmpl
     input  wz_regs_t                          regs_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic           [      SLOT_W-1:0] ctx_slot_o,
-    // verilator lint_off UNUSEDSIGNAL
-    // The cell fields select the completion ring in deadline mode.
     input  wz_cmpl_ctx_t                      ctx_i,
-    // verilator lint_on UNUSEDSIGNAL
     input  out_summary_t                      summary_i,
     input  logic                              summary_valid_i,
     output logic                              summary_ready_o,
@@ -37,6 +34,7 @@ module wz_out_cmpl
     output logic           [2*SYS_DATA_W-1:0] cmpl_data_o,
     output logic                              cmpl_valid_o,
     input  logic                              cmpl_taken_i,
+    output logic                              cmpl_hold_o,         // late flag decided this cycle
     output logic           [      SLOT_W-1:0] cmpl_start_slot_o,
     output logic                              cmpl_start_valid_o,
     output wz_cmpl_done_t                     cmpl_done_o,
@@ -131,6 +129,7 @@ module wz_out_cmpl
   cmpl_state_e                    cmpl_q;
   logic        [      SLOT_W-1:0] next_slot_q;  // slot of the next job to complete
   logic                           head_abort;
+  logic                           head_dl_abort;
   logic                           writes_done;
   logic                           tb_pass;
   status_e                        status;
@@ -139,10 +138,17 @@ module wz_out_cmpl
   logic        [       TAG_W-1:0] tag_field;
   logic        [CMPL_BYTES*8-1:0] record;
   logic                           cmpl_resp;
+  logic                           has_deadline;
   logic        [  RING_IDX_W-1:0] ring_pos;
   logic        [      SLOT_W-1:0] cmpl_slot_q;
-  logic        [  RING_IDX_W-1:0] cmpl_idx_q;
+  logic        [      CELL_W-1:0] cmpl_cell_q;
+  logic        [  RING_IDX_W-1:0] cmpl_ring_idx_q;
   logic        [2*SYS_DATA_W-1:0] cmpl_data_q;
+  logic        [      TIME_W-1:0] deadline_q;
+  logic                           late_open_q;  // late flag not decided yet
+  logic                           late_decide_q;  // first cycle of the record's AWVALID
+  logic        [      TIME_W-1:0] lateness;  // TIME minus the deadline, signed
+  logic                           miss_q;  // status DEADLINE or flag LATE
 
   // JOB CONTEXT
   // Jobs complete in sequence order, one summary each, so the slot of the next
@@ -150,6 +156,7 @@ module wz_out_cmpl
   // that slot, and ctx_i belongs to the head job whenever a record is formed.
   assign ctx_slot_o = (cmpl_q == CMPL_WAIT) ? next_slot_q : next_slot_q + 1'b1;
   assign head_abort = slots_i.abort[head.slot];
+  assign head_dl_abort = head_abort && slots_i.dl_abort[head.slot];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -166,7 +173,8 @@ module wz_out_cmpl
 
   always_comb begin
     if (ctx_i.status != ST_OK) status = ctx_i.status;
-    else if (head_abort) status = ST_ABORTED;
+    else if (head_abort && !head_dl_abort) status = ST_ABORTED;
+    else if (head_dl_abort && head.undecoded) status = ST_DEADLINE;
     else if (out_err_q[head.slot]) status = ST_OUTPUT_ERR;
     else if (!tb_pass) status = ST_DECODE_FAIL;
     else status = ST_OK;
@@ -197,14 +205,17 @@ module wz_out_cmpl
     record[32+:JOB_FLAGS_W] = job_flags;
     record[48+:ITER_W] = head.accepted ? head.max_iter : '0;
     record[64+:CB_W] = head.accepted ? head.fail_count : '0;
-    record[80+:RING_IDX_W] = ctx_i.idx;
+    record[80+:RING_IDX_W] = ctx_i.ring_idx;
     record[128+:64] = (ctx_i.status == ST_DESC_ERR) ? '0 : ctx_i.cookie;
   end
 
+  // A descriptor deadline counts only in deadline mode.
+  assign has_deadline = regs_i.deadline_mode && ctx_i.deadline_valid && status != ST_DEADLINE;
+
   // The address is formed again on every attempt, so a retry after RESTART
   // picks up a CMPL_BASE that software corrected while halted.
-  assign ring_pos = cmpl_idx_q & regs_i.ring_mask[0];
-  assign cmpl_addr_o = regs_i.cmpl_base[0] + addr_t'(ring_pos) * addr_t'(CMPL_BYTES);
+  assign ring_pos = cmpl_ring_idx_q & regs_i.ring_mask[cmpl_cell_q];
+  assign cmpl_addr_o = regs_i.cmpl_base[cmpl_cell_q] + addr_t'(ring_pos) * addr_t'(CMPL_BYTES);
   assign cmpl_valid_o = (cmpl_q == CMPL_ISSUE) && regs_i.rings_running;
   assign cmpl_resp = resp_valid_i && resp_tag_i.kind == WR_CMPL;
   assign head_pop = cmpl_resp && !resp_err_i;
@@ -217,22 +228,46 @@ module wz_out_cmpl
   assign cmpl_done_valid_o = cmpl_resp;
   assign cmpl_done_o.slot = resp_tag_i.slot;
   assign cmpl_done_o.ok = !resp_err_i;
-  assign cmpl_done_o.miss = 1'b0;
+  assign cmpl_done_o.miss = miss_q;
+
+  // LATE FLAG
+  // The first attempt decides the flag, and a retry after RESTART writes the
+  // same record again.
+  assign lateness = regs_i.time_now - deadline_q;
+  assign cmpl_hold_o = late_decide_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmpl_q      <= CMPL_WAIT;
-      cmpl_slot_q <= '0;
-      cmpl_idx_q  <= '0;
-      cmpl_data_q <= '0;
+      cmpl_q          <= CMPL_WAIT;
+      cmpl_slot_q     <= '0;
+      cmpl_cell_q     <= '0;
+      cmpl_ring_idx_q <= '0;
+      cmpl_data_q     <= '0;
+      deadline_q      <= '0;
+      late_open_q     <= 1'b0;
+      late_decide_q   <= 1'b0;
+      miss_q          <= 1'b0;
     end else begin
+      late_decide_q <= cmpl_taken_i && late_open_q;
+      if (late_decide_q) begin
+        late_open_q <= 1'b0;
+        if (!lateness[TIME_W-1]) begin
+          cmpl_data_q[32+JF_LATE] <= 1'b1;
+          miss_q                  <= 1'b1;
+        end
+      end
+
       case (cmpl_q)
         CMPL_WAIT: begin
           if (cmpl_start_valid_o) begin
-            cmpl_q      <= CMPL_ISSUE;
-            cmpl_slot_q <= head.slot;
-            cmpl_idx_q  <= ctx_i.idx;
-            cmpl_data_q <= record;
+            cmpl_q          <= CMPL_ISSUE;
+            cmpl_slot_q     <= head.slot;
+            cmpl_cell_q     <= ctx_i.cell_id;
+            cmpl_ring_idx_q <= ctx_i.ring_idx;
+            cmpl_data_q     <= record;
+            deadline_q      <= ctx_i.deadline;
+            late_open_q     <= has_deadline;
+            miss_q          <= (status == ST_DEADLINE);
           end
         end
         CMPL_ISSUE: if (cmpl_taken_i) cmpl_q <= CMPL_RESP;
@@ -268,6 +303,31 @@ module wz_out_cmpl
   else $error("wz_out_cmpl: job queue above its depth");
   assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid |-> head.slot == next_slot_q)
   else $error("wz_out_cmpl: job summaries out of sequence order");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_valid_o |->
+                   cmpl_addr_o[4:0] == '0 && cmpl_addr_o - regs_i.cmpl_base[cmpl_cell_q] <=
+                   addr_t'(regs_i.ring_mask[cmpl_cell_q]) * addr_t'(CMPL_BYTES))
+  else $error("wz_out_cmpl: completion address outside its cell's ring");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_q != CMPL_WAIT |->
+                   !(cmpl_data_q[16+:8] == ST_DEADLINE && cmpl_data_q[32+JF_LATE]))
+  else $error("wz_out_cmpl: late flag with status DEADLINE");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_q != CMPL_WAIT && !late_decide_q
+                   |=> $stable(
+      cmpl_data_q
+  ))
+  else $error("wz_out_cmpl: record changed after the late decision");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) late_decide_q |-> late_open_q &&
+                   cmpl_q == CMPL_RESP)
+  else $error("wz_out_cmpl: late flag decided twice or out of turn");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_resp |-> !late_open_q &&
+                   cmpl_done_o.miss == (cmpl_data_q[16+:8] == ST_DEADLINE ||
+                                        cmpl_data_q[32+JF_LATE]))
+  else $error("wz_out_cmpl: miss does not match the record");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_start_valid_o |->
+                   slots_i.abort[head.slot] || !slots_i.dl_abort[head.slot])
+  else $error("wz_out_cmpl: deadline abort without the abort bit");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_start_valid_o &&
+                   !regs_i.deadline_mode |-> ctx_i.cell_id == '0 && ctx_i.ring_idx == ctx_i.idx)
+  else $error("wz_out_cmpl: in-order job outside cell 0's ring");
 `endif
 
 endmodule

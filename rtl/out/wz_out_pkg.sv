@@ -44,6 +44,7 @@ package wz_out_pkg;
     logic              integrity;
     logic              wr_err;
     logic              no_data;
+    logic              undecoded;     // a block was not decoded to its end
     logic [ITER_W-1:0] max_iter;
     logic [CB_W-1:0]   fail_count;
   } out_summary_t;

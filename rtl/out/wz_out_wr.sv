@@ -28,6 +28,7 @@ module wz_out_wr
     input  logic        [2*SYS_DATA_W-1:0] cmpl_data_i,
     input  logic                           cmpl_valid_i,
     output logic                           cmpl_taken_o,   // data must hold until the response
+    input  logic                           cmpl_hold_i,    // completion W beats must wait
     output axi_req_t                       axi_req_o,
     // verilator lint_off UNUSEDSIGNAL
     // AR and R belong to the descriptor fetch.
@@ -198,7 +199,12 @@ module wz_out_wr
   logic   w_last;
   logic   w_beat_valid;
 
-  assign w_beat_valid = w_job.kind != WR_DATA || head_valid;
+  // Completion W beats are held in the first cycle of the record's AWVALID,
+  // because the late flag is decided in that cycle. W never leads AW here,
+  // since both follow from the same pick.
+  assign w_beat_valid = (w_job.kind == WR_DATA) ? head_valid :
+      !(w_job.kind == WR_CMPL && cmpl_hold_i);
+
   assign head_pop = w_fire && w_job.kind == WR_DATA;
   assign rpt_ready_o = w_fire && w_job.kind == WR_REPORT;
 
@@ -319,6 +325,13 @@ module wz_out_wr
   else $error("wz_out_wr: report data missing");
   assert property (@(posedge clk_i) disable iff (!rst_ni) track_count == '0 |-> !axi_rsp_i.b_valid)
   else $error("wz_out_wr: response with nothing outstanding");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_hold_i |-> $past(
+      pick_cmpl
+  ) && aw_valid_q && aw_q.len == 8'd1)
+  else $error("wz_out_wr: completion hold outside the first cycle of its address");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_valid && w_job.kind == WR_CMPL |->
+                   !cmpl_hold_i)
+  else $error("wz_out_wr: completion data sent while held");
   assert property (@(posedge clk_i) disable iff (!rst_ni) tb_valid_i && tb_ready_o |->
                    tb_i.b_bits != '0 && tb_i.addr[3:0] == '0)
   else $error("wz_out_wr: empty or unaligned transport block");

@@ -8,17 +8,27 @@ import numpy as np
 from py3gpp import nrCRCDecode, nrCRCEncode
 
 LANES = 384
-RING_MASK = 31
-CMPL_BASE = 0x8000_0000
+
+# Completion rings of the four cells: ring mask and CMPL_BASE. Cell 0 is the
+# in-order ring. Cell 2's base moves while the rings are halted.
+RING_MASK = [31, 7, 63, 15]
+CMPL_BASE = [0x8000_0000, 0x8100_0020, 0x8200_0000, 0x8300_01E0]
+MOVED_BASE = 0x8280_0060
 
 ST = {
     "OK": 0x00, "DESC_ERR": 0x01, "BAD_CRC_TYPE": 0x11, "BAD_TBS": 0x12, "BAD_QM": 0x16,
-    "ABORTED": 0x20, "OUTPUT_ERR": 0x21, "DECODE_FAIL": 0x22,
+    "ABORTED": 0x20, "OUTPUT_ERR": 0x21, "DECODE_FAIL": 0x22, "DEADLINE": 0x42,
 }
 CRC_24A, CRC_16, CRC_NONE = 0, 1, 2
 
 # Block flag bits
 BF_DTX, BF_ABORTED, BF_PRIOR, BF_INTEG, BF_WR_ERR, BF_NO_DATA, BF_TRUNC, BF_NOT_DEC = range(8)
+
+# Job flag LATE, and the bench's TIME programs
+JF_LATE = 10
+TIME_SET, TIME_TICK = 0, 1
+LATE_NO, LATE_YES, LATE_OBSERVE = 0, 1, 2
+TIME_MASK = 0xFFFF_FFFF
 
 
 def bits_to_bytes(bits):
@@ -52,6 +62,26 @@ class Job:
         self.cmpl_fault = False
         self.fast = False
         self.check_tb = True
+        # Deadline scheduling
+        self.cell = 0
+        self.ring_idx = idx
+        self.dl_valid = False
+        self.deadline = 0
+        self.dl_abort = False
+        self.time_kind = TIME_SET
+        self.time_value = 0
+        self.time_halt = None
+        self.first_addr = 0
+        self.final_addr = 0
+
+    def late_rule(self, status, deadline_mode):
+        """LATE for a constant TIME, by the signed 32-bit difference."""
+        if not deadline_mode or not self.dl_valid or status == ST["DEADLINE"]:
+            return LATE_NO
+        if self.time_kind == TIME_TICK:
+            return LATE_OBSERVE
+        diff = (self.time_value - self.deadline) & TIME_MASK
+        return LATE_YES if diff < 0x8000_0000 else LATE_NO
 
 
 def make_blocks(job, rng, payload_bits, corrupt=False, kinds=None):
@@ -73,6 +103,10 @@ def make_blocks(job, rng, payload_bits, corrupt=False, kinds=None):
             blk["info_flags"] |= 1 << BF_DTX
         elif kind == "no_data":
             blk.update(crc_ok=0, syn_ok=0, no_data=1)
+        elif kind == "aborted":
+            # Stopped by an abort in the engine, after the iterations it had done
+            blk.update(decoded=0, iterations=rng.randint(0, 8), syn_ok=0, crc_ok=0)
+            blk["info_flags"] |= 1 << BF_ABORTED
         elif kind == "random":
             blk["crc_ok"] = int(rng.random() < 0.8)
             blk["syn_ok"] = int(rng.random() < 0.8)
@@ -129,8 +163,9 @@ def block_pass(job, blk):
     return bool(blk["crc_ok"])
 
 
-def expected(job):
-    """Memory bytes the job must leave, as {address: byte}."""
+def expected(job, deadline_mode):
+    """Memory bytes the job must leave as {address: byte}, its block failures,
+    its LATE expectation and the flags byte that holds LATE."""
     mem = {}
     fails = 0
     iters = 0
@@ -170,10 +205,13 @@ def expected(job):
         flags |= job.ing[0] | job.ing[1] << 1 | job.ing[2] << 2 | int(tb_pass) << 8
     flags |= int(job.abort) << 9
 
+    undecoded = any(not blk["decoded"] for blk in job.blocks)
     if not job.accepted:
         status = ST[job.status]
-    elif job.abort:
+    elif job.abort and not job.dl_abort:
         status = ST["ABORTED"]
+    elif job.dl_abort and undecoded:
+        status = ST["DEADLINE"]
     elif job.faults:
         status = ST["OUTPUT_ERR"]
     elif not tb_pass:
@@ -183,19 +221,22 @@ def expected(job):
     c_field = 0 if job.status in ("DESC_ERR", "BAD_CRC_TYPE", "BAD_TBS") else job.c & 0xFF
     tag = 0 if job.status == "DESC_ERR" else job.tag
     cookie = 0 if job.status == "DESC_ERR" else job.cookie
+    late = job.late_rule(status, deadline_mode)
+    if late == LATE_YES:
+        flags |= 1 << JF_LATE
     words = [
         tag | status << 16 | c_field << 24,
         flags | (iters if job.accepted else 0) << 16,
-        (fails if job.accepted else 0) | job.idx << 16,
+        (fails if job.accepted else 0) | job.ring_idx << 16,
         0,
         cookie & 0xFFFFFFFF, cookie >> 32, 0, 0,
     ]
-    base = CMPL_BASE + 32 * (job.idx & RING_MASK)
     for w, value in enumerate(words):
         for i in range(4):
-            mem[base + 4 * w + i] = (value >> (8 * i)) & 0xFF
+            mem[job.final_addr + 4 * w + i] = (value >> (8 * i)) & 0xFF
     fail_pulses = fails if job.accepted else 0
-    return mem, fail_pulses
+    miss = status == ST["DEADLINE"] or late == LATE_YES
+    return mem, fail_pulses, late, miss, job.final_addr + 5
 
 
 def build_jobs(rng, with_big):
@@ -245,7 +286,14 @@ def build_jobs(rng, with_big):
         job.fast = True
         add(job)
 
-    # Addresses, each TB with a guard gap and an odd 16-byte offset
+    place(jobs, rng)
+    # One hard-bit write of job 5 fails
+    jobs[5].faults = [jobs[5].out_addr + 0x40]
+    return jobs
+
+
+def place(jobs, rng):
+    """Hard-bit and report addresses, each TB with a guard gap and an odd 16-byte offset."""
     addr = 0x1_0000_0FE0
     rpt = 0x2_0000_0000
     for job in jobs:
@@ -253,8 +301,127 @@ def build_jobs(rng, with_big):
         job.rpt_addr = rpt
         addr += ((job.b_bits // 8 + 15) // 16) * 16 + 16 * rng.randint(2, 40)
         rpt += 16 * job.c + 4096
-    # One hard-bit write of job 5 fails
-    jobs[5].faults = [jobs[5].out_addr + 0x40]
+
+
+def ring_addr(job, base):
+    return base + 32 * (job.ring_idx & RING_MASK[job.cell])
+
+
+def build_deadline_jobs(rng):
+    """Four cells in deadline mode: ring placement, DEADLINE and ABORTED
+    precedence, LATE at its signed boundary and across the wrap, and a halted
+    cell-2 completion rewritten at a moved base."""
+    jobs = []
+    ring_next = [0, 0xFFFA, 50, 9]
+    base = list(CMPL_BASE)
+
+    def add(job, cell, deadline=None, time=None, tick=False, dl_abort=False):
+        job.idx = len(jobs)
+        job.cell = cell
+        job.ring_idx = ring_next[cell]
+        ring_next[cell] = (ring_next[cell] + 1) & 0xFFFF
+        if deadline is not None:
+            job.dl_valid = True
+            job.deadline = deadline & TIME_MASK
+        if time is not None:
+            job.time_kind = TIME_TICK if tick else TIME_SET
+            job.time_value = time & TIME_MASK
+        if dl_abort:
+            job.abort = True
+            job.dl_abort = True
+        job.first_addr = ring_addr(job, base[cell])
+        job.final_addr = job.first_addr
+        jobs.append(job)
+        return job
+
+    def small(kinds=None, corrupt=False):
+        return accepted_job(0, rng, len(kinds) if kinds else 1, 16, 216, kinds=kinds,
+                            corrupt=corrupt)
+
+    def rejected(status):
+        job = Job(0, rng)
+        job.status, job.accepted, job.c = status, False, rng.randint(1, 4)
+        return job
+
+    def deadline_near():
+        return rng.randrange(0x1000_0000, 0x7000_0000)
+
+    # Plain traffic over every cell. Ring positions wrap, and no two jobs share one.
+    for cell in [1, 2, 3, 1, 3, 2, 0, 1, 3, 2, 2, 0, 2, 3]:
+        c = rng.randint(1, 3)
+        zc = rng.choice([16, 64, 208])
+        payload = 8 * rng.randint(4, (22 * zc - (24 if c > 1 else 0)) // 8)
+        add(accepted_job(0, rng, c, zc, payload, kinds=["random"] * c), cell)
+
+    # Status precedence
+    d = deadline_near()
+    add(accepted_job(0, rng, 3, 64, 1200, kinds=["good", "aborted", "aborted"]), 1,
+        deadline=d, time=d + 5, dl_abort=True)
+    d = deadline_near()
+    add(accepted_job(0, rng, 2, 16, 304, kinds=["aborted", "aborted"]), 3,
+        deadline=d, time=d - 7, dl_abort=True)
+    job = accepted_job(0, rng, 2, 64, 1000, kinds=["good", "aborted"])
+    job.abort = True
+    d = deadline_near()
+    add(job, 2, deadline=d, time=d + 2)
+    job = small(kinds=["aborted"])
+    job.abort = True
+    add(job, 0)
+    d = deadline_near()
+    add(accepted_job(0, rng, 2, 64, 1000), 3, deadline=d, time=d, dl_abort=True)
+    d = deadline_near()
+    add(accepted_job(0, rng, 2, 96, 1000, corrupt=True), 2, deadline=d, time=d - 1,
+        dl_abort=True)
+    d = deadline_near()
+    add(rejected("BAD_QM"), 1, deadline=d, time=d + 3, dl_abort=True)
+    add(rejected("DESC_ERR"), 3, time=0x1234)
+
+    # LATE at the signed boundary and across the wrap of TIME
+    d = deadline_near()
+    for cell, deadline, time in [
+            (1, d, d - 1), (2, d, d), (3, d, d + 1),
+            (0, 0xFFFF_FFFF, 0), (2, 0, 0xFFFF_FFFF), (2, 0xFFFF_FFFF, 0xFFFF_FFFF),
+            (3, 0x7FFF_FFFF, 0x8000_0000), (0, 0x8000_0000, 0x7FFF_FFFF),
+            (2, 5, 5 + 0x7FFF_FFFF), (3, 5, 5 + 0x8000_0000)]:
+        add(small(), cell, deadline=deadline, time=time)
+    job = small()
+    add(job, 2, time=0x4000_0000)
+    job.deadline = 0x100
+    add(rejected("BAD_TBS"), 0, deadline=d, time=d + 1)
+
+    # TIME ticking through the completion, from a few ticks before the deadline
+    for cell, deadline in [(1, deadline_near()), (2, 0xFFFF_FFFE), (3, 0xFFFF_FFFF),
+                           (0, 0), (2, deadline_near()), (0, 0xFFFF_FFFD)]:
+        add(small(), cell, deadline=deadline, time=deadline - rng.randint(0, 3), tick=True)
+
+    # A failed cell-2 completion, rewritten after software moved the ring. The
+    # flag decided at the first attempt stands, whatever TIME does while halted.
+    d = deadline_near()
+    job = add(small(), 2, deadline=d, time=d - 1)
+    job.cmpl_fault = True
+    job.time_halt = d + 1000
+    base[2] = MOVED_BASE
+    job.final_addr = ring_addr(job, base[2])
+    for cell in [2, 3, 2, 1, 2]:
+        add(small(kinds=["random"]), cell)
+    d = deadline_near()
+    add(small(), 2, deadline=d, time=d - 2, tick=True)
+
+    place(jobs, rng)
+    finals = [job.final_addr for job in jobs] + [job.first_addr for job in jobs if job.cmpl_fault]
+    assert len(set(finals)) == len(finals), "two completions share a ring position"
+    return jobs
+
+
+def in_order_jobs(rng, with_big):
+    jobs = build_jobs(rng, with_big)
+    for job in jobs:
+        job.ring_idx = job.idx
+        job.first_addr = ring_addr(job, CMPL_BASE[0])
+        job.final_addr = job.first_addr
+        # The descriptor deadline is ignored in in-order mode.
+        job.dl_valid = job.idx % 2 == 1
+        job.time_value = 0x100
     return jobs
 
 
@@ -263,25 +430,35 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     parser.add_argument("--big", action="store_true")
+    parser.add_argument("--deadline", action="store_true", help="four cells in deadline mode")
     args = parser.parse_args()
     rng = random.Random(args.seed)
-    jobs = build_jobs(rng, args.big)
+    jobs = build_deadline_jobs(rng) if args.deadline else in_order_jobs(rng, args.big)
 
     with open(args.out, "w") as f:
-        f.write(f"R {RING_MASK} {CMPL_BASE:x}\n")
+        f.write(f"M {int(args.deadline)}\n")
+        for cell, (mask, base) in enumerate(zip(RING_MASK, CMPL_BASE)):
+            f.write(f"R {cell} {mask} {base:x}\n")
         fail_total = 0
         for job in jobs:
-            mem, fails = expected(job)
+            mem, fails, late, miss, late_byte = expected(job, args.deadline)
             fail_total += fails
+            halt = job.time_halt if job.time_halt is not None else job.time_value
             f.write(
                 f"J {job.idx} {ST[job.status]:x} {int(job.accepted)} {int(job.abort)} {job.c} "
                 f"{job.kp} {job.l_cb} {job.zc} {job.b_bits} {job.crc_type} {job.tag:x} "
                 f"{job.out_addr:x} {job.rpt_addr:x} {job.cookie:x} {job.ing[0]} {job.ing[1]} "
-                f"{job.ing[2]} {int(job.cmpl_fault)} {int(job.fast)}\n")
+                f"{job.ing[2]} {int(job.cmpl_fault)} {int(job.fast)} {job.cell} {job.ring_idx:x} "
+                f"{int(job.dl_valid)} {job.deadline:x} {int(job.dl_abort)} {job.time_kind} "
+                f"{job.time_value:x} {halt:x} {late} {int(miss)} {job.first_addr:x} "
+                f"{job.final_addr:x}\n")
             for addr in job.faults:
                 f.write(f"F {addr:x}\n")
             if job.cmpl_fault:
-                f.write(f"F {CMPL_BASE + 32 * (job.idx & RING_MASK):x}\n")
+                f.write(f"F {job.first_addr:x}\n")
+            if late == LATE_OBSERVE:
+                # The flags byte that holds LATE is checked once TIME at the address is known.
+                f.write(f"L {late_byte:x} {mem.pop(late_byte):02x}\n")
             for r, blk in enumerate(job.blocks):
                 f.write(
                     f"B {r} {blk['decoded']} {blk['iterations']} {blk['syn_ok']} {blk['crc_ok']} "
@@ -299,7 +476,8 @@ def main():
                 f.write(f"N {job.out_addr:x} 32\n")
                 f.write(f"N {job.rpt_addr:x} 64\n")
         outerr = sum(1 for job in jobs if job.faults)
-        f.write(f"T {fail_total} {outerr}\n")
+        cmpl_faults = sum(1 for job in jobs if job.cmpl_fault)
+        f.write(f"T {fail_total} {outerr} {cmpl_faults}\n")
     print(f"{len(jobs)} jobs written")
     return 0
 

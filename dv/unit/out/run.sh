@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Builds and runs the wz_out bench with random stalls and at full speed.
+# Builds and runs the wz_out bench with random stalls and at full speed, in
+# in-order mode and with four cells in deadline mode.
 set -u
 cd "$(dirname "$0")/../../.."
 root=$(pwd)
@@ -31,17 +32,18 @@ if ! verilator --binary --assert --timing -Wno-fatal "${elaboration_errors[@]}" 
 fi
 
 # SIMULATION
-for run in random:0 random:1 random:2 fast:0; do
+for run in random:0 random:1 random:2 fast:0 deadline:0 deadline:1 deadline_fast:0; do
   mode=${run%:*}
   run_seed=$((seed + ${run#*:}))
   dir=$build/$mode$run_seed
   mkdir -p "$dir"
   extra=()
   gen=()
-  if [ $mode = fast ]; then
-    extra=(+fast)
-    gen=(--big)
-  fi
+  case $mode in
+    fast) extra=(+fast) gen=(--big) ;;
+    deadline) gen=(--deadline) ;;
+    deadline_fast) extra=(+fast) gen=(--deadline) ;;
+  esac
   if ! python3 dv/unit/out/gen_cases.py --seed "$run_seed" "${gen[@]}" --out "$dir/cases.txt" \
     >"$dir/gen.log" 2>&1; then
     count 1 "case generation ($mode, seed $run_seed)"

@@ -102,7 +102,28 @@ module tb_out;
     bit          cmpl_fault;
     bit          fast;
     int unsigned first_block;
+    // Deadline scheduling
+    int unsigned cell_id;
+    logic [15:0] ring_idx;
+    bit          dl_valid;
+    logic [31:0] deadline;
+    bit          dl_abort;
+    int unsigned time_kind;
+    logic [31:0] time_value;
+    logic [31:0] time_halt;    // TIME written while the rings are halted
+    int unsigned late_exp;
+    bit          miss_exp;
+    addr_t       first_addr;   // completion address of the first attempt
+    addr_t       final_addr;
+    addr_t       late_addr;    // flags byte whose LATE bit the bench decides
+    logic [7:0]  late_byte;
+    bit          aw_seen;
+    logic [31:0] aw_time;      // TIME in the first cycle of the completion's AWVALID
   } job_t;
+
+  localparam int unsigned TIME_SET = 0;
+  localparam int unsigned TIME_TICK = 1;
+  localparam int unsigned LATE_OBSERVE = 2;
 
   typedef struct {
     int unsigned    job;
@@ -124,15 +145,17 @@ module tb_out;
     int unsigned len;
   } range_t;
 
-  job_t                    jobs            [$];
-  block_t                  blocks          [$];
-  logic        [LANES-1:0] words           [$];
-  byte_t                   expect_bytes    [$];
-  range_t                  untouched       [$];
+  job_t                    jobs                 [        $];
+  block_t                  blocks               [        $];
+  logic        [LANES-1:0] words                [        $];
+  byte_t                   expect_bytes         [        $];
+  range_t                  untouched            [        $];
   int unsigned             exp_fail = 0;
   int unsigned             exp_out_err = 0;
-  int unsigned             ring_mask;
-  addr_t                   cmpl_base;
+  int unsigned             exp_cmpl_fails = 0;
+  int unsigned             ring_mask            [MAX_CELLS];
+  addr_t                   cmpl_base            [MAX_CELLS];
+  bit                      deadline_mode = 1'b0;
   bit                      fast = 1'b0;
 
   int                      passed = 0;
@@ -151,16 +174,21 @@ module tb_out;
   task automatic load_cases(input string path);
     int fd;
     string kind;
-    int unsigned a[20];
-    logic [63:0] w[4];
+    int unsigned a[32];
+    logic [63:0] w[5];
     logic [LANES-1:0] word;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
     while ($fscanf(
         fd, " %s", kind
     ) == 1) begin
-      if (kind == "R") begin
-        void'($fscanf(fd, " %d %h", ring_mask, cmpl_base));
+      if (kind == "M") begin
+        void'($fscanf(fd, " %d", a[0]));
+        deadline_mode = a[0][0];
+      end else if (kind == "R") begin
+        void'($fscanf(fd, " %d %d %h", a[0], a[1], w[0]));
+        ring_mask[a[0]] = a[1];
+        cmpl_base[a[0]] = addr_t'(w[0]);
       end else if (kind == "J") begin
         job_t j;
         void'($fscanf(
@@ -186,6 +214,22 @@ module tb_out;
             a[14],
             a[15]
         ));
+        void'($fscanf(
+            fd,
+            " %d %h %d %h %d %d %h %h %d %d %h %h",
+            a[16],
+            a[17],
+            a[18],
+            a[19],
+            a[20],
+            a[21],
+            a[22],
+            a[23],
+            a[24],
+            a[25],
+            w[3],
+            w[4]
+        ));
         j.idx = a[0];
         j.status = status_e'(a[1]);
         j.accepted = a[2][0];
@@ -204,6 +248,22 @@ module tb_out;
         j.cmpl_fault = a[14][0];
         j.fast = a[15][0];
         j.first_block = blocks.size();
+        j.cell_id = a[16];
+        j.ring_idx = 16'(a[17]);
+        j.dl_valid = a[18][0];
+        j.deadline = a[19];
+        j.dl_abort = a[20][0];
+        j.time_kind = a[21];
+        j.time_value = a[22];
+        j.time_halt = a[23];
+        j.late_exp = a[24];
+        j.miss_exp = a[25][0];
+        j.first_addr = addr_t'(w[3]);
+        j.final_addr = addr_t'(w[4]);
+        j.late_addr = '0;
+        j.late_byte = '0;
+        j.aw_seen = 1'b0;
+        j.aw_time = '0;
         jobs.push_back(j);
       end else if (kind == "B") begin
         block_t b;
@@ -259,8 +319,12 @@ module tb_out;
         r.addr = addr_t'(w[0]);
         r.len  = a[0];
         untouched.push_back(r);
+      end else if (kind == "L") begin
+        void'($fscanf(fd, " %h %h", w[0], a[0]));
+        jobs[$].late_addr = addr_t'(w[0]);
+        jobs[$].late_byte = 8'(a[0]);
       end else if (kind == "T") begin
-        void'($fscanf(fd, " %d %d", exp_fail, exp_out_err));
+        void'($fscanf(fd, " %d %d %d", exp_fail, exp_out_err, exp_cmpl_fails));
       end else begin
         $fatal(1, "bad line kind %s", kind);
       end
@@ -282,6 +346,8 @@ module tb_out;
     logic                  ready;
     logic                  accepted;
     logic                  abort;
+    logic                  dl_abort;
+    logic [CELL_W-1:0]     cell_id;
     logic [RING_IDX_W-1:0] idx;
     wz_out_ctx_t           out;
     wz_cmpl_ctx_t          cmpl;
@@ -312,8 +378,11 @@ module tb_out;
       slots.ready[s]    = job_table[s].ready;
       slots.accepted[s] = job_table[s].accepted;
       slots.abort[s]    = job_table[s].abort;
+      slots.dl_abort[s] = job_table[s].dl_abort;
+      slots.cell_id[s]  = job_table[s].cell_id;
       slots.lap[s]      = job_table[s].idx[SLOT_W];
     end
+    slots.deadline_mode = deadline_mode;
   end
 
   always @(posedge clk) begin
@@ -337,6 +406,8 @@ module tb_out;
       entry.ready = 1'b1;
       entry.accepted = j.accepted;
       entry.abort = j.abort;
+      entry.dl_abort = j.dl_abort;
+      entry.cell_id = CELL_W'(j.cell_id);
       entry.idx = RING_IDX_W'(j.idx);
       entry.out.c = 10'(j.c);
       entry.out.crc_none = (j.crc_type == CRC_TYPE_NONE);
@@ -354,6 +425,10 @@ module tb_out;
       entry.cmpl.c = 10'(j.c);
       entry.cmpl.tag = j.tag;
       entry.cmpl.cookie = j.cookie;
+      entry.cmpl.cell_id = CELL_W'(j.cell_id);
+      entry.cmpl.ring_idx = j.ring_idx;
+      entry.cmpl.deadline_valid = j.dl_valid;
+      entry.cmpl.deadline = j.deadline;
       job_table[next_job%NUM_SLOTS] <= entry;
       slot_busy[next_job%NUM_SLOTS] = 1'b1;
       next_job++;
@@ -361,6 +436,13 @@ module tb_out;
   endtask
 
   int unsigned halt_count = 0;
+  int unsigned miss_errors = 0;
+  bit          ticking = 1'b0;
+
+  // TIME minus the deadline, as a signed 32-bit number, is zero or positive.
+  function automatic bit observed_late(job_t j);
+    return j.aw_seen && (j.aw_time - j.deadline) < 32'h8000_0000;
+  endfunction
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -370,15 +452,56 @@ module tb_out;
       $finish;
     end
     if (rst_n) fill_slots();
-    if (rst_n && cmpl_start_valid) cmpl_starts++;
+
+    // TIME in the first cycle of the completion's AWVALID
+    if (rst_n && jobs_done < jobs.size() && axi_req.aw_valid &&
+        axi_req.aw.addr == jobs[jobs_done].first_addr && !jobs[jobs_done].aw_seen) begin
+      jobs[jobs_done].aw_seen = 1'b1;
+      jobs[jobs_done].aw_time = regs.time_now;
+    end
+
+    // A job's TIME is written once the job before it has completed. A ticking
+    // TIME starts at the job's completion start and advances every cycle.
+    if (ticking) regs.time_now <= regs.time_now + 1'b1;
+    if (rst_n && cmpl_start_valid) begin
+      cmpl_starts++;
+      if (cmpl_start_slot != SLOT_W'(jobs[jobs_done].idx % NUM_SLOTS)) begin
+        $display("FAIL: completion of slot %0d started, job %0d expected", cmpl_start_slot,
+                 jobs[jobs_done].idx);
+        failed++;
+      end
+      if (jobs[jobs_done].time_kind == TIME_TICK) begin
+        regs.time_now <= jobs[jobs_done].time_value;
+        ticking = 1'b1;
+      end
+    end
+
     if (rst_n && cmpl_done_valid) begin
+      job_t j;
+      bit   miss;
+      j = jobs[jobs_done];
+      miss = (j.late_exp == LATE_OBSERVE) ? observed_late(j) : j.miss_exp;
+      if (cmpl_done.miss != miss) begin
+        if (miss_errors < 10) begin
+          $display("job %0d: miss %0d, expected %0d", j.idx, cmpl_done.miss, miss);
+        end
+        miss_errors++;
+      end
       if (cmpl_done.ok) begin
         job_table[cmpl_done.slot] <= noise_entry();
         slot_busy[cmpl_done.slot] = 1'b0;
         jobs_done++;
+        ticking = 1'b0;
+        if (jobs_done < jobs.size() && jobs[jobs_done].time_kind == TIME_SET) begin
+          regs.time_now <= jobs[jobs_done].time_value;
+        end
       end else begin
+        // Software moves the ring and writes TIME while the rings are halted.
         cmpl_fails++;
         halt_count = 40;
+        ticking = 1'b0;
+        regs.cmpl_base[j.cell_id] <= regs.cmpl_base[j.cell_id] + (j.final_addr - j.first_addr);
+        regs.time_now <= j.time_halt;
       end
     end
     // A failed completion halts the rings until software restarts them.
@@ -535,6 +658,7 @@ module tb_out;
   // FINAL CHECKS
   task automatic final_checks();
     int unsigned bad;
+    bit          big;
     bad = 0;
     foreach (expect_bytes[i]) begin
       if (!u_mem.written.exists(
@@ -566,7 +690,59 @@ module tb_out;
           "%0d output errors, expected %0d", out_errs, exp_out_err));
     check(cmpl_starts == jobs.size(), $sformatf(
           "%0d completion starts for %0d jobs", cmpl_starts, jobs.size()));
-    check(cmpl_fails == 1, $sformatf("%0d failed completions, expected 1", cmpl_fails));
+    check(cmpl_fails == exp_cmpl_fails, $sformatf(
+          "%0d failed completions, expected %0d", cmpl_fails, exp_cmpl_fails));
+    check(miss_errors == 0, $sformatf("%0d completions with the wrong miss bit", miss_errors));
+
+    // LATE decided from TIME in the first cycle of the completion's address
+    bad = 0;
+    begin
+      int unsigned ticked = 0;
+      int unsigned late = 0;
+      string       diffs = "";
+      foreach (jobs[i]) begin
+        if (jobs[i].late_exp == LATE_OBSERVE) begin
+          logic [7:0] value;
+          value = jobs[i].late_byte | (8'(observed_late(jobs[i])) << 2);
+          ticked++;
+          late += observed_late(jobs[i]);
+          diffs = {diffs, $sformatf(" %0d", $signed(jobs[i].aw_time - jobs[i].deadline))};
+          if (!jobs[i].aw_seen || u_mem.peek(jobs[i].late_addr) != value) begin
+            $display("job %0d: flags byte %02h, expected %02h with TIME %08h at the address",
+                     jobs[i].idx, u_mem.peek(jobs[i].late_addr), value, jobs[i].aw_time);
+            bad++;
+          end
+        end
+      end
+      if (ticked != 0) begin
+        $display("ticking TIME: %0d of %0d jobs late, TIME minus deadline at the address:%s", late,
+                 ticked, diffs);
+      end
+    end
+    check(bad == 0, $sformatf("%0d completions with the wrong late flag under ticking TIME", bad));
+
+    // Every write starts in a TB, a report or a completion of some job
+    bad = 0;
+    foreach (u_mem.write_log[k]) begin
+      addr_t a;
+      bit    known;
+      a = u_mem.write_log[k].addr;
+      known = 1'b0;
+      foreach (jobs[i]) begin
+        if ((jobs[i].accepted && a >= jobs[i].out_addr &&
+             a < jobs[i].out_addr + addr_t'((jobs[i].b_bits + 7) / 8)) ||
+            (jobs[i].accepted && a >= jobs[i].rpt_addr &&
+             a < jobs[i].rpt_addr + addr_t'(16 * jobs[i].c)) ||
+            a == jobs[i].first_addr || a == jobs[i].final_addr) begin
+          known = 1'b1;
+        end
+      end
+      if (!known) begin
+        if (bad < 10) $display("stray write at 0x%012h", a);
+        bad++;
+      end
+    end
+    check(bad == 0, $sformatf("%0d writes outside every TB, report and completion", bad));
     check(u_mem.errors == 0, $sformatf("%0d protocol errors in the memory model", u_mem.errors));
 
     // Completion after every hard-bit and report response of its job
@@ -574,7 +750,7 @@ module tb_out;
     foreach (jobs[i]) begin
       addr_t  cmpl_addr;
       longint cmpl_aw;
-      cmpl_addr = cmpl_base + addr_t'((jobs[i].idx & ring_mask) * 32);
+      cmpl_addr = jobs[i].final_addr;
       cmpl_aw   = -1;
       foreach (u_mem.write_log[k]) begin
         if (u_mem.write_log[k].addr == cmpl_addr && u_mem.write_log[k].resp == RESP_OKAY)
@@ -591,7 +767,9 @@ module tb_out;
     end
     check(bad == 0, $sformatf("%0d writes answered after their completion started", bad));
 
-    if (fast) begin
+    big = 1'b0;
+    foreach (jobs[i]) big |= jobs[i].fast;
+    if (fast && big) begin
       $display("big TB: %0d beats in %0d cycles", fast_beats, fast_last - fast_first + 1);
       check(fast_beats * 100 >= 92 * (fast_last - fast_first + 1), $sformatf(
             "big TB took %0d cycles for %0d beats", fast_last - fast_first + 1, fast_beats));
@@ -618,8 +796,12 @@ module tb_out;
     if (jobs.size() == 0) $fatal(1, "no jobs in %s", path);
     if (fast) u_mem.configure(4, 4, 100);
     else u_mem.configure(1, 30, 70);
-    regs.cmpl_base = cmpl_base;
-    regs.ring_mask = RING_IDX_W'(ring_mask);
+    for (int unsigned k = 0; k < MAX_CELLS; k++) begin
+      regs.cmpl_base[k] = cmpl_base[k];
+      regs.ring_mask[k] = RING_IDX_W'(ring_mask[k]);
+    end
+    regs.deadline_mode = deadline_mode;
+    regs.time_now = (jobs[0].time_kind == TIME_SET) ? jobs[0].time_value : '0;
     regs.rings_running = 1'b1;
 
     #1 rst_n = 1'b0;
