@@ -280,6 +280,7 @@ module wz_llr_req_source #(
   // A cancel that meets a stream already ended raced with its TLAST and changes nothing.
   function automatic void take_cancel(logic [TAG_W-1:0] tag, logic [CELL_W-1:0] cell_id);
     int index = open_request(tag, cell_id);
+    bit held;
     cancels_taken++;
     if (index < 0) begin
       index = last_request(tag, cell_id);
@@ -296,12 +297,13 @@ module wz_llr_req_source #(
       flag($sformatf("second cancel for tag %04h", tag));
       return;
     end
+    held = held_at(requests[index]);
     requests[index].cancel_cycle = cycle;
     requests[index].taken_at_cancel = requests[index].beats_taken;
     if (requests[index].beats_sent == 0) begin
       cancels_before_begin++;
       requests[index].cancel_budget = 0;
-    end else if (held_at(requests[index])) begin
+    end else if (held) begin
       cancels_mid_stream++;
       requests[index].cancel_budget = 0;
     end else begin
