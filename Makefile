@@ -22,7 +22,7 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 export WZ_VECTOR_CACHE ?= $(abspath $(BUILD))/vector_cache
 
-.PHONY: ci all lint elab test test-unit test-model test-top slot fxp fxp-uci faults mutants formal coverage synth pnr pnr-report pnr-release pnr-hold gl clean uci-latency
+.PHONY: ci all lint elab test test-unit test-model test-top slot fxp fxp-uci faults sched mutants formal coverage synth pnr pnr-report pnr-release pnr-hold gl clean uci-latency
 
 all: lint elab test
 
@@ -58,6 +58,10 @@ faults:
 
 uci-latency:
 	SLOT_CASES="uci_ack uci_ack12 uci_max" dv/tb/run_slot.sh
+
+# Deadline scheduling cases and their four figures
+sched:
+	dv/tb/run_sched.sh
 
 # One BLAS thread per worker, because the scripts run their own processes
 fxp:
