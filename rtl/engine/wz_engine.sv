@@ -453,6 +453,8 @@ module wz_engine
   else $error("wz_engine: empty CRC word");
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(ro_fill) <= RO_DEPTH)
   else $error("wz_engine: readout FIFO count out of range");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dp_flush |-> !snap_wr_valid)
+  else $error("wz_engine: write-back of a killed block reached the posterior");
 `endif
 
 endmodule

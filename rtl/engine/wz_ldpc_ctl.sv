@@ -469,6 +469,8 @@ module wz_ldpc_ctl
   logic                      chk_orphan;  // check of a killed block still in the sink
   logic                      release_block;  // result latched, next block may start
   logic                      release_wait;  // result follows the final readout
+  logic                      park;  // aborted block leaves its result behind a pending one
+  logic                      parked;
   wz_eng_result_t            res_now;
 
   assign no_data = !any_data_q;
@@ -526,6 +528,8 @@ module wz_ldpc_ctl
       .ro_all_zero_i  (ro_all_zero_i),
       .release_block_i(release_block),
       .release_wait_i (release_wait),
+      .park_i         (park),
+      .parked_o       (parked),
       .res_now_i      (res_now),
       .converged_i    (converged_q),
       .res_busy_o     (res_busy),
@@ -782,6 +786,7 @@ module wz_ldpc_ctl
   assign ro_begin      = (state_q == ST_RO_START) && !res_busy && !chk_orphan;
   assign release_wait  = ro_begin;
   assign release_block = release_wait || (state_q == ST_RESULT && !res_busy);
+  assign park          = (state_q == ST_RESULT) && res_busy && aborted_q && !parked;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -902,8 +907,10 @@ module wz_ldpc_ctl
           end
         end
 
+        // An aborted block need not wait for the final readout of the block
+        // before it, so its result is parked and the engine takes the next one.
         ST_RESULT: begin
-          if (release_block) begin
+          if (release_block || park) begin
             state_q <= ST_IDLE;
           end
         end

@@ -52,6 +52,8 @@ module wz_ldpc_term
     // result
     input  logic                           release_block_i,
     input  logic                           release_wait_i,
+    input  logic                           park_i,           // aborted block queues its result
+    output logic                           parked_o,
     input  wz_eng_result_t                 res_now_i,
     input  logic                           converged_i,
     output logic                           res_busy_o,
@@ -211,8 +213,11 @@ module wz_ldpc_term
   logic                        res_no_data_q;
   logic           [SLOT_W-1:0] res_slot_q;
   logic                        res_abort;
+  wz_eng_result_t              park_q;  // result of an aborted block behind res_q
+  logic                        parked_q;
 
-  assign res_busy_o = res_wait_q || res_valid_o;
+  assign res_busy_o = res_wait_q || res_valid_o || parked_q;
+  assign parked_o   = parked_q;
   assign res_o      = res_q;
   assign res_abort  = slot_abort_i[res_slot_q];
 
@@ -226,8 +231,14 @@ module wz_ldpc_term
       res_no_data_q   <= 1'b0;
       res_slot_q      <= '0;
       blk_done_o      <= 1'b0;
+      park_q          <= '0;
+      parked_q        <= 1'b0;
     end else begin
       blk_done_o <= 1'b0;
+      if (park_i) begin
+        park_q   <= res_now_i;
+        parked_q <= 1'b1;
+      end
       if (release_block_i) begin
         res_q           <= res_now_i;
         res_wait_q      <= release_wait_i;
@@ -250,8 +261,16 @@ module wz_ldpc_term
         res_wait_q  <= 1'b0;
         res_valid_o <= 1'b1;
       end else if (res_valid_o && res_ready_i) begin
-        res_valid_o <= 1'b0;
+        res_valid_o <= parked_q;
         blk_done_o  <= 1'b1;
+        if (parked_q) begin
+          res_q    <= park_q;
+          parked_q <= 1'b0;
+        end
+      end else if (parked_q && !res_wait_q && !res_valid_o) begin
+        res_q       <= park_q;
+        res_valid_o <= 1'b1;
+        parked_q    <= 1'b0;
       end
     end
   end
@@ -282,6 +301,11 @@ module wz_ldpc_term
   assert property (@(posedge clk_i) disable iff (!rst_ni) chk_orphan_q |->
                    !chk_busy_q && !res_wait_q && !chk_begin_o && !ro_begin_i)
   else $error("wz_ldpc_term: sink reused before the check of a killed block drained");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) park_i |->
+                   !parked_q && !release_block_i && (res_wait_q || res_valid_o))
+  else $error("wz_ldpc_term: result parked without a result ahead of it");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) parked_q && !res_wait_q |=> res_valid_o)
+  else $error("wz_ldpc_term: parked result not issued once the result ahead left");
   assert property (@(posedge clk_i) disable iff (!rst_ni) kill_i |=> !chk_busy_q && !chk_stop_q)
   else $error("wz_ldpc_term: CRC check still counted after a kill");
 `endif

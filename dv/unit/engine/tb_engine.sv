@@ -229,7 +229,7 @@ module tb_engine
   logic                    pair_stalled = 1'b0;
   int unsigned             pair_stall = 0;
   int unsigned             pair_left = 0;
-  logic        [ROB_W-1:0] pair_rob            [2];
+  logic        [ROB_W-1:0] pair_rob            [3];
 
   always @(negedge clk) begin
     if (!pair_mode) begin
@@ -248,9 +248,10 @@ module tb_engine
 
   assign hd_ready = pair_mode ? pair_ready : long_stalls ? hd_ready_long : hd_ready_q;
 
-  // Hard bits and results of the two blocks of a pair, told apart by ROB.
-  logic [MAX_LANES-1:0] pair_hd[2][BG1_SYS_COLS];
-  int unsigned pair_hd_count[2];
+  // Hard bits and results of the blocks of a pair, told apart by ROB. An
+  // abort behind a final readout uses a third block.
+  logic [MAX_LANES-1:0] pair_hd[3][BG1_SYS_COLS];
+  int unsigned pair_hd_count[3];
   int unsigned pair_hd_errors;
   int unsigned pair_loads;
   logic pair_late_load;  // second block loaded before the first one's result
@@ -265,6 +266,9 @@ module tb_engine
       end else if (hd.rob == pair_rob[1] && hd.col < BG1_SYS_COLS && pair_res.size() == 1) begin
         pair_hd[1][hd.col] <= hd.bits;
         pair_hd_count[1]   <= pair_hd_count[1] + 1;
+      end else if (hd.rob == pair_rob[2] && hd.col < BG1_SYS_COLS && pair_res.size() == 2) begin
+        pair_hd[2][hd.col] <= hd.bits;
+        pair_hd_count[2]   <= pair_hd_count[2] + 1;
       end else begin
         pair_hd_errors <= pair_hd_errors + 1;
       end
@@ -694,7 +698,7 @@ module tb_engine
         job_abort[slot[which]] = 1'b0;
       end
       sb_mem = blk[0].sb;
-      pair_hd_count = '{0, 0};
+      pair_hd_count = '{0, 0, 0};
       pair_hd_errors = 0;
       pair_loads = 0;
       pair_late_load = 1'b0;
@@ -903,6 +907,9 @@ module tb_engine
 
   bit abort_watch = 1'b0;
   int abort_slot;
+  logic [ROB_W-1:0] abort_rob;
+  logic [ROB_W-1:0] ahead_rob;  // block whose final readout the aborted block waits behind
+  longint ahead_res_cycle;
   longint abort_cycle;  // first edge that samples the abort
   longint abort_res_cycle;  // result of the aborted block issued
   longint abort_free_cycle;  // next block taken
@@ -913,8 +920,11 @@ module tb_engine
       if (abort_cycle < 0 && slots.abort[abort_slot]) begin
         abort_cycle <= cycle;
       end
-      if (abort_res_cycle < 0 && res_valid && res.rob == pair_rob[0]) begin
+      if (abort_res_cycle < 0 && res_valid && res.rob == abort_rob) begin
         abort_res_cycle <= cycle;
+      end
+      if (ahead_res_cycle < 0 && res_valid && res.rob == ahead_rob) begin
+        ahead_res_cycle <= cycle;
       end
       if (abort_free_cycle < 0 && abort_cycle >= 0 && start_valid && start_ready) begin
         abort_free_cycle <= cycle;
@@ -984,7 +994,7 @@ module tb_engine
     job_abort[slot[0]] = 1'b0;
     job_abort[slot[1]] = 1'b0;
     sb_mem = abort_blk.sb;
-    pair_hd_count = '{0, 0};
+    pair_hd_count = '{0, 0, 0};
     pair_hd_errors = 0;
     pair_loads = 0;
     for (int col = 0; col < BG1_SYS_COLS; col++) begin
@@ -997,6 +1007,9 @@ module tb_engine
     pair_mode = 1'b1;
     blk_done_before = blk_done_count;
     abort_slot = slot[0];
+    abort_rob = pair_rob[0];
+    ahead_rob = pair_rob[1];
+    ahead_res_cycle = -1;
     abort_cycle = -1;
     abort_res_cycle = -1;
     abort_free_cycle = -1;
@@ -1125,6 +1138,193 @@ module tb_engine
     else failed++;
   endtask
 
+  // ABORT BEHIND A FINAL READOUT
+  // Block A decodes and the first word of its final readout is held for
+  // stall cycles. Block B starts as that readout begins and is aborted in its
+  // load or its first rows, and block C is offered at once. B's result has
+  // to follow A's, but the engine must take C within STOP_BOUND cycles.
+  pair_block_t ahead_blk;
+
+  task automatic run_abort_behind(int number, phase_e phase, int offset, int stall);
+    int slot[3];
+    int wait_cycles;
+    int phase_cycles;
+    int blk_done_before;
+    int free_cycles;
+    bit fired;
+    bit next_sb;
+    bit accepted;
+    bit ok;
+
+    slot[0] = $urandom_range(NUM_SLOTS - 1);
+    slot[1] = (slot[0] + 1) % NUM_SLOTS;
+    slot[2] = (slot[0] + 2 + $urandom_range(NUM_SLOTS - 3)) % NUM_SLOTS;
+    pair_rob[0] = ROB_W'($urandom);
+    pair_rob[1] = pair_rob[0] + ROB_W'(1 + $urandom_range(100));
+    pair_rob[2] = pair_rob[1] + ROB_W'(1 + $urandom_range(100));
+    clear_table();
+    job_ctx[slot[0]] = make_ctx(ahead_blk.tc);
+    job_ctx[slot[1]] = make_ctx(abort_blk.tc);
+    job_ctx[slot[2]] = make_ctx(next_blk.tc);
+    for (int which = 0; which < 3; which++) begin
+      job_abort[slot[which]] = 1'b0;
+    end
+    sb_mem = ahead_blk.sb;
+    pair_hd_count = '{0, 0, 0};
+    pair_hd_errors = 0;
+    pair_loads = 0;
+    pair_res.delete();
+    pair_stall = stall;
+    pair_stalled = 1'b0;
+    pair_mode = 1'b1;
+    blk_done_before = blk_done_count;
+    abort_slot = slot[1];
+    abort_rob = pair_rob[1];
+    ahead_rob = pair_rob[0];
+    ahead_res_cycle = -1;
+    abort_cycle = -1;
+    abort_res_cycle = -1;
+    abort_free_cycle = -1;
+    abort_last_cmd = -1;
+    abort_watch = 1'b1;
+
+    // Block A
+    start = '0;
+    start.alloc.tag.slot = SLOT_W'(slot[0]);
+    start.alloc.rob = pair_rob[0];
+    start.has_data = ahead_blk.tc.has_data;
+    start.touched = ahead_blk.tc.has_data;
+    start_valid = 1'b1;
+    do begin
+      @(posedge clk);
+    end while (!start_ready);
+    #1;
+    start_valid = 1'b0;
+
+    // Block B, offered once A has loaded
+    wait_cycles = 0;
+    while (pair_loads == 0 && wait_cycles < CASE_CYCLES) begin
+      @(posedge clk);
+      #1;
+      wait_cycles++;
+    end
+    sb_mem = abort_blk.sb;
+    start = '0;
+    start.alloc.tag.slot = SLOT_W'(slot[1]);
+    start.alloc.rob = pair_rob[1];
+    start.has_data = abort_blk.tc.has_data;
+    start.touched = abort_blk.tc.has_data;
+    start_valid = 1'b1;
+    do begin
+      @(posedge clk);
+      wait_cycles++;
+    end while (!start_ready && wait_cycles < CASE_CYCLES);
+    #1;
+    start_valid = 1'b0;
+
+    // Abort point of B
+    fired = 1'b0;
+    phase_cycles = 0;
+    while (!fired && pair_res.size() < 2 && wait_cycles < CASE_CYCLES) begin
+      if (at_phase(phase)) begin
+        if (phase_cycles == offset) begin
+          fired = 1'b1;
+          job_abort[slot[1]] = 1'b1;
+        end
+        phase_cycles++;
+      end
+      if (!fired) begin
+        @(posedge clk);
+        #1;
+        wait_cycles++;
+      end
+    end
+
+    // Block C
+    start = '0;
+    start.alloc.tag.slot = SLOT_W'(slot[2]);
+    start.alloc.rob = pair_rob[2];
+    start.has_data = next_blk.tc.has_data;
+    start.touched = next_blk.tc.has_data;
+    start_valid = fired;
+    next_sb = 1'b0;
+    while (fired && pair_res.size() < 3 && wait_cycles < CASE_CYCLES) begin
+      @(posedge clk);
+      accepted = start_valid && start_ready;
+      #1;
+      wait_cycles++;
+      if (accepted) begin
+        start_valid = 1'b0;
+        start = '0;
+      end
+      if (!next_sb && pair_loads >= 2) begin
+        sb_mem  = next_blk.sb;
+        next_sb = 1'b1;
+      end
+    end
+    start_valid = 1'b0;
+    start = '0;
+    repeat (3) @(posedge clk);
+    #1;
+    pair_mode = 1'b0;
+    abort_watch = 1'b0;
+
+    ok = check(wait_cycles < CASE_CYCLES, "watchdog expired", number);
+    ok &= check(fired, "abort point not reached", number);
+    free_cycles = 0;
+    if (ok) begin
+      ok &= check(
+          abort_cycle >= 0 && abort_free_cycle >= 0 && ahead_res_cycle > abort_cycle,
+          "abort not raised behind a pending readout, or next block not taken",
+          number
+      );
+      free_cycles = int'(abort_free_cycle - abort_cycle);
+      ok &= check(
+          free_cycles <= STOP_BOUND,
+          $sformatf(
+              "next block taken %0d cycles after the abort, bound %0d", free_cycles, STOP_BOUND
+          ),
+          number
+      );
+      ok &= check(
+          pair_res.size() == 3 && pair_res[1].rob == pair_rob[1], "results out of order", number
+      );
+    end
+    if (ok) begin
+      ok &= check_pair_block(ahead_blk, 0, pair_res[0]);
+      ok &= check(
+          !pair_res[1].decoded && !pair_res[1].syn_ok && !pair_res[1].crc_ok &&
+              pair_res[1].info.flags[BF_ABORTED],
+          "aborted block reported decoded",
+          number
+      );
+      ok &= check(
+          pair_hd_count[1] == 0 && pair_hd_errors == 0,
+          $sformatf(
+              "%0d hard-bit words of the aborted block, %0d stray", pair_hd_count[1], pair_hd_errors
+          ),
+          number
+      );
+      ok &= check(
+          pair_loads == 3 && blk_done_count == blk_done_before + 3,
+          $sformatf(
+              "%0d load_done and %0d blk_done pulses for three blocks",
+              pair_loads,
+              blk_done_count - blk_done_before
+          ),
+          number
+      );
+      ok &= check_pair_block(next_blk, 2, pair_res[2]);
+    end
+    if (free_cycles > worst_free[phase]) worst_free[phase] = free_cycles;
+    $display(
+        "case %0d abort in %s at %0d behind a readout held %0d cycles, cases %0d and %0d: next block taken after %0d cycles, result %0d cycles after the abort: %s",
+        number, phase_names[phase], offset, stall, ahead_blk.index, next_blk.index, free_cycles,
+        abort_res_cycle - abort_cycle, ok ? "PASS" : "FAIL");
+    if (ok) passed++;
+    else failed++;
+  endtask
+
   task automatic run_aborts(string dir);
     int fd_c;
     int fd_s;
@@ -1205,6 +1405,16 @@ module tb_engine
       end
       next_blk = vecs[(step*7)%vecs.size()];
       run_abort(number, phase, plan[step][1]);
+      number++;
+    end
+
+    // Aborts behind a held final readout
+    for (int step = 0; step < 4; step++) begin
+      ahead_blk = vecs[(step*11+3)%vecs.size()];
+      noise_block(PH_ROW, 0);
+      next_blk = vecs[(step*13+5)%vecs.size()];
+      run_abort_behind(number, (step < 2) ? PH_LOAD : PH_ROW, (step % 2 == 0) ? 2 : 37,
+                       (step < 2) ? 150 : 400);
       number++;
     end
     $display(
