@@ -633,7 +633,8 @@ and a flags word.
    * - DEADLINE
      - 0x42
      - The job's deadline aborted it, and at least one of its blocks was not
-       decoded to its end
+       decoded to its end. A DTX block counts as not decoded, so a job with a
+       DTX block takes DEADLINE whenever its deadline aborted it.
    * - OUTPUT_ERR
      - 0x21
      - A hard-bit or report write returned an error response
@@ -682,12 +683,13 @@ Job flags, completion word 1 bits [15:0]:
      - The transport block passed
    * - 9
      - ABORT_SEEN
-     - An abort request found the job
+     - The job's abort was raised, by an ABORT write or by its deadline
    * - 10
      - LATE
      - The job has a deadline, its status is not DEADLINE, and TIME minus
        DEADLINE (signed 32-bit) was zero or positive in the cycle the write
-       address of its completion record was first issued
+       address of its completion record was first issued. A record written
+       again after RESTART keeps the decision of the first attempt.
 
 Stream
 ------
@@ -1088,7 +1090,7 @@ Completion record, 32 bytes:
      - Number of blocks that did not pass
    * -
      - [31:16]
-     - Ring index, in the rings of the job's cell
+     - Ring index of the job in its cell's rings, not the job sequence
    * - 3
      - [31:0]
      - 0
@@ -1099,15 +1101,21 @@ Completion record, 32 bytes:
      - [63:0]
      - 0
 
-Rejected jobs have flags, iterations and block count 0 (ABORT_SEEN and LATE may
-be set). The completion goes to the completion ring of the job's cell (see
-Rings).
+Rejected jobs have flags, iterations and block count 0, except that ABORT_SEEN
+can be set, and LATE as well when the job has a valid deadline. The completion
+goes to the completion ring of the job's cell (see Rings).
 
 Order of writes. For an accepted job, the hard-bit writes, then the reports,
 are issued in block order, and the completion is written after every hard-bit,
 report and HARQ write response of the job. Hard bits of block r may be written
 before or after reports of earlier blocks; software must read neither until the
 completion is seen.
+
+In deadline mode the W beats of the completion record of a job with a deadline
+are held in the first cycle in which the record's write address is issued,
+because LATE is decided in that cycle. They therefore follow their AW by at
+least one cycle. The system-port arbiter takes W only from the cycle after it
+has granted the AW, so the hold stalls no other requester.
 
 Completion time
 ---------------
@@ -1751,10 +1759,10 @@ below, and the UCI path the three of UCI system port:
 
 AR and AW are granted by round robin per burst among the requesters that
 present one. W beats follow AW order, and a requester presents AW only when it
-can supply every W beat of that burst without waiting, so W never waits on
-another requester. Reads of one ID return in order, and so do write responses
-of one ID. Transfers of different requesters are unordered with respect to each
-other.
+can supply every W beat of that burst without waiting (apart from the
+completion hold of Output), so W never waits on another requester. Reads of one
+ID return in order, and so do write responses of one ID. Transfers of different
+requesters are unordered with respect to each other.
 
 Downlink throughput
 ~~~~~~~~~~~~~~~~~~~
