@@ -10,16 +10,17 @@ two modules of its own and uses the shared ring modules (see Ring fetch and
 registers), and the APB page split sits beside it.
 
 * ``wz_dlq`` holds the descriptor field decode, the downlink rules, the
-  completion record and the context read ports. It takes its descriptors from
-  ``wz_ring_fetch``, validates through ``wz_seg_val``, keeps its four slots in
-  ``wz_ring_slot`` and leaves the issue pointer, the done intake, the abort
-  compare and the completion gate to ``wz_ring_jobs``.
+  completion record and the context read ports, and validates through
+  ``wz_seg_val``. It places one ``wz_ring_queue`` for the rest of the ring:
+  the descriptor fetch, the four slots, the issue pointer, the done intake,
+  the abort and duplicate-tag compares, the completion gate and the
+  completion writer.
 * ``wz_dlq_regs`` is the downlink page (offsets 0x800 to 0xBFF). It places
   ``wz_ring_regs`` (DL_DESC_HEAD, DL_CMPL_HEAD, the halt state,
   DL_IRQ_STATUS, DL_CNT_DONE, DL_CNT_REJECTED and ``irq_o``) beside
   DL_CNT_BLOCKS and the downlink causes.
-* ``wz_ring_cmpl`` writes the 32-byte record of the oldest job with ID
-  SYS_ID_DLQ and reports the write response.
+* ``wz_ring_cmpl``, inside the ring core, writes the 32-byte record of the
+  oldest job with ID SYS_ID_DLQ and reports the write response.
 * ``wz_apb_page`` splits the APB port on PADDR[11:10] between the uplink page
   (wz_jobq, 0 and 1), the downlink page (2) and the UCI page (wz_ucq, 3).
 

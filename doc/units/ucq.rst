@@ -8,16 +8,18 @@ writes one completion record per job, also in ring order, after wz_pol_out
 reports the job's last payload write response. The UCI register page, its
 ring indices, counters, abort compare and interrupt causes live here too.
 
-The ring fetch, the slot lifecycle, the register structure and the
-completion writer are the modules the uplink and downlink queues use (see Ring fetch and registers), not
-a third copy. In wz_top it sits inside wz_uci, wz_apb_page gives it the third
-page (PADDR[11:10] equal to 3), and its system port is requester SYS_ID_UCQ
-of wz_sys_arb.
+The ring fetch, the slots, the cross-slot rules and the completion writer come
+as one ``wz_ring_queue``, the ring core that the downlink queue places too,
+and the register structure is the ``wz_ring_regs`` of the other pages (see
+Ring fetch and registers). In wz_top the unit sits inside wz_uci, wz_apb_page
+gives it the third page (PADDR[11:10] equal to 3), and its system port is
+requester SYS_ID_UCQ of wz_sys_arb.
 
 * ``wz_ucq`` holds the descriptor field decode, the validation sequencer and
-  the completion record. Its four slots are ``wz_ring_slot`` instances, and
-  ``wz_ring_jobs`` keeps the issue pointer, the done intake, the abort compare
-  and the completion gate.
+  the completion record. It places ``wz_ring_queue``, whose four
+  ``wz_ring_slot`` instances hold the table and whose ``wz_ring_jobs`` keeps
+  the issue pointer, the done intake, the abort compare and the completion
+  gate.
 * ``wz_ucq_code`` checks the validation rules and computes the code
   parameters of one job over 14 cycles.
 * ``wz_ucq_regs`` is the UCI page. It places ``wz_ring_regs`` beside
@@ -181,8 +183,8 @@ Assertions
   no completion is written while halted, and a counted segment is never both
   decoded and DTX.
 
-The fetch, register and writer assertions are listed under Ring fetch and
-registers.
+The fetch, register, ring core and writer assertions are listed under Ring
+fetch and registers.
 
 Synthesis
 ---------
