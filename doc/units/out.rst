@@ -4,10 +4,13 @@ Output unit
 wz_out collects the decoded blocks, puts them back in global block order,
 assembles each transport block, checks its CRC and writes the hard bits, one
 report per block and the job's completion record on the AW, W and B channels
-of the system port. The unit has five files:
+of the system port. Each completion goes to the completion ring of the job's
+cell. The unit has six files:
 
 * ``wz_out`` walks the jobs and blocks in order, packs the payloads and runs
   the TB CRC.
+* ``wz_out_blk`` forms the report of the block being walked and folds its
+  outcome into the job summary.
 * ``wz_out_rob`` holds the reorder buffer and the result of each entry.
 * ``wz_out_wr`` is the write engine with the burst generator, AW and W issue
   and the response tracker.
@@ -35,6 +38,15 @@ block that was not decoded is read the same way and its bits are replaced by
 zeros. Once the last column read of an entry is issued, the entry is released
 (``rob_release_o``) in the same cycle in which its 16-byte report is queued for
 RPT_ADDR + 16 r.
+
+``wz_out_blk`` is combinational. From the entry's result and HARQ outcome it
+builds the report (iterations, SYN_OK, CRC_OK, the eight block flags, the
+block index, SAT_CNT, MAG_SUM and E_r) and decides whether the block passes.
+It also gives the job summary with the block included: all blocks passed, the
+largest iteration count, the failed-block count, and an OR over the blocks
+of DTX, PRIOR_ABSENT, HARQ_INTEGRITY, HARQ_WR_ERR, NO_DATA and "not decoded".
+The walker stores the summary when the report is queued and hands it to the
+completion stage after the last block.
 
 The read data passes a four-entry FIFO (reads are issued on credit) into a
 ``wz_bitpack`` from ``CFG.lanes`` to 128 bits. The last chunk of the TB carries
@@ -65,6 +77,13 @@ responses return in issue order, and a 16-entry FIFO of {slot, kind} gives the
 owner of each B response. BREADY is high out of reset. At most 16 writes are
 outstanding.
 
+The W beats of a completion whose LATE flag is still open are held for one
+cycle, the first cycle of its AWVALID, because the flag is decided in that
+cycle and goes into the first beat. This applies only in deadline mode, to a
+job with a deadline, on the first attempt. The system-port arbiter takes W
+only from the cycle after it grants the AW, so the hold costs no W cycle
+there.
+
 Completion
 ----------
 
@@ -77,15 +96,54 @@ nothing is outstanding and the CRC result is in, and in every case when
 cycle the record is built. HARQ outcomes need no tracking here, because an
 entry is only read after its ``harq_done``.
 
-The record is written at CMPL_BASE + 32 (idx & ring_mask) as one two-beat
-burst. Its B response is reported on ``cmpl_done_o``. After an error response
-the unit waits until ``rings_running`` has gone low and high again (RESTART) and
-writes the same record again. The address is formed anew for the retry.
+The record goes to the ring of the job's cell, at
+``cmpl_base[cell] + 32 (ring_idx & ring_mask[cell])``, as one two-beat burst.
+The cell and the ring index are latched with the record from the completion
+context. In in-order mode every job is in cell 0 and its ring index is its
+sequence number, which gives the address of the single ring. The B response
+is reported on ``cmpl_done_o``. After an error response the unit waits until
+``rings_running`` has gone low and high again (RESTART) and writes the same
+record again. The address is formed anew for the retry, so a CMPL_BASE that
+software changed while halted is used.
 
-Status follows the precedence of the interface specification: the job status
-(DESC_ERR or a validation code), then ABORTED when the slot's abort bit is
-set, then OUTPUT_ERR, then DECODE_FAIL, else OK. Note the following
-derived values:
+Status follows the precedence of the interface specification:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Status
+   * - Job status from the context is not OK
+     - That status (DESC_ERR or a validation code)
+   * - Abort bit set, ``dl_abort`` clear
+     - ABORTED
+   * - ``dl_abort`` set and some block not decoded
+     - DEADLINE
+   * - Error response on a hard-bit or report write
+     - OUTPUT_ERR
+   * - TB does not pass
+     - DECODE_FAIL
+   * - Otherwise
+     - OK
+
+"Not decoded" is the block's ``decoded`` bit clear, which is the case for a
+block stopped by an abort and also for a DTX block, which the engine never
+decodes. A job with a DTX block therefore completes with DEADLINE once its
+deadline has aborted it. A job whose deadline abort found every block already
+decoded keeps its own status. ABORT_SEEN is the slot's abort bit, which a
+deadline abort sets as well, so the flag shows either cause, on rejected jobs
+too.
+
+LATE is open for a job when deadline mode is on, the context has a valid
+deadline and the status is not DEADLINE. The flag is decided in the cycle
+after the write engine takes the record, which is the first cycle of its
+AWVALID. It is set when TIME minus DEADLINE, taken as a signed 32-bit number,
+is zero or positive in that cycle. The decision is written into the held
+record and closes the flag, so the rewrite after RESTART carries the first
+attempt's decision whatever TIME has done meanwhile. ``cmpl_done_o.miss`` is
+set for status DEADLINE or LATE, and the job queue counts misses from it.
+
+Note the following derived values:
 
 * A block passes when CRC_OK is set, or for CRC type none when SYN_OK is set
   and NO_DATA is not.
@@ -93,8 +151,8 @@ derived values:
   the B bits is zero. TB_CRC_OK reports this for accepted jobs.
 * C in the record is 0 for DESC_ERR, BAD_CRC_TYPE and BAD_TBS. TAG and COOKIE
   are 0 for DESC_ERR.
-* Rejected jobs carry only ABORT_SEEN among the flags, and zero iterations and
-  failed-block count.
+* Rejected jobs carry only ABORT_SEEN and LATE among the flags, and zero
+  iterations and failed-block count.
 
 ``out_err_o`` pulses once for the first error response on a job's hard-bit or
 report writes, and ``blk_fail_o`` once per block that did not pass.
@@ -111,12 +169,13 @@ and two context ports, each answered one cycle after the slot is driven.
   slot was seen busy, ready and on the right lap, so the context is always
   that of the validated job. When the next job is ready before the summary
   of the current one is queued, it is taken with no lost cycle.
-* The completion reads ``wz_cmpl_ctx_t`` (idx, status, ingress flags, C, tag
-  and cookie). Jobs complete in sequence order, so the slot of the next head
-  is a counter that steps with every OKAY response. The read moves to the
-  next slot as soon as a record has been built, which is why the index is
-  kept beside the record for a retry. The abort bit comes from ``slots_i`` in
-  the cycle the record is built.
+* The completion reads ``wz_cmpl_ctx_t`` (idx, status, ingress flags, C, tag,
+  cookie, cell, ring index, deadline valid and deadline). Jobs complete in
+  sequence order, so the slot of the next head is a counter that steps with
+  every OKAY response. The read moves to the next slot as soon as a record
+  has been built, which is why the cell, the ring index and the deadline are
+  kept beside the record for a retry. The abort and ``dl_abort`` bits come
+  from ``slots_i`` in the cycle the record is built.
 
 Ports
 -----
@@ -129,8 +188,8 @@ Ports
      - Use
    * - ``slots_i``
      - in
-     - Slot state from wz_jobq (``busy``, ``ready``, ``accepted``, ``abort``
-       and ``lap`` are used)
+     - Slot state from wz_jobq (``busy``, ``ready``, ``accepted``, ``abort``,
+       ``dl_abort`` and ``lap`` are used)
    * - ``ctx_slot_o`` / ``ctx_i``
      - out / in
      - Walker context read, ``wz_out_ctx_t`` one cycle after the slot
@@ -139,7 +198,8 @@ Ports
      - Completion context read, ``wz_cmpl_ctx_t`` one cycle after the slot
    * - ``regs_i``
      - in
-     - ``cmpl_base``, ``ring_mask``, ``rings_running``
+     - ``cmpl_base`` and ``ring_mask`` of each cell, ``rings_running``,
+       ``deadline_mode``, ``time_now``
    * - ``rob_alloc_i`` / ``rob_alloc_valid_i``
      - in
      - Entry reserved, in round-robin order
@@ -163,7 +223,8 @@ Ports
      - Completion of this slot has started
    * - ``cmpl_done_o`` / ``cmpl_done_valid_o``
      - out
-     - Completion response, with ``ok`` for OKAY
+     - Completion response, with ``ok`` for OKAY and ``miss`` for status
+       DEADLINE or flag LATE
    * - ``out_err_o``, ``blk_fail_o``
      - out
      - Event pulses for the register block
@@ -177,6 +238,20 @@ allocated and released in order, each entry's tag matching the walker's job
 and block, results only for allocated entries, no completion before the job's
 write responses, no completion while the rings are halted, job summaries in
 sequence order, and that a job is still in its slot when the walker takes it.
+
+For deadline scheduling they also assert that:
+
+* the completion address lies in its cell's ring and is 32-byte aligned,
+* in in-order mode the job is in cell 0 with its ring index equal to its
+  sequence number,
+* ``dl_abort`` is never set without the abort bit,
+* a record never has both DEADLINE and LATE, and it changes only in the LATE
+  decision cycle,
+* LATE is decided once, while the response is awaited, and ``miss`` matches
+  the written record,
+* the W hold falls only in the first cycle of a completion's address, and no
+  completion beat is sent while held,
+* a block that was not decoded is never reported as passing.
 
 Verification
 ------------
@@ -194,25 +269,48 @@ job, CRC type none, DESC_ERR, two rejections, and a completion that fails once
 and is rewritten after the rings resume. Six more rejections follow that
 completion, so the walker runs eight jobs ahead of the completions and meets
 slots that still hold the job eight before. Jobs outnumber the slots, so slots
-and entries are reused. The expected bytes of every TB, report and completion are
-computed from the interface specification in Python, with py3gpp for the TB
-CRCs.
+and entries are reused. Every second job carries a descriptor deadline, which
+in-order mode must ignore. The expected bytes of every TB, report and
+completion are computed from the interface specification in Python, with
+py3gpp for the TB CRCs.
+
+With ``--deadline`` the generator builds about 47 jobs for four cells in
+deadline mode. Each cell has its own ring mask and CMPL_BASE, and cell 1's
+ring index wraps. The jobs cover:
+
+* plain traffic spread over the four cells,
+* DEADLINE against ABORTED and the job's own status, with blocks stopped by
+  an abort, deadline aborts that find every block decoded, and a deadline
+  abort of a rejected job,
+* LATE on either side of the signed boundary and across the wrap of TIME,
+  a deadline without its valid bit, and a rejected job that is late,
+* TIME ticking through the completion, so the bench decides LATE from TIME in
+  the first cycle of the record's AWVALID,
+* a cell-2 completion that fails and is rewritten after the ring has moved,
+  with TIME written while halted.
 
 The bench checks every expected byte, that nothing is written past a TB or for
 a rejected job, the event counts, that every hard-bit and report response of a
-job precedes its completion AW, and the memory model's protocol checks. The
+job precedes its completion AW, the ``miss`` bit of every completion, the
+number of failed completions, and the memory model's protocol checks. The
 fast run adds a six-block TB of 50,544 bits with no stalls and requires at
-least 92 % W utilization over its hard bits. We see 407 beats in 421 cycles,
+least 92 % W utilization over its hard bits. We see 409 beats in 423 cycles,
 with the six reports interleaved.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
-     - Checks
+     - Checks passed
    * - Lint (Verilator ``-Wall`` and slang)
      - 2
-   * - Random stalls and latency
-     - 8
+   * - Random stalls and latency, seeds 1 to 3
+     - 11 each
    * - Full speed, with the large TB
-     - 9
+     - 12
+   * - Deadline mode, random stalls, seeds 1 and 2
+     - 11 each
+   * - Deadline mode, full speed
+     - 11
+
+``dv/unit/out/run.sh`` reports 80 passed, 0 failed.
