@@ -11,6 +11,10 @@ module wz_cov_top
     input wz_regs_t regs,
     input llr_req_t s_llr_req_i,
     input llr_rsp_t s_llr_rsp_o,
+    input llr_cmd_req_t m_llr_req_o,
+    input llr_cmd_rsp_t m_llr_rsp_i,
+    input apb_req_t s_apb_req_i,
+    input apb_rsp_t s_apb_rsp_o,
     input axi_sys_req_t m_axi_sys_req_o,
     input axi_sys_rsp_t m_axi_sys_rsp_i,
     input axi_harq_req_t m_axi_harq_req_o,
@@ -329,6 +333,132 @@ module wz_cov_top
 
   // UCI BESIDE THE OTHER PATHS
   `WZ_COVER(cover_uci_beside_ul_dl, uci_in_path && ul_beat && dl_in_flight)
+
+  // DEADLINE SCHEDULING EVENTS
+  // The stream of the last request is followed at the ports, so that a cancel can be
+  // placed before the stream, at its first beat or later in it.
+  localparam logic [APB_ADDR_W-1:0] MODE_ADDR = APB_ADDR_W'('h0A0);
+  localparam logic [APB_ADDR_W-1:0] TIME_ADDR = APB_ADDR_W'('h0A4);
+  localparam logic [APB_ADDR_W-1:0] ABORT_ADDR = APB_ADDR_W'('h050);
+
+  logic              request_fire;
+  logic              cancel_fire;
+  logic              apb_write;
+  logic              waiting_q;  // requested, no beat taken yet
+  logic [ TAG_W-1:0] waiting_tag_q;
+  logic              streaming_q;
+  logic [ TAG_W-1:0] streaming_tag_q;
+  logic [      31:0] streamed_q;  // beats of the current stream
+  logic              mode_write_q;
+  logic              mode_asked_q;
+  logic              mode_before_q;
+  logic              cmpl_late;
+  logic              cmpl_deadline_mode;
+  logic              cut_result;
+  logic              cut_et_crc;
+  logic              shared_base;
+  logic [MAX_CELLS-1:0] cells_busy;
+
+  assign request_fire = m_llr_req_o.tvalid && m_llr_rsp_i.tready && !m_llr_req_o.tuser;
+  assign cancel_fire = m_llr_req_o.tvalid && m_llr_rsp_i.tready && m_llr_req_o.tuser;
+  assign apb_write = s_apb_req_i.psel && s_apb_req_i.penable && s_apb_req_i.pwrite &&
+      s_apb_rsp_o.pready;
+  assign cmpl_deadline_mode = cmpl_start && regs.deadline_mode;
+  assign cmpl_late = cmpl_deadline_mode && cmpl_job.desc.deadline_valid &&
+      $signed(regs.time_now - cmpl_job.desc.deadline) >= 0;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      waiting_q <= 1'b0;
+      waiting_tag_q <= '0;
+      streaming_q <= 1'b0;
+      streaming_tag_q <= '0;
+      streamed_q <= '0;
+      mode_write_q <= 1'b0;
+      mode_asked_q <= 1'b0;
+      mode_before_q <= 1'b0;
+    end else begin
+      if (request_fire) begin
+        waiting_q <= 1'b1;
+        waiting_tag_q <= m_llr_req_o.tdata;
+      end
+      if (ul_beat) begin
+        if (waiting_q && s_llr_req_i.tuser == waiting_tag_q) waiting_q <= 1'b0;
+        if (!streaming_q || s_llr_req_i.tlast) streamed_q <= s_llr_req_i.tlast ? '0 : 32'd1;
+        else streamed_q <= streamed_q + 1'b1;
+        streaming_q <= !s_llr_req_i.tlast;
+        streaming_tag_q <= s_llr_req_i.tuser;
+      end
+      mode_write_q <= apb_write && s_apb_req_i.paddr == MODE_ADDR;
+      mode_asked_q <= s_apb_req_i.pwdata[0];
+      mode_before_q <= regs.deadline_mode;
+    end
+  end
+
+  logic [ENGINES-1:0] cut_fire;
+  logic [ENGINES-1:0] cut_crc;
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_cut
+    wz_job_t job;
+    assign job = job_table[res[e].info.tag.slot];
+    assign cut_fire[e] = result_fire[e] && !res[e].decoded && regs.deadline_mode &&
+        job.desc.deadline_valid && $signed(regs.time_now - job.desc.deadline) >= 0;
+    assign cut_crc[e] = cut_fire[e] && job.et_mode == ET_CRC;
+  end
+
+  assign cut_result = |cut_fire;
+  assign cut_et_crc = |cut_crc;
+
+  // Tag bits [15:14] carry the cell in deadline mode.
+  always_comb begin
+    shared_base = 1'b0;
+    cells_busy  = '0;
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      if (job_table[s].busy) cells_busy[job_table[s].desc.tag[TAG_W-1-:CELL_W]] = 1'b1;
+      for (int unsigned t = s + 1; t < NUM_SLOTS; t++) begin
+        shared_base |= job_table[s].busy && job_table[s].accepted && job_table[t].busy &&
+            job_table[t].accepted && job_table[s].desc.harq_base == job_table[t].desc.harq_base &&
+            job_table[s].desc.tag[TAG_W-1-:CELL_W] != job_table[t].desc.tag[TAG_W-1-:CELL_W];
+      end
+    end
+  end
+
+  // REQUESTS AND CANCELS
+  `WZ_COVER(cover_sched_request, request_fire)
+  `WZ_COVER(cover_sched_request_stall, m_llr_req_o.tvalid && !m_llr_rsp_i.tready)
+  `WZ_COVER(cover_sched_cancel_before_stream,
+            cancel_fire && waiting_q && m_llr_req_o.tdata == waiting_tag_q)
+  `WZ_COVER(cover_sched_cancel_first_beat, cancel_fire && streaming_q &&
+                                           m_llr_req_o.tdata == streaming_tag_q && streamed_q == 1)
+  `WZ_COVER(cover_sched_cancel_mid_stream, cancel_fire && streaming_q &&
+                                           m_llr_req_o.tdata == streaming_tag_q && streamed_q > 1)
+
+  // DEADLINE OUTCOMES
+  `WZ_COVER(cover_st_bad_cell, cmpl_start && cmpl_status == ST_BAD_CELL)
+  `WZ_COVER(cover_st_bad_deadline, cmpl_start && cmpl_status == ST_BAD_DEADLINE)
+  `WZ_COVER(cover_st_deadline, cmpl_start && cmpl_status == ST_DEADLINE)
+  `WZ_COVER(cover_late_flag, cmpl_late && cmpl_status != ST_DEADLINE)
+  `WZ_COVER(cover_no_stream_head, cmpl_deadline_mode && (cmpl_status == ST_DESC_ERR ||
+                                  cmpl_status >= ST_BAD_BG && cmpl_status <= ST_DUP_TAG))
+  `WZ_COVER(cover_deadline_aborted, cmpl_deadline_mode && cmpl_status == ST_ABORTED)
+  `WZ_COVER(cover_preempt_engine, cut_result)
+  `WZ_COVER(cover_preempt_et_crc, cut_et_crc)
+
+  // REGISTERS, TIME AND MODE
+  `WZ_COVER(cover_mode_deadline, $rose(regs.deadline_mode))
+  `WZ_COVER(cover_mode_in_order, $fell(regs.deadline_mode))
+  `WZ_COVER(cover_mode_write_ignored,
+            mode_write_q && mode_asked_q != mode_before_q && regs.deadline_mode == mode_before_q)
+  `WZ_COVER(cover_time_written_back, apb_write && s_apb_req_i.paddr == TIME_ADDR &&
+                                     $signed(s_apb_req_i.pwdata - regs.time_now) < 0)
+  `WZ_COVER(cover_time_wrap, $past(regs.time_now) == '1 && regs.time_now == '0)
+  `WZ_COVER(cover_abort_deadline_mode, apb_write && s_apb_req_i.paddr == ABORT_ADDR &&
+                                       regs.deadline_mode)
+  `WZ_COVER(cover_sched_ring_halted, $fell(regs.rings_running) && regs.deadline_mode)
+
+  // CELLS
+  `WZ_COVER(cover_four_cells_in_table, regs.deadline_mode && &cells_busy)
+  `WZ_COVER(cover_shared_base_two_cells, regs.deadline_mode && shared_base)
 
   `undef WZ_COVER
 
