@@ -254,6 +254,31 @@ written anything waits at the head of the ring, so a waiting block holds the
 blocks behind it. A header already in the header queue is not recalled if the
 wait rises, which the job queue never does for an accepted job.
 
+Jobs aborted at entry
+~~~~~~~~~~~~~~~~~~~~~
+
+In deadline mode ingress closes an accepted job that has no request as soon as
+it becomes current, and passes its C blocks on as empty markers with the
+ABORTED flag. The unit has no logic of its own for them, and each block is
+handled like any other aborted block:
+
+* Prefill treats the block by its mode. A flush block passes at once, and a
+  combine block reads its header and lines after the same-base wait, because
+  prefill does not look at aborts.
+* In write-back a combine block writes nothing, so its image is kept.
+* A flush block writes its header with VALID 0 once the same-base wait of its
+  slot has dropped, that is after the earlier job on the base has left the
+  table. A later combine retransmission on that base then finds no prior.
+
+The invalid header is what keeps a later combine job off the older image. If
+the flush job made no access, its retransmission would combine with the soft
+bits of the transmission before it and extend that image's bitmap.
+
+``wz_harq_wb`` asserts that a flush block flagged DTX or ABORTED is always set
+up to write its header only, that no write-back and no header starts while
+the same-base wait of the block's slot is set, and that a header-only block
+reports done only after its header has been answered.
+
 CRC-32
 ------
 
@@ -277,7 +302,9 @@ job-queue rule. When a job is entered it records the busy jobs already in the
 table on the same 4 KB page, and the wait is the OR of those that are still
 busy. A case can also hold the wait of a slot high for a number of cycles,
 starting at once, at the answer to the invalid header or at the first line
-write, and no access to the watched image may be issued while it is high. It checks
+write, and no access to the watched image may be issued while it is high. A
+case can also free a slot once a given number of ``done`` reports has been
+seen. The bench checks
 that no more than 32 reads are outstanding, ``pf_done``, the buffer after
 prefill, ``done`` flags, ``harq_err`` pulses, buffer release, that no line is
 written before the invalid header is answered, that no valid header is written
@@ -316,6 +343,12 @@ two_blocks and stream cases also require 32 reads outstanding at some point.
        VALID 0
    * - final_header_slverr
      - SLVERR on the final header write, the answered VALID 0 header stays
+   * - abort_at_entry_flush
+     - Flush job aborted at entry (empty blocks with the ABORTED flag) behind
+       a job that left a valid image on its base. No access to the first
+       block's image before the earlier job leaves, both headers end with
+       VALID 0, and the combine retransmission behind it reports the prior
+       absent.
    * - abort_during_writeback
      - Job abort while its first block writes lines, two ABORTED combine
        blocks behind it keep their images
@@ -374,4 +407,4 @@ it, as dispatch does.
 Cases listed in ``dv/unit/harq/known_failures.txt`` still run and are
 reported, but do not fail the bench. The list holds ``stream_zc64_24``, whose
 figure is below 90 % for the reasons given under Header read-ahead. The other
-26 cases pass at seeds 1 and 2.
+27 cases pass at seeds 1 and 2.
