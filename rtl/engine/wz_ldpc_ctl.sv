@@ -150,7 +150,6 @@ module wz_ldpc_ctl
 
   assign run_phase = (state_q == ST_LOAD) || (state_q == ST_PASS) || (state_q == ST_ITER) ||
       (state_q == ST_FINISH) || (state_q == ST_RESTORE);
-  assign kill = abort_q && run_phase;
   assign dp_flush_o = (state_q == ST_KILL);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -788,6 +787,11 @@ module wz_ldpc_ctl
   assign release_block = release_wait || (state_q == ST_RESULT && !res_busy);
   assign park          = (state_q == ST_RESULT) && res_busy && aborted_q && !parked;
 
+  // A decoded block still waiting to start its final readout is killed as
+  // well. It would be reported not decoded anyway, and it no longer holds the
+  // engine behind an earlier readout.
+  assign kill          = abort_q && (run_phase || (state_q == ST_RO_START && !ro_begin));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q       <= ST_IDLE;
@@ -958,7 +962,8 @@ module wz_ldpc_ctl
   logic       stop_phase;
   logic [5:0] stop_wait_q;
 
-  assign stop_phase = run_phase || (state_q == ST_SETUP) || (state_q == ST_KILL);
+  assign stop_phase = run_phase || (state_q == ST_SETUP) || (state_q == ST_KILL) ||
+      (state_q == ST_RO_START);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -894,16 +894,24 @@ module tb_engine
     PH_ROW,
     PH_CHECK_PASS,
     PH_CRC_CHECK,
-    PH_RESTORE
+    PH_RESTORE,
+    PH_RO_WAIT
   } phase_e;
 
-  string phase_names[5] = '{"load", "mid-row", "check-only pass", "CRC check", "restore"};
+  string phase_names[6] = '{
+      "load",
+      "mid-row",
+      "check-only pass",
+      "CRC check",
+      "restore",
+      "wait for the final readout"
+  };
 
   pair_block_t abort_blk;
   pair_block_t next_blk;
   pair_block_t vecs[$];
-  int worst_free[5] = '{0, 0, 0, 0, 0};
-  int worst_stop[5] = '{0, 0, 0, 0, 0};
+  int worst_free[6] = '{0, 0, 0, 0, 0, 0};
+  int worst_stop[6] = '{0, 0, 0, 0, 0, 0};
 
   bit abort_watch = 1'b0;
   int abort_slot;
@@ -944,7 +952,8 @@ module tb_engine
       return u_dut.u_ctl.rd_active_q && u_dut.u_ctl.rd_edge_q != '0 && !u_dut.u_ctl.check_pass_q;
       PH_CHECK_PASS: return u_dut.u_ctl.check_pass_q && u_dut.u_ctl.pass_q;
       PH_CRC_CHECK: return u_dut.u_ctl.u_term.chk_busy_q;
-      default: return u_dut.u_ctl.rs_issue;
+      PH_RESTORE: return u_dut.u_ctl.rs_issue;
+      default: return u_dut.u_ctl.state_q.name() == "ST_RO_START";
     endcase
   endfunction
 
@@ -962,7 +971,7 @@ module tb_engine
         f: 0,
         c: 2,
         crc_sel: 1,
-        max_iter: (phase == PH_CHECK_PASS) ? 2 : 8,
+        max_iter: (phase == PH_RO_WAIT) ? 1 : (phase == PH_CHECK_PASS) ? 2 : 8,
         et_mode: (phase == PH_CRC_CHECK) ? 2 : 0,
         offset: 1,
         has_data: (phase == PH_CRC_CHECK) ? SB_COLS'((1 << 24) - 1) : '1
@@ -1409,19 +1418,20 @@ module tb_engine
     end
 
     // Aborts behind a held final readout
-    for (int step = 0; step < 4; step++) begin
+    for (int step = 0; step < 6; step++) begin
+      phase_e phase;
+      phase = (step < 2) ? PH_LOAD : (step < 4) ? PH_ROW : PH_RO_WAIT;
       ahead_blk = vecs[(step*11+3)%vecs.size()];
-      noise_block(PH_ROW, 0);
+      noise_block(phase, 0);
       next_blk = vecs[(step*13+5)%vecs.size()];
-      run_abort_behind(number, (step < 2) ? PH_LOAD : PH_ROW, (step % 2 == 0) ? 2 : 37,
-                       (step < 2) ? 150 : 400);
+      run_abort_behind(number, phase, (step % 2 == 0) ? 2 : 37,
+                       (phase == PH_LOAD) ? 150 : (phase == PH_ROW) ? 400 : 2500);
       number++;
     end
-    $display(
-        "abort worst cycles to free (commands stop): %s %0d (%0d), %s %0d (%0d), %s %0d (%0d), %s %0d (%0d), %s %0d (%0d)",
-        phase_names[0], worst_free[0], worst_stop[0], phase_names[1], worst_free[1], worst_stop[1],
-        phase_names[2], worst_free[2], worst_stop[2], phase_names[3], worst_free[3], worst_stop[3],
-        phase_names[4], worst_free[4], worst_stop[4]);
+    for (int phase = 0; phase < 6; phase++) begin
+      $display("abort in %s: worst %0d cycles to free, commands stop after %0d",
+               phase_names[phase], worst_free[phase], worst_stop[phase]);
+    end
   endtask
 
   // MAIN
