@@ -61,7 +61,8 @@ module wz_sched_checker
     longint            cancel_cycle;
     longint            first_cycle;    // first beat of its stream taken
     longint            last_cycle;     // TLAST of its stream taken
-    longint            cmpl_cycle;     // completion address handshake
+    longint            cmpl_cycle;     // first completion address handshake
+    longint            cmpl_last_cycle;  // last one, a rewrite after RESTART
   } job_t;
 
   typedef struct {
@@ -255,6 +256,7 @@ module wz_sched_checker
     job.first_cycle = -1;
     job.last_cycle = -1;
     job.cmpl_cycle = -1;
+    job.cmpl_last_cycle = -1;
     cell_jobs[cell_id].push_back(jobs.size());
     jobs.push_back(job);
     desc_beats[cell_id].delete(position);
@@ -296,8 +298,11 @@ module wz_sched_checker
           automatic int unsigned position = int'(addr - cmpl_base[c]) / CMPL_BYTES;
           if (position == (cmpl_count[c] & mask) && cmpl_count[c] < cell_jobs[c].size()) begin
             jobs[cell_jobs[c][cmpl_count[c]]].cmpl_cycle = cycle;
+            jobs[cell_jobs[c][cmpl_count[c]]].cmpl_last_cycle = cycle;
             cmpl_order.push_back(cell_jobs[c][cmpl_count[c]]);
             cmpl_count[c]++;
+          end else if (cmpl_count[c] > 0 && position == ((cmpl_count[c] - 1) & mask)) begin
+            jobs[cell_jobs[c][cmpl_count[c]-1]].cmpl_last_cycle = cycle;
           end
           break;
         end

@@ -108,6 +108,7 @@ if [[ "$test" == uci_* ]]; then
 fi
 if [[ "$test" == sched_* ]]; then
   generator=gen_sched
+  extra+=(+sched)
 fi
 if [[ "$test" == reset_mid_traffic ]]; then
   # The seed picks the job set under the reset, unless RESET_BASE_TEST names one.

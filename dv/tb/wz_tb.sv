@@ -442,6 +442,9 @@ module wz_tb #(
              u_sys_mem.r_backpressure);
     $display("cover: harq reads open %0d, writes open %0d, SLVERR %0d", u_harq_mem.max_reads_open,
              u_harq_mem.max_writes_open, u_harq_mem.errors_injected);
+    if (sched_run && failed)
+      $display("ERROR command script %s", sched_command_now < 0 ? "done, completions missing" :
+               $sformatf("at line %0d: %s", sched_command_now + 1, sched_commands[sched_command_now]));
     if (failed || total > 0) begin
       $display("FAIL %s (%0d errors, cycle %0d)", test_name, total, cycle);
       $fatal(1, "test failed");

@@ -17,6 +17,7 @@ int unsigned source_lat_max;
 int unsigned source_cancel_max = 63;
 bit sched_requests_on;  // MODE.DEADLINE as read back after the last MODE write
 string sched_commands[$];
+int sched_command_now = -1;  // script line being executed, for a watchdog report
 
 typedef struct {
   int unsigned      cell_id;
@@ -375,6 +376,7 @@ task automatic run_commands();
     int unsigned cell_id;
     logic [15:0] tag;
     if ($sscanf(line, "%s", op) != 1) continue;
+    sched_command_now = i;
     case (op)
       "wr": begin
         void'($sscanf(line, "wr %h %h", addr, data));
@@ -383,6 +385,7 @@ task automatic run_commands();
           logic [31:0] mode;
           reg_read(REG_MODE, mode);
           sched_requests_on = mode[0];
+          $display("MODE written with %0h at cycle %0d, reads %08h", data, cycle, mode);
         end
       end
       "rd": begin
@@ -433,6 +436,16 @@ task automatic run_commands();
         void'($sscanf(line, "wait_cmpl %d %d", cell_id, count));
         while (sched_completions(cell_id) < count) @(posedge clk);
       end
+      "wait_rd": begin
+        logic [31:0] value;
+        if ($sscanf(line, "wait_rd %h %h %h", addr, data, mask) != 3) begin
+          sched_fail({"malformed command ", line});
+        end else begin
+          do begin
+            reg_read(addr[11:0], value);
+          end while ((value & mask) != (data & mask));
+        end
+      end
       "wait_idle": begin
         logic [31:0] mode;
         do begin
@@ -452,6 +465,7 @@ task automatic run_commands();
       default: sched_fail({"unknown command ", line});
     endcase
   end
+  sched_command_now = -1;
   $display("command script ended at cycle %0d", cycle);
 endtask
 
@@ -537,8 +551,8 @@ typedef struct {
   outcome_range_t hard      [$];
   outcome_range_t report_d  [$];
   outcome_range_t report_a  [$];
-  outcome_range_t record_all;
-  outcome_range_t record_some;
+  outcome_range_t record_all [$];  // the record must match one line of its form
+  outcome_range_t record_some[$];
 } outcome_job_t;
 
 outcome_job_t outcome_jobs[$];
@@ -608,8 +622,8 @@ function automatic void read_outcomes(string path);
         ok = $sscanf(lines[i], "record %d %d %s %h %s %s", cell_id, index, form, range.addr,
                      digits, mask_digits) == 6 && parse_hex_bytes(digits, range.bytes) &&
             parse_hex_bytes(mask_digits, range.mask) && current >= 0;
-        if (ok && form == "all") outcome_jobs[current].record_all = range;
-        else if (ok && form == "some") outcome_jobs[current].record_some = range;
+        if (ok && form == "all") outcome_jobs[current].record_all.push_back(range);
+        else if (ok && form == "some") outcome_jobs[current].record_some.push_back(range);
         else ok = 0;
       end
       default: ok = 0;
@@ -640,6 +654,14 @@ function automatic int compare_range(outcome_range_t range, string what);
   return wrong;
 endfunction
 
+function automatic bit range_matches(outcome_range_t range);
+  foreach (range.bytes[b]) begin
+    logic [7:0] mask = range.mask.size() > b ? range.mask[b] : 8'hFF;
+    if (((u_sys_mem.peek(range.addr + addr_t'(b)) ^ range.bytes[b]) & mask) != 0) return 0;
+  end
+  return 1;
+endfunction
+
 function automatic int check_outcomes(output int unsigned cut_blocks);
   int failures = 0;
   cut_blocks = 0;
@@ -648,6 +670,7 @@ function automatic int check_outcomes(output int unsigned cut_blocks);
     int unsigned aborted = 0;
     int unsigned not_passed = 0;
     outcome_range_t record;
+    outcome_range_t records[$];
     string name = $sformatf("cell %0d job %0d (tag %04h, %s)", job.cell_id, job.index, job.tag,
                             job.kind);
     for (int unsigned r = 0; r < job.blocks; r++) begin
@@ -682,12 +705,14 @@ function automatic int check_outcomes(output int unsigned cut_blocks);
       failures += compare_range(form_line, $sformatf("%s block %0d report (form %s)", name, r,
                                                      cut ? "a" : "d"));
     end
-    record = aborted > 0 ? job.record_some : job.record_all;
-    if (!record.given) begin
+    records = aborted > 0 ? job.record_some : job.record_all;
+    if (records.size() == 0) begin
       sched_fail($sformatf("%s completion record form %s not legal", name, aborted > 0 ? "some" : "all"));
       failures++;
       continue;
     end
+    record = records[0];
+    foreach (records[k]) if (range_matches(records[k])) record = records[k];
     failures += compare_range(record, $sformatf("%s completion record", name));
     if (aborted > 0 && u_sys_mem.peek(record.addr + 8) != 8'(aborted + not_passed)) begin
       sched_fail($sformatf("%s record counts %0d blocks not passed, %0d cut and %0d failed", name,
@@ -763,7 +788,7 @@ function automatic int check_preemption(output longint worst, output int unsigne
       failures++;
     end
     previous = position > 0 ?
-        u_sched_checker.jobs[u_sched_checker.cmpl_order[position-1]].cmpl_cycle : late;
+        u_sched_checker.jobs[u_sched_checker.cmpl_order[position-1]].cmpl_last_cycle : late;
     if (previous < late) previous = late;
     if (u_sched_checker.jobs[index].cmpl_cycle - previous > SCHED_DRAIN_BOUND) begin
       sched_fail($sformatf(
