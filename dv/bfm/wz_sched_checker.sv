@@ -457,11 +457,15 @@ module wz_sched_checker
           last_index[transfer.cell_id] = jobs[index].index;
           jobs[index].request_cycle = transfer.cycle;
           transfer_job[t] = index;
-          if (stream < streams.size() && streams[stream].tag == transfer.tag) begin
-            jobs[index].first_cycle = streams[stream].first_cycle;
-            jobs[index].last_cycle  = streams[stream].last_cycle;
+          // Ring-order streams of an earlier in-order phase are passed over.
+          for (int unsigned k = stream; k < streams.size(); k++) begin
+            if (streams[k].tag == transfer.tag && streams[k].first_cycle > transfer.cycle) begin
+              jobs[index].first_cycle = streams[k].first_cycle;
+              jobs[index].last_cycle = streams[k].last_cycle;
+              stream = k + 1;
+              break;
+            end
           end
-          stream++;
         end else begin
           index = find_job(transfer.cell_id, transfer.tag, transfer.cycle, 1);
           if (index < 0) begin

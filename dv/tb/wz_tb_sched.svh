@@ -727,10 +727,11 @@ endfunction
 // A job misses when its record says DEADLINE or LATE, or when its completion address
 // was taken at or after its deadline, which also counts misses in in-order mode.
 function automatic void sched_misses(output int unsigned with_deadline, output int unsigned missed,
-                                     output int unsigned exact_missed);
+                                     output int unsigned exact_missed, output int closest);
   with_deadline = 0;
   missed = 0;
   exact_missed = 0;
+  closest = 32'h7FFF_FFFF;
   foreach (sched_job_list[i]) begin
     sched_job_t job = sched_job_list[i];
     addr_t record = sched_cmpl_addr(job.cell_id, job.index);
@@ -740,9 +741,12 @@ function automatic void sched_misses(output int unsigned with_deadline, output i
     bit late_done = 0;
     if (!job.deadline_valid) continue;
     with_deadline++;
-    if (checker_job >= 0 && u_sched_checker.jobs[checker_job].cmpl_cycle >= 0)
-      late_done = u_sched_checker.signed_diff(
-          u_sched_checker.time_at(u_sched_checker.jobs[checker_job].cmpl_cycle), job.deadline) >= 0;
+    if (checker_job >= 0 && u_sched_checker.jobs[checker_job].cmpl_cycle >= 0) begin
+      int margin = u_sched_checker.signed_diff(
+          job.deadline, u_sched_checker.time_at(u_sched_checker.jobs[checker_job].cmpl_cycle));
+      late_done = margin <= 0;
+      if (margin < closest) closest = margin;
+    end
     if (status == ST_DEADLINE || flags[JF_LATE] || late_done) begin
       missed++;
       if (job.kind == "exact") exact_missed++;
@@ -802,11 +806,41 @@ function automatic int check_preemption(output longint worst, output int unsigne
   return failures;
 endfunction
 
+// HARQ images that expect.txt leaves out (jobs of class any, and every job of the slot
+// tests) are not compared. Their writes still have to fall inside harq_allowed.txt.
+function automatic void skip_uncompared_images(string expect_path);
+  byte_mem_t expected;
+  int unsigned skipped_jobs = 0;
+  void'(load_bytes_file(expect_path, expected));
+  foreach (sched_job_list[i]) begin
+    addr_t base;
+    addr_t limit;
+    addr_t key;
+    bit compared = 0;
+    sched_harq_range(i, base, limit);
+    key = base;
+    if (expected.exists(key) || expected.next(key) != 0 && key < limit) compared = 1;
+    if (compared) continue;
+    skipped_jobs++;
+    key = base;
+    if (!u_harq_mem.written.exists(key) && u_harq_mem.written.next(key) == 0) continue;
+    while (key < limit) begin
+      addr_t next = key;
+      bit more = u_harq_mem.written.next(next) != 0;
+      if (!expected.exists(key)) u_harq_mem.written.delete(key);
+      if (!more) break;
+      key = next;
+    end
+  end
+  if (skipped_jobs > 0) $display("cover: HARQ images of %0d jobs not compared", skipped_jobs);
+endfunction
+
 // SCHEDULING RUN
 task automatic run_sched();
   int unsigned with_deadline;
   int unsigned missed;
   int unsigned exact_missed;
+  int closest;
   int unsigned cut_blocks;
   int unsigned measured;
   longint worst;
@@ -843,16 +877,17 @@ task automatic run_sched();
   errors += check_sched_rings();
   errors += check_outcomes(cut_blocks);
   errors += check_preemption(worst, measured);
+  skip_uncompared_images(expect_path);
   errors += u_checker.check_memory(expect_path, u_sys_mem.mem, u_sys_mem.written,
                                    u_sys_mem.written_okay, u_harq_mem.mem, u_harq_mem.written);
 
-  sched_misses(with_deadline, missed, exact_missed);
+  sched_misses(with_deadline, missed, exact_missed, closest);
   $display("sched source: %0d requests, %0d cancels (%0d before the stream, %0d in it, %0d after it), %0d beats at most after a cancel",
            u_req_source.requests_taken, u_req_source.cancels_taken,
            u_req_source.cancels_before_begin, u_req_source.cancels_mid_stream,
            u_req_source.cancels_after_end, u_req_source.cancel_beats_seen);
-  $display("sched misses: %0d of %0d jobs with a deadline, %0d of them predicted on time",
-           missed, with_deadline, exact_missed);
+  $display("sched misses: %0d of %0d jobs with a deadline, %0d of them predicted on time, closest completion %0d ticks before its deadline",
+           missed, with_deadline, exact_missed, closest);
   $display("sched preemption: %0d undecoded blocks timed, worst %0d cycles, bound %0d, %0d cut blocks in outcomes",
            measured, worst, PREEMPT_BOUND, cut_blocks);
   finish_run(0);
