@@ -9,7 +9,9 @@ module wz_jobq
     parameter type axi_req_t = wz_pkg::axi_sys_req_t,
     parameter type axi_rsp_t = wz_pkg::axi_sys_rsp_t,
     parameter type seg_req_t = wz_pkg::wz_seg_req_t,
-    parameter type seg_rsp_t = wz_pkg::wz_seg_rsp_t
+    parameter type seg_rsp_t = wz_pkg::wz_seg_rsp_t,
+    parameter type llr_cmd_req_t = wz_pkg::llr_cmd_req_t,
+    parameter type llr_cmd_rsp_t = wz_pkg::llr_cmd_rsp_t
 ) (
     input  logic                        clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -55,6 +57,12 @@ module wz_jobq
     input  logic                        cmpl_start_valid_i,
     input  wz_cmpl_done_t               cmpl_done_i,
     input  logic                        cmpl_done_valid_i,
+`ifdef WZ_LLR_REQ_PORT
+    output llr_cmd_req_t                m_llr_req_o,
+`endif
+    input  llr_cmd_rsp_t                m_llr_rsp_i = '0,
+    input  wz_ing_stream_t              ing_stream_i = '0,
+    input  logic                        ing_stream_valid_i = 1'b0,
     output logic                        irq_o
 );
 
@@ -73,19 +81,27 @@ module wz_jobq
   // REGISTER FILE
   localparam int unsigned CELLS = CFG.cells;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The rings of cells 1 to 3, the time base and the slack feed the deadline scheduler.
   logic [CELLS-1:0] cell_running;
   addr_t [CELLS-1:0] cell_desc_base;
   logic [CELLS-1:0][RING_IDX_W-1:0] cell_ring_mask;
   logic [CELLS-1:0][RING_IDX_W-1:0] cell_desc_head;
   logic [CELLS-1:0][RING_IDX_W-1:0] cell_desc_tail;
   logic [CELLS-1:0][RING_IDX_W-1:0] cell_cmpl_tail;
+  // verilator lint_off UNUSEDSIGNAL
+  // The late scans run continuously, so they do not need the change strobe.
   logic time_change;
-  logic [CELLS-1:0][SLACK_W-1:0] slack;
   // verilator lint_on UNUSEDSIGNAL
+  logic [CELLS-1:0][SLACK_W-1:0] slack;
+  logic deadline;
   logic [CELLS-1:0] cell_fetch;
   logic [CELLS-1:0][SLOT_W:0] cell_busy_count;
+  wz_stage_t [CELLS-1:0] stage_head;
+  logic [CELLS-1:0] stage_fetch;
+  logic [CELLS-1:0][STAGE_PER_CELL:0] stage_count;
+  logic stage_reject;
+  logic stage_desc_err;
+  logic stage_abort_found;
+  logic move;  // a staged job takes the next slot
   logic [CELL_W-1:0] cmpl_cell;
   logic running;
   addr_t desc_base;
@@ -106,21 +122,34 @@ module wz_jobq
   logic [NUM_SLOTS-1:0] busy;
 
   // In-order mode serves cell 0 only.
-  assign running = cell_running[0];
+  assign running = cell_running[0] && !deadline;
   assign desc_base = cell_desc_base[0];
   assign ring_mask = cell_ring_mask[0];
   assign desc_head = cell_desc_head[0];
   assign desc_tail = cell_desc_tail[0];
   assign cmpl_tail = cell_cmpl_tail[0];
 
+  // Every cell counts its jobs from the fetch to the completion, staged ones included.
   always_comb begin
-    cell_fetch = '0;
-    cell_fetch[0] = fetch;
+    cell_fetch = stage_fetch;
+    cell_fetch[0] = stage_fetch[0] || fetch;
     cell_busy_count = '0;
-    cell_busy_count[0] = busy_count;
+    if (deadline) begin
+      for (int unsigned k = 0; k < CELLS; k++) begin
+        cell_busy_count[k] = (SLOT_W + 1)'(stage_count[k]);
+        for (int unsigned s = 0; s < SLOTS; s++) begin
+          if (busy[s] && slots_o.cell_id[s] == CELL_W'(k)) begin
+            cell_busy_count[k] = cell_busy_count[k] + 1'b1;
+          end
+        end
+      end
+    end else begin
+      cell_busy_count[0] = busy_count;
+    end
   end
 
   assign cmpl_cell = slots_o.cell_id[cmpl_done_i.slot];
+  assign deadline  = regs_o.deadline_mode;
 
   wz_jobq_regs #(
       .CFG      (CFG),
@@ -143,13 +172,13 @@ module wz_jobq
       .cmpl_fail_idx_i(cmpl_idx),
       .cmpl_cell_i    (cmpl_cell),
       .cmpl_miss_i    (cmpl_done_i.miss),
-      .reject_i       (reject),
-      .desc_err_i     (desc_err),
+      .reject_i       (reject || stage_reject),
+      .desc_err_i     (desc_err || stage_desc_err),
       .events_i       (events_i),
       .busy_count_i   (cell_busy_count),
       .abort_valid_o  (abort_valid),
       .abort_tag_o    (abort_tag),
-      .abort_found_i  (abort_found),
+      .abort_found_i  (abort_found || stage_abort_found),
       .time_change_o  (time_change),
       .slack_o        (slack),
       .regs_o         (regs_o),
@@ -160,9 +189,76 @@ module wz_jobq
   assign cmpl_fail = cmpl_done_valid_i && !cmpl_done_i.ok;
 
   // DESCRIPTOR FETCH
+  // In-order mode fetches straight into the table. The read data of the system port goes
+  // only to the fetch of the current mode, which changes only while no job is in the block.
+  axi_req_t inorder_axi_req;
+  axi_rsp_t inorder_axi_rsp;
+  axi_req_t stage_axi_req;
+  axi_rsp_t stage_axi_rsp;
+
+  always_comb begin
+    inorder_axi_rsp = axi_rsp_i;
+    stage_axi_rsp = axi_rsp_i;
+    if (deadline) begin
+      inorder_axi_rsp.ar_ready = 1'b0;
+      inorder_axi_rsp.r_valid  = 1'b0;
+    end else begin
+      stage_axi_rsp.ar_ready = 1'b0;
+      stage_axi_rsp.r_valid  = 1'b0;
+    end
+  end
+
+  assign axi_req_o = deadline ? stage_axi_req : inorder_axi_req;
+
+  // IN-ORDER COORDINATES
+  // Deadline mode advances DESC_HEAD of cell 0 and the job sequence without the in-order
+  // path, whose fetch and validation count in their own sequence. ring_shift_q is DESC_HEAD
+  // minus that sequence, and slot_shift_q the table slot of its slot 0. Both are 0 until
+  // deadline mode has run, so the in-order path is then exactly as without them.
+  typedef logic [SLOTS-1:0] slot_vec_t;
+
+  logic [RING_IDX_W-1:0] ring_shift_q;
+  logic [SLOT_IDX_W-1:0] slot_shift_q;
+  logic [RING_IDX_W-1:0] path_head;
+  slot_vec_t path_busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_shift_q <= '0;
+      slot_shift_q <= '0;
+    end else begin
+      if (stage_fetch[0]) ring_shift_q <= ring_shift_q + 1'b1;
+      if (move) slot_shift_q <= slot_shift_q + 1'b1;
+    end
+  end
+
+  function automatic logic [SLOT_IDX_W-1:0] table_slot(logic [SLOT_IDX_W-1:0] path_slot);
+    return path_slot + slot_shift_q;
+  endfunction
+
+  function automatic slot_vec_t path_vec(slot_vec_t by_table_slot);
+    slot_vec_t vec;
+    for (int unsigned p = 0; p < SLOTS; p++) vec[p] = by_table_slot[SLOT_IDX_W'(p)+slot_shift_q];
+    return vec;
+  endfunction
+
+  function automatic slot_vec_t table_vec(slot_vec_t by_path_slot);
+    slot_vec_t vec;
+    for (int unsigned t = 0; t < SLOTS; t++) vec[t] = by_path_slot[SLOT_IDX_W'(t)-slot_shift_q];
+    return vec;
+  endfunction
+
+  assign path_head = desc_head - ring_shift_q;
+  assign path_busy = path_vec(busy[SLOTS-1:0]);
+
   logic [SLOT_W-1:0] head_slot;
+  slot_vec_t path_stored;
+  slot_vec_t path_desc_err;
   logic [SLOTS-1:0] stored;  // descriptor fully received
   logic [SLOTS-1:0] slot_desc_err;  // a beat of the descriptor returned an error
+
+  assign stored = table_vec(path_stored);
+  assign slot_desc_err = table_vec(path_desc_err);
   logic [RING_IDX_W-1:0] stored_idx;  // one past the last descriptor received
   logic beat_valid;
   logic [SLOT_IDX_W-1:0] beat_slot;
@@ -183,22 +279,23 @@ module wz_jobq
       .running_i   (running),
       .desc_base_i (desc_base),
       .ring_mask_i (ring_mask),
-      .desc_head_i (desc_head),
-      .desc_tail_i (desc_tail),
-      .cmpl_tail_i (cmpl_tail),
-      .busy_i      (busy[SLOTS-1:0]),
+      .desc_head_i (path_head),
+      .desc_tail_i (desc_tail - ring_shift_q),
+      .cmpl_tail_i (cmpl_tail - ring_shift_q),
+      .ring_offset_i(ring_shift_q),
+      .busy_i      (path_busy),
       .fetch_o     (fetch),
       .head_slot_o (head_slot[SLOT_IDX_W-1:0]),
-      .axi_req_o   (axi_req_o),
-      .axi_rsp_i   (axi_rsp_i),
+      .axi_req_o   (inorder_axi_req),
+      .axi_rsp_i   (inorder_axi_rsp),
       .beat_valid_o(beat_valid),
       .beat_slot_o (beat_slot),
       .beat_idx_o  (beat_idx),
       .beat_data_o (beat_data),
       .beat_last_o (beat_last),
       .beat_err_o  (beat_err),
-      .stored_o    (stored),
-      .desc_err_o  (slot_desc_err),
+      .stored_o    (path_stored),
+      .desc_err_o  (path_desc_err),
       .stored_idx_o(stored_idx)
   );
 
@@ -218,6 +315,16 @@ module wz_jobq
   status_e own_status;
   logic seg_take;
   logic dup_tag;
+  seg_req_t inorder_seg_req;
+  logic inorder_seg_req_valid;
+  logic inorder_seg_rsp_ready;
+  seg_req_t stage_seg_req;
+  logic stage_seg_req_valid;
+  logic stage_seg_rsp_ready;
+
+  assign seg_req_o = deadline ? stage_seg_req : inorder_seg_req;
+  assign seg_req_valid_o = deadline ? stage_seg_req_valid : inorder_seg_req_valid;
+  assign seg_rsp_ready_o = deadline ? stage_seg_rsp_ready : inorder_seg_rsp_ready;
 
   // UPLINK CHECKS
   assign own_status = wz_uplink_status(desc, dup_tag);
@@ -237,18 +344,18 @@ module wz_jobq
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .stored_idx_i   (stored_idx),
-      .stored_i       (stored),
-      .desc_err_i     (slot_desc_err),
-      .busy_i         (busy[SLOTS-1:0]),
+      .stored_i       (path_stored),
+      .desc_err_i     (path_desc_err),
+      .busy_i         (path_busy),
       .val_slot_o     (val_slot[SLOT_IDX_W-1:0]),
       .desc_i         (desc),
       .own_status_i   (own_status),
-      .seg_req_o      (seg_req_o),
-      .seg_req_valid_o(seg_req_valid_o),
-      .seg_req_ready_i(seg_req_ready_i),
+      .seg_req_o      (inorder_seg_req),
+      .seg_req_valid_o(inorder_seg_req_valid),
+      .seg_req_ready_i(seg_req_ready_i && !deadline),
       .seg_rsp_i      (seg_rsp_i),
-      .seg_rsp_valid_i(seg_rsp_valid_i),
-      .seg_rsp_ready_o(seg_rsp_ready_o),
+      .seg_rsp_valid_i(seg_rsp_valid_i && !deadline),
+      .seg_rsp_ready_o(inorder_seg_rsp_ready),
       .seg_take_o     (seg_take),
       .seg_o          (seg_q),
       .state_o        (val_state_q),
@@ -263,7 +370,7 @@ module wz_jobq
 
   assign cb_crc_sel = wz_cb_crc(seg_q.c, desc.crc_type_raw);
 
-  // JOB TABLE
+  // TABLE STATE
   logic [SLOTS-1:0] same_page;
   logic [NUM_SLOTS-1:0] ready;
   logic [NUM_SLOTS-1:0] accepted;
@@ -277,24 +384,141 @@ module wz_jobq
   logic [NUM_SLOTS-1:0][NUM_SLOTS-1:0] harq_mask;
   // verilator lint_on UNUSEDSIGNAL
 
+  // STAGING
+  logic [CELL_W-1:0] move_cell;
+  logic move_abort;
+  logic load_abort;
+  logic [NUM_SLOTS-1:0] tag_valid;
+
+  wz_jobq_stage #(
+      .CFG      (CFG),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t),
+      .seg_req_t(seg_req_t),
+      .seg_rsp_t(seg_rsp_t)
+  ) u_stage (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .deadline_i       (deadline),
+      .running_i        (cell_running),
+      .desc_base_i      (cell_desc_base),
+      .ring_mask_i      (cell_ring_mask),
+      .desc_head_i      (cell_desc_head),
+      .desc_tail_i      (cell_desc_tail),
+      .cmpl_tail_i      (cell_cmpl_tail),
+      .fetch_o          (stage_fetch),
+      .axi_req_o        (stage_axi_req),
+      .axi_rsp_i        (stage_axi_rsp),
+      .seg_req_o        (stage_seg_req),
+      .seg_req_valid_o  (stage_seg_req_valid),
+      .seg_req_ready_i  (seg_req_ready_i && deadline),
+      .seg_rsp_i        (seg_rsp_i),
+      .seg_rsp_valid_i  (seg_rsp_valid_i && deadline),
+      .seg_rsp_ready_o  (stage_seg_rsp_ready),
+      .time_i           (regs_o.time_now),
+      .slack_i          (slack),
+      .table_tag_valid_i(tag_valid),
+      .table_tags_i     (tags_o),
+      .abort_valid_i    (abort_valid),
+      .abort_tag_i      (abort_tag),
+      .abort_found_o    (stage_abort_found),
+      .head_o           (stage_head),
+      .move_i           (move),
+      .move_cell_i      (move_cell),
+      .count_o          (stage_count),
+      .move_abort_o     (move_abort),
+      .reject_o         (stage_reject),
+      .desc_err_o       (stage_desc_err)
+  );
+
+  // SCHEDULER
+  logic [RING_IDX_W-1:0] seq;
+  logic [NUM_SLOTS-1:0] sw_abort;
+  logic [NUM_SLOTS-1:0] late_abort;
+  logic [NUM_SLOTS-1:0] requested;
+  logic [NUM_SLOTS-1:0] cancelled;
+  logic [NUM_SLOTS-1:0] dl_abort;
+  logic [NUM_SLOTS-1:0][CELL_W-1:0] slot_cell;
+  logic [NUM_SLOTS-1:0][RING_IDX_W-1:0] slot_ring_idx;
+  logic [SLOT_IDX_W-1:0] seq_slot;
+  llr_cmd_req_t llr_req;
+
+  assign seq_slot = seq[SLOT_IDX_W-1:0];
+
+  wz_jobq_sched #(
+      .CFG          (CFG),
+      .llr_cmd_req_t(llr_cmd_req_t),
+      .llr_cmd_rsp_t(llr_cmd_rsp_t),
+      .SLOTS        (SLOTS)
+  ) u_sched (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .deadline_i     (deadline),
+      .time_i         (regs_o.time_now),
+      .inorder_fetch_i(fetch),
+      .inorder_ring_idx_i(desc_head),
+      .seq_o          (seq),
+      .head_i         (stage_head),
+      .move_abort_i   (move_abort),
+      .move_o         (move),
+      .move_cell_o    (move_cell),
+      .load_abort_o   (load_abort),
+      .busy_i         (busy),
+      .abort_i        (abort),
+      .closing_i      (closing),
+      .sw_abort_i     (sw_abort),
+      .tags_i         (tags_o),
+      .done_valid_i   (cmpl_ok),
+      .done_slot_i    (cmpl_done_i.slot),
+      .late_abort_o   (late_abort),
+      .requested_o    (requested),
+      .cancelled_o    (cancelled),
+      .dl_abort_o     (dl_abort),
+      .cell_id_o      (slot_cell),
+      .ring_idx_o     (slot_ring_idx),
+      .stream_i       (ing_stream_i),
+      .stream_valid_i (ing_stream_valid_i),
+      .llr_req_o      (llr_req),
+      .llr_rsp_i      (m_llr_rsp_i)
+  );
+
+  // The request port is compiled in with WZ_LLR_REQ_PORT. Until wz_top connects it,
+  // leaving it out keeps every pin of the instance tied.
+`ifdef WZ_LLR_REQ_PORT
+  assign m_llr_req_o = llr_req;
+`else
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_llr_req;
+  assign unused_llr_req = ^llr_req;
+  // verilator lint_on UNUSEDSIGNAL
+`endif
+
+  // JOB TABLE
   wz_jobq_table #(
       .CFG  (CFG),
       .SLOTS(SLOTS)
   ) u_table (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .deadline_i        (deadline),
       .fetch_i           (fetch),
-      .fetch_slot_i      (head_slot[SLOT_IDX_W-1:0]),
-      .fetch_idx_i       (desc_head),
+      .fetch_slot_i      (deadline ? seq_slot : table_slot(head_slot[SLOT_IDX_W-1:0])),
+      .fetch_idx_i       (seq),
+      .load_i            (move),
+      .load_job_i        (stage_head[move_cell]),
+      .load_abort_i      (load_abort),
+      .late_abort_i      (late_abort),
+      .slot_cell_i       (slot_cell),
+      .slot_ring_idx_i   (slot_ring_idx),
       .beat_valid_i      (beat_valid),
-      .beat_slot_i       (beat_slot),
+      .beat_slot_i       (table_slot(beat_slot)),
       .beat_idx_i        (beat_idx),
       .beat_data_i       (beat_data),
       .beat_last_i       (beat_last),
       .beat_err_i        (beat_err),
       .stored_i          (stored),
       .desc_err_i        (slot_desc_err),
-      .val_slot_i        (val_slot[SLOT_IDX_W-1:0]),
+      .val_slot_i        (table_slot(val_slot[SLOT_IDX_W-1:0])),
       .val_desc_o        (desc),
       .dup_tag_o         (dup_tag),
       .seg_valid_i       (seg_take),
@@ -307,6 +531,8 @@ module wz_jobq
       .abort_valid_i     (abort_valid),
       .abort_tag_i       (abort_tag),
       .abort_found_o     (abort_found),
+      .sw_abort_o        (sw_abort),
+      .tag_valid_o       (tag_valid),
       .cmpl_start_slot_i (cmpl_start_slot_i[SLOT_IDX_W-1:0]),
       .cmpl_start_valid_i(cmpl_start_valid_i),
       .cmpl_done_slot_i  (cmpl_done_i.slot[SLOT_IDX_W-1:0]),
@@ -352,11 +578,11 @@ module wz_jobq
       .ready_i      (ready[SLOTS-1:0]),
       .accepted_i   (accepted[SLOTS-1:0]),
       .lap_i        (lap[SLOTS-1:0]),
-      .set_valid_i  (val_write && status_q == ST_OK),
-      .set_slot_i   (val_slot[SLOT_IDX_W-1:0]),
+      .set_valid_i  ((val_write && status_q == ST_OK) || (move && stage_head[move_cell].status == ST_OK)),
+      .set_slot_i   (move ? seq_slot : table_slot(val_slot[SLOT_IDX_W-1:0])),
       .same_page_i  (same_page),
-      .fetch_valid_i(fetch),
-      .fetch_slot_i (head_slot[SLOT_IDX_W-1:0]),
+      .fetch_valid_i(fetch || move),
+      .fetch_slot_i (move ? seq_slot : table_slot(head_slot[SLOT_IDX_W-1:0])),
       .done_valid_i (cmpl_ok),
       .done_slot_i  (cmpl_done_i.slot[SLOT_IDX_W-1:0]),
       .mask_o       (harq_mask),
@@ -374,8 +600,12 @@ module wz_jobq
     slots_o.lap         = lap;
     slots_o.takes_beats = takes_beats;
     slots_o.harq_wait   = harq_wait;
-    slots_o.head        = desc_head;
-    slots_o.deadline_mode = regs_o.deadline_mode;
+    slots_o.head        = seq;
+    slots_o.deadline_mode = deadline;
+    slots_o.requested   = requested;
+    slots_o.cancelled   = cancelled;
+    slots_o.dl_abort    = dl_abort;
+    if (deadline) slots_o.cell_id = slot_cell;
   end
 
 `ifndef SYNTHESIS
@@ -385,21 +615,76 @@ module wz_jobq
   else $error("wz_jobq: completion for a slot without a validated job");
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmpl_start_valid_i |-> ready[cmpl_start_slot_i])
   else $error("wz_jobq: completion start for a slot without a validated job");
+  // The sequence leaves DESC_HEAD of cell 0 only once deadline mode has fetched a job.
+  logic inorder_moved_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) inorder_moved_q <= 1'b0;
+    else if (move || |stage_fetch) inorder_moved_q <= 1'b1;
+  end
+
+  // Every staged job takes exactly one slot: jobs fetched by the staging equal the moves
+  // plus the jobs still staged.
+  logic [31:0] staged_in_q;
+  logic [31:0] moved_q;
+  logic [31:0] staged_now;
+
+  always_comb begin
+    staged_now = '0;
+    for (int unsigned k = 0; k < CELLS; k++) staged_now += 32'(stage_count[k]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staged_in_q <= '0;
+      moved_q <= '0;
+    end else begin
+      staged_in_q <= staged_in_q + 32'($countones(stage_fetch));
+      moved_q <= moved_q + 32'(move);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) staged_in_q == moved_q + staged_now)
+  else $error("wz_jobq: %0d jobs staged, %0d moved and %0d waiting", staged_in_q, moved_q, staged_now);
+  logic [SLOT_IDX_W-1:0] moved_slot_q;
+  logic [RING_IDX_W-1:0] moved_ring_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      moved_slot_q <= '0;
+      moved_ring_idx_q <= '0;
+    end else if (move) begin
+      moved_slot_q <= seq_slot;
+      moved_ring_idx_q <= stage_head[move_cell].ring_idx;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) move |=> busy[moved_slot_q] &&
+                   slot_ring_idx[moved_slot_q] == moved_ring_idx_q)
+  else $error("wz_jobq: a moved job did not take its slot");
+
   // A flag may name a job that has completed, never one not yet fetched.
   logic [RING_IDX_W-1:0] flag_age;
 
-  assign flag_age = desc_head - ing_flags_i.idx;
+  assign flag_age = seq - ing_flags_i.idx;
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) ing_flags_valid_i |->
                    (flag_age != '0) && !flag_age[RING_IDX_W-1])
   else $error("wz_jobq: stream flags for a job not yet fetched");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) val_state_q != V_IDLE |-> busy[val_slot] &&
-                   stored[val_slot[SLOT_IDX_W-1:0]])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) val_state_q != V_IDLE |->
+                   path_busy[val_slot[SLOT_IDX_W-1:0]] && path_stored[val_slot[SLOT_IDX_W-1:0]])
   else $error("wz_jobq: validating a slot without a stored descriptor");
 
   // SLOTS PAST THE COUNT
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !deadline |->
+                   table_slot(path_head[SLOT_IDX_W-1:0]) == seq_slot)
+  else $error("wz_jobq: in-order fetch slot apart from the job sequence %0d", seq);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !inorder_moved_q |-> seq == desc_head)
+  else $error("wz_jobq: job sequence %0d apart from DESC_HEAD %0d before deadline mode", seq,
+               desc_head);
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch |-> 32'(head_slot) < SLOTS &&
-                   head_slot == SLOT_W'(desc_head[SLOT_IDX_W-1:0]))
+                   head_slot == SLOT_W'(path_head[SLOT_IDX_W-1:0]) &&
+                   table_slot(head_slot[SLOT_IDX_W-1:0]) == seq_slot)
   else $error("wz_jobq: fetch into slot %0d for ring index %0d", head_slot, desc_head);
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(val_slot) < SLOTS)
   else $error("wz_jobq: validation of slot %0d past the slot count", val_slot);

@@ -12,6 +12,12 @@ module wz_jobq_entry
 
     input logic                  fetch_i,     // the slot takes the job at fetch_idx_i
     input logic [RING_IDX_W-1:0] fetch_idx_i,
+    input logic                  load_i,      // the slot takes a staged job at fetch_idx_i
+    // verilator lint_off UNUSEDSIGNAL
+    // The staging state and the key stay behind in the staging.
+    input wz_stage_t             load_job_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                  load_abort_i,
 
     input logic                  beat_i,       // descriptor beat for the slot
     input logic [           1:0] beat_idx_i,
@@ -65,7 +71,14 @@ module wz_jobq_entry
   // the same cycle, so each write replaces only its own fields.
   always_comb begin
     info_data = info;
-    if (seg_i) begin
+    if (load_i) begin
+      info_data.seg = load_job_i.seg;
+      info_data.cb_crc_sel = load_job_i.cb_crc_sel;
+      info_data.offset = load_job_i.desc.offset_raw[OFFSET_W-1:0];
+      info_data.et_mode = et_mode_e'(load_job_i.desc.et_mode_raw);
+      info_data.takes_beats = (load_job_i.status != ST_DESC_ERR) &&
+          (load_job_i.status != ST_DUP_TAG);
+    end else if (seg_i) begin
       info_data.seg = seg_data_i;
     end else begin
       info_data.cb_crc_sel = val_crc_sel_i;
@@ -91,18 +104,18 @@ module wz_jobq_entry
   ) u_slot (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .fetch_i     (fetch_i),
+      .fetch_i     (fetch_i || load_i),
       .fetch_idx_i (fetch_idx_i),
-      .beat_i      (beat_i),
-      .beat_desc_i (beat_desc),
-      .info_i      (seg_i || val_write_i),
+      .beat_i      (beat_i || load_i),
+      .beat_desc_i (load_i ? load_job_i.desc : beat_desc),
+      .info_i      (seg_i || val_write_i || load_i),
       .info_data_i (info_data),
-      .val_write_i (val_write_i),
-      .val_status_i(val_status_i),
+      .val_write_i (val_write_i || load_i),
+      .val_status_i(load_i ? load_job_i.status : val_status_i),
       .issue_i     (1'b0),
       .res_i       (flag_i),
       .res_data_i  (flags_next),
-      .abort_i     (abort_i),
+      .abort_i     (abort_i || (load_i && load_abort_i)),
       .close_i     (closing_i),
       .free_i      (done_i),
       .state_o     (state),
@@ -141,6 +154,9 @@ module wz_jobq_entry
   // ASSERTIONS
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(seg_i && val_write_i))
   else $error("wz_jobq_entry: segmentation result in the cycle of the validation write");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |->
+                   !fetch_i && !beat_i && !seg_i && !val_write_i && !state.busy)
+  else $error("wz_jobq_entry: staged job loaded beside a fetch or into a busy slot");
 `endif
 
 endmodule

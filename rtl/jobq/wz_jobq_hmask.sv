@@ -107,8 +107,9 @@ module wz_jobq_hmask
     else $error("wz_jobq_hmask: free slot %0d has a wait mask", s);
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) set_valid_i |-> busy_i[set_slot_i] &&
-                   !ready_i[set_slot_i])
+  // A staged job is loaded and takes its mask in the cycle of its fetch.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) set_valid_i |-> (busy_i[set_slot_i] &&
+                   !ready_i[set_slot_i]) || (fetch_valid_i && fetch_slot_i == set_slot_i))
   else $error("wz_jobq_hmask: mask set for a slot that is free or already validated");
 `endif
 

@@ -3,6 +3,25 @@ package wz_jobq_pkg;
 
   import wz_pkg::*;
 
+  localparam int unsigned STAGE_PER_CELL = 2;  // staged jobs of one cell
+
+  // A staged job, fetched and validated, waiting for a table slot
+  typedef struct packed {
+    logic                  busy;
+    logic                  stored;  // descriptor fully received
+    logic                  desc_err;  // a beat of the descriptor failed
+    logic                  ready;  // validated, the job may move
+    logic                  late;  // its deadline passed while staged
+    logic                  aborted;  // found by a software abort while staged
+    logic [CELL_W-1:0]     cell_id;
+    logic [RING_IDX_W-1:0] ring_idx;
+    status_e               status;
+    crc_sel_e              cb_crc_sel;
+    logic [TIME_W-1:0]     key;  // deadline, or staging time plus the cell's slack
+    wz_desc_t              desc;
+    wz_seg_rsp_t           seg;
+  } wz_stage_t;
+
   // UPLINK CHECKS
   // The uplink rules after the shared ones, in their order of precedence.
   // verilator lint_off UNUSEDSIGNAL

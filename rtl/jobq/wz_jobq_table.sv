@@ -2,6 +2,7 @@
 module wz_jobq_table
   import wz_pkg::*;
   import wz_ring_pkg::*;
+  import wz_jobq_pkg::*;
 #(
     parameter wz_cfg_t CFG = WZ_CFG_DEFAULT,
     parameter int unsigned SLOTS = NUM_SLOTS,
@@ -13,9 +14,18 @@ module wz_jobq_table
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
+    input logic                  deadline_i,
     input logic                  fetch_i,
     input logic [SLOT_IDX_W-1:0] fetch_slot_i,
-    input logic [RING_IDX_W-1:0] fetch_idx_i,
+    input logic [RING_IDX_W-1:0] fetch_idx_i,   // job sequence of a fetch or a load
+
+    // a staged job, offered every cycle, and its load into fetch_slot_i
+    input logic                                  load_i,
+    input wz_stage_t                             load_job_i,
+    input logic                                  load_abort_i,
+    input logic      [ NUM_SLOTS-1:0]            late_abort_i,   // abort raised by the deadline
+    input logic      [ NUM_SLOTS-1:0][CELL_W-1:0] slot_cell_i,
+    input logic      [ NUM_SLOTS-1:0][RING_IDX_W-1:0] slot_ring_idx_i,
 
     input logic                  beat_valid_i,
     input logic [SLOT_IDX_W-1:0] beat_slot_i,
@@ -40,6 +50,8 @@ module wz_jobq_table
     input  logic                           abort_valid_i,
     input  logic          [     TAG_W-1:0] abort_tag_i,
     output logic                           abort_found_o,
+    output logic          [ NUM_SLOTS-1:0] sw_abort_o,     // slots found by the software abort
+    output logic          [ NUM_SLOTS-1:0] tag_valid_o,    // validated tags, for the staging
     input  logic          [SLOT_IDX_W-1:0] cmpl_start_slot_i,
     input  logic                           cmpl_start_valid_i,
     input  logic          [SLOT_IDX_W-1:0] cmpl_done_slot_i,
@@ -84,7 +96,7 @@ module wz_jobq_table
 
   assign desc = entries[SLOT_W'(val_slot_i)].desc;
   assign val_desc_o = desc;
-  assign cmpl_idx_o = entries[SLOT_W'(cmpl_done_slot_i)].idx;
+  assign cmpl_idx_o = slot_ring_idx_i[SLOT_W'(cmpl_done_slot_i)];
 
   // TAG COMPARES
   wz_ring_state_t [SLOTS-1:0] state;
@@ -155,6 +167,9 @@ module wz_jobq_table
           .rst_ni          (rst_ni),
           .fetch_i         (fetch_i && fetch_slot_i == SLOT_IDX_W'(s)),
           .fetch_idx_i     (fetch_idx_i),
+          .load_i          (load_i && fetch_slot_i == SLOT_IDX_W'(s)),
+          .load_job_i      (load_job_i),
+          .load_abort_i    (load_abort_i),
           .beat_i          (beat_valid_i && beat_slot_i == SLOT_IDX_W'(s)),
           .beat_idx_i      (beat_idx_i),
           .beat_data_i     (beat_data_i),
@@ -169,7 +184,7 @@ module wz_jobq_table
           .flag_truncated_i(ing_flags_i.truncated),
           .flag_overrun_i  (ing_flags_i.overrun),
           .flag_timeout_i  (ing_flags_i.timeout),
-          .abort_i         (abort_match[s]),
+          .abort_i         (abort_match[s] || late_abort_i[s]),
           .closing_i       (closing_slot[s]),
           .done_i          (done_slot[s]),
           .state_o         (state[s]),
@@ -185,15 +200,19 @@ module wz_jobq_table
   // SAME-PAGE COMPARE
   // The page compare is registered every cycle. At the validation write it
   // holds the previous cycle, which is the same job and the same pages for
-  // every slot that is still validated.
+  // every slot that is still validated. In deadline mode the compare is with
+  // the offered staged job, which is chosen a cycle before its load.
   logic [SLOTS-1:0] same_page_q;
+  logic [ADDR_W-1:12] new_page;
+
+  assign new_page = deadline_i ? load_job_i.desc.harq_base[ADDR_W-1:12] : desc.harq_base[ADDR_W-1:12];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       same_page_q <= '0;
     end else begin
       for (int unsigned s = 0; s < SLOTS; s++) begin
-        same_page_q[s] <= entries[s].desc.harq_base[ADDR_W-1:12] == desc.harq_base[ADDR_W-1:12];
+        same_page_q[s] <= entries[s].desc.harq_base[ADDR_W-1:12] == new_page;
       end
     end
   end
@@ -202,7 +221,10 @@ module wz_jobq_table
 
   // SLOT VECTORS
   always_comb begin
+    sw_abort_o = '0;
+    sw_abort_o[SLOTS-1:0] = abort_match;
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      tag_valid_o[s] = entries[s].busy && entries[s].ready && entries[s].status != ST_DESC_ERR;
       ready_o[s]    = entries[s].ready;
       accepted_o[s] = entries[s].accepted;
       abort_o[s]    = entries[s].abort;
@@ -309,6 +331,10 @@ module wz_jobq_table
 
   always_comb begin
     cmpl_ctx = cmpl_fields(entries[cmpl_ctx_slot_i]);
+    cmpl_ctx.ring_idx = slot_ring_idx_i[cmpl_ctx_slot_i];
+    if (deadline_i) begin
+      cmpl_ctx.cell_id = slot_cell_i[cmpl_ctx_slot_i];
+    end
     if (flag_hit[cmpl_ctx_slot_i]) begin
       cmpl_ctx.ing_truncated = cmpl_ctx.ing_truncated || ing_flags_i.truncated;
       cmpl_ctx.ing_overrun   = cmpl_ctx.ing_overrun || ing_flags_i.overrun;

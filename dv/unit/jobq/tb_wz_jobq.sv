@@ -100,6 +100,8 @@ module tb_wz_jobq;
     logic [63:0] out_addr;
     logic [63:0] rpt_addr;
     logic [63:0] cookie;
+    logic        deadline_valid;
+    logic [31:0] deadline;
   } desc_t;
 
   logic clk = 1'b0;
@@ -143,6 +145,10 @@ module tb_wz_jobq;
   wz_cmpl_done_t cmpl_done;
   logic cmpl_done_valid;
   logic irq;
+  llr_cmd_req_t llr_req;
+  llr_cmd_rsp_t llr_rsp;
+  wz_ing_stream_t ing_stream;
+  logic ing_stream_valid;
 
   wz_jobq #(
       .CFG      (CFG),
@@ -191,6 +197,10 @@ module tb_wz_jobq;
       .cmpl_start_valid_i(cmpl_start_valid),
       .cmpl_done_i       (cmpl_done),
       .cmpl_done_valid_i (cmpl_done_valid),
+      .m_llr_req_o       (llr_req),
+      .m_llr_rsp_i       (llr_rsp),
+      .ing_stream_i      (ing_stream),
+      .ing_stream_valid_i(ing_stream_valid),
       .irq_o             (irq)
   );
 
@@ -334,7 +344,9 @@ module tb_wz_jobq;
     return ctx;
   endfunction
 
-  function automatic wz_cmpl_ctx_t want_cmpl(wz_job_t job);
+  // Once deadline mode has run, the cell and ring index of a slot come from the scheduler,
+  // and the slot fill checks follow them from the posted descriptors.
+  function automatic wz_cmpl_ctx_t want_cmpl(wz_job_t job, logic [SLOT_W-1:0] slot);
     wz_cmpl_ctx_t ctx;
     ctx = '{
         idx: job.idx,
@@ -345,8 +357,8 @@ module tb_wz_jobq;
         c: job.seg.c,
         tag: job.desc.tag,
         cookie: job.desc.cookie,
-        cell_id: '0,
-        ring_idx: job.idx,
+        cell_id: slots.deadline_mode ? slots.cell_id[slot] : '0,
+        ring_idx: dut.inorder_moved_q ? dut.slot_ring_idx[slot] : job.idx,
         deadline_valid: job.desc.deadline_valid,
         deadline: job.desc.deadline
     };
@@ -418,6 +430,13 @@ module tb_wz_jobq;
       end
     end
 
+    // A staged job is loaded and validated in the cycle it takes its slot, so the clears of
+    // the cycle go first and the new rows leave out every slot they clear.
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      if (cleared[s]) model_mask[s] = '0;
+      model_mask[s] &= ~cleared;
+    end
+
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
       if (s < JOB_SLOTS && validated_now[s] && slots.accepted[s]) begin
         row = '0;
@@ -428,11 +447,6 @@ module tb_wz_jobq;
         end
         model_mask[s] = row;
       end
-    end
-
-    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      if (cleared[s]) model_mask[s] = '0;
-      model_mask[s] &= ~cleared;
     end
 
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
@@ -594,7 +608,7 @@ module tb_wz_jobq;
       end
       want_out_ctx = want_out(job_table[out_ctx_slot]);
       cmpl_read_job = job_table[cmpl_ctx_slot];
-      want_cmpl_ctx = want_cmpl(cmpl_read_job);
+      want_cmpl_ctx = want_cmpl(cmpl_read_job, cmpl_ctx_slot);
       armed = rst_n;
     end
   end
@@ -758,6 +772,8 @@ module tb_wz_jobq;
     image[320+:64] = d.out_addr;
     image[384+:64] = d.rpt_addr;
     image[448+:64] = d.cookie;
+    image[223] = d.deadline_valid;
+    image[224+:32] = d.deadline;
     return image[128*beat+:128];
   endfunction
 
@@ -893,6 +909,8 @@ module tb_wz_jobq;
     d.out_addr = 64'h0000_0020_0000_0010;
     d.rpt_addr = 64'h0000_0030_0000_0020;
     d.cookie = 64'hC0DE_0000_0000_0000 | 64'(tag);
+    d.deadline_valid = 1'b0;
+    d.deadline = '0;
     return d;
   endfunction
 
@@ -1214,6 +1232,646 @@ module tb_wz_jobq;
     apb_write(R_TIME_DIV, 0);
   endtask
 
+  // DEADLINE MODE
+  // Cell k has its descriptor ring at DL_DESC_BASE + k * DL_CELL_STRIDE and eight entries.
+  localparam logic [47:0] DL_DESC_BASE = 48'h0002_0000_0000;
+  localparam logic [47:0] DL_CMPL_BASE = 48'h0003_0000_0000;
+  localparam longint unsigned DL_CELL_STRIDE = 64'h1_0000;
+  localparam int unsigned DL_RING = 8;
+  localparam int unsigned STAGING_BOUND = 400;
+  localparam int unsigned LATE_BOUND = 16;
+  localparam int unsigned CANCEL_LATE_BOUND = 20;
+  localparam int unsigned CANCEL_ABORT_BOUND = 8;
+
+  typedef struct {
+    logic [15:0] tag;
+    int unsigned cell_id;
+    int unsigned ring_idx;
+    logic [31:0] key;
+    logic        no_stream;  // rejected or aborted while staged
+    status_e     status;
+  } dl_job_t;
+
+  typedef struct {
+    logic [15:0] tag;
+    logic [1:0]  cell_id;
+    logic        cancel;
+    longint unsigned cycle;
+  } llr_word_t;
+
+  int unsigned cell_next[MAX_CELLS];  // next ring index each cell posts
+  int unsigned cell_done[MAX_CELLS];  // completions each cell has consumed
+  int unsigned cell_first[MAX_CELLS];  // ring index of the first job in deadline mode
+  dl_job_t cell_jobs[MAX_CELLS][$];  // posted, not yet in the table, in ring order
+  dl_job_t job_of_seq[int unsigned];
+  llr_word_t llr_words[$];
+  int unsigned dl_done_seq;
+  int unsigned last_move_cell;
+  logic order_checked;  // the model checks the choice of every move
+  int unsigned order_checks;
+  logic hold_streams;  // the source holds the first beat of every requested stream
+  logic dl_active;
+  bit began_seq[int unsigned];  // the stream of the job began, by job sequence
+  bit ended_seq[int unsigned];
+  logic [NUM_SLOTS-1:0] dl_busy_seen;
+  int unsigned staging_max;
+  longint unsigned last_val_cycle;  // validation is one job at a time, so a job waits for it
+  int unsigned staging_count;
+  longint unsigned last_beat_cycle[int unsigned];
+  logic [15:0] ar_cells[$];  // cell of every staging fetch, in order
+  int unsigned rr_checks;
+
+  function automatic logic [47:0] cell_desc_base(int unsigned k);
+    return DL_DESC_BASE + 48'(k * DL_CELL_STRIDE);
+  endfunction
+
+  function automatic logic [47:0] cell_cmpl_base(int unsigned k);
+    return DL_CMPL_BASE + 48'(k * DL_CELL_STRIDE);
+  endfunction
+
+  // A job good for the cell, tag {cell, ring index}, on HARQ page 0 so that the mask model
+  // of the bench needs no page for it.
+  function automatic desc_t cell_job(int unsigned k, logic dv, logic [31:0] deadline);
+    desc_t d;
+    d = good({2'(k), 14'(cell_next[k] + 16'h100)});
+    d.harq_base = '0;
+    d.deadline_valid = dv;
+    d.deadline = deadline;
+    return d;
+  endfunction
+
+  // Posts one descriptor in a cell, with the key and status the job must get.
+  task automatic post_cell(int unsigned k, desc_t d, status_e want, logic [31:0] key,
+                           logic ring = 1'b1);
+    longint unsigned addr;
+    dl_job_t job;
+    addr = longint'(cell_desc_base(k)) + 64 * (cell_next[k] % DL_RING);
+    for (int unsigned beat = 0; beat < 4; beat++) begin
+      memory[(addr>>4)+beat] = desc_beat(d, beat);
+      error_beat[(addr>>4)+beat] = 1'b0;
+    end
+    job = '{tag: d.tag, cell_id: k, ring_idx: cell_next[k], key: key, no_stream: want != ST_OK,
+            status: want};
+    cell_jobs[k].push_back(job);
+    cell_next[k]++;
+    if (ring) apb_write(cell_reg(k, R_DESC_TAIL), 32'(cell_next[k]));
+  endtask
+
+  // The choice the scheduler must make among the validated heads.
+  function automatic int dl_pick(logic blocked);
+    int best;
+    best = -1;
+    for (int unsigned step = 1; step <= CELLS; step++) begin
+      int unsigned k;
+      logic eligible;
+      k = (last_move_cell + step) % CELLS;
+      eligible = cell_jobs[k].size() > 0 && (cell_jobs[k][0].no_stream || !blocked);
+      if (!eligible) continue;
+      if (best < 0) best = int'(k);
+      else if (cell_jobs[k][0].no_stream && !cell_jobs[best][0].no_stream) best = int'(k);
+      else if (cell_jobs[k][0].no_stream == cell_jobs[best][0].no_stream &&
+               !cell_jobs[k][0].no_stream &&
+               $signed(cell_jobs[k][0].key - cell_jobs[best][0].key) < 0)
+        best = int'(k);
+    end
+    return best;
+  endfunction
+
+  // SLOT FILL MONITOR
+  // Every job that takes a slot is the head of its cell, in ring order, with the cell and ring
+  // index of its descriptor. With order_checked set it is also the scheduler's choice.
+  logic blocked_seen;
+
+  always @(negedge clk) begin
+    if (!rst_n || !dl_active) begin
+      dl_busy_seen = '0;
+    end else begin
+      for (int unsigned s = 0; s < JOB_SLOTS; s++) begin
+        if (slots.busy[s] && slots.ready[s] && !dl_busy_seen[s]) begin
+          int unsigned k;
+          int want;
+          k = slots.cell_id[s];
+          if (cell_jobs[k].size() == 0 || cell_jobs[k][0].tag !== job_table[s].desc.tag) begin
+            failed++;
+            $display("FAIL slot %0d took tag 0x%0h of cell %0d, not the head of the cell", s,
+                     job_table[s].desc.tag, k);
+          end else begin
+            check($sformatf("ring index of job 0x%0h", job_table[s].desc.tag),
+                  64'(dut.slot_ring_idx[s]), 64'(16'(cell_jobs[k][0].ring_idx)));
+            check($sformatf("status of job 0x%0h", job_table[s].desc.tag),
+                  64'(job_table[s].status), 64'(cell_jobs[k][0].status));
+            if (order_checked) begin
+              want = dl_pick(blocked_seen);
+              order_checks++;
+              check($sformatf("cell chosen for sequence %0d", job_table[s].idx), 64'(k),
+                    64'(want));
+            end
+            job_of_seq[job_table[s].idx] = cell_jobs[k].pop_front();
+            last_move_cell = k;
+          end
+        end
+      end
+      dl_busy_seen = slots.busy & slots.ready;  // an in-order job is validated after its fetch
+      blocked_seen = 1'b0;
+      for (int unsigned s = 0; s < JOB_SLOTS; s++) begin
+        if (slots.busy[s] && slots.requested[s] && !slots.abort[s] &&
+            !began_seq.exists(job_table[s].idx))
+          blocked_seen = 1'b1;
+      end
+    end
+  end
+
+  // REQUEST PORT MONITOR
+  // At most one requested job waits for its stream when a request leaves.
+  always @(posedge clk) begin
+    if (rst_n && llr_req.tvalid && llr_rsp.tready) begin
+      llr_words.push_back('{tag: llr_req.tdata, cell_id: llr_req.tdest, cancel: llr_req.tuser,
+                            cycle: cycle});
+      if (!llr_req.tuser) begin
+        int unsigned waiting;
+        waiting = 0;
+        for (int unsigned s = 0; s < JOB_SLOTS; s++) begin
+          if (slots.busy[s] && slots.requested[s] && !began_seq.exists(job_table[s].idx) &&
+              !slots.cancelled[s] && tags[s] != llr_req.tdata)
+            waiting++;
+        end
+        if (waiting != 0) begin
+          failed++;
+          $display("FAIL request for 0x%0h with %0d other requested jobs waiting", llr_req.tdata,
+                   waiting);
+        end
+      end
+    end
+  end
+
+  // STAGING BOUND
+  // From the last read beat of a staged descriptor to its validation, which makes it eligible
+  // once it is the head of its cell.
+  always @(posedge clk) begin
+    if (rst_n && slots.deadline_mode) begin
+      if (dut.u_stage.beat_valid && dut.u_stage.beat_last) begin
+        last_beat_cycle[dut.u_stage.beat_entry] = cycle;
+      end
+      if (dut.u_stage.val_write && last_beat_cycle.exists(dut.u_stage.val_entry)) begin
+        int unsigned took;
+        longint unsigned start;
+        start = last_beat_cycle[dut.u_stage.val_entry];
+        if (last_val_cycle > start) start = last_val_cycle;
+        took = int'(cycle - start) + 1;
+        last_val_cycle = cycle;
+        staging_count++;
+        if (took > staging_max) staging_max = took;
+        last_beat_cycle.delete(dut.u_stage.val_entry);
+      end
+      if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+        ar_cells.push_back(16'((longint'(axi_req.ar.addr) - longint'(DL_DESC_BASE)) /
+                               DL_CELL_STRIDE));
+      end
+    end
+  end
+
+  // SOURCE AND COMPLETION
+  // The source begins a requested stream a few cycles after its request unless held, ends it
+  // a few cycles later, and answers a cancel by ending the stream. Completions follow the job
+  // sequence once a job's stream has ended or when it takes none.
+  task automatic stream_event(int unsigned s, int unsigned seq, logic first, logic last);
+    @(negedge clk);
+    ing_stream = '{slot: SLOT_W'(s), first: first, last: last};
+    ing_stream_valid = 1'b1;
+    @(negedge clk);
+    ing_stream_valid = 1'b0;
+    if (first) began_seq[seq] = 1'b1;
+    if (last) ended_seq[seq] = 1'b1;
+  endtask
+
+  task automatic source_step();
+    for (int unsigned s = 0; s < JOB_SLOTS; s++) begin
+      int unsigned seq;
+      seq = job_table[s].idx;
+      if (slots.busy[s] && slots.requested[s] && dut.u_sched.sent_q[s]) begin
+        if (!began_seq.exists(seq) && (!hold_streams || slots.cancelled[s])) begin
+          repeat ($urandom_range(2, 6)) @(negedge clk);
+          stream_event(s, seq, 1'b1, slots.cancelled[s]);
+        end else if (began_seq.exists(seq) && !ended_seq.exists(seq)) begin
+          repeat ($urandom_range(2, 6)) @(negedge clk);
+          stream_event(s, seq, 1'b0, 1'b1);
+        end
+      end
+    end
+  endtask
+
+  logic [NUM_SLOTS-1:0] fail_next;  // the next completion of the slot gets SLVERR
+
+  task automatic completer_step();
+    logic ok;
+    int unsigned s;
+    dl_job_t job;
+    s = slot_of(dl_done_seq);
+    if (!(slots.busy[s] && slots.ready[s] && job_table[s].idx == 16'(dl_done_seq))) return;
+    if (slots.requested[s] && !ended_seq.exists(dl_done_seq)) return;
+    if (!job_of_seq.exists(dl_done_seq)) return;
+    if (!regs.rings_running) return;
+    job = job_of_seq[dl_done_seq];
+    ok = !fail_next[s];
+    fail_next[s] = 1'b0;
+    cmpl_miss = slots.dl_abort[s];
+    complete(s, ok);
+    cmpl_miss = 1'b0;
+    if (!ok) return;
+    dl_done_seq++;
+    cell_done[job.cell_id]++;
+  endtask
+
+  task automatic dl_background();
+    fork
+      while (dl_active) begin
+        @(negedge clk);
+        source_step();
+      end
+      while (dl_active) begin
+        @(negedge clk);
+        completer_step();
+      end
+    join_none
+  endtask
+
+  task automatic wait_cells_done(int unsigned limit = 20000);
+    int unsigned waited;
+    waited = 0;
+    while (dl_done_seq != 32'(slots.head) || staged_jobs() != 0) begin
+      @(negedge clk);
+      waited++;
+      if (waited > limit) begin
+        failed++;
+        $display("FAIL deadline jobs not completed: sequence %0d of %0d", dl_done_seq,
+                 slots.head);
+        return;
+      end
+    end
+  endtask
+
+  function automatic int unsigned staged_jobs();
+    int unsigned count;
+    count = 0;
+    for (int unsigned k = 0; k < CELLS; k++) count += cell_jobs[k].size();
+    return count;
+  endfunction
+
+  function automatic int find_slot(logic [15:0] tag);
+    for (int unsigned s = 0; s < JOB_SLOTS; s++) begin
+      if (slots.busy[s] && tags[s] == tag) return int'(s);
+    end
+    return -1;
+  endfunction
+
+  task automatic wait_slot(logic [15:0] tag, output int slot);
+    int unsigned waited;
+    waited = 0;
+    slot = find_slot(tag);
+    while (slot < 0 && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+      slot = find_slot(tag);
+    end
+    if (slot < 0) begin
+      failed++;
+      $display("FAIL job 0x%0h never took a slot", tag);
+    end
+  endtask
+
+  // Waits until the cell queues of the bench have at most the given number of jobs left.
+  task automatic wait_slot_count(int unsigned left);
+    int unsigned waited;
+    waited = 0;
+    while (staged_jobs() > left && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+  endtask
+
+  function automatic int find_word(logic [15:0] tag, logic cancel);
+    foreach (llr_words[i]) begin
+      if (llr_words[i].tag == tag && llr_words[i].cancel == cancel) return i;
+    end
+    return -1;
+  endfunction
+
+  // Cycles from now until the slot has its abort bit, at most limit.
+  task automatic cycles_to_abort(int slot, int unsigned limit, output int unsigned took);
+    took = 0;
+    while (!slots.abort[slot] && took <= limit) begin
+      @(posedge clk);
+      #0.1ns;
+      took++;
+    end
+  endtask
+
+  // Cycles from now until a word for the tag leaves on m_llr_req.
+  task automatic cycles_to_word(logic [15:0] tag, logic cancel, int unsigned limit,
+                                output int unsigned took);
+    took = 0;
+    while (find_word(tag, cancel) < 0 && took <= limit) begin
+      @(posedge clk);
+      #0.1ns;
+      took++;
+    end
+  endtask
+
+  // Waits until the jobs posted are fetched and every staged job is validated.
+  task automatic wait_all_staged(int unsigned jobs);
+    int unsigned waited;
+    logic settled;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+      settled = ar_cells.size() >= jobs;
+      for (int unsigned e = 0; e < $size(dut.u_stage.entries_q); e++) begin
+        if (dut.u_stage.entries_q[e].busy && !dut.u_stage.entries_q[e].ready) settled = 1'b0;
+      end
+    end while (!settled && waited < 20000);
+    check("staged jobs validated", 64'(settled), 1);
+  endtask
+
+  task automatic deadline_setup();
+    logic [31:0] head;
+    apb_write(R_CTRL, 0);
+    apb_write(R_MODE, 1);
+    expect_reg(R_MODE, 32'h101);
+    apb_write(R_TIME_DIV, 32'hFFFF);
+    apb_write(R_TIME, 1000);
+    for (int unsigned k = 0; k < CELLS; k++) begin
+      apb_read(cell_reg(k, R_DESC_HEAD), head);
+      cell_next[k] = head;
+      cell_first[k] = head;
+      cell_done[k] = 0;
+      apb_write(cell_reg(k, R_DESC_BASE_LO), cell_desc_base(k)[31:0]);
+      apb_write(cell_reg(k, R_DESC_BASE_HI), 32'(cell_desc_base(k)[47:32]));
+      apb_write(cell_reg(k, R_CMPL_BASE_LO), cell_cmpl_base(k)[31:0]);
+      apb_write(cell_reg(k, R_CMPL_BASE_HI), 32'(cell_cmpl_base(k)[47:32]));
+      apb_write(cell_reg(k, R_RING_LOG2), 3);
+      apb_write(cell_reg(k, R_DESC_TAIL), head);
+      apb_write(cell_reg(k, R_CMPL_TAIL), head);
+      apb_write(cell_reg(k, R_SLACK), SLACK_RESET);
+      apb_write(cell_reg(k, R_CTRL), 1);
+    end
+    dl_done_seq = slots.head;
+    last_move_cell = 0;
+    order_checked = 1'b0;
+    hold_streams = 1'b0;
+    fail_next = '0;
+    dl_active = 1'b1;
+    dl_background();
+  endtask
+
+  // Fetch order, validation in staging and the scheduler's choices over four cells. The
+  // first requested job is held at its first beat, so that every other job is staged and
+  // validated before the choices that the model checks.
+  task automatic deadline_order_checks();
+    longint unsigned rung;
+    int slot;
+    logic [31:0] far;
+
+    hold_streams = 1'b1;
+    ar_cells.delete();
+    apb_write(cell_reg(1, R_SLACK), 150);
+    far = 32'd1000 + (32'd1 << DEADLINE_WINDOW_LOG2) + 32'd5;
+    post_cell(0, cell_job(0, 1'b1, 5000), ST_OK, 5000, 1'b0);
+    post_cell(0, cell_job(0, 1'b1, 1200), ST_OK, 1200, 1'b0);
+    post_cell(1, cell_job(1, 1'b0, 0), ST_OK, 1150, 1'b0);
+    post_cell(1, good(16'h8000 | 16'(cell_next[1])), ST_BAD_CELL, 0, 1'b0);
+    post_cell(2, cell_job(2, 1'b1, 3000), ST_OK, 3000, 1'b0);
+    begin
+      desc_t d;
+      d = cell_job(2, 1'b1, 3100);
+      d.tag = cell_jobs[2][$].tag;
+      post_cell(2, d, ST_DUP_TAG, 3100, 1'b0);
+    end
+    post_cell(3, cell_job(3, 1'b1, far), ST_BAD_DEADLINE, far, 1'b0);
+    post_cell(3, cell_job(3, 1'b1, 3000), ST_OK, 3000, 1'b0);
+    for (int unsigned k = 0; k < CELLS; k++) begin
+      apb_write(cell_reg(k, R_DESC_TAIL), 32'(cell_next[k]));
+    end
+    rung = cycle;
+    wait_all_staged(8);
+
+    // round robin once every cell has its doorbell
+    check("staging fetches", 64'(ar_cells.size()), 8);
+    for (int unsigned i = 1; i < ar_cells.size(); i++) begin
+      int unsigned left[MAX_CELLS];
+      int unsigned want;
+      for (int unsigned k = 0; k < CELLS; k++) left[k] = 2;
+      for (int unsigned j = 0; j < i; j++) left[ar_cells[j]]--;
+      want = ar_cells[i-1];
+      for (int unsigned step = 1; step <= CELLS; step++) begin
+        if (left[(ar_cells[i-1] + step) % CELLS] != 0) begin
+          want = (ar_cells[i-1] + step) % CELLS;
+          break;
+        end
+      end
+      if (i >= CELLS) begin
+        rr_checks++;
+        check($sformatf("fetch %0d round robin", i), 64'(ar_cells[i]), 64'(want));
+      end
+    end
+
+    // Every remaining job is staged and validated, and the waiting request holds the others.
+    check("one request while the first stream is held", 64'($countones(
+          slots.requested & slots.busy)), 1);
+    order_checked = 1'b1;
+    hold_streams = 1'b0;
+    wait_cells_done();
+    order_checked = 1'b0;
+    check("requests and cancels", 64'(llr_words.size()), 5);
+    foreach (llr_words[i]) begin
+      check($sformatf("request %0d is no cancel", i), 64'(llr_words[i].cancel), 0);
+      check($sformatf("request %0d cell", i), 64'(llr_words[i].cell_id), 64'(llr_words[i].tag[15:14]));
+    end
+  endtask
+
+  // A job that becomes late in its slot, by a write of TIME, and one by a tick.
+  task automatic deadline_late_checks();
+    logic [31:0] value;
+    int slot;
+    int unsigned took;
+    logic [15:0] tag;
+    int word;
+
+    hold_streams = 1'b1;
+    llr_words.delete();
+    tag = cell_job(1, 1'b1, 1500).tag;
+    post_cell(1, cell_job(1, 1'b1, 1500), ST_OK, 1500);
+    wait_slot(tag, slot);
+    repeat (20) @(negedge clk);
+    check("late job requested", 64'(find_word(tag, 1'b0) >= 0), 1);
+    check("late job not aborted yet", 64'(slots.abort[slot]), 0);
+    apb_write(R_TIME, 1500);
+    // the write lands at the edge before the last negedge of apb_write
+    cycles_to_abort(slot, LATE_BOUND, took);
+    took += 1;
+    check($sformatf("late scan took %0d cycles", took), 64'(took <= LATE_BOUND), 1);
+    check("deadline abort cause", 64'({slots.abort[slot], slots.dl_abort[slot]}), 3);
+    cycles_to_word(tag, 1'b1, CANCEL_LATE_BOUND, took);
+    check("cancel after the TIME change", 64'(took + 1 + LATE_BOUND <= CANCEL_LATE_BOUND + LATE_BOUND), 1);
+    word = find_word(tag, 1'b1);
+    check("cancel issued", 64'(word >= 0), 1);
+    if (word >= 0) check("cancel cell", 64'(llr_words[word].cell_id), 1);
+    repeat (4) @(negedge clk);
+    check("cancelled bit", 64'(slots.cancelled[slot]), 1);
+    hold_streams = 1'b0;
+    wait_cells_done();
+    expect_reg(cell_reg(1, R_CNT_MISS), 1);
+    apb_read(R_IRQ_STATUS, value);
+    check("miss cause of cell 1", 64'(value[IRQ_MISS+:4]), 64'(4'b0010));
+    apb_write(R_IRQ_STATUS, 32'(1) << (IRQ_MISS + 1));
+
+    // a job late before it moves enters its slot aborted, with no request
+    apb_write(R_TIME, 2000);
+    tag = cell_job(2, 1'b1, 1990).tag;
+    post_cell(2, cell_job(2, 1'b1, 1990), ST_OK, 1990);
+    cell_jobs[2][$].no_stream = 1'b1;
+    wait_slot(tag, slot);
+    check("late at entry aborted", 64'({slots.abort[slot], slots.dl_abort[slot],
+                                        slots.requested[slot]}), 64'(3'b110));
+    wait_cells_done();
+    check("no request for a job late at entry", 64'(find_word(tag, 1'b0)), 64'(-1));
+  endtask
+
+  // Software aborts: of a requested job, of a staged job, and beside the late scan.
+  task automatic deadline_abort_checks();
+    int slot;
+    int unsigned took;
+    logic [15:0] tag;
+    logic [15:0] staged_tag;
+    logic [31:0] value;
+    int unsigned scan_slot;
+
+    hold_streams = 1'b1;
+    llr_words.delete();
+    tag = cell_job(3, 1'b1, 9000).tag;
+    post_cell(3, cell_job(3, 1'b1, 9000), ST_OK, 9000);
+    wait_slot(tag, slot);
+    repeat (10) @(negedge clk);
+
+    // a tag held by a job in the table
+    begin
+      desc_t d;
+      d = cell_job(3, 1'b1, 9100);
+      d.tag = tag;
+      post_cell(3, d, ST_DUP_TAG, 9100);
+    end
+    wait_slot_count(1);
+
+    // a staged job behind the waiting request
+    staged_tag = cell_job(0, 1'b1, 8000).tag;
+    post_cell(0, cell_job(0, 1'b1, 8000), ST_OK, 8000);
+    repeat (STAGING_BOUND) @(negedge clk);
+    check("staged job held by the waiting request", 64'(find_slot(staged_tag)), 64'(-1));
+    apb_write(R_ABORT, 32'h8000_0000 | 32'(staged_tag));
+    expect_reg(R_ABORT_STATUS, 1);
+    cell_jobs[0][$].no_stream = 1'b1;
+    wait_slot(staged_tag, slot);
+    check("staged job enters aborted", 64'({slots.abort[slot], slots.dl_abort[slot],
+                                            slots.requested[slot]}), 64'(3'b100));
+
+    // abort of the requested job, cancel within the bound
+    slot = find_slot(tag);
+    apb_write(R_ABORT, 32'h8000_0000 | 32'(tag));
+    cycles_to_word(tag, 1'b1, CANCEL_ABORT_BOUND + 2, took);
+    took += 1;
+    check($sformatf("cancel %0d cycles after the ABORT write", took),
+          64'(took <= CANCEL_ABORT_BOUND), 1);
+    check("software abort cause", 64'({slots.abort[slot], slots.dl_abort[slot]}), 64'(2'b10));
+    hold_streams = 1'b0;
+    wait_cells_done();
+
+    // Tie: the ABORT write lands at the edge where the scan finds the job late. TIME stands
+    // still, and its write makes the job late three cycles before the ABORT write.
+    hold_streams = 1'b1;
+    apb_write(R_TIME, 3000);
+    tag = cell_job(1, 1'b1, 3010).tag;
+    post_cell(1, cell_job(1, 1'b1, 3010), ST_OK, 3010);
+    wait_slot(tag, slot);
+    repeat (10) @(negedge clk);
+    while (32'(dut.u_sched.scan_q) != ((32'(slot) + JOB_SLOTS - 5) % JOB_SLOTS)) @(negedge clk);
+    apb_write(R_TIME, 3010);
+    apb_write(R_ABORT, 32'h8000_0000 | 32'(tag));
+    check("tie abort bit", 64'(slots.abort[slot]), 1);
+    check("software abort wins the tie", 64'(slots.dl_abort[slot]), 0);
+    hold_streams = 1'b0;
+    wait_cells_done();
+    apb_read(R_IRQ_STATUS, value);
+  endtask
+
+  // Completion counts and a completion write error of cell 2, which halts every cell.
+  task automatic deadline_cmpl_checks();
+    int slot;
+    logic [15:0] tag;
+    int unsigned ring_idx;
+
+    for (int unsigned k = 0; k < CELLS; k++) begin
+      expect_reg(cell_reg(k, R_CMPL_HEAD), cell_first[k] + cell_done[k]);
+      apb_write(cell_reg(k, R_CMPL_TAIL), cell_first[k] + cell_done[k]);
+      if (k > 0) expect_reg(cell_reg(k, R_CNT_CMPL), cell_done[k]);
+    end
+    ring_idx = cell_next[2];
+    tag = cell_job(2, 1'b0, 0).tag;
+    post_cell(2, cell_job(2, 1'b0, 0), ST_OK, 0);
+    wait_slot(tag, slot);
+    fail_next[slot] = 1'b1;
+    repeat (60) @(negedge clk);
+    expect_reg(R_FATAL_CELL, 2);
+    expect_reg(R_FATAL_INDEX, ring_idx);
+    for (int unsigned k = 0; k < CELLS; k++) expect_reg(cell_reg(k, R_STATUS), k == 2 ? 32'h2 : 32'h6);
+    tag = cell_job(3, 1'b0, 0).tag;
+    post_cell(3, cell_job(3, 1'b0, 0), ST_OK, 0);
+    repeat (100) @(negedge clk);
+    check("no fetch while halted", 64'(find_slot(tag)), 64'(-1));
+    expect_reg(cell_reg(3, R_DESC_HEAD), cell_next[3] - 1);
+    fail_next = '0;
+    apb_write(R_RESTART, 1);
+    wait_cells_done();
+    expect_reg(cell_reg(2, R_CNT_CMPL), cell_done[2]);
+    expect_reg(cell_reg(3, R_CNT_CMPL), cell_done[3]);
+    apb_write(R_IRQ_STATUS, 32'hFFFF_FFFF);
+  endtask
+
+  // Back to in-order mode: cell 0 alone, its jobs taking slots at once in the running job
+  // sequence, with their ring indices in the completions.
+  task automatic inorder_return_checks();
+    int unsigned first_seq;
+    for (int unsigned k = 0; k < CELLS; k++) apb_write(cell_reg(k, R_CTRL), 0);
+    expect_reg(R_MODE, 32'h101);
+    apb_write(R_MODE, 0);
+    expect_reg(R_MODE, 32'h100);
+    first_seq = slots.head;
+    apb_write(R_CTRL, 1);
+    for (int unsigned i = 0; i < 6; i++) post_cell(0, cell_job(0, 1'b1, 10), ST_OK, 0);
+    wait_cells_done();
+    check("in-order jobs after deadline mode", 64'(32'(slots.head) - first_seq), 6);
+    expect_reg(R_CMPL_HEAD, cell_first[0] + cell_done[0]);
+    check("no request in in-order mode", 64'(llr_words.size() == 0 || !llr_req.tvalid), 1);
+    check("no deadline abort in in-order mode", 64'(slots.dl_abort), 0);
+  endtask
+
+  task automatic deadline_checks();
+    deadline_setup();
+    deadline_order_checks();
+    deadline_late_checks();
+    deadline_abort_checks();
+    deadline_cmpl_checks();
+    llr_words.delete();
+    inorder_return_checks();
+    check("no request word in in-order mode", 64'(llr_words.size()), 0);
+    dl_active = 1'b0;
+    check("scheduler choices checked", 64'(order_checks >= 4), 1);
+    check("round robin fetches checked", 64'(rr_checks >= 4), 1);
+    check("staged jobs measured", 64'(staging_count >= 10), 1);
+    $display("staging bound: %0d cycles from the last descriptor beat to validation (limit %0d)",
+             staging_max, STAGING_BOUND);
+    check("staging bound", 64'(staging_max <= STAGING_BOUND), 1);
+  endtask
+
   // SEQUENCE
   logic [31:0] value;
 
@@ -1227,6 +1885,7 @@ module tb_wz_jobq;
     int unsigned total;
     int unsigned step;
     int unsigned position;
+    int unsigned dl_posted;
     logic [11:0] zero_regs[$] = '{
         R_DESC_BASE_LO,
         R_DESC_BASE_HI,
@@ -1270,6 +1929,17 @@ module tb_wz_jobq;
     cmpl_done_valid = 1'b0;
     stray_with_access = 1'b0;
     cmpl_miss = 1'b0;
+    llr_rsp = '{tready: 1'b1};
+    ing_stream = '0;
+    ing_stream_valid = 1'b0;
+    dl_active = 1'b0;
+    order_checked = 1'b0;
+    order_checks = 0;
+    rr_checks = 0;
+    staging_max = 0;
+    staging_count = 0;
+    hold_streams = 1'b0;
+    fail_next = '0;
     passed = 0;
     failed = 0;
     seg_requests = 0;
@@ -2105,10 +2775,15 @@ module tb_wz_jobq;
     mode_checks();
     time_checks();
 
+    // DEADLINE MODE
+    deadline_checks();
+
     // COVERAGE OF THE PER-CYCLE CHECKS
     check("context reads compared", 64'(ctx_reads > 10000), 1);
     check("cycles with a same-page wait", 64'(wait_cycles > 100), 1);
-    check("jobs fetched", 64'(fetch_count), 64'(next_index));
+    dl_posted = 0;
+    for (int unsigned k = 0; k < CELLS; k++) dl_posted += cell_next[k] - cell_first[k];
+    check("jobs fetched", 64'(fetch_count), 64'(next_index + dl_posted));
     if (JOB_SLOTS < NUM_SLOTS) begin
       check("cycles with unused slots checked", 64'(idle_cycles > 10000), 1);
     end
