@@ -365,17 +365,15 @@ module wz_sched_checker
     foreach (desc_beats[c]) desc_beats[c].delete();
     foreach (desc_error[c]) desc_error[c].delete();
     foreach (slack[c]) slack[c] = SLACK_RESET;
+    foreach (ring_log2[c]) ring_log2[c] = 0;
+    foreach (desc_base[c]) desc_base[c] = '0;
+    foreach (cmpl_base[c]) cmpl_base[c] = '0;
     // TIME starts at zero once the block leaves reset, two cycles after the release.
     segments.delete();
     segments.push_back('{start: cycle + 2, value: '0, div: 0});
     epoch_start = cycle;
   endfunction
 
-  initial begin
-    foreach (ring_log2[c]) ring_log2[c] = 0;
-    foreach (desc_base[c]) desc_base[c] = '1;
-    foreach (cmpl_base[c]) cmpl_base[c] = '1;
-  end
 
   // ORDER CHECK
   function automatic int find_job(int unsigned cell_id, logic [TAG_W-1:0] tag, longint ahead_of,
@@ -515,7 +513,7 @@ module wz_sched_checker
       if (job.deadline_valid &&
           signed_diff(time_at(transfer.cycle), job.deadline) > int'(REQUEST_LATE_MARGIN))
         violation($sformatf(
-                  "request for tag %04h at cycle %0d, TIME %0d past its deadline %0d",
+                  "request for tag %04h at cycle %0d, TIME %08h past its deadline %08h",
                   job.tag,
                   transfer.cycle,
                   time_at(transfer.cycle),
@@ -535,7 +533,7 @@ module wz_sched_checker
         comparisons++;
         if (signed_diff(other_high, low) < 0)
           violation($sformatf(
-                    "request for tag %04h (cell %0d, key %0d) at cycle %0d while tag %04h (cell %0d, key %0d) was eligible",
+                    "request for tag %04h (cell %0d, key %08h) at cycle %0d while tag %04h (cell %0d, key %08h) was eligible",
                     job.tag,
                     job.cell_id,
                     low,
