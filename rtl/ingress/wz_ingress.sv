@@ -29,10 +29,8 @@ module wz_ingress
     input  logic                        beat_ready_i,
     output wz_ing_flags_t               ing_flags_o,
     output logic                        ing_flags_valid_o,
-`ifdef WZ_ING_STREAM_PORT
     output wz_ing_stream_t              ing_stream_o,
     output logic                        ing_stream_valid_o,
-`endif
     output logic                        stray_o
 );
 
@@ -44,8 +42,6 @@ module wz_ingress
   typedef llr_t [BEAT_LLRS-1:0] lanes_t;
 
   // POLICING
-  // The stream progress port is compiled in with WZ_ING_STREAM_PORT. Until
-  // wz_top connects it, leaving it out keeps every pin of the instance tied.
   wz_ing_stream_t progress;
   logic           progress_valid;
   llr_req_t       stream;  // head of the input slice
@@ -83,15 +79,8 @@ module wz_ingress
       .stray_o           (stray_o)
   );
 
-`ifdef WZ_ING_STREAM_PORT
   assign ing_stream_o       = progress;
   assign ing_stream_valid_o = progress_valid;
-`else
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_progress;
-  assign unused_progress = ^{progress, progress_valid};
-  // verilator lint_on UNUSEDSIGNAL
-`endif
 
   // INPUT SLICE
   // Policing sees the beat at the head of the slice, and tready pops it. The

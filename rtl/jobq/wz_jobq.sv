@@ -57,12 +57,10 @@ module wz_jobq
     input  logic                        cmpl_start_valid_i,
     input  wz_cmpl_done_t               cmpl_done_i,
     input  logic                        cmpl_done_valid_i,
-`ifdef WZ_LLR_REQ_PORT
     output llr_cmd_req_t                m_llr_req_o,
-`endif
-    input  llr_cmd_rsp_t                m_llr_rsp_i = '0,
-    input  wz_ing_stream_t              ing_stream_i = '0,
-    input  logic                        ing_stream_valid_i = 1'b0,
+    input  llr_cmd_rsp_t                m_llr_rsp_i,
+    input  wz_ing_stream_t              ing_stream_i,
+    input  logic                        ing_stream_valid_i,
     output logic                        irq_o
 );
 
@@ -482,16 +480,7 @@ module wz_jobq
       .llr_rsp_i      (m_llr_rsp_i)
   );
 
-  // The request port is compiled in with WZ_LLR_REQ_PORT. Until wz_top connects it,
-  // leaving it out keeps every pin of the instance tied.
-`ifdef WZ_LLR_REQ_PORT
   assign m_llr_req_o = llr_req;
-`else
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_llr_req;
-  assign unused_llr_req = ^llr_req;
-  // verilator lint_on UNUSEDSIGNAL
-`endif
 
   // JOB TABLE
   wz_jobq_table #(

@@ -124,6 +124,8 @@ module wz_top
   logic                     seg_rsp_ready;
   logic                     up_irq;
   wz_ing_flags_t            ing_flags;
+  wz_ing_stream_t           ing_stream;
+  logic                     ing_stream_valid;
   logic                     ing_flags_valid;
   wz_cmpl_done_t            cmpl_done;
   logic                     cmpl_done_valid;
@@ -148,7 +150,9 @@ module wz_top
       .axi_req_t(sys_req_t),
       .axi_rsp_t(sys_rsp_t),
       .seg_req_t(wz_seg_req_t),
-      .seg_rsp_t(wz_seg_rsp_t)
+      .seg_rsp_t(wz_seg_rsp_t),
+      .llr_cmd_req_t(llr_cmd_req_t),
+      .llr_cmd_rsp_t(llr_cmd_rsp_t)
   ) u_jobq (
       .clk_i             (clk),
       .rst_ni            (rst_sync_n),
@@ -188,6 +192,10 @@ module wz_top
       .cmpl_start_valid_i(cmpl_start_valid),
       .cmpl_done_i       (cmpl_done),
       .cmpl_done_valid_i (cmpl_done_valid),
+      .m_llr_req_o       (m_llr_req_o),
+      .m_llr_rsp_i       (m_llr_rsp_i),
+      .ing_stream_i      (ing_stream),
+      .ing_stream_valid_i(ing_stream_valid),
       .irq_o             (up_irq)
   );
 
@@ -252,6 +260,8 @@ module wz_top
       .beat_ready_i    (beat_ready),
       .ing_flags_o     (ing_flags),
       .ing_flags_valid_o(ing_flags_valid),
+      .ing_stream_o      (ing_stream),
+      .ing_stream_valid_o(ing_stream_valid),
       .stray_o         (ev_stray)
   );
 
@@ -653,13 +663,6 @@ module wz_top
 
   assign irq_o = up_irq || dl_irq || uci_irq;
 
-  // LLR REQUESTS
-  // verilator lint_off UNUSEDSIGNAL
-  // Driven by the job queue once deadline mode is served.
-  llr_cmd_rsp_t llr_cmd_rsp_unused;
-  // verilator lint_on UNUSEDSIGNAL
-  assign llr_cmd_rsp_unused = m_llr_rsp_i;
-  assign m_llr_req_o = '0;
 
 `ifndef SYNTHESIS
   // ASSERTIONS

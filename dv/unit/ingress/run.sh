@@ -23,9 +23,8 @@ while read -r file; do
 done < rtl/ingress/ingress.f
 sources+=(dv/unit/ingress/tb_ingress.sv)
 
-# The bench checks the stream progress port, which wz_top does not connect yet.
 if ! verilator --binary --assert --timing -j 2 -Wno-fatal "${elaboration_errors[@]}" -Wno-lint -Wno-style ${WZ_COVERAGE:+--coverage-line --coverage-user} \
-  +define+WZ_ING_STREAM_PORT --top-module tb_ingress -Mdir "${out}/obj" -o tb_ingress "${sources[@]}" \
+  --top-module tb_ingress -Mdir "${out}/obj" -o tb_ingress "${sources[@]}" \
   > "${out}/build.log" 2>&1; then
   count 1 "bench build (see ${out}/build.log)"
   echo "${passed} passed, ${failed} failed"

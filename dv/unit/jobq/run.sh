@@ -20,7 +20,7 @@ for run in 384:8 256:8 384:4; do
   obj="$build/obj_$name"
   log="$build/sim_$name.log"
   if ! verilator --binary --assert --timing -Wno-fatal "${elaboration_errors[@]}" -Wno-lint -Wno-style ${WZ_COVERAGE:+--coverage-line --coverage-user} \
-      -DWZ_LLR_REQ_PORT -DLANES="$lanes" -DJOB_SLOTS="$slots" -Mdir "$obj" --top-module tb_wz_jobq \
+      -DLANES="$lanes" -DJOB_SLOTS="$slots" -Mdir "$obj" --top-module tb_wz_jobq \
       -f rtl/common/common.f -f rtl/seg/seg.f -f rtl/jobq/jobq.f dv/unit/jobq/tb_wz_jobq.sv \
       > "$build/build_$name.log" 2>&1; then
     count 1 "$what: build (see $build/build_$name.log)"
