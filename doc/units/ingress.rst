@@ -5,15 +5,23 @@ wz_ingress takes the LLR stream, decides for every beat which job it belongs
 to, descrambles the LLRs and hands rate recovery one block at a time as
 block-aligned ``wz_beat_t`` beats. It follows the jobs with its own 16-bit
 sequence counter. Job *seq* is current once its slot (*seq* mod 8) is busy,
-validated and holds ring index *seq*, and it stays current until it closes at
-the stream. The job table itself stays in wz_jobq. We see it through the
+validated and holds job *seq*, and it stays current until it closes at the
+stream. The job table itself stays in wz_jobq. We see it through the
 per-slot state vectors, the eight job tags and two context read ports.
 
-The unit has five modules.
+The unit has eight modules and a package.
 
-* ``wz_ingress`` polices the stream, runs the job state machine, the
-  inactivity timeout and the tag history, and issues one chunk of 16
-  job-aligned LLRs per cycle.
+* ``wz_ingress`` is the beat path. It places the input slice, the policing,
+  the scrambling generator, the issue register, the clamp and descrambler,
+  the chunk FIFO, the packer and the statistics.
+* ``wz_ingress_police`` runs the job sequence and the job state machine,
+  polices every head beat, and keeps the tag history, the overrun discard,
+  the inactivity timeout, the stream flags and the stream progress reports.
+  It issues one chunk of 16 job-aligned LLRs per cycle.
+* ``wz_ingress_snap`` is the registered view of the job table as seen from
+  job *seq*.
+* ``wz_ingress_cancel`` discards the rest of each cancelled stream up to its
+  TLAST (deadline mode only).
 * ``wz_ingress_skid`` is the two-beat input slice that drives TREADY from a
   register.
 * ``wz_ingress_gold`` produces 16 bits of the scrambling sequence per cycle.
@@ -21,6 +29,8 @@ The unit has five modules.
   16-lane rotator.
 * ``wz_ingress_stats`` adds the saturation count, magnitude sum and DTX
   decision and holds the output queue.
+* ``wz_ingress_pkg`` holds the chunk kinds (data, fill, abort) and the chunk
+  type.
 
 Ports
 -----
@@ -36,7 +46,9 @@ Ports
      - AXI4-Stream, TUSER is the tag
    * - ``slots_i``
      - in
-     - Per-slot busy, ready, accepted, abort, closing, lap and takes_beats, same cycle as the table
+     - Per-slot busy, ready, accepted, abort, closing, lap, takes_beats,
+       requested and cancelled, the head index and MODE.DEADLINE, same cycle
+       as the table
    * - ``tags_i``
      - in
      - The eight job tags, same cycle as the table
@@ -55,11 +67,16 @@ Ports
    * - ``ing_flags_o`` / ``ing_flags_valid_o``
      - out
      - One pulse per TRUNCATED, OVERRUN or TIMEOUT event of an accepted job
+   * - ``ing_stream_o`` / ``ing_stream_valid_o``
+     - out
+     - Stream progress of a requested job (``wz_ing_stream_t``, first beat
+       taken and TLAST taken), deadline mode only
    * - ``stray_o``
      - out
      - One pulse per beat dropped because its tag matched nothing
 
-TREADY, ``beat_valid_o`` and both pulses are low in reset.
+TREADY, ``beat_valid_o`` and the pulses are low in reset. wz_top connects the
+progress port to wz_jobq.
 
 Pipeline
 --------
@@ -80,20 +97,22 @@ registers, so the path is one 16-bit compare and a small OR tree. The slice
 moves one beat per cycle when the policing pops every cycle, so the rate is
 unchanged and every decision comes one cycle after the beat was taken.
 
-The snapshot of the job table is registered relative to the sequence
-counter. A slot holds job *seq* + k when its lap bit equals bit 3 of
-*seq* + k. Job *seq* has left the table when the fetch index in the slot
-state is past *seq* and its slot no longer holds it, and it is then skipped.
-The full 16-bit index is compared, because a run of departed jobs could be
-longer than the eight slots. Jobs complete in ring order and no state holds
-*seq* at a job that has left, so this is a guard rather than a case we
-expect.
-After the counter moves we wait one cycle for a fresh snapshot, and a job
-then spends one cycle in ``JOB_LOAD``. The context port is driven with the
-slot of *seq* at all times, and since *seq* holds still from ``JOB_IDLE``
-into ``JOB_LOAD``, G, C_INIT and DESCR_OFF have arrived when the job loads. Between the last beat of one job
-and the first beat of the next, the policing takes no beat for three cycles,
-and the slice absorbs two of them before TREADY falls.
+The snapshot of the job table is registered relative to the sequence counter.
+A slot holds job *seq* + k when its lap bit equals bit 3 of *seq* + k. Job
+*seq* has left the table when the head index in the slot state (the sequence
+of the next job to take a slot) is past *seq* and its slot no longer holds it,
+and it is then skipped. The full 16-bit index is compared, because a run of
+departed jobs could be longer than the eight slots. Jobs complete in sequence
+order and no state holds *seq* at a job that has left, so this is a guard
+rather than a case we expect. A later job is compared with the head beat only
+when it takes a stream, which in deadline mode means that its stream was
+requested. After the counter moves we wait one cycle for a fresh snapshot, and
+a job then spends one cycle in ``JOB_LOAD``. The context port is driven with
+the slot of *seq* at all times, and since *seq* holds still from ``JOB_IDLE``
+into ``JOB_LOAD``, G, C_INIT and DESCR_OFF have arrived when the job loads.
+Between the last beat of one job and the first beat of the next, the policing
+takes no beat for three cycles, and the slice absorbs two of them before
+TREADY falls.
 
 The issue register holds the raw beat and its 16 sequence bits. The next
 stage clamps -128 to -127, negates the lanes whose bit is 1 and writes the
@@ -174,7 +193,8 @@ Policing state machine
        *seq* has not left the table and no fetched job is unvalidated,
        others wait
    * - ``JOB_LOAD``
-     - Job *seq* becomes current, sequence and counters load
+     - Job *seq* becomes current, sequence and counters load. A job that takes
+       no stream closes here (see Deadline mode).
      - Wait
    * - ``JOB_STREAM``
      - Accepted, still expects LLRs
@@ -206,9 +226,9 @@ no tag: its entry is pushed with its valid bit clear. A DESC_ERR job's tag
 reads as 0 from the job queue and is no tag of the job, and a DUP_TAG job's
 tag is that of an older job, whose own entry covers its late beats. A job
 skipped because it has left the table is pushed as well. Its slot may by then
-hold the job eight later, so each slot keeps a copy of its tag and of its
-takes-beats bit, written while the slot holds job *seq* + k (the fetch index
-lies 1 + k to 8 + k past *seq*).
+hold the job eight later, so each slot keeps a copy of its tag and of whether
+its job takes a stream, written while the slot holds job *seq* + k (the head
+index lies 1 + k to 8 + k past *seq*).
 
 An accepted job that takes its G LLRs without TLAST closes at once and opens
 the overrun discard, which holds its tag, slot and ring index. The next job
@@ -247,6 +267,61 @@ once any of its LLRs has been received) and then emits an empty marker for
 every remaining block (count 0, first and last set, BF_ABORTED). A job
 aborted before it becomes current gets markers for all C blocks.
 
+Deadline mode
+-------------
+
+With MODE.DEADLINE set, a job takes beats only when the requested bit of its
+slot is set. The bit must be final by the time the job is validated in its
+slot, which ``wz_ingress_police`` asserts. ``JOB_LOAD`` decides as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job at load
+     - Outcome
+   * - DESC_ERR or DUP_TAG
+     - Closes without beats, as in in-order mode
+   * - Rejected
+     - Closes at once without beats. Rejected jobs never have a request, so
+       ``JOB_REJECT`` is not used in this mode.
+   * - Accepted, and without a request, aborted or cancelled
+     - TRUNCATED flag and one abort chunk, so all C blocks leave as empty
+       markers with BF_ABORTED. A requested job also opens a cancel entry.
+   * - Accepted and requested
+     - ``JOB_STREAM`` as in in-order mode
+
+A job without a request still takes its place in the tag history, but enters
+no tag, and it is never compared as a later job. A beat with its tag is
+therefore stray.
+
+In ``JOB_STREAM`` the cancelled bit of the slot acts like the abort bit. The
+job sends TRUNCATED and its abort chunk, and its tag opens a cancel entry that
+records whether its stream had begun.
+
+``wz_ingress_cancel`` has two entries, oldest first, each with the tag, slot,
+sequence and begun bit of a cancelled stream. In any state a head beat whose
+tag matches an entry is taken by the oldest such entry, after the overrun
+discard, which keeps priority. Such a beat is neither stray nor dropped, but
+while a job is current it counts towards that job's inactivity timeout, as an
+overrun beat does. An entry ends with its TLAST. Streams arrive in request
+order, so when the current requested job takes a beat, every entry is
+dropped. A third cancel while two entries are open pushes out the oldest,
+whose late beats then fall to the tag history. Only a source that breaks the
+TLAST rule gets there, and the timeout stays the guard against such a source.
+
+Stream progress is reported for requested jobs only:
+
+* ``first`` when the first beat of the stream is taken, by the job itself or
+  by its cancel entry when the stream had not begun,
+* ``last`` when its TLAST is taken, by the job, by its overrun discard or by
+  its cancel entry.
+
+A report is sent only while the job still holds its slot, because a
+cancelled job can complete before its TLAST arrives. Reports are registered
+and leave in the cycle after the policing takes the beat. In in-order mode no stream is cancelled and no progress is
+reported, both asserted, and the snapshot asserts that the jobs taking beats
+are exactly those with ``takes_beats``.
+
 Settled points
 --------------
 
@@ -284,11 +359,13 @@ Verification
 The testbench in ``dv/unit/ingress`` keeps a hand-built job table, derives
 the slot state and tags from it in the same cycle and answers both context
 reads from a register one cycle after the slot. It drives the stream from a
-case file, with random source gaps and random
-``beat_ready_i`` back-pressure, and checks every output beat, every block
-info, every flag pulse and the stray count. ``gen_cases.py`` writes the cases
-and their expected results from a model written against the specification,
-with the scrambling sequence taken from py3gpp's ``nrPRBS``. ``run.sh``
+case file, with random source gaps and random ``beat_ready_i``
+back-pressure, and checks every output beat, every block info, every flag
+pulse, every stream progress report and the stray count. The deadline-mode
+cases set MODE.DEADLINE in the slot state and raise the requested and
+cancelled bits as wz_jobq would. ``gen_cases.py`` writes the cases and their
+expected results from a model written against the specification, with the
+scrambling sequence taken from py3gpp's ``nrPRBS``. ``run.sh``
 builds into ``build/ingress`` and runs every case.
 
 .. list-table::
@@ -345,8 +422,41 @@ builds into ``build/ingress`` and runs every case.
      - 14 jobs through 8 slots
    * - throughput
      - No gaps, one beat per cycle plus at most one cycle per block
+   * - rejected_silent, rejected_then_silent
+     - A rejected job between two accepted ones, closed by the timeout, and a
+       silent job timed out behind it
+   * - silent_departed
+     - DESC_ERR and DUP_TAG jobs skipped after leaving the table, a later beat
+       with tag 0 is stray
+   * - reuse_unvalidated
+     - Beats of a reused tag wait for the unvalidated job that owns them
+   * - dl_no_stream, dl_no_stream_lead
+     - Deadline mode: a job without a request, a rejected job, a DESC_ERR
+       job, an aborted job without a request and a DUP_TAG job between two
+       requested jobs with the timeout off, and the same with the first
+       requested job after them
+   * - dl_cancel_before
+     - Cancels of two streams that have not begun, each answered by one TLAST
+       beat
+   * - dl_cancel_first, dl_cancel_mid
+     - Cancel after the first beat and in mid-stream, the rest discarded up
+       to TLAST
+   * - dl_cancel_two
+     - Two cancelled streams discarded at once, one begun and one not
+   * - dl_overrun_cancel
+     - An overrun discard open while a stream that has not begun is
+       cancelled
+   * - dl_progress
+     - First and last reports for single-beat, early-TLAST, whole and
+       overrun streams
+   * - dl_guard
+     - A requested stream timed out, and a cancelled stream without TLAST
+       ended by the next stream, its late beat falling to the history
+   * - dl_foreign
+     - Beats with the tag of a job without a request and of a rejected job
+       are stray
    * - random_*
      - Three random job sets, about one job in three with DESCR_OFF
 
 The seed is set with ``SEED``. The bench stops with a failure after 200,000
-cycles.
+cycles. At seed 1 ``run.sh`` reports 38 passed, 0 failed.
