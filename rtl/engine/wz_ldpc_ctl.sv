@@ -93,6 +93,7 @@ module wz_ldpc_ctl
   // The row and write-back done pulses and the restore tail land within three
   // cycles of a kill, so the block is held one cycle longer before release.
   localparam int unsigned KILL_CYCLES = 4;
+  localparam int unsigned KILL_CNT_W = $clog2(KILL_CYCLES);
   localparam int unsigned STOP_BOUND = 40;  // cycles from an abort to the stopped block
 
   typedef enum logic [3:0] {
@@ -143,21 +144,26 @@ module wz_ldpc_ctl
   // ABORT
   // The abort bit is registered before it stops a running block, so the only
   // abort paths left in a single cycle are the setup skip and the result flag.
-  logic                           abort_q;
-  logic                           run_phase;  // block owns the datapath and can be killed
-  logic                           kill;
-  logic [$clog2(KILL_CYCLES)-1:0] kill_cnt_q;
+  logic                  abort_q;
+  logic                  run_phase;  // block owns the datapath and can be killed
+  logic                  kill;
+  logic [KILL_CNT_W-1:0] kill_cnt_q;
+  logic                  kill_done;  // last cycle of the kill state
 
   assign run_phase = (state_q == ST_LOAD) || (state_q == ST_PASS) || (state_q == ST_ITER) ||
       (state_q == ST_FINISH) || (state_q == ST_RESTORE);
-  assign dp_flush_o = (state_q == ST_KILL);
+  assign kill_done = (state_q == ST_KILL) && (kill_cnt_q == KILL_CNT_W'(KILL_CYCLES - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       abort_q    <= 1'b0;
       kill_cnt_q <= '0;
+      dp_flush_o <= 1'b0;
     end else begin
       abort_q <= job_abort;
+      // Registered copy of the kill state for the datapath and the front end,
+      // so that no decode of state_q crosses into their layouts.
+      dp_flush_o <= kill || (state_q == ST_KILL && !kill_done);
       if (state_q == ST_KILL) begin
         kill_cnt_q <= kill_cnt_q + 1'b1;
       end else begin
@@ -920,7 +926,7 @@ module wz_ldpc_ctl
         end
 
         ST_KILL: begin
-          if (kill_cnt_q == ($bits(kill_cnt_q))'(KILL_CYCLES - 1)) begin
+          if (kill_done) begin
             state_q <= ST_RESULT;
           end
         end
@@ -1062,6 +1068,8 @@ module wz_ldpc_ctl
   else $error("wz_ldpc_ctl: datapath command of a killed block");
   assert property (@(posedge clk_i) disable iff (!rst_ni) kill |-> !start_fire && !release_block)
   else $error("wz_ldpc_ctl: kill outside a running block");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dp_flush_o == (state_q == ST_KILL))
+  else $error("wz_ldpc_ctl: flush out of step with the kill state");
 `endif
 
 endmodule

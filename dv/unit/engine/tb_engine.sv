@@ -895,23 +895,25 @@ module tb_engine
     PH_CHECK_PASS,
     PH_CRC_CHECK,
     PH_RESTORE,
-    PH_RO_WAIT
+    PH_RO_WAIT,
+    PH_SWEEP
   } phase_e;
 
-  string phase_names[6] = '{
+  string phase_names[7] = '{
       "load",
       "mid-row",
       "check-only pass",
       "CRC check",
       "restore",
-      "wait for the final readout"
+      "wait for the final readout",
+      "sweep"
   };
 
   pair_block_t abort_blk;
   pair_block_t next_blk;
   pair_block_t vecs[$];
-  int worst_free[6] = '{0, 0, 0, 0, 0, 0};
-  int worst_stop[6] = '{0, 0, 0, 0, 0, 0};
+  int worst_free[7] = '{0, 0, 0, 0, 0, 0, 0};
+  int worst_stop[7] = '{0, 0, 0, 0, 0, 0, 0};
 
   bit abort_watch = 1'b0;
   int abort_slot;
@@ -953,8 +955,98 @@ module tb_engine
       PH_CHECK_PASS: return u_dut.u_ctl.check_pass_q && u_dut.u_ctl.pass_q;
       PH_CRC_CHECK: return u_dut.u_ctl.u_term.chk_busy_q;
       PH_RESTORE: return u_dut.u_ctl.rs_issue;
-      default: return u_dut.u_ctl.state_q.name() == "ST_RO_START";
+      PH_RO_WAIT: return u_dut.u_ctl.state_q.name() == "ST_RO_START";
+      default: return 1'b1;
     endcase
+  endfunction
+
+  // Blocks are copied a column at a time and checked in place, because a
+  // whole-struct copy at 384 lanes unrolls into megabytes of C++ in Verilator.
+  typedef enum int {
+    BLK_ABORT,
+    BLK_NEXT,
+    BLK_AHEAD
+  } blk_role_e;
+
+  task automatic copy_block(int idx, blk_role_e role);
+    for (int col = 0; col < SB_COLS; col++) begin
+      case (role)
+        BLK_ABORT: abort_blk.sb[col] = vecs[idx].sb[col];
+        BLK_NEXT:  next_blk.sb[col] = vecs[idx].sb[col];
+        default:   ahead_blk.sb[col] = vecs[idx].sb[col];
+      endcase
+    end
+    for (int col = 0; col < BG1_SYS_COLS; col++) begin
+      case (role)
+        BLK_ABORT: abort_blk.hd[col] = vecs[idx].hd[col];
+        BLK_NEXT:  next_blk.hd[col] = vecs[idx].hd[col];
+        default:   ahead_blk.hd[col] = vecs[idx].hd[col];
+      endcase
+    end
+    case (role)
+      BLK_ABORT: begin
+        abort_blk.tc = vecs[idx].tc;
+        abort_blk.index = vecs[idx].index;
+      end
+      BLK_NEXT: begin
+        next_blk.tc = vecs[idx].tc;
+        next_blk.index = vecs[idx].index;
+        next_blk.iter = vecs[idx].iter;
+        next_blk.syn = vecs[idx].syn;
+        next_blk.crc = vecs[idx].crc;
+        next_blk.nodata = vecs[idx].nodata;
+      end
+      default: begin
+        ahead_blk.tc = vecs[idx].tc;
+        ahead_blk.index = vecs[idx].index;
+        ahead_blk.iter = vecs[idx].iter;
+        ahead_blk.syn = vecs[idx].syn;
+        ahead_blk.crc = vecs[idx].crc;
+        ahead_blk.nodata = vecs[idx].nodata;
+      end
+    endcase
+  endtask
+
+  task automatic load_sb(blk_role_e role);
+    for (int col = 0; col < SB_COLS; col++) begin
+      case (role)
+        BLK_ABORT: sb_mem[col] = abort_blk.sb[col];
+        BLK_NEXT:  sb_mem[col] = next_blk.sb[col];
+        default:   sb_mem[col] = ahead_blk.sb[col];
+      endcase
+    end
+  endtask
+
+  // check_pair_block for the next or the leading block of an abort case
+  function automatic bit check_role_block(blk_role_e role, int which, wz_eng_result_t got);
+    int index;
+    int sys_cols;
+    bit ok;
+    index = (role == BLK_NEXT) ? next_blk.index : ahead_blk.index;
+    sys_cols = ((role == BLK_NEXT) ? next_blk.tc.bg2 : ahead_blk.tc.bg2) != 0 ?
+        BG2_SYS_COLS : BG1_SYS_COLS;
+    ok = check(got.rob == pair_rob[which], "results out of order", index);
+    if (role == BLK_NEXT) begin
+      ok &= check_fields(got, next_blk.iter, next_blk.syn, next_blk.crc, next_blk.nodata, index);
+    end else begin
+      ok &=
+          check_fields(got, ahead_blk.iter, ahead_blk.syn, ahead_blk.crc, ahead_blk.nodata, index);
+    end
+    ok &= check(got.decoded, "block not decoded", index);
+    ok &= check(
+        pair_hd_count[which] == sys_cols,
+        $sformatf(
+            "%0d hard-bit words", pair_hd_count[which]
+        ),
+        index
+    );
+    for (int col = 0; col < sys_cols; col++) begin
+      if (pair_hd[which][col] !== ((role == BLK_NEXT) ? next_blk.hd[col] : ahead_blk.hd[col])) begin
+        ok &= check(1'b0, $sformatf("hard bits of column %0d differ", col), index);
+        break;
+      end
+    end
+    return ok;
   endfunction
 
   // Noise at Zc equal to the lane count. The CRC check case has data in the
@@ -992,17 +1084,18 @@ module tb_engine
     bit next_sb;
     bit accepted;
     bit ok;
+    string landed;  // state in the cycle the registered abort is first seen
 
     slot[0] = $urandom_range(NUM_SLOTS - 1);
     slot[1] = (slot[0] + 1 + $urandom_range(NUM_SLOTS - 2)) % NUM_SLOTS;
     pair_rob[0] = ROB_W'($urandom);
     pair_rob[1] = pair_rob[0] + ROB_W'(1 + $urandom_range(100));
     clear_table();
-    job_ctx[slot[0]] = make_ctx(abort_blk.tc);
-    job_ctx[slot[1]] = make_ctx(next_blk.tc);
+    job_ctx[slot[0]]   = make_ctx(abort_blk.tc);
+    job_ctx[slot[1]]   = make_ctx(next_blk.tc);
     job_abort[slot[0]] = 1'b0;
     job_abort[slot[1]] = 1'b0;
-    sb_mem = abort_blk.sb;
+    load_sb(BLK_ABORT);
     pair_hd_count = '{0, 0, 0};
     pair_hd_errors = 0;
     pair_loads = 0;
@@ -1067,17 +1160,21 @@ module tb_engine
     start.touched = next_blk.tc.has_data;
     start_valid = fired;
     next_sb = 1'b0;
+    landed = "";
     while (fired && pair_res.size() < 2 && wait_cycles < CASE_CYCLES) begin
       @(posedge clk);
       accepted = start_valid && start_ready;
       #1;
       wait_cycles++;
+      if (landed == "") begin
+        landed = u_dut.u_ctl.state_q.name();
+      end
       if (accepted) begin
         start_valid = 1'b0;
         start = '0;
       end
       if (!next_sb && pair_loads != 0) begin
-        sb_mem  = next_blk.sb;
+        load_sb(BLK_NEXT);
         next_sb = 1'b1;
       end
     end
@@ -1135,14 +1232,14 @@ module tb_engine
           ),
           number
       );
-      ok &= check_pair_block(next_blk, 1, pair_res[1]);
+      ok &= check_role_block(BLK_NEXT, 1, pair_res[1]);
     end
     if (free_cycles > worst_free[phase]) worst_free[phase] = free_cycles;
     if (stop_cycles > worst_stop[phase]) worst_stop[phase] = stop_cycles;
     $display(
-        "case %0d abort in %s at %0d, bg2 %0d zc %0d, then case %0d: free after %0d cycles, commands stop after %0d: %s",
-        number, phase_names[phase], offset, abort_blk.tc.bg2, abort_blk.tc.zc, next_blk.index,
-        free_cycles, stop_cycles, ok ? "PASS" : "FAIL");
+        "case %0d abort in %s at %0d (%s), bg2 %0d zc %0d, then case %0d: free after %0d cycles, commands stop after %0d: %s",
+        number, phase_names[phase], offset, landed, abort_blk.tc.bg2, abort_blk.tc.zc,
+        next_blk.index, free_cycles, stop_cycles, ok ? "PASS" : "FAIL");
     if (ok) passed++;
     else failed++;
   endtask
@@ -1178,7 +1275,7 @@ module tb_engine
     for (int which = 0; which < 3; which++) begin
       job_abort[slot[which]] = 1'b0;
     end
-    sb_mem = ahead_blk.sb;
+    load_sb(BLK_AHEAD);
     pair_hd_count = '{0, 0, 0};
     pair_hd_errors = 0;
     pair_loads = 0;
@@ -1217,7 +1314,7 @@ module tb_engine
       #1;
       wait_cycles++;
     end
-    sb_mem = abort_blk.sb;
+    load_sb(BLK_ABORT);
     start = '0;
     start.alloc.tag.slot = SLOT_W'(slot[1]);
     start.alloc.rob = pair_rob[1];
@@ -1267,7 +1364,7 @@ module tb_engine
         start = '0;
       end
       if (!next_sb && pair_loads >= 2) begin
-        sb_mem  = next_blk.sb;
+        load_sb(BLK_NEXT);
         next_sb = 1'b1;
       end
     end
@@ -1300,7 +1397,7 @@ module tb_engine
       );
     end
     if (ok) begin
-      ok &= check_pair_block(ahead_blk, 0, pair_res[0]);
+      ok &= check_role_block(BLK_AHEAD, 0, pair_res[0]);
       ok &= check(
           !pair_res[1].decoded && !pair_res[1].syn_ok && !pair_res[1].crc_ok &&
               pair_res[1].info.flags[BF_ABORTED],
@@ -1323,7 +1420,7 @@ module tb_engine
           ),
           number
       );
-      ok &= check_pair_block(next_blk, 2, pair_res[2]);
+      ok &= check_role_block(BLK_NEXT, 2, pair_res[2]);
     end
     if (free_cycles > worst_free[phase]) worst_free[phase] = free_cycles;
     $display(
@@ -1332,6 +1429,95 @@ module tb_engine
         abort_res_cycle - abort_cycle, ok ? "PASS" : "FAIL");
     if (ok) passed++;
     else failed++;
+  endtask
+
+  // ABORT SWEEP
+  // A run without an abort records the cycles, counted from the start as
+  // run_abort counts them, at which the block enters a state, begins a CRC
+  // check or gets its verdict. The block is then aborted so that the
+  // registered abort is first seen one cycle before, at and one cycle after
+  // each of them, up to the start of its final readout.
+  int sweep_at[$];
+  int sweep_readout;
+
+  task automatic sweep_events();
+    int slot;
+    int step;
+    string state;
+    string prev;
+
+    slot = $urandom_range(NUM_SLOTS - 1);
+    pair_rob[0] = ROB_W'($urandom);
+    pair_rob[1] = pair_rob[0] + 1'b1;
+    clear_table();
+    job_ctx[slot]   = make_ctx(abort_blk.tc);
+    job_abort[slot] = 1'b0;
+    load_sb(BLK_ABORT);
+    pair_hd_count = '{0, 0, 0};
+    pair_hd_errors = 0;
+    pair_loads = 0;
+    pair_res.delete();
+    pair_stall = 0;
+    pair_stalled = 1'b0;
+    pair_mode = 1'b1;
+    sweep_at.delete();
+    sweep_readout = -1;
+
+    start = '0;
+    start.alloc.tag.slot = SLOT_W'(slot);
+    start.alloc.rob = pair_rob[0];
+    start.has_data = abort_blk.tc.has_data;
+    start.touched = abort_blk.tc.has_data;
+    start_valid = 1'b1;
+    do begin
+      @(posedge clk);
+    end while (!start_ready);
+    #1;
+    start_valid = 1'b0;
+    start = '0;
+
+    step = 0;
+    prev = "";
+    while (pair_res.size() == 0 && step < CASE_CYCLES) begin
+      state = u_dut.u_ctl.state_q.name();
+      if (state == "ST_RO_START" && sweep_readout < 0) begin
+        sweep_readout = step;
+      end
+      if (sweep_readout < 0 && (state != prev || u_dut.u_ctl.chk_begin ||
+                                (u_dut.u_ctl.u_term.chk_busy_q && u_dut.u_ctl.ro_done_i))) begin
+        sweep_at.push_back(step);
+      end
+      prev = state;
+      @(posedge clk);
+      #1;
+      step++;
+    end
+    repeat (3) @(posedge clk);
+    #1;
+    pair_mode = 1'b0;
+  endtask
+
+  task automatic run_sweep(ref int number);
+    bit tried  [int];
+    int offset;
+
+    sweep_events();
+    if (sweep_readout < 0 || sweep_at.size() == 0) begin
+      $display("case %0d: sweep run of case %0d found no events", number, abort_blk.index);
+      failed++;
+      number++;
+      return;
+    end
+    foreach (sweep_at[event_idx]) begin
+      for (int delta = -2; delta <= 0; delta++) begin
+        offset = sweep_at[event_idx] + delta;
+        if (offset < 0 || offset + 1 >= sweep_readout || tried.exists(offset)) continue;
+        tried[offset] = 1'b1;
+        copy_block((number * 3) % vecs.size(), BLK_NEXT);
+        run_abort(number, PH_SWEEP, offset);
+        number++;
+      end
+    end
   endtask
 
   task automatic run_aborts(string dir);
@@ -1408,11 +1594,11 @@ module tb_engine
       phase_e phase;
       phase = phase_e'(plan[step][0]);
       if (phase == PH_RESTORE) begin
-        abort_blk = vecs[restore_cases[step%restore_cases.size()]];
+        copy_block(restore_cases[step%restore_cases.size()], BLK_ABORT);
       end else begin
         noise_block(phase, plan[step][2]);
       end
-      next_blk = vecs[(step*7)%vecs.size()];
+      copy_block((step * 7) % vecs.size(), BLK_NEXT);
       run_abort(number, phase, plan[step][1]);
       number++;
     end
@@ -1421,14 +1607,25 @@ module tb_engine
     for (int step = 0; step < 6; step++) begin
       phase_e phase;
       phase = (step < 2) ? PH_LOAD : (step < 4) ? PH_ROW : PH_RO_WAIT;
-      ahead_blk = vecs[(step*11+3)%vecs.size()];
+      copy_block((step * 11 + 3) % vecs.size(), BLK_AHEAD);
       noise_block(phase, 0);
-      next_blk = vecs[(step*13+5)%vecs.size()];
+      copy_block((step * 13 + 5) % vecs.size(), BLK_NEXT);
       run_abort_behind(number, phase, (step % 2 == 0) ? 2 : 37,
                        (phase == PH_LOAD) ? 150 : (phase == PH_ROW) ? 400 : 2500);
       number++;
     end
-    for (int phase = 0; phase < 6; phase++) begin
+    // Sweeps over the state changes of ET syndrome, ET CRC and restore blocks
+    noise_block(PH_ROW, 0);
+    abort_blk.tc.et_mode  = 1;
+    abort_blk.tc.max_iter = 3;
+    run_sweep(number);
+    noise_block(PH_CRC_CHECK, 0);
+    abort_blk.tc.max_iter = 4;
+    run_sweep(number);
+    copy_block(restore_cases[0], BLK_ABORT);
+    run_sweep(number);
+
+    for (int phase = 0; phase < 7; phase++) begin
       $display("abort in %s: worst %0d cycles to free, commands stop after %0d",
                phase_names[phase], worst_free[phase], worst_stop[phase]);
     end
