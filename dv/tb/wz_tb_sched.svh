@@ -85,6 +85,7 @@ end
 // WZ_DESIGN_PROBES.
 typedef struct {
   int unsigned engine;
+  longint      start;  // start handshake of the block
   longint      cycle;
   logic [15:0] idx;  // job sequence
 } cut_result_t;
@@ -93,10 +94,18 @@ cut_result_t cut_results[$];
 
 `ifdef WZ_DESIGN_PROBES
 for (genvar e = 0; e < ENGINES; e++) begin : g_cut_probe
+  longint started = -1;
+
   always @(posedge clk) begin
-    if (!rst_n) cut_results.delete();
-    else if (release_sync[1] && u_dut.res_valid[e] && u_dut.res_ready[e] && !u_dut.res[e].decoded)
-      cut_results.push_back('{engine: e, cycle: cycle, idx: u_dut.res[e].info.tag.idx});
+    if (!rst_n) begin
+      cut_results.delete();
+      started = -1;
+    end else if (release_sync[1]) begin
+      if (engine_start_fire[e]) started = cycle;
+      if (u_dut.res_valid[e] && u_dut.res_ready[e] && !u_dut.res[e].decoded)
+        cut_results.push_back('{engine: e, start: started, cycle: cycle,
+                              idx: u_dut.res[e].info.tag.idx});
+    end
   end
 end
 `endif
@@ -754,13 +763,18 @@ function automatic void sched_misses(output int unsigned with_deadline, output i
   end
 endfunction
 
-// Undecoded results of jobs that no ABORT write named, timed from the TIME change that
-// made the job late, and their completions from the later of that change and the
-// previous completion.
-function automatic int check_preemption(output longint worst, output int unsigned measured);
+// Undecoded results of jobs that no ABORT write named. A block that was in its engine
+// when the job became late is timed from that TIME change, and one that started later
+// from its own start. The job's completion is timed from the later of that change and
+// the last completion write of the job before it.
+function automatic int check_preemption(output longint worst, output int unsigned measured,
+                                        output longint worst_started,
+                                        output int unsigned started_late);
   int failures = 0;
   worst = -1;
   measured = 0;
+  worst_started = -1;
+  started_late = 0;
   foreach (cut_results[i]) begin
     int unsigned position = int'(cut_results[i].idx);
     int index;
@@ -778,16 +792,23 @@ function automatic int check_preemption(output longint worst, output int unsigne
                                       u_sched_checker.jobs[index].fetch_cycle, 0,
                                       cut_results[i].cycle + 1);
     if (late < 0) continue;
-    latency = cut_results[i].cycle - late;
-    measured++;
-    if (latency > worst) worst = latency;
+    if (cut_results[i].start > late) begin
+      latency = cut_results[i].cycle - cut_results[i].start;
+      started_late++;
+      if (latency > worst_started) worst_started = latency;
+    end else begin
+      latency = cut_results[i].cycle - late;
+      measured++;
+      if (latency > worst) worst = latency;
+    end
     if (latency > PREEMPT_BOUND + PREEMPT_TOLERANCE) begin
       sched_fail($sformatf(
-                 "engine %0d free %0d cycles after tag %04h became late at cycle %0d",
+                 "engine %0d free %0d cycles after tag %04h became late at cycle %0d (block started at %0d)",
                  cut_results[i].engine,
                  latency,
                  u_sched_checker.jobs[index].tag,
-                 late
+                 late,
+                 cut_results[i].start
                  ));
       failures++;
     end
@@ -843,7 +864,9 @@ task automatic run_sched();
   int closest;
   int unsigned cut_blocks;
   int unsigned measured;
+  int unsigned started_late;
   longint worst;
+  longint worst_started;
   string expect_path = {vector_dir, "/expect.txt"};
 
   read_sched_config({vector_dir, "/config.txt"});
@@ -876,7 +899,7 @@ task automatic run_sched();
   errors += check_sched_transfers();
   errors += check_sched_rings();
   errors += check_outcomes(cut_blocks);
-  errors += check_preemption(worst, measured);
+  errors += check_preemption(worst, measured, worst_started, started_late);
   skip_uncompared_images(expect_path);
   errors += u_checker.check_memory(expect_path, u_sys_mem.mem, u_sys_mem.written,
                                    u_sys_mem.written_okay, u_harq_mem.mem, u_harq_mem.written);
@@ -888,7 +911,7 @@ task automatic run_sched();
            u_req_source.cancels_after_end, u_req_source.cancel_beats_seen);
   $display("sched misses: %0d of %0d jobs with a deadline, %0d of them predicted on time, closest completion %0d ticks before its deadline",
            missed, with_deadline, exact_missed, closest);
-  $display("sched preemption: %0d undecoded blocks timed, worst %0d cycles, bound %0d, %0d cut blocks in outcomes",
-           measured, worst, PREEMPT_BOUND, cut_blocks);
+  $display("sched preemption: %0d undecoded blocks timed, worst %0d cycles, bound %0d, %0d cut blocks in outcomes, %0d blocks started after the change, worst %0d cycles from their start",
+           measured, worst, PREEMPT_BOUND, cut_blocks, started_late, worst_started);
   finish_run(0);
 endtask
