@@ -73,7 +73,8 @@ Units
      - Function
    * - wz_jobq
      - APB registers and interrupt, descriptor fetch, validation, the job table,
-       completion ring indices, abort
+       completion ring indices, abort, and in deadline mode the staging, the
+       scheduler, the late scans and the LLR requests
    * - wz_seg
      - Segmentation and rate-matching parameters with one sequential divider
    * - wz_ingress
@@ -96,8 +97,9 @@ Units
        validation through the shared segmentation rules, abort
    * - Ring modules
      - Descriptor fetch, slot lifecycle, cross-slot rules, LDPC validation
-       sequencer, page registers and completion writer, shared by wz_jobq,
-       wz_dlq and wz_ucq
+       sequencer, page registers with a page per cell, and completion writer,
+       shared by wz_jobq, wz_dlq and wz_ucq. wz_dlq and wz_ucq place them as
+       one ring core, wz_ring_queue.
    * - wz_enc_src
      - Payload reads, TB CRC and CB CRC24B, code-block split with filler,
        systematic columns
@@ -133,11 +135,12 @@ free, rate recovery stalls and ingress lowers TREADY. No LLR is dropped.
 Deadline scheduling
 -------------------
 
-Deadline scheduling across four cells is being added to the uplink units and
-is not yet available. It changes which job takes the next slot and leaves the
-job sequence that every unit walks as it is.
+With MODE.DEADLINE set, the uplink serves up to four cells and picks the next
+job by its deadline. This changes which job takes the next slot and leaves the
+job sequence that every unit walks as it is. wz_top connects ``m_llr_req_o``
+to the job queue and the stream progress of wz_ingress to wz_jobq.
 
-* wz_jobq holds the cell pages, TIME and one or two staging entries per cell.
+* wz_jobq holds the cell pages, TIME and two staging entries per cell.
   It fetches round robin over the cells, validates in staging and moves one
   staged head into the next slot, no-stream heads first and then the earliest
   key. It issues requests and cancels on ``m_llr_req`` and scans the slots
@@ -150,9 +153,13 @@ job sequence that every unit walks as it is.
   aborted at entry, discards a cancelled job's beats up to its TLAST and
   reports the first beat and the TLAST of each requested stream to wz_jobq
   (``wz_ing_stream_t``).
-* wz_engine stops a block in any phase within 40 cycles of an abort.
-* wz_out writes each completion into its cell's ring and decides the DEADLINE
-  status and the late flag.
+* wz_harq needs no change. Blocks of a job aborted at entry pass the
+  same-base wait as any aborted block, and a flush job writes its headers
+  invalid.
+* wz_engine kills a block in any phase within a few cycles of an abort (7 at
+  worst in the unit bench, 40 asserted).
+* wz_out writes each completion into its cell's ring, decides the DEADLINE
+  status and the LATE flag, and reports a miss with each completion.
 
 Memories
 --------
