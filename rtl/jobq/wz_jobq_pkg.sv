@@ -8,16 +8,16 @@ package wz_jobq_pkg;
   // A staged job, fetched and validated, waiting for a table slot
   typedef struct packed {
     logic                  busy;
-    logic                  stored;  // descriptor fully received
-    logic                  desc_err;  // a beat of the descriptor failed
-    logic                  ready;  // validated, the job may move
-    logic                  late;  // its deadline passed while staged
-    logic                  aborted;  // found by a software abort while staged
+    logic                  stored;      // descriptor fully received
+    logic                  desc_err;    // a beat of the descriptor failed
+    logic                  ready;       // validated, the job may move
+    logic                  late;        // its deadline passed while staged
+    logic                  aborted;     // found by a software abort while staged
     logic [CELL_W-1:0]     cell_id;
     logic [RING_IDX_W-1:0] ring_idx;
     status_e               status;
     crc_sel_e              cb_crc_sel;
-    logic [TIME_W-1:0]     key;  // deadline, or staging time plus the cell's slack
+    logic [TIME_W-1:0]     key;         // deadline, or staging time plus the cell's slack
     wz_desc_t              desc;
     wz_seg_rsp_t           seg;
   } wz_stage_t;
@@ -52,8 +52,8 @@ package wz_jobq_pkg;
   // One descriptor beat written over the fields it carries. The deadline word is
   // read only in deadline mode, so an in-order job has no deadline.
   function automatic wz_desc_t wz_desc_beat(wz_desc_t desc, logic [1:0] beat_idx,
-                                            logic [SYS_DATA_W-1:0] data, logic last,
-                                            logic err, logic with_deadline);
+                                            logic [SYS_DATA_W-1:0] data, logic last, logic err,
+                                            logic with_deadline);
     wz_desc_t next;
     next = desc;
     unique case (beat_idx)

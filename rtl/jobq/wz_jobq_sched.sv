@@ -24,19 +24,19 @@ module wz_jobq_sched
     output logic [RING_IDX_W-1:0] seq_o,
 
     // staged heads and the move into the table
-    input  wz_stage_t [CELLS-1:0] head_i,
-    input  logic                  move_abort_i,  // a software abort finds the moving head
-    output logic                  move_o,
-    output logic     [CELL_W-1:0] move_cell_o,
-    output logic                  load_abort_o,  // the job enters the table aborted
+    input  wz_stage_t [ CELLS-1:0] head_i,
+    input  logic                   move_abort_i,  // a software abort finds the moving head
+    output logic                   move_o,
+    output logic      [CELL_W-1:0] move_cell_o,
+    output logic                   load_abort_o,  // the job enters the table aborted
 
     // table
     input  logic          [NUM_SLOTS-1:0] busy_i,
     input  logic          [NUM_SLOTS-1:0] abort_i,
     input  logic          [NUM_SLOTS-1:0] closing_i,
-    input  logic          [NUM_SLOTS-1:0] sw_abort_i,   // software abort of the slot in this cycle
+    input  logic          [NUM_SLOTS-1:0] sw_abort_i,    // software abort of the slot in this cycle
     input  wz_slot_tags_t                 tags_i,
-    input  logic                          done_valid_i, // completion written with OKAY
+    input  logic                          done_valid_i,  // completion written with OKAY
     input  logic          [   SLOT_W-1:0] done_slot_i,
     output logic          [NUM_SLOTS-1:0] late_abort_o,
 
@@ -146,7 +146,7 @@ module wz_jobq_sched
   logic request_now;
   logic late_entry;
 
-  assign late_entry = chosen.late && !chosen.aborted && !move_abort_i;
+  assign late_entry  = chosen.late && !chosen.aborted && !move_abort_i;
   assign request_now = move_o && !chosen_no_stream && !move_abort_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -158,7 +158,7 @@ module wz_jobq_sched
       last_move_q <= '0;
       seq_q <= '0;
     end else begin
-      prev_pick_q <= pick_q;
+      prev_pick_q  <= pick_q;
       prev_valid_q <= pick_valid_q && !move_o;
       pick_valid_q <= 1'b0;
       for (int unsigned i = 0; i < CELLS; i++) begin
@@ -230,7 +230,7 @@ module wz_jobq_sched
   logic stream_last;
 
   assign stream_first = stream_valid_i && stream_i.first;
-  assign stream_last = stream_valid_i && stream_i.last;
+  assign stream_last  = stream_valid_i && stream_i.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -283,8 +283,8 @@ module wz_jobq_sched
       end
       if (done_valid_i) begin
         requested_q[done_slot_i[SLOT_IDX_W-1:0]] <= 1'b0;
-        dl_abort_q[done_slot_i[SLOT_IDX_W-1:0]] <= 1'b0;
-        dl_valid_q[done_slot_i[SLOT_IDX_W-1:0]] <= 1'b0;
+        dl_abort_q[done_slot_i[SLOT_IDX_W-1:0]]  <= 1'b0;
+        dl_valid_q[done_slot_i[SLOT_IDX_W-1:0]]  <= 1'b0;
       end
 
       // waiting request
@@ -323,15 +323,15 @@ module wz_jobq_sched
   always_comb begin
     requested_o = '0;
     cancelled_o = '0;
-    dl_abort_o = '0;
-    cell_id_o = '0;
-    ring_idx_o = '0;
+    dl_abort_o  = '0;
+    cell_id_o   = '0;
+    ring_idx_o  = '0;
     for (int unsigned s = 0; s < SLOTS; s++) begin
       requested_o[s] = requested_q[s];
       cancelled_o[s] = cancelled_q[s];
-      dl_abort_o[s] = dl_abort_q[s];
-      cell_id_o[s] = cell_q[s];
-      ring_idx_o[s] = ring_idx_q[s];
+      dl_abort_o[s]  = dl_abort_q[s];
+      cell_id_o[s]   = cell_q[s];
+      ring_idx_o[s]  = ring_idx_q[s];
     end
   end
 
@@ -353,6 +353,21 @@ module wz_jobq_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni) move_o |=> !move_o)
   else $error("wz_jobq_sched: moves in consecutive cycles");
 
+  // A head moves within 4 cycles while one is eligible and the next slot is free.
+  localparam int unsigned SUCCESSION = 4;
+
+  int unsigned stall_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) stall_q <= 0;
+    else if (deadline_i && |candidate && !busy_i[next_slot] && !move_o) stall_q <= stall_q + 1;
+    else stall_q <= 0;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stall_q < SUCCESSION)
+  else
+    $error("wz_jobq_sched: no move for %0d cycles with an eligible head and a free slot", stall_q);
+
   // Every move takes the head of its cell, which is the oldest staged job of that cell, so
   // the jobs of one cell take slots in ring order.
   logic [CELLS-1:0][RING_IDX_W-1:0] moved_idx_q;
@@ -372,8 +387,13 @@ module wz_jobq_sched
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) move_o && moved_any_q[pick_q] |->
                    chosen.ring_idx == moved_idx_q[pick_q] + 1'b1)
-  else $error("wz_jobq_sched: cell %0d moves ring index %0d after %0d", pick_q, chosen.ring_idx,
-               moved_idx_q[pick_q]);
+  else
+    $error(
+        "wz_jobq_sched: cell %0d moves ring index %0d after %0d",
+        pick_q,
+        chosen.ring_idx,
+        moved_idx_q[pick_q]
+    );
   assert property (@(posedge clk_i) disable iff (!rst_ni) move_o |-> chosen.cell_id == pick_q)
   else $error("wz_jobq_sched: head of cell %0d moved for cell %0d", chosen.cell_id, pick_q);
 `endif

@@ -18,7 +18,7 @@ module wz_jobq_stage
     // The assertions sample the reset synchronously in their disable condition.
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input logic deadline_i,  // MODE.DEADLINE
+    input logic deadline_i, // MODE.DEADLINE
 
     // rings of the cells
     input  logic  [CELLS-1:0]                 running_i,
@@ -43,22 +43,22 @@ module wz_jobq_stage
     input logic [CELLS-1:0][SLACK_W-1:0] slack_i,
 
     // tags of the table for the duplicate check
-    input logic [NUM_SLOTS-1:0] table_tag_valid_i,
-    input wz_slot_tags_t        table_tags_i,
+    input logic          [NUM_SLOTS-1:0] table_tag_valid_i,
+    input wz_slot_tags_t                 table_tags_i,
 
     input  logic             abort_valid_i,
     input  logic [TAG_W-1:0] abort_tag_i,
     output logic             abort_found_o,
 
     // heads, one per cell, and the move of one of them to the table
-    output wz_stage_t [CELLS-1:0] head_o,
-    input  logic                  move_i,
-    input  logic     [CELL_W-1:0] move_cell_i,
+    output wz_stage_t [ CELLS-1:0] head_o,
+    input  logic                   move_i,
+    input  logic      [CELL_W-1:0] move_cell_i,
 
     output logic [CELLS-1:0][STAGE_PER_CELL:0] count_o,  // jobs of each cell, fetching or staged
-    output logic                               move_abort_o,  // an abort finds the moving head
-    output logic                               reject_o,
-    output logic                               desc_err_o
+    output logic move_abort_o,  // an abort finds the moving head
+    output logic reject_o,
+    output logic desc_err_o
 );
 
   typedef logic [STAGE_PER_CELL-1:0][ENTRY_W-1:0] cell_queue_t;
@@ -351,7 +351,7 @@ module wz_jobq_stage
             entries_q[beat_entry].desc, beat_idx, beat_data, beat_last, beat_err, 1'b1
         );
         if (beat_last) begin
-          entries_q[beat_entry].stored <= 1'b1;
+          entries_q[beat_entry].stored   <= 1'b1;
           entries_q[beat_entry].desc_err <= beat_err;
         end
       end
@@ -372,7 +372,7 @@ module wz_jobq_stage
       end
 
       if (move_i) begin
-        entries_q[move_entry].busy <= 1'b0;
+        entries_q[move_entry].busy  <= 1'b0;
         entries_q[move_entry].ready <= 1'b0;
       end
     end
@@ -399,9 +399,8 @@ module wz_jobq_stage
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) queued == 32'($countones(entry_busy)))
-  else $error("wz_jobq_stage: %0d queued jobs for %0d busy entries", queued, $countones(
-      entry_busy
-  ));
+  else
+    $error("wz_jobq_stage: %0d queued jobs for %0d busy entries", queued, $countones(entry_busy));
   for (genvar k = 0; k < CELLS; k++) begin : g_cell_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      count_q[k] <= (STAGE_PER_CELL + 1)'(STAGE_PER_CELL))
