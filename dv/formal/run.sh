@@ -6,7 +6,8 @@ root=$(pwd)
 out="${root}/build/formal"
 mkdir -p "${out}"
 
-proofs=(fifo/fifo bitpack/bitpack seg_div/seg_div dispatch/dispatch dispatch/dispatch_cover dispatch/dispatch_one hmask/hmask sys_arb/sys_arb sys_arb/sys_arb_full pol_sel/pol_sel:600 pol_sel/pol_count:60 pol_sel/pol_sel_rank pol_ptr/pol_ptr pol_ptr/pol_ptr_walk)
+proofs=(fifo/fifo bitpack/bitpack seg_div/seg_div dispatch/dispatch dispatch/dispatch_cover dispatch/dispatch_one hmask/hmask sys_arb/sys_arb sys_arb/sys_arb_full pol_sel/pol_sel:600 pol_sel/pol_count:60 pol_sel/pol_sel_rank pol_ptr/pol_ptr pol_ptr/pol_ptr_walk
+  jobq_sched/jobq_sched:300 jobq_sched/jobq_sched_cover:120 jobq_sched/jobq_flow:300 jobq_sched/jobq_flow_cover:300)
 passed=0
 failed=0
 
