@@ -63,7 +63,7 @@ for test in "${cases[@]}"; do
   line=$(grep -h '^sched preemption:' "$(run_log "$test")" 2>/dev/null | tail -n 1)
   if [[ -n "$line" ]]; then
     count=$(sed -E 's/^sched preemption: ([0-9]+) .*/\1/' <<< "$line")
-    cycles=$(sed -E 's/.* worst (-?[0-9]+) cycles.*/\1/' <<< "$line")
+    cycles=$(sed -E 's/^sched preemption: [0-9]+ undecoded blocks timed, worst (-?[0-9]+) cycles.*/\1/' <<< "$line")
     timed=$((timed + count))
     ((cycles > worst)) && worst=$cycles
   fi
