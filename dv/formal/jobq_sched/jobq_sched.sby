@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 26
+depth 25
 
 [engines]
 abc bmc3

@@ -225,7 +225,7 @@ module wz_formal_jobq_sched
   `include "wz_formal_jobq_check.svh"
 
   // COVERS
-  // The proof runs to depth 26 and means little unless a cell's ring index wraps between
+  // The proof runs to depth 25 and means little unless a cell's ring index wraps between
   // two slot entries, both cells take slots, a request waits while a head that needs a
   // stream is ready, a head without a stream moves past a waiting request, and a second
   // request leaves once a stream has begun. Every cover is reached by step 13.
