@@ -9,7 +9,8 @@ is ``dv/model/wz_model/top.py`` and the downlink model is
 ``dv/model/wz_model/dl.py``, whose CRC, segmentation, encoding and rate
 matching are checked against py3gpp in ``dv/model/tests/test_dl.py``. The
 testbench never looks inside the design, except that the engine balance check
-watches the engine start and result handshakes (see Engine balance).
+and the preemption time watch engine handshakes (see Engine balance and
+Deadline scheduling).
 
 Testbench
 ---------
@@ -558,6 +559,272 @@ completion address, a descriptor beat read twice, an LLR beat missed or read
 again, an LLR read of a rejected job, and the beat shared by two segments
 read once. With ``uci_errors`` it also checks the relaxed reads of a job
 stopped by an LLR error and the failed write of a halted completion.
+
+Deadline scheduling
+-------------------
+
+A ``sched_`` test takes its vectors from ``python3 -m wz_model.gen_sched`` in
+the format of *Vector files*, Deadline scheduling vectors, and ``run_top.sh``
+passes ``+sched``. The block starts from reset with every cell disabled and in
+in-order mode, and one process executes ``commands.txt`` line by line. Every
+register write, the doorbells included, comes from the script, so the
+testbench programs nothing of its own. The run ends when the script is done
+and every cell has written the completion records of its ``cell`` line with
+OKAY, and both memories must then go idle within 2,000 cycles.
+
+In a ``sched_`` run ``wz_llr_req_source`` drives ``s_llr`` in place of
+``wz_llr_source``, in both modes. The ring-order source keeps driving the port
+in every other test, and the new source then holds TREADY of ``m_llr_req`` low
+and draws no random numbers, so those runs keep their random sequence.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - File
+     - Role
+   * - (include)
+     - ``dv/tb/wz_tb_sched.svh``
+     - Scheduling side of ``wz_tb``: file readers, the command script, the
+       end-of-run checks and the figures
+   * - ``wz_llr_req_source``
+     - ``dv/bfm/wz_llr_req_source.sv``
+     - Answers ``m_llr_req`` and sends the streams of ``streams.txt``
+   * - ``wz_sched_checker``
+     - ``dv/bfm/wz_sched_checker.sv``
+     - Order and cancel checks at the ports
+
+Request-following source
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The source holds one queue of streams. The ``ring`` streams enter it at the
+start, and each request appends the ``req`` stream of its cell and tag.
+Streams leave the queue in order and never interleave. Each waits a latency
+drawn from ``[source_lat_min, source_lat_max]`` before its first beat, and
+beats then follow with ``gap_pct`` percent of idle cycles, which carry random
+TDATA, TUSER and TLAST. TREADY of ``m_llr_req`` is high with probability
+``axi_ready_pct``.
+
+A cancel of a stream that has not begun turns it into one TLAST beat with
+zero data. A cancel of a stream that has begun ends it with TLAST after a
+number of further beats drawn from 0 to ``cancel_beats_max``, and a beat
+already offered counts against the 64 beats of the specification. A stream
+held by ``source.txt`` answers its cancel with TLAST at once. A cancel of a
+stream that has ended is counted and changes nothing.
+
+The source fails the run when:
+
+- ``m_llr_req`` has TVALID high in reset or in in-order mode (after each MODE
+  write the testbench reads MODE back to know the mode),
+- TDATA, TDEST or TUSER change while TVALID is held with TREADY low,
+- a request names a cell other than tag bits [15:14], asks again for a tag
+  whose stream is open, or has no ``req`` stream,
+- a cancel names a tag that was never requested, or comes twice,
+- a beat taken at ``s_llr`` is not from the stream at the head of the queue,
+- a requested stream has not ended with exactly one TLAST at the end of the
+  run, or a cancelled one took more than 64 beats after its cancel.
+
+Order checker
+~~~~~~~~~~~~~
+
+The checker watches APB, the descriptor reads (ID 0) and completion
+addresses on ``m_axi_sys``, ``m_llr_req`` and ``s_llr``. From the APB writes
+it takes each cell's ring bases and size, SLACK, the ABORT writes and a copy
+of TIME, restarted at every write of TIME or TIME_DIV and pulled onto the
+register at every read of TIME. A descriptor counts as fetched with its fourth
+read beat, and its tag, DEADLINE_VALID and DEADLINE are taken from the read
+data. The checks run at the end of the run and at every reset, over the
+records since the reset before.
+
+- Every request names a fetched, unrequested job of its cell, and a cell's
+  requests come in ring order.
+- No request leaves while the previous requested job, not cancelled, has had
+  no beat taken.
+- No request names a job whose deadline TIME had passed by more than 36
+  ticks (20 for the cancel, 16 of margin).
+- Against every other cell whose head was surely eligible, the request's key
+  must not be later than that head's key. A head counts as surely eligible
+  when its descriptor's last read beat came at least 416 cycles before the
+  request (the 400-cycle staging bound and 16 of margin), every requested job
+  ahead of it in its cell was requested at least 16 cycles before, every job
+  ahead of it without a request had its completion address taken at least 16
+  cycles before, and the head itself is requested later. A key is DEADLINE,
+  or the copy of TIME at the last read beat plus SLACK, taken with 4 ticks of
+  margin. Equal keys are not judged, because the round robin decides them.
+- A requested job whose stream has not ended gets its cancel within 36
+  cycles of the cycle its deadline passed, or within 24 cycles of an ABORT
+  write naming it, plus the cycles TREADY held the port off. A cancel of a job
+  that is neither late nor named by an ABORT write fails.
+
+Requests within 416 cycles after a write of TIME or TIME_DIV are not judged
+against other heads, and a cancel within 16 cycles of such a write is not
+judged either. The checker prints the requests it saw and checked, the head
+comparisons, the cancels timed and the violations.
+
+End-of-run checks
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Where
+   * - Every script ``rd`` and ``irq`` line
+     - ``wz_tb_sched.svh``
+   * - Transfers on ``m_llr_req`` equal to ``requests.txt``, when given
+     - ``wz_tb_sched.svh``
+   * - Each cell's completion ring filled with OKAY in ring order up to its
+       job count, 32 bytes per record, nothing beyond
+     - ``wz_tb_sched.svh``
+   * - Memory equal to ``expect.txt`` since the last reset, as in the other
+       tests, with the ranges of ``outcomes.txt`` left to the next check
+     - ``wz_cmpl_checker``
+   * - Every block of a ``preempt`` or ``any`` job in a legal form, its hard
+       bits, report and the record compared under their masks, and the
+       record's failed-block count equal to the cut blocks plus the decoded
+       blocks that did not pass
+     - ``wz_tb_sched.svh``
+   * - Request order, waiting request, late request and cancel timing
+     - ``wz_sched_checker``
+   * - Engine free within 64 cycles of the TIME change that made its job late,
+       and the job's completion address within 1,000 cycles of the later of
+       that change and the last completion address of the job before it (a
+       rewrite after RESTART counts)
+     - ``wz_tb_sched.svh``
+
+The preemption time is the one check of these that looks inside the design.
+It takes each engine result handshake with ``decoded`` low
+(``u_dut.res_valid``, ``u_dut.res_ready`` and ``u_dut.res``), finds the job
+from the block's sequence number, which is the job's position in the
+completion order, and times it from the first cycle at which the checker's
+TIME reached the job's deadline. A block whose start handshake came after that
+cycle is timed from its start instead and reported apart, against the same
+bound. Jobs named by an ABORT write are left out.
+Because the copy of TIME may be one tick off, the check allows 66 cycles and
+the figure is the measured time. The gate-level stand-in of ``wz_top`` has no
+such nets, so ``run_top.sh`` builds the probe with ``WZ_DESIGN_PROBES``.
+
+A job misses its deadline when its record has status DEADLINE or the LATE
+flag, or when its completion address was taken at or after its deadline by
+the checker's TIME. The last rule also counts misses in in-order mode, where
+the block ignores deadlines.
+
+Scheduling tests
+~~~~~~~~~~~~~~~~
+
+All runs are at seed 1 unless noted, and every one is in
+``dv/tests/cases/top_suite.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+     - State
+   * - ``sched_order``
+     - Four cells with random deadlines, every request against the order
+       checker and ``requests.txt``
+     - Known failure
+   * - ``sched_slack``
+     - Keys of jobs without a deadline, a descriptor error and a deadline-free
+       job at the heads of a loaded cell, the next job of that cell on time
+       (DR-25)
+     - Known failure
+   * - ``sched_no_stream``
+     - Late-at-entry, rejected and descriptor-error jobs between two requested
+       jobs with TIMEOUT 0, both requested jobs bit-exact (DR-23)
+     - Known failure
+   * - ``sched_late_flush_retx``
+     - Flush job late at entry on a valid image, the combine retransmission
+       reports the prior absent and matches a decode without a prior (DR-24)
+     - Known failure
+   * - ``sched_cancel``
+     - Cancels before the stream, at its first beat and in mid-stream, one
+       TLAST per requested stream (DR-26)
+     - Passing
+   * - ``sched_preempt``
+     - Deadlines passing in load, mid-row, in the check-only pass and under
+       CRC early termination, engine free within 64 cycles, the next job
+       bit-exact (DR-27)
+     - Known failure
+   * - ``sched_late_stages``
+     - Deadlines passing in HARQ prefill, in write-back and while the
+       completion waits (LATE flag)
+     - Known failure
+   * - ``sched_abort_tie``
+     - ABORT write and deadline in one TIME write (ABORTED wins), abort of a
+       staged job
+     - Known failure
+   * - ``sched_time``
+     - TIME written forward and back, TIME wrapping, BAD_DEADLINE, BAD_CELL
+     - Known failure
+   * - ``sched_mode``
+     - MODE written while idle and while busy (ignored, MODE_ERR)
+     - Known failure
+   * - ``sched_cmpl_fault``
+     - Failed completion write in one cell halts every cell, FATAL_CELL, the
+       rewrite on restart
+     - Passing
+   * - ``sched_shared_base``
+     - One HARQ base used by two cells, no deadlock
+     - Known failure
+   * - ``sched_reset``
+     - Reset in four-cell traffic, APB read in the first cycle after it, a
+       clean run after
+     - Known failure
+   * - ``sched_random``
+     - Random four-cell traffic with faults, seeds 1 to 3
+     - Seeds 2 and 3 passing, seed 1 a known failure
+   * - ``sched_mixed``
+     - The deadline-mode mixed case of ``make sched`` below, with every check
+       above
+     - Passing
+   * - ``sched_overload``
+     - The overload case of ``make sched`` below, with every check above
+     - Known failure
+   * - ``sched_mixed_inorder``
+     - The in-order comparison case of ``make sched``
+     - Passing
+
+The first failure of each known failure, on the design of commit fd5afde, is
+given in ``dv/tests/cases/known_failures.txt``. A run stopped by the watchdog
+names the script line it waited on.
+
+``make sched``
+~~~~~~~~~~~~~~
+
+``make sched`` runs ``dv/tb/run_sched.sh``, which runs ``sched_order``,
+``sched_mixed``, ``sched_mixed_inorder`` and ``sched_overload`` at seed
+``SEED`` (1 by default), two at a time, and prints four figures from their
+logs. The order and preemption figures are taken over all four runs. A figure
+from a failed run is printed with that note, and the script fails when a run
+fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Result
+   * - Order: requests checked and violations
+     - No violation
+     - 104 checked, 2 violations (in ``sched_order``)
+   * - Mixed deadlines: misses in deadline mode
+     - No miss
+     - 0 of 50
+   * - Mixed deadlines: misses in in-order mode, for comparison
+     - None
+     - 0 of 50
+   * - Overload: misses of the jobs predicted on time, which are those of the
+       slot after the overloaded one
+     - No miss
+     - 1 of 60 jobs (31 misses in all), run failed
+   * - Preemption: worst cycles from the TIME change to the engine free
+     - 64 cycles
+     - 12 (one block in an engine at the change), and 81 from the start for
+       30 blocks that started after their job was late
+
+The results are from seed 1 on the design of commit fd5afde.
 
 Tests
 -----
@@ -1174,7 +1441,8 @@ Status
 number of runs, the result of the last full run and the cover points that its
 instrumented runs hit are given in the results table of the README (Measured
 results). Runs that are expected to fail are listed in
-``dv/tests/cases/known_failures.txt``, which is empty.
+``dv/tests/cases/known_failures.txt``, each with its reason. It holds the
+scheduling tests that do not pass yet.
 
 ``wz_dispatch`` indexes its buffer arrays at their own width, so the
 one-engine build uses the default warnings. Assertions in that build check
