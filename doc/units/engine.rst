@@ -179,9 +179,9 @@ the rows never wait for a check. The iterations chain as with ET off.
   than an iteration this never holds the rows. The interlock applies only
   while checks run, so a NO_DATA block (which never starts a check) and the
   check pass are never held. The first row of the second iteration never
-  waits, and neither does a row start once the job is aborted. A check that
-  is due always starts once the previous block's result has been taken, so
-  every wait ends.
+  waits. A check that is due always starts once the previous block's result
+  has been taken, so every wait ends, and an abort kills a held block like
+  any other.
 * Stop. No further row starts, the rows in flight finish, and the block
   reports i iterations with the convergence flag of iteration i. The control
   then copies buffer i mod 2 into the posterior, one column per cycle, each
@@ -199,19 +199,51 @@ updates are discarded by the restore. A failing check lets the block finish
 normally with MAX_ITER iterations, where the output readout may still find a
 passing CRC.
 
-An abort is seen at a row start as before, and it releases the interlock so
-that a row start held for a check sees it at once. No check starts after it, a
-check already running is allowed to finish so that the CRC and the readout
-FIFO are empty for the next block, and its verdict is ignored. The block reports the
-completed iterations, ``decoded`` 0 and no hard bits. A NO_DATA block never
-starts a check and runs all its iterations.
+A NO_DATA block never starts a check and runs all its iterations.
 
-A block flagged DTX or ABORTED, or whose job is already aborted, reads nothing.
-It pulses ``load_done_o`` and reports ``decoded`` 0 with zero iterations. An
-abort during decoding is seen when the reader is about to start a row. The
-rows in flight finish, no further row starts, and the block reports the
-completed iterations with ``decoded`` 0 and the ABORTED flag set in
-``res_o.info``.
+Aborts
+~~~~~~
+
+A block flagged DTX or ABORTED, or whose job is already aborted at setup,
+reads nothing. It pulses ``load_done_o`` and reports ``decoded`` 0 with zero
+iterations.
+
+After setup the abort bit of the block's slot is registered once and then
+kills the block in any phase that uses the datapath: the load, the
+iterations, the check-only pass, the restore after a CRC stop, and the wait
+for the final readout of a block that has finished decoding. The kill acts as
+follows:
+
+* A kill during the load ends it with its ``load_done_o`` pulse, so dispatch
+  sees exactly one pulse per block.
+* The row reader and writer drop their current row, and once the kill state
+  is entered no soft-buffer read, edge, write-back or restore is issued.
+* The control holds a kill state for four cycles with the datapath flush
+  raised. The flush empties the front end and its pending columns, drops the
+  row reads in the pipeline, the record writes and every write-back stage,
+  and keeps only the final readout of an earlier block. Nothing of the killed
+  block reaches the posterior, the records or the snapshot. The row and
+  write-back done pulses of the killed rows land within three cycles, which
+  is why the state lasts four.
+* The block then reports the iterations it had completed, ``decoded`` 0, no
+  hard bits and the ABORTED flag in ``res_o.info``.
+
+A CRC check of the killed block that is already running cannot be stopped,
+because the packer empties only at its last word. It drains on its own and
+its verdict is dropped. Until it has drained, no readout or check starts,
+while the next block may already set up and load.
+
+When the result stage still holds the previous block's result, because that
+block's final readout is draining or its result has not been taken, the
+killed block's result is parked in a second register and the engine goes
+idle for the next block. The parked result is issued right after the one
+ahead of it, so results keep their block order.
+
+The control asserts that an aborted block leaves the datapath within 40
+cycles of its abort bit, that nothing is issued in the kill state and that no
+datapath command of the killed block follows the first kill cycle. The
+datapath asserts that a flush holds nothing of the killed block past its
+first cycle.
 
 Datapath
 --------
@@ -500,3 +532,37 @@ runs check that every hard-bit word carries the block's ``rob`` and that all
 K/Zc words were taken before the result. The script adds the pass counts of
 both runs. The ordering rule is also asserted in ``wz_engine``
 (no result while the readout FIFO holds a word).
+
+The abort cases follow. Besides a DTX block, a block of an aborted job, an
+abort during decoding, an abort at the CRC check interlock, one in the
+check-only pass and one during the final readout, the bench aborts 31 blocks
+of noise or of the vectors at chosen cycles of each phase: the load, mid-row
+on both base graphs, the check-only pass, a running CRC check and the
+restore. A block of the vectors is offered as soon as the abort is raised.
+Each case checks that the aborted block is reported with ``decoded`` 0, the
+ABORTED flag and no hard-bit word, that its result and the next start both
+come within 40 cycles of the abort bit, that ``load_done_o`` and
+``blk_done_o`` pulse once per block, and that the next block matches the
+model. Six more cases abort a block in its load, in its rows or while it waits
+to start its final readout, behind a final readout of the block before it
+that is held for 150 to 2,500 cycles. The next block must still be taken
+within 40 cycles, and the results must keep their order.
+
+A sweep then runs an ET syndrome block, an ET CRC block and a block stopped
+by a passing check once without an abort and records every cycle at which
+the block changes state, starts a CRC check or gets its verdict, up to its
+final readout. Each block is run again with the registered abort landing one
+cycle before, at and one cycle after each of these cycles, 80 cases at full
+size, with the same checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``dv/unit/engine/run.sh``, seed 1
+     - 826 passed, 0 failed (174 and 174 at full size, 192 and 192 at 16
+       lanes, the rest lint and the known-failure run)
+   * - Engine free after an abort, every phase and the sweep
+     - 7 cycles at worst, last read, write-back or restore at most 2 cycles
+       after the abort bit
