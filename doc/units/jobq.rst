@@ -528,6 +528,8 @@ Assertions
 * Every staged job takes exactly one slot, a moved job holds its slot with
   its ring index in the next cycle, and no two moves fall in consecutive
   cycles or into a busy slot.
+* While a head is eligible and the next slot is free, a head moves within
+  four cycles.
 * A cell's staged jobs are in ring order, and its moves take consecutive ring
   indices.
 * At most one requested job waits for its stream when a request is queued,
