@@ -1302,7 +1302,10 @@ A request is issued for every accepted job that is neither late nor aborted,
 when the job takes its slot, so requests leave in job sequence order. At most
 one requested job waits for its stream to begin. Until the first beat of its
 stream has been taken, no job that needs a stream moves into the job table,
-so no other request is issued.
+so no other request is issued. A requested job that is aborted (by an ABORT
+write or its deadline) stops waiting at once, because its cancel makes the
+source end its stream within 64 beats, and the next request may follow the
+cancel.
 
 A cancel carries the tag and cell of the request. It is issued for a requested
 job that an ABORT write or its deadline aborts before its stream has ended,
