@@ -913,8 +913,10 @@ CRC check of early termination) within 40 cycles of reaching the engine. The
 engine stops its reads and discards its pipeline and every pending
 write-back. The block reports the iterations it completed, NOT_DECODED and
 ABORTED, and zero hard bits. The next block starts from a clean engine and
-decodes bit-exactly. A block whose decode had finished before the abort
-reached the engine keeps its hard bits and report.
+decodes bit-exactly. A block keeps its hard bits and report only when the
+engine had issued its result before the abort reached it. A block whose
+iterations had ended but whose hard-bit readout had not been issued is
+reported as not decoded in the same way.
 
 HARQ
 ----
