@@ -85,7 +85,8 @@ module wz_jobq_sched
 
   // HEAD CHOICE
   // Heads that need no stream come first. The others compare their keys by signed
-  // differences, and equal keys go round robin from the cell after the last move.
+  // differences, and equal keys go round robin from the cell after the last compare winner.
+  // The pointer resets to the last cell, so cell 0 is first after reset.
   logic [CELLS-1:0] no_stream;
   logic [CELLS-1:0] candidate;
   logic [CELLS-1:0][CELL_W-1:0] rank;
@@ -155,7 +156,7 @@ module wz_jobq_sched
       pick_valid_q <= 1'b0;
       prev_pick_q <= '0;
       prev_valid_q <= 1'b0;
-      last_move_q <= '0;
+      last_move_q <= CELL_W'(CELLS - 1);
       seq_q <= '0;
     end else begin
       prev_pick_q  <= pick_q;
@@ -167,7 +168,7 @@ module wz_jobq_sched
           pick_valid_q <= !move_o;
         end
       end
-      if (move_o) begin
+      if (move_o && !chosen_no_stream) begin
         last_move_q <= pick_q;
       end
       if (move_o || inorder_fetch_i) begin

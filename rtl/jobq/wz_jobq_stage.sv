@@ -77,6 +77,7 @@ module wz_jobq_stage
 
   // FETCH CHOICE
   // The cell is chosen one cycle ahead, round robin from the cell after the last one fetched.
+  // The pointer resets to the last cell, so cell 0 is first after reset.
   // The choice is stale for one cycle at most, and the fetch checks the ring of the chosen
   // cell again.
   logic [CELLS-1:0] posted;
@@ -317,7 +318,7 @@ module wz_jobq_stage
       fetch_seq_q <= '0;
       queue_q <= '0;
       count_q <= '0;
-      last_q <= '0;
+      last_q <= CELL_W'(CELLS - 1);
       choice_q <= '0;
       choice_valid_q <= 1'b0;
       scan_q <= '0;

@@ -1366,8 +1366,8 @@ module tb_wz_jobq;
               check($sformatf("cell chosen for sequence %0d", job_table[s].idx), 64'(k),
                     64'(want));
             end
+            if (!cell_jobs[k][0].no_stream) last_move_cell = k;
             job_of_seq[job_table[s].idx] = cell_jobs[k].pop_front();
-            last_move_cell = k;
           end
         end
       end
@@ -1616,7 +1616,7 @@ module tb_wz_jobq;
       apb_write(cell_reg(k, R_CTRL), 1);
     end
     dl_done_seq = slots.head;
-    last_move_cell = 0;
+    last_move_cell = CELLS - 1;  // no move since reset
     order_checked = 1'b0;
     hold_streams = 1'b0;
     fail_next = '0;
