@@ -374,6 +374,20 @@ def test_late_flag_while_the_completion_waits():
     assert status_of(model, 2, 0) == (seg.ST_OK, True)
     assert model.read(PAGE * 2 + sched.CNT_MISS) == 1 and model.read(PAGE * 2 + sched.CNT_CMPL) == 1
     assert model.desc_head[3] == 1
+    assert model.find(tag_of(2, 1)).late_after_decode
+    assert not model.find(tag_of(1, 1)).late_after_decode
+
+
+def test_descriptor_error_is_never_late():
+    model = block(time=1000)
+    model.desc_faults.add((1, 0))
+    post(model, 1, small(tag_of(1, 1), 500), small(tag_of(1, 2), 5000))
+    enable(model, 1)
+    assert status_of(model, 1, 0) == (seg.ST_DESC_ERR, False)
+    assert model.read(PAGE * 1 + sched.CNT_MISS) == 0
+    expected = sched.evaluate(model, top.Memory())
+    record = expected[0].records[0]
+    assert struct.unpack_from("<H", record[1], 4)[0] == 0 and record[2] == bytes([0xFF] * 32)
 
 
 # MODE, IDLE AND INTERRUPTS
@@ -468,7 +482,8 @@ def test_dr23_requested_jobs_around_jobs_without_stream():
         assert struct.unpack_from("<H", exp.records[0][1], 4)[0] == reference.flags
     marker = memory.read(late.rpt_addr, 16)
     assert marker[1] == top.BF_ABORTED | top.BF_NOT_DECODED
-    assert expected[1].records[0][2][5] == 0xFF & ~sched.ABORT_SEEN_BIT
+    assert expected[1].records[0][2][5] == 0xFF
+    assert struct.unpack_from("<H", expected[1].records[0][1], 4)[0] & top.JF_ABORT_SEEN
 
 
 def test_dr24_late_flush_then_combine_finds_no_prior():

@@ -108,6 +108,7 @@ class Job:
     soft_abort: bool = False
     dl_abort: bool = False
     late_at_entry: bool = False
+    late_after_decode: bool = False  # deadline abort raised once every block had ended
     abort_phase: str = None  # phase in which the first abort reached the job
     beats_taken: int = 0
     stream: str = "none"  # none, queued, begun, ended
@@ -332,9 +333,15 @@ class Scheduler:
         for job in self.table:
             if not job.has_deadline or not job.accepted or job.soft_abort or job.dl_abort:
                 continue
-            if job.phase in ("stream", "decode") and is_late(self.time, job.desc.deadline):
+            if not is_late(self.time, job.desc.deadline):
+                continue
+            if job.phase in ("stream", "decode"):
                 job.dl_abort = True
                 self.close(job)
+            elif job.phase == "closing" and job.late_flag is None:
+                # Every block ended, so the abort only sets ABORT_SEEN and the status stays
+                # the job's own. A job whose completion write has started is left alone.
+                job.late_after_decode = True
 
     def abort(self, tag, settle=True):
         """Software abort by tag. Returns ABORT_STATUS."""
@@ -712,12 +719,12 @@ def evaluate(sched, memory, faults=(), any_jobs=(), keep_harq=True):
             continue
         if job.late_at_entry:
             res, mem = single_run(sched, job, [], memory, mine, 0)
-            flags = res.flags & ~top.JF_ABORT_SEEN
-            keep(exp, job, res, mem, memory, ST_DEADLINE, flags, record_mask(ABORT_SEEN_BIT))
+            keep(exp, job, res, mem, memory, ST_DEADLINE, res.flags | top.JF_ABORT_SEEN, record_mask())
             continue
         if not job.dl_abort:
             res, mem = single_run(sched, job, beats, memory, mine, False)
             flags = res.flags | (JF_LATE if job.late_flag else 0)
+            flags |= top.JF_ABORT_SEEN if job.late_after_decode else 0
             keep(exp, job, res, mem, memory, res.status, flags, record_mask())
             continue
         evaluate_preempt(exp, sched, job, beats, memory, mine, cut)
@@ -811,14 +818,15 @@ def evaluate_preempt(exp, sched, job, beats, memory, faults, cut):
     exp.harq = list(cut_res.harq_writes)
     merge(cut_mem, memory, only=cut_res.harq_writes, harq_writes=cut_res.harq_writes)
 
-    open_bits = ABORT_SEEN_BIT
-    some = cut_res.flags & ~top.JF_ABORT_SEEN & ~top.JF_TB_CRC_OK
+    some = cut_res.flags & ~top.JF_TB_CRC_OK | top.JF_ABORT_SEEN
     exp.status, exp.flags = ST_DEADLINE, some
-    exp.records.append(("some", record_bytes(job, ST_DEADLINE, some), record_mask(open_bits, True, True)))
-    if all(fully):
-        flags = full_res.flags | JF_LATE
+    exp.records.append(("some", record_bytes(job, ST_DEADLINE, some), record_mask(0, True, True)))
+
+    # A DTX block counts as not decoded, so such a job always takes DEADLINE
+    if all(fully) and not full_res.flags & top.JF_DTX:
+        flags = full_res.flags | JF_LATE | top.JF_ABORT_SEEN
         rec = record_bytes(job, full_res.status, flags, full_res.max_iterations, full_res.failed_blocks)
-        exp.records.append(("all", rec, record_mask(open_bits)))
+        exp.records.append(("all", rec, record_mask()))
 
 
 def evaluate_any(exp, sched, job, beats, memory, faults):
