@@ -2394,7 +2394,7 @@ Mutants
 applies each row of ``dv/mutants/mutants.tsv`` (one-line RTL faults) to a copy
 of the tree and runs the test named in the row, and the table, its columns and
 the drawing rules are described in the *Mutants* note. The
-table holds 60 rows. M31 left it with the ingress discard state whose line
+table holds 80 rows. M31 left it with the ingress discard state whose line
 it changed, and M06, M08, M14, M15, M37, M41 and M42 left it when the slot
 lifecycle of the three queues moved to ``rtl/common`` and took their lines. M35 to M44 were drawn with seed 59 from the downlink
 units only, five from control lines and five from the rest, and each runs
@@ -2410,7 +2410,13 @@ three write stages. All four are control lines, because the byte mirror has
 no operator to draw, and they run against ``unit:out``. M65 to M72 were
 drawn with seed 73 from ``wz_ring_slot``, ``wz_ring_jobs`` and ``wz_seg_val``,
 four from control lines and four from the rest, and run against the jobq or
-dlq bench.
+dlq bench. M73 to M92 were drawn with seeds 89, 97, 101 and 103 from the
+units changed for deadline scheduling (engine, ingress, output and job
+queue), ten from control lines and ten from the rest, and each runs against
+the bench of its unit. The benches kill sixteen of them. M75, M82 and M89
+survive until the engine, ingress and jobq benches gain the cases described
+in the *Mutants* note. M07 and M32 followed their lines into
+``wz_ingress_police.sv``.
 
 Each copy runs its bench until the first failed check, and under ``make``
 it compiles Verilator's C++ through ccache where it is installed and takes
@@ -2441,8 +2447,8 @@ stops the runner.
   request while the mutant's state differs from the design's. On M50, which
   the bench kills, a bounded run of the miter without its invariants finds
   a RAM write that differs. ``make mutants`` runs both proofs.
-- M20 stays waived with its written reason. M31 was waived as well until its
-  line went with the discard state (design review row R4-7).
+- M20 and M85 are waived with their written reasons. M31 was waived as well
+  until its line went with the discard state (design review row R4-7).
 
 The outcome totals of the last ``make mutants`` are given in the results table
 of the README (Measured results). The seconds per row of M45 to M60, from an
