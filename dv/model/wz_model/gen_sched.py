@@ -788,6 +788,10 @@ def slot_traffic(run, slots, loads, deadline_mode=True, any_slots=()):
             post = start + int(run.rng.integers(0, SLOT_CYCLES - 20_000))
             events.append((post, 3, dict(tbs=2000, bg2=1, rate=0.5, qm=4), post + SLOT_CYCLES))
     events.sort(key=lambda event: event[0])
+
+    # The work of an overloaded slot runs on to its deadline aborts, and the next slot's own
+    # work follows it, so a job due before both have drained may miss and is left open.
+    backlog_end = max((slot * SLOT_CYCLES + 2000 + 3 * SLOT_CYCLES // 2 for slot in any_slots), default=None)
     per_cell = [sum(1 for e in events if e[1] == cell) for cell in range(4)]
     size_log2 = max(4, int(np.ceil(np.log2(max(per_cell) if deadline_mode else len(events)))))
     run.start(mode=int(deadline_mode), time=0, time_div=0, ring_log2=size_log2)
@@ -798,7 +802,9 @@ def slot_traffic(run, slots, loads, deadline_mode=True, any_slots=()):
         tag = cell << 14 | (run.counts[ring] + 1) if deadline_mode else run.counts[0] + 1
         run.model.set_time(post)
         run.job(ring, deadline, shape=shape, tag=tag, order="req" if deadline_mode else "ring")
-        if (post - 2000) // SLOT_CYCLES in any_slots:
+        slot = (post - 2000) // SLOT_CYCLES
+        carried = backlog_end is not None and deadline < backlog_end + loads[slot] * SLOT_CYCLES
+        if slot in any_slots or carried:
             run.any_jobs.add((ring, run.counts[ring] - 1))
         run.at(post)
         run.post(ring)
