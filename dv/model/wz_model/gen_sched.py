@@ -701,14 +701,22 @@ def t_shared_base(run):
 
 def t_reset(run):
     run.start()
-    # every first job is due before every held second job, so the first jobs all stream
+    firsts = []
     for cell in range(4):
-        run.job(cell, deadline_draw(run.rng, 1000, 4000), shape="two")
+        firsts.append(run.job(cell, deadline_draw(run.rng, 1000, 4000), shape="two"))
         held = run.job(cell, deadline_draw(run.rng, 5000, 9000), shape="two")
         run.hold(held.tag, 7)
+
+    # A held job requested ahead of a first job would stop that job's stream behind its own,
+    # because the source keeps request order. Post the held jobs only once every first job
+    # has its request.
+    for cell in range(4):
+        run.post(cell, 1)
+    run.enable(0, 1, 2, 3)
+    for cell, first in enumerate(firsts):
+        run.wait("wait_requested", cell, f"{first.tag:04x}")
     for cell in range(4):
         run.post(cell)
-    run.enable(0, 1, 2, 3)
     run.wait("wait_cmpl", 0, 1)
     run.wait("delay", int(run.rng.integers(0, 3000)))
     run.reset()
