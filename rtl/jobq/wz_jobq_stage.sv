@@ -230,7 +230,8 @@ module wz_jobq_stage
 
   // CELL AND DEADLINE RULES
   // Both follow every other rule. The window and the slack key are registered from the entry
-  // under validation, which stays the same from its fetch to its validation write.
+  // under validation, which stays the same from its fetch to its validation write. Until that
+  // write the key field holds TIME of the last descriptor beat, and SLACK is added here.
   localparam logic [TIME_W-1:0] WINDOW = TIME_W'(1) << DEADLINE_WINDOW_LOG2;
 
   logic [TIME_W-1:0] ahead;  // deadline minus TIME
@@ -246,7 +247,7 @@ module wz_jobq_stage
       slack_key_q <= '0;
     end else begin
       outside_q   <= val_desc.deadline_valid && !ahead[TIME_W-1] && (ahead > WINDOW);
-      slack_key_q <= time_i + TIME_W'(slack_i[val_cell]);
+      slack_key_q <= entries_q[val_entry].key + TIME_W'(slack_i[val_cell]);
     end
   end
 
@@ -354,6 +355,7 @@ module wz_jobq_stage
         if (beat_last) begin
           entries_q[beat_entry].stored   <= 1'b1;
           entries_q[beat_entry].desc_err <= beat_err;
+          entries_q[beat_entry].key      <= time_i;
         end
       end
 
