@@ -497,7 +497,7 @@ Outcomes that depend on timing
        bits and ITERATIONS masked)
    * - DEADLINE or the job's own status with LATE, when every block had its
        LLRs
-     - Both records are accepted. The completion of the job ahead fails, so
+     - Both records are accepted unless a block is DTX, which gives DEADLINE. The completion of the job ahead fails, so
        the record is certainly written after the TIME write
    * - An ABORT write meeting the deadline
      - ABORTED and DEADLINE are both accepted, because the write cannot be
@@ -505,10 +505,11 @@ Outcomes that depend on timing
    * - A deadline during HARQ prefill of a combine job
      - Whether the held beat was taken is open, so the job is of class ``any``
    * - Jobs of an overloaded slot
-     - Class ``any``
-   * - ABORT_SEEN of a job that only its deadline aborted
-     - Masked. The specification defines ABORT_SEEN for an abort request and
-       does not say whether a deadline abort sets it
+     - Class ``any``, with ABORT_SEEN and LATE left open
+   * - Jobs of the next slot that are due before the carried-over work ends
+     - Class ``any``. The overloaded slot's work runs until its deadline
+       aborts (1.5 slots after that slot starts), and the next slot's own work
+       follows it, so a job due before both have drained may miss
 
 Readings of the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -519,7 +520,16 @@ the hand-worked tests in ``tests/test_sched.py`` check them:
 * The key of a job without a deadline uses the SLACK of its cell when it is
   staged.
 * LATE is set on any status but DEADLINE, so a rejected or software-aborted
-  job whose deadline has passed carries it and counts in CNT_MISS.
+  job whose deadline has passed carries it and counts in CNT_MISS. A
+  descriptor error has no deadline and never carries LATE.
+* Every deadline abort sets ABORT_SEEN. That includes a job that is late at
+  entry and a job whose blocks have all ended but whose completion write has
+  not started when it becomes late. The latter keeps its own status and takes
+  LATE as well.
+* A preempted job with a DTX block always takes DEADLINE, because a DTX block
+  counts as not decoded.
+* A record written again after RESTART keeps the LATE decision of the first
+  attempt.
 * A software abort after the deadline abort gives ABORTED, as the status
   precedence orders them. The vectors accept DEADLINE as well, as the
   interface specification allows.

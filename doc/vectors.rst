@@ -588,7 +588,9 @@ Deadline scheduling tests
      - One HARQ base used by two cells
    * - ``sched_reset``
      - A reset in four-cell traffic, an APB read in the first cycle after it
-       and a clean run after
+       and a clean run after. Each cell's held second job is posted only once
+       every first job has its request, because a held stream requested ahead
+       of a first job would stop it.
    * - ``sched_random``
      - Random four-cell traffic with random deadlines and faults
    * - ``sched_mixed``
@@ -603,5 +605,7 @@ cycles each, the rate of the uplink RV2 slot case. Cells 0 to 2 get one RV2
 flush job per slot (43 blocks at 90 % load) with its deadline 1.5 slots after
 the slot starts. Cell 3 gets small BG2 jobs posted at random times, each due
 one slot after it is posted. The jobs of the overloaded slot are of class
-``any``, and every job of the slot after it is ``exact``. The slot tests do not
+``any``. In the slot after it, a job is ``any`` when its deadline comes before
+the overloaded slot's deadline aborts plus the load of its own slot, and every
+other job is ``exact``. The slot tests do not
 compare HARQ images, and ``max_cycles`` is three slots past the last post.
