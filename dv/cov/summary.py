@@ -2,6 +2,7 @@
 
 import argparse
 import collections
+import pathlib
 import re
 
 import exclusions
@@ -48,12 +49,34 @@ def read_points(paths):
     return points, spans
 
 
+KNOWN_UNHIT = pathlib.Path(__file__).resolve().parent.parent / "tests/cases/known_unhit_covers.txt"
+
+
+def read_known_unhit(path):
+    """Cover point name to reason, from lines "name | reason"."""
+    known = {}
+    file = pathlib.Path(path)
+    if not file.exists():
+        return known
+    for line in file.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        name, _, reason = line.partition("|")
+        if not reason.strip():
+            raise SystemExit(f"{file.name}: {name.strip()} has no reason")
+        known[name.strip()] = reason.strip()
+    return known
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--covers", required=True, help="SystemVerilog file of the plan's cover points")
     parser.add_argument("--summary", required=True)
     parser.add_argument("--uncovered", required=True)
     parser.add_argument("--min", type=float, default=90.0)
+    parser.add_argument("--known-unhit", default=str(KNOWN_UNHIT),
+                        help="cover points that only listed known-failure tests reach")
     parser.add_argument("data", nargs="+")
     args = parser.parse_args()
 
@@ -129,10 +152,18 @@ def main():
     out.append(f"{'total':40} {lh:>6}/{lt:<7} {line_pct:6.1f} {bh:>6}/{bt:<7} {branch_pct:6.1f}")
 
     # COVER POINTS
-    missed_covers = [name for name in plan if not covers.get(name)]
+    # A point listed as known unhit is reported with its reason and does not
+    # fail the check. A listed point that is hit is reported so that its line
+    # can be removed, as the suite does for a known failure that passes.
+    known = read_known_unhit(args.known_unhit)
+    missed_all = [name for name in plan if not covers.get(name)]
+    missed_covers = [name for name in missed_all if name not in known]
+    missed_known = [name for name in missed_all if name in known]
+    stale_known = sorted(name for name in known if covers.get(name))
+    unknown_known = sorted(name for name in known if name not in plan)
     unplanned = sorted(set(covers) - set(plan))
     out.append("")
-    out.append(f"cover points hit: {len(plan) - len(missed_covers)} of {len(plan)}")
+    out.append(f"cover points hit: {len(plan) - len(missed_all)} of {len(plan)}")
     for name in plan:
         out.append(f"  {name:36} {covers.get(name, 'no data')}")
     for name in unplanned:
@@ -146,6 +177,10 @@ def main():
     problems = [f"exclusion error: {error}" for error in exclusion_errors]
     problems += [f"point inside an exclusion: {entry}" for entry in leaked]
     problems += [f"cover point not hit: {name}" for name in missed_covers]
+    problems += [f"cover point listed as known unhit is not in the plan: {name}" for name in unknown_known]
+    notes = [f"cover point not hit, known issue: {name} | {known[name]}" for name in missed_known]
+    notes += [f"cover point listed as known unhit is now hit: {name}" for name in stale_known]
+    out += [""] + notes if notes else []
     out += [""] + problems if problems else []
 
     with open(args.summary, "w") as handle:
@@ -154,9 +189,9 @@ def main():
         handle.write("\n".join(uncovered) + "\n")
 
     print(f"line coverage {line_pct:.1f}% ({lh}/{lt}), branch coverage {branch_pct:.1f}% ({bh}/{bt})")
-    print(f"cover points hit: {len(plan) - len(missed_covers)} of {len(plan)}")
+    print(f"cover points hit: {len(plan) - len(missed_all)} of {len(plan)}, {len(missed_known)} listed as known unhit")
     print(f"exclusions: {len(regions)}")
-    for entry in problems:
+    for entry in notes + problems:
         print(entry)
     checks = [
         line_pct >= args.min,
@@ -164,6 +199,7 @@ def main():
         not exclusion_errors,
         not leaked,
         bool(plan) and not missed_covers,
+        not unknown_known,
     ]
     failed = checks.count(False)
     print(f"RESULT {len(checks) - failed} {failed}")
