@@ -151,6 +151,12 @@ class Scenario:
             raise ScenarioError("timeout pause without a timeout")
         self.cmds.append(("T", self.timeout + 30))
 
+    def expire(self):
+        # The beats sent before this point time the current job out, so no pause is written.
+        if self.timeout == 0:
+            raise ScenarioError("timeout without a timeout")
+        self.cmds.append(("O",))
+
 
 class Model:
     """Policing, descrambling and block statistics of one scenario."""
@@ -369,7 +375,7 @@ class Model:
                 self.validate(cmd[1])
             elif kind in ("A", "K"):
                 self.abort(cmd[1])
-            elif kind == "T":
+            elif kind in ("T", "O"):
                 self.time_out()
         for job in self.sc.jobs:
             if job.installed and job.accepted and job.state != "closed" \
@@ -922,6 +928,26 @@ def case_dl_guard(seed):
     return sc
 
 
+def case_dl_cancel_long(seed):
+    # The discard of a cancelled stream takes more beats than TIMEOUT back to back while the
+    # next job is current. Discarded beats advance its inactivity timeout, so it times out
+    # before its own beats arrive and they fall to the history.
+    timeout = 60
+    sc = Scenario("dl_cancel_long", seed, timeout=timeout, max_gap=0, stall_pct=0, deadline=True)
+    a = sc.job(e0=64, c=2)
+    b = sc.job(e0=40, c=2)
+    sc.stream(a, beats=2, tlast=False)
+    # Let both beats leave the input buffer, since the cancel would discard one still held.
+    sc.pause(4)
+    sc.cancel(a)
+    for _ in range(timeout + 30):
+        sc.beat(a.tag)
+    sc.beat(a.tag, tlast=True)
+    sc.expire()
+    sc.stream(b)
+    return sc
+
+
 def case_dl_foreign(seed):
     # Jobs without a request never claim a beat. A beat with the tag of a later one is stray,
     # and so is one that arrives after it has closed, since it enters no tag in the history.
@@ -950,7 +976,7 @@ CASES = [case_back_to_back, case_g_not_multiple, case_saturation, case_descr_off
          case_rejected, case_wait_validation, case_reuse_unvalidated, case_recycle, case_throughput,
          case_dl_no_stream, case_dl_no_stream_lead, case_dl_cancel_before, case_dl_cancel_first,
          case_dl_cancel_mid, case_dl_cancel_two, case_dl_overrun_cancel, case_dl_progress,
-         case_dl_guard, case_dl_foreign]
+         case_dl_guard, case_dl_cancel_long, case_dl_foreign]
 
 
 def main():
