@@ -210,7 +210,9 @@ module wz_out_cmpl
   end
 
   // A descriptor deadline counts only in deadline mode.
-  assign has_deadline = regs_i.deadline_mode && ctx_i.deadline_valid && status != ST_DEADLINE;
+  // A descriptor-error job has no descriptor fields, its deadline word included.
+  assign has_deadline = regs_i.deadline_mode && ctx_i.deadline_valid && status != ST_DEADLINE &&
+      status != ST_DESC_ERR;
 
   // The address is formed again on every attempt, so a retry after RESTART
   // picks up a CMPL_BASE that software corrected while halted.
