@@ -79,19 +79,23 @@ elif [[ -n "$cache_dir" ]]; then
 fi
 
 # RUN
-# The second run holds hd_ready low for long stretches, on the last column of
+# The stall run holds hd_ready low for long stretches, on the last column of
 # every block in particular.
 simulate() {
   local name=$1 obj=$2 dir=$3
   local log=$build/$1.log
   shift 3
-  timeout 3600 "$obj/tb_engine" +dir="$dir" "$random_start" +verilator+seed+"$seed" "$@" \
+  timeout 3600 "$obj/tb_engine" +dir="$dir" "${flop_start:-$random_start}" +verilator+seed+"$seed" "$@" \
     >"$log" 2>&1
   local rc=$?
   grep -v "passed, .* failed" "$log" | grep -i "fail\|error\|case .*:" | grep -v PASS
   tally_log "$log" "$name" "$rc"
 }
 
+# The zero-start run decodes the first few blocks with every flop at 0. Flops
+# without a reset, such as the row flags of the controller, then hold a value
+# that the random start almost never gives them.
+flop_start=+verilator+rand+reset+0 simulate sim_zero_start "$build/obj" "$vectors" +blocks=4
 simulate sim "$build/obj" "$vectors" ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage.dat"}
 simulate sim_stall "$build/obj" "$vectors" +long_stalls \
   ${WZ_COVERAGE:+"+verilator+coverage+file+$build/coverage_stall.dat"}

@@ -304,6 +304,8 @@ module tb_engine
   int fd_cases;
   int fd_sb;
   int fd_exp;
+  int unsigned block_limit = 0;  // vector blocks to run, 0 for all
+  int unsigned blocks_run = 0;
 
   function automatic string next_line(int fd);
     string line;
@@ -482,6 +484,8 @@ module tb_engine
     end
 
     forever begin
+      if (block_limit != 0 && blocks_run == block_limit) break;
+      blocks_run++;
       line = next_line(fd_cases);
       if (line == "") break;
       if ($sscanf(
@@ -1645,6 +1649,8 @@ module tb_engine
     if (!$value$plusargs("dir=%s", dir)) dir = "build/engine/vectors";
     if ($value$plusargs("ready=%d", ready_pct)) begin
     end
+    if ($value$plusargs("blocks=%d", block_limit)) begin
+    end
     clear_monitors();
     #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -1654,7 +1660,7 @@ module tb_engine
     #1;
 
     run_vectors(dir);
-    if (!measure) begin
+    if (!measure && block_limit == 0) begin
       run_skips();
       run_overlap(dir);
       if (!$test$plusargs("no_aborts")) begin
