@@ -222,7 +222,23 @@ Throughput
 Features not yet available
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* Deadline scheduling across four cells is specified (Interface
-  specification, Deadline scheduling) and is being implemented. It is not
-  yet available. The block serves one uplink ring, and ``m_llr_req`` stays
-  idle.
+* Deadline scheduling across four cells (Interface specification, Deadline
+  scheduling) is in the RTL of the job queue, ingress, engine and output, and
+  ``m_llr_req`` is driven in deadline mode. Most ``sched_`` runs fail and are
+  listed in the known failures of the top-level suite with their first wrong
+  output (Verification, Deadline scheduling). The order checker finds
+  requests that do not name the earliest key, because the staged heads are
+  validated one after another through the shared segmentation unit, about
+  360 cycles each, so with several cells posting at once a later head
+  becomes eligible past the 400-cycle staging bound. Blocks of a job that
+  was already late when they reached an engine take up to 81 cycles to leave
+  it, against the 40-cycle stop. An ABORT write that meets the deadline in
+  ``sched_abort_tie`` reads ABORT_STATUS 2. ``sched_reset`` stalls before the
+  first completion of cell 0. The cover points that only these runs reach are
+  listed as known unhit in the coverage check. The changed units were
+  synthesized (``wz_engine`` and ``wz_jobq``) but not laid out, and the gate
+  level was not rerun. In-order mode, the reset value of MODE, behaves as
+  before and passes every earlier test.
+* The late scans of the job queue visit each staged job and each slot once
+  every 8 cycles, so a ``TIME`` written past a deadline and back again within
+  8 cycles can go unseen.
