@@ -1757,6 +1757,49 @@ fails the induction.
 The equivalence proofs of mutant rows are run by ``make mutants`` and are
 described under Mutants.
 
+Deadline scheduling proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We check the deadline staging and scheduler with bounded proofs at two cells,
+four slots, two staging entries per cell and rings of four, in deadline mode.
+Ring indices start two short of the wrap. The scheduler harness
+(``wz_formal_jobq_sched``) feeds ``wz_jobq_sched`` from a model of the staged
+heads. The flow harness (``wz_formal_jobq_flow``) adds ``wz_jobq_stage`` with
+its fetch and validation, using one valid descriptor form whose tag, deadline
+and QM are free, so rejects, descriptor errors, DUP_TAG, BAD_CELL and
+BAD_DEADLINE all occur.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Mode
+     - Depth
+   * - ``jobq_sched``
+     - BMC
+     - 25
+   * - ``jobq_sched_cover``
+     - cover
+     - 16
+   * - ``jobq_flow``
+     - BMC
+     - 26
+   * - ``jobq_flow_cover``
+     - cover
+     - 22
+
+The properties are:
+
+* successive slot entries of one cell advance the ring index by one;
+* every staged job takes exactly one slot, the next free one in sequence;
+* at most one requested job that is not aborted waits for its stream to begin.
+
+The covers show a wrap between two entries of one cell, both cells taking
+slots, a request waiting while a head that needs a stream is ready, a head
+with no stream moving past a waiting request, and a second request issued
+after a stream began. These are bounded proofs, not inductive ones, so they
+hold only up to the stated depths.
+
 Random simulation
 ~~~~~~~~~~~~~~~~~
 
