@@ -50,6 +50,7 @@ UNIT_TEST = {
 # Files whose own bench is not the one of their folder
 FILE_TEST = {
     "rtl/seg/wz_seg_arb.sv": "unit:sys_arb",
+    "rtl/common/wz_ring_queue.sv": "unit:dlq",
     "rtl/dl/wz_sys_arb.sv": "unit:sys_arb",
     "rtl/dl/wz_enc.sv": "unit:enc",
     "rtl/dl/wz_enc_par.sv": "unit:enc",
