@@ -236,7 +236,7 @@ Features not yet available
   ``sched_abort_tie`` reads ABORT_STATUS 2. ``sched_reset`` stalls before the
   first completion of cell 0. The cover points that only these runs reach are
   listed as known unhit in the coverage check. The changed units were
-  synthesized (``wz_engine`` and ``wz_jobq``) but not laid out, and the gate
+  synthesized (``wz_top``, ``wz_engine`` and ``wz_jobq``, all with positive slack) but not laid out, and the gate
   level was not rerun. In-order mode, the reset value of MODE, behaves as
   before and passes every earlier test.
 * The late scans of the job queue visit each staged job and each slot once

@@ -120,7 +120,7 @@ known issues, Conditions.
 | Mutants (60 rows) | survivors killed or proved equivalent, at most two waived | 57 killed, 1 waived (M20), 2 proved equivalent (M51, M55) | 04d3b64 | `make mutants` |
 | CI time on two cores | inside two hours | 34 min 29 s (unit benches 1,165 s, elaboration 466 s, model 336 s, top-level build 567 s, top-level suite 300 s, mutants 577 s, formal 806 s). Earlier 28 min 11 s (0ae0a5d), 28 min 46 s (716e57f), 26 min 35 s (833d90e), 50 min 45 s (4ff7df0), and 9 min 37 s on eight cores (606ab03) | 04d3b64 | `.ci/run` |
 | Synthesis, slow corner, 2,604 ps | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | `wz_top` +434.3 ps, `wz_engine` +569.6 ps, worst other unit +468.6 ps (`wz_sys_arb`), `wz_jobq` +680.1 ps, no input-to-output path | 9042e4c (`wz_top`, `wz_engine`), 61cfbbf (`wz_jobq`), 9ff14ad and 483f98e (other units) | `make synth` |
-| Synthesis of the deadline-scheduling RTL | as above | `wz_engine` +575.0 ps, `wz_jobq` +326.0 ps (eight slots, four cells), no input-to-output path; `wz_top` not finished in time | 0d56537 | `SYNTH_UNITS="wz_engine wz_jobq wz_top" make synth` |
+| Synthesis of the deadline-scheduling RTL | as above | `wz_top` +512.5 ps (883,545 cells), `wz_engine` +575.0 ps, `wz_jobq` +326.0 ps (eight slots, four cells, 161,003 cells), no input-to-output path | 0d56537 | `SYNTH_UNITS="wz_engine wz_jobq wz_top" make synth` |
 | Layout per unit, ASAP7 | every unit routed, no DRC, no negative slack | all 36 layouts routed clean, worst setup +26.6 ps (`wz_rr_rest`), worst hold +11.5 ps (`wz_ldpc_dp`), no DRC | layouts of 9042e4c, checked on 0dddcaa | `make pnr`, `make pnr-release` |
 | Engine stop on an abort, every phase | 40 cycles | 7 cycles at 384 and 16 lanes (before 49 to 324) | 0d56537 | `make test-unit` (engine bench) |
 | Deadline scheduling, seed 1 | every request the earliest eligible key, no misses in the mixed case, no misses after the overloaded slot, engine free within 64 cycles | order 2 violations in 104 checked requests, mixed 0 of 50 misses (in-order mode 0 of 50), overload 1 miss of the jobs due after the overloaded slot, preemption 12 cycles for the block in an engine, up to 81 cycles for blocks started after their job was late | fd5afde, before later scheduler fixes | `make sched` |
