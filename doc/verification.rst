@@ -2490,7 +2490,8 @@ stops the runner.
   request while the mutant's state differs from the design's. On M50, which
   the bench kills, a bounded run of the miter without its invariants finds
   a RAM write that differs. ``make mutants`` runs both proofs.
-- M20 and M85 are waived with their written reasons. M31 was waived as well
+- M20, M85 and M89 are waived with their written reasons, one more than the
+  target of two (M89 is described in the *Mutants* note). M31 was waived as well
   until its line went with the discard state (design review row R4-7).
 
 The outcome totals of the last ``make mutants`` are given in the results table

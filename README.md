@@ -150,7 +150,7 @@ The detail of each issue is in Results and known issues, Known issues.
 - The downlink payload reader waits for the previous job's reads to drain.
 - Aborted downlink and UCI jobs write n or n + 1 blocks or segments, as specified.
 - A downlink job aborted in the cycle its reader starts it can still read one burst, and no test aims at that cycle.
-- Mutant M20 is waived as unreachable, and M31 was waived by reading.
+- Mutants M20, M85 and M89 are waived, one more than the target of two, and M31 was waived by reading. M89 is seen only in the job queue's completion context, and a bench check for it failed on the unmodified design in a way that was not traced.
 - Mutants M65, M66, M67 and M72 are killed only by assertions, not by bench outputs.
 - Verilator never counts two `return` arms in `wz_rm` as hit.
 - `uci_pusch_demux` places HARQ-ACK on the PUSCH, but not CSI.
