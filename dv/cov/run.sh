@@ -70,6 +70,11 @@ while read -r result; do
     name+=_$(echo "${plusarg#+}" | tr -c 'a-zA-Z0-9\n' '_')
   done
   [[ "$result" == fail* ]] && echo "note: top run $entry failed its checks"
+  # A listed known failure stops at its first error and writes no data.
+  if [[ "$result" == fail* ]] && grep -qxF "$entry" <(sed -e 's/ *|.*//' -e '/^#/d' dv/tests/cases/known_failures.txt); then
+    [[ -s "$out/top/$name/coverage.dat" ]] || echo "note: top run $entry is a listed known failure and wrote no coverage data"
+    continue
+  fi
   [[ -s "$out/top/$name/coverage.dat" ]]
   tally $? "top run $entry wrote no coverage data"
 done < <(cat "$out"/top/suite/*.result 2> /dev/null)
