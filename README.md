@@ -112,13 +112,13 @@ known issues, Conditions.
 | Fixed-point loss at 10 % BLER | at most 0.3 dB | 0.08 dB (BG1 rate 1/3), 0.02 dB (BG2 rate 1/5), 0.08 dB (RV0 plus RV2) | not rerun on this tree | `make fxp` |
 | UCI fixed-point loss at 10 % BLER (A = 12, 64, 400) | at most 0.3 dB | 0.03, 0.09 and 0.08 dB, 2,000 blocks per point after a 200-block pilot, 2 h 40 min on three processes | 369df3e | `make fxp-uci` |
 | UCI DTX false successes, 2,000 blocks per case | near the CRC's rate | CRC6 35 and 37 (A = 12, 16), CRC11 8 and 12 (A = 20, 400) | 9cfe328 | `make fxp-uci FXP_UCI_FLAGS="--configs= --resume"` |
-| Top-level suite | all pass | 157 of 157 runs (27 downlink, 26 UCI runs of 21 `uci_*` tests, 4 one-engine) | 04d3b64 | `make test-top` |
-| Unit benches and reference model | all pass | 434,109 checks with two known failures, model 115 of 115 | 04d3b64 | `make test-unit`, `make test-model` |
+| Top-level suite | all pass | 152 runs pass, 12 scheduling runs listed known failures | 7065eb7 | `make test-top` |
+| Unit benches and reference model | all pass | 435,674 checks with the listed known failures, model 164 of 164 | 7065eb7 | `make test-unit`, `make test-model` |
 | Lint and elaboration | clean | pass | 04d3b64 | `make lint`, `make elab` |
-| Line and branch coverage, cover points | 90 %, every cover point hit | lines 98.9 % (3,028 of 3,062), branches 97.8 % (2,224 of 2,274), 115 of 115 cover points (24 UCI), 12 exclusions | 04d3b64 | `make ci` |
-| Formal proofs | all proved | 14 proof files hold, dispatch cover run and 3 random simulations pass, 17 passed | 04d3b64 | `make formal` |
-| Mutants (60 rows) | survivors killed or proved equivalent, at most two waived | 57 killed, 1 waived (M20), 2 proved equivalent (M51, M55) | 04d3b64 | `make mutants` |
-| CI time on two cores | inside two hours | 34 min 29 s (unit benches 1,165 s, elaboration 466 s, model 336 s, top-level build 567 s, top-level suite 300 s, mutants 577 s, formal 806 s). Earlier 28 min 11 s (0ae0a5d), 28 min 46 s (716e57f), 26 min 35 s (833d90e), 50 min 45 s (4ff7df0), and 9 min 37 s on eight cores (606ab03) | 04d3b64 | `.ci/run` |
+| Line and branch coverage, cover points | 90 %, every cover point hit | lines 98.9 % (3,282 of 3,318), branches 98.0 % (2,422 of 2,471), 130 of 137 cover points, 7 scheduling points listed known unhit; on 7065eb7 the step failed on known-failure runs without data, fixed in 66777fb and rerun on the same data | 7065eb7, 66777fb | `make ci` |
+| Formal proofs | all proved | 21 passed, the four scheduling proofs bounded at depths 16 to 26 | 7065eb7 | `make formal` |
+| Mutants (80 rows) | survivors killed or proved equivalent, at most two waived | 75 killed, 3 waived (M20, M85, M89, one over the target), 2 proved equivalent (M51, M55) | 7065eb7 | `make mutants` |
+| CI time on two cores | inside two hours | about 57 min on 7065eb7 (unit benches 1,679 s, top-level suite 664 s, mutants 1,183 s, formal 1,073 s), which failed only its coverage step; 34 min 29 s on 04d3b64 | 7065eb7 | `.ci/run` |
 | Synthesis, slow corner, 2,604 ps | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | `wz_top` +434.3 ps, `wz_engine` +569.6 ps, worst other unit +468.6 ps (`wz_sys_arb`), `wz_jobq` +680.1 ps, no input-to-output path | 9042e4c (`wz_top`, `wz_engine`), 61cfbbf (`wz_jobq`), 9ff14ad and 483f98e (other units) | `make synth` |
 | Synthesis of the deadline-scheduling RTL | as above | `wz_top` +512.5 ps (883,545 cells), `wz_engine` +575.0 ps, `wz_jobq` +326.0 ps (eight slots, four cells, 161,003 cells), no input-to-output path | 0d56537 | `SYNTH_UNITS="wz_engine wz_jobq wz_top" make synth` |
 | Layout per unit, ASAP7 | every unit routed, no DRC, no negative slack | all 36 layouts routed clean, worst setup +26.6 ps (`wz_rr_rest`), worst hold +11.5 ps (`wz_ldpc_dp`), no DRC | layouts of 9042e4c, checked on 0dddcaa | `make pnr`, `make pnr-release` |
