@@ -31,11 +31,22 @@ if {$port_reference ne ""} {
   set port_clock [list -clock [get_clocks io_clock]]
 }
 
+# Hold at a cut between two units belongs to the receiving side: an input
+# may change at the clock edge (minimum delay 0), so each unit pads its own
+# input paths, and an output's 5 % minimum only keeps the driving side from
+# padding the same path a second time. The top must then keep the skew
+# between a driving flop and the receiving unit's earliest sink below the
+# driver's clock-to-output delay, as Sign-off states.
 set data_inputs [delete_from_list [all_inputs -no_clocks] $rst_port]
 set_input_delay -max [expr {$clk_period * 0.30}] {*}$port_clock $data_inputs
-set_input_delay -min [expr {$clk_period * 0.05}] {*}$port_clock $data_inputs
+set_input_delay -min 0 {*}$port_clock $data_inputs
 set_output_delay -max [expr {$clk_period * 0.30}] {*}$port_clock [all_outputs]
 set_output_delay -min [expr {$clk_period * 0.05}] {*}$port_clock [all_outputs]
+
+# Each input is driven by a 2x buffer and each output drives the platform's
+# synthesis load, about four gate inputs.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 3.898 [all_outputs]
 
 # The reset is left untimed until placement has buffered it, so synthesis and
 # the floorplan repair see data paths only. syn/time_reset.tcl then times a

@@ -9,7 +9,7 @@ proc wz_port_clock {reference} {
 proc wz_input_delays {ports reference} {
   set clk_period [get_property [get_clocks core_clock] period]
   set_input_delay -max [expr {$clk_period * 0.30}] {*}[wz_port_clock $reference] $ports
-  set_input_delay -min [expr {$clk_period * 0.05}] {*}[wz_port_clock $reference] $ports
+  set_input_delay -min 0 {*}[wz_port_clock $reference] $ports
 }
 
 proc wz_output_delays {ports reference} {
