@@ -153,7 +153,7 @@ that the cell has no job staged or in the job table.
    * - 0x008
      - STATUS
      - RO
-     - 0
+     - 0x4
      - [0] RUNNING (RING_EN and not HALTED), [1] HALTED, [2] IDLE (job table empty),
        [7:4] number of busy job slots
    * - 0x00C
@@ -165,7 +165,8 @@ that the cell has no job staged or in the job table.
      - DESC_BASE_LO
      - RW
      - 0
-     - Descriptor ring base [31:0], bits [5:0] ignored (64-byte aligned)
+     - Descriptor ring base [31:0], bits [5:0] ignored and read as 0 (64-byte
+       aligned)
    * - 0x014
      - DESC_BASE_HI
      - RW
@@ -176,7 +177,7 @@ that the cell has no job staged or in the job table.
      - RW
      - 0
      - [3:0] log2 of the ring size, 1 to 12. Both rings have 2^RING_LOG2 entries.
-       A value of 0 or above 12 is treated as 1.
+       A value of 0 or above 12 is treated as 1 and reads back as written.
    * - 0x01C
      - DESC_TAIL
      - RW
@@ -191,7 +192,8 @@ that the cell has no job staged or in the job table.
      - CMPL_BASE_LO
      - RW
      - 0
-     - Completion ring base [31:0], bits [4:0] ignored (32-byte aligned)
+     - Completion ring base [31:0], bits [4:0] ignored and read as 0 (32-byte
+       aligned)
    * - 0x028
      - CMPL_BASE_HI
      - RW
@@ -230,7 +232,8 @@ that the cell has no job staged or in the job table.
      - [15:0] tag, [31] go. Requests an abort of the job holding the tag,
        staged or in the job table. A job holds its tag once its whole
        descriptor has been read, so an abort written while the descriptor
-       read is outstanding is ignored.
+       read is outstanding is ignored. A write with go 0 is ignored and
+       leaves ABORT_STATUS unchanged.
    * - 0x054
      - ABORT_STATUS
      - RO
@@ -292,7 +295,7 @@ that the cell has no job staged or in the job table.
    * - 0x0A0
      - MODE
      - RW
-     - 0
+     - 0x100
      - [0] DEADLINE, 0 in-order mode, 1 deadline mode. [8] IDLE (read-only),
        every cell's RING_EN clear, no job staged and the job table empty.
    * - 0x0A4
@@ -1288,7 +1291,7 @@ MODE can change only while MODE.IDLE is 1. A write at any other time is
 ignored and sets IRQ_STATUS.MODE_ERR.
 
 After reset every cell's RING_EN is clear, TIME and TIME_DIV are 0, every
-SLACK is 192000, MODE is 0, the staging entries are empty, no slot is
+SLACK is 192000, MODE.DEADLINE is 0, the staging entries are empty, no slot is
 requested or cancelled, and ``m_llr_req_o`` has TVALID low. The round robins
 of the fetch and of the scheduler start at cell 0.
 
@@ -1373,7 +1376,7 @@ of the uplink page (two-cycle access, unmapped offsets read 0, PSTRB ignored).
    * - 0x808
      - DL_STATUS
      - RO
-     - 0
+     - 0x4
      - [0] RUNNING (RING_EN and not HALTED), [1] HALTED, [2] IDLE (no downlink
        slot busy), [6:4] number of busy downlink slots
    * - 0x80C
@@ -1385,7 +1388,7 @@ of the uplink page (two-cycle access, unmapped offsets read 0, PSTRB ignored).
      - DL_DESC_BASE_LO
      - RW
      - 0
-     - Descriptor ring base [31:0], bits [5:0] ignored
+     - Descriptor ring base [31:0], bits [5:0] ignored and read as 0
    * - 0x814
      - DL_DESC_BASE_HI
      - RW
@@ -1395,8 +1398,8 @@ of the uplink page (two-cycle access, unmapped offsets read 0, PSTRB ignored).
      - DL_RING_LOG2
      - RW
      - 0
-     - [3:0] log2 of the size of both downlink rings, 1 to 12, 0 or above 12
-       treated as 1
+     - [3:0] log2 of the size of both downlink rings, 1 to 12. A value of 0 or
+       above 12 is treated as 1 and reads back as written.
    * - 0x81C
      - DL_DESC_TAIL
      - RW
@@ -1411,7 +1414,7 @@ of the uplink page (two-cycle access, unmapped offsets read 0, PSTRB ignored).
      - DL_CMPL_BASE_LO
      - RW
      - 0
-     - Completion ring base [31:0], bits [4:0] ignored
+     - Completion ring base [31:0], bits [4:0] ignored and read as 0
    * - 0x828
      - DL_CMPL_BASE_HI
      - RW
@@ -1447,6 +1450,7 @@ of the uplink page (two-cycle access, unmapped offsets read 0, PSTRB ignored).
      - WO
      -
      - [15:0] tag, [31] go. Requests an abort of the downlink job holding the tag.
+       A write with go 0 is ignored and leaves DL_ABORT_STATUS unchanged.
    * - 0x854
      - DL_ABORT_STATUS
      - RO
@@ -1829,7 +1833,7 @@ uplink's offset within the page and two more counters.
    * - 0xC08
      - UCI_STATUS
      - RO
-     - 0
+     - 0x4
      - [0] RUNNING (RING_EN and not HALTED), [1] HALTED, [2] IDLE (no UCI slot
        busy), [6:4] number of busy UCI slots
    * - 0xC0C
@@ -1841,7 +1845,7 @@ uplink's offset within the page and two more counters.
      - UCI_DESC_BASE_LO
      - RW
      - 0
-     - Descriptor ring base [31:0], bits [5:0] ignored
+     - Descriptor ring base [31:0], bits [5:0] ignored and read as 0
    * - 0xC14
      - UCI_DESC_BASE_HI
      - RW
@@ -1851,8 +1855,8 @@ uplink's offset within the page and two more counters.
      - UCI_RING_LOG2
      - RW
      - 0
-     - [3:0] log2 of the size of both UCI rings, 1 to 12, 0 or above 12
-       treated as 1
+     - [3:0] log2 of the size of both UCI rings, 1 to 12. A value of 0 or
+       above 12 is treated as 1 and reads back as written.
    * - 0xC1C
      - UCI_DESC_TAIL
      - RW
@@ -1867,7 +1871,7 @@ uplink's offset within the page and two more counters.
      - UCI_CMPL_BASE_LO
      - RW
      - 0
-     - Completion ring base [31:0], bits [4:0] ignored
+     - Completion ring base [31:0], bits [4:0] ignored and read as 0
    * - 0xC28
      - UCI_CMPL_BASE_HI
      - RW
@@ -1903,7 +1907,8 @@ uplink's offset within the page and two more counters.
      - WO
      -
      - [15:0] tag, [31] go. Requests an abort of every UCI job in the table
-       that holds the tag.
+       that holds the tag. A write with go 0 is ignored and leaves
+       UCI_ABORT_STATUS unchanged.
    * - 0xC54
      - UCI_ABORT_STATUS
      - RO
