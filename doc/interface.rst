@@ -519,7 +519,9 @@ with these definitions.
 * L_TB is 24 for CRC24A, 16 for CRC16, 0 for none. B = TBS + L_TB.
 * K_cb is 8448 for BG1 and 3840 for BG2. When B <= K_cb, C = 1 and the block
   carries no code-block CRC (L_CB = 0). Otherwise L_CB = 24,
-  C = ceil(B / (K_cb - 24)) and K' = (B + 24 C) / C.
+  C = ceil(B / (K_cb - 24)) and K' = ceil(B / C) + 24. The rounding matters
+  only for a B that BAD_SEG_ALIGN rejects, and it gives such a B the Zc that
+  the BAD_ZC check before it needs.
 * K_b is 22 for BG1. For BG2 it is 10 when B > 640, 9 when B > 560, 8 when
   B > 192, and 6 otherwise.
 * Zc is the smallest lifting size of TS 38.212 table 5.3.2-1 with K_b Zc >= K'.
@@ -659,7 +661,8 @@ Job flags, completion word 1 bits [15:0]:
    * - 0
      - TRUNCATED
      - The job's stream ended early (TLAST, foreign tag or abort) and was
-       zero-filled
+       zero-filled. Also set for a job that an abort closes at the stream,
+       even when no LLR is zero-filled.
    * - 1
      - OVERRUN
      - Beats of the job arrived after its G LLRs without TLAST
@@ -821,7 +824,8 @@ DESCR_OFF are valid.
 Block r takes the next E_r LLRs of the job. For each block the block counts the
 LLRs with magnitude 127 after the clamp (SAT_CNT) and sums the magnitudes
 (MAG_SUM), over received LLRs only (zero-filled LLRs count as magnitude 0). A
-block is DTX when DTX_THRESH is nonzero and MAG_SUM < DTX_THRESH E_r.
+block is DTX when DTX_THRESH is nonzero and MAG_SUM < DTX_THRESH E_r. Each
+block is judged against the DTX_THRESH in force when its last LLR is taken.
 
 Rate recovery
 -------------
@@ -839,7 +843,9 @@ saturating to -127 to 127 after every addition. Saturating addition is not
 associative, so this order is part of the specification.
 
 A codeword column is *touched* when at least one LLR of the block was added to
-it. A column *holds data* when it is touched or was loaded from a valid prior.
+it. Zero-filled LLRs are added like received ones, so they touch their
+columns. A column *holds data* when it is touched or was loaded from a valid
+prior.
 
 LDPC decoding
 -------------
@@ -888,7 +894,8 @@ Termination.
 * ET CRC: at the end of each iteration the hard decisions of the systematic
   columns 0 to K/Zc - 1 (K bits, filler included as 0) are checked with the
   block's CRC (see Output). Decoding stops after the first iteration whose
-  check passes.
+  check passes. A NO_DATA block runs MAX_ITER iterations, because its check
+  never passes (see CRC check below).
 
 ITERATIONS reported is the number of iterations run. The output hard bits are
 those at the end of the last iteration. SYN_OK is 1 when the last iteration
@@ -1001,8 +1008,10 @@ header with VALID 0 only. Otherwise write-back is as in flush mode over the
 touched lines, and the final header's bitmap is the prior bitmap OR the
 touched columns. A combine block flagged DTX, or one that arrives as an
 empty abort marker (its job aborted before any of its LLRs), writes nothing
-and keeps its image. A combine block that has LLRs is written back even when
-the abort reaches it later and its report ends ABORTED.
+and keeps its image. It still reads its header and the lines of a usable
+prior, and reports PRIOR_ABSENT or HARQ_INTEGRITY as any combine block does.
+A combine block that has LLRs is written back even when the abort reaches it
+later and its report ends ABORTED.
 
 Write errors. When any HARQ write of a block returns an error response, the
 remaining writes of the block are still issued, the final header is written
@@ -1052,7 +1061,8 @@ Report of block r, 16 bytes at RPT_ADDR + 16 r:
      - [15:8]
      - Block flags: [0] DTX, [1] ABORTED, [2] PRIOR_ABSENT, [3] HARQ_INTEGRITY,
        [4] HARQ_WR_ERR, [5] NO_DATA, [6] TRUNCATED (the block holds zero fill),
-       [7] NOT_DECODED
+       [7] NOT_DECODED. NO_DATA is given only for a decoded block, so a DTX or
+       ABORTED block never carries it.
    * -
      - [23:16]
      - Block index r
@@ -1132,7 +1142,8 @@ handshake of the completion of job *j* - 1. A job closes at the stream with the
 beat that gives it its last LLR, with its early TLAST, with the beat that closes
 it by policing rule 2, or when the inactivity timeout fires. The bound holds
 when both memories return read data and write responses within 100 cycles and
-accept a beat in at least four cycles of five on average.
+accept a beat in at least four cycles of five on average. After a halt the
+bound runs from the handshake of the completion write that succeeded.
 
 .. code-block:: text
 
@@ -2336,7 +2347,7 @@ Other bits are 0. Fields of a segment that the job does not have (C = 1) or
 did not reach are 0. METRIC is 0 for a segment that was not decoded. MAG_SUM
 is given for every segment whose LLRs were all read with OKAY (decoded or
 DTX), and is 0 otherwise. A rejected job has every field of words 1 to 5
-zero except ABORT_SEEN, which may be set.
+zero except ABORT_SEEN, which may be set, and the ring index.
 
 UCI status, highest precedence first:
 
@@ -2555,7 +2566,8 @@ Requests that meet
    * - ABORT naming a job whose completion is being written, a job whose
        descriptor read is still outstanding, or a tag held by no staged job
        and no job in the job table
-     - Ignored. ABORT_STATUS bit 1 is set, bit 0 cleared.
+     - Ignored. ABORT_STATUS bit 1 is set, bit 0 cleared. A job whose
+       completion write failed and waits for RESTART counts as being written.
    * - ABORT naming a job that is staged or in the job table
      - The job completes with ABORTED unless its status is already a rejection
        or descriptor error, which keep precedence. ABORT_SEEN is set. Blocks
