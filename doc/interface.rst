@@ -1703,9 +1703,12 @@ Downlink errors
      - A block is encoded and written only if every beat that carries any of
        its bits returned OKAY. The job stops before the first block that
        touches a failed beat (a beat can carry the end of one block and the
-       start of the next). Outstanding payload beats are drained and no further
-       payload read of the job is issued. Completion with PAYLOAD_ERR and
-       BLOCKS_WRITTEN equal to the blocks before the stop.
+       start of the next). Outstanding payload beats are drained. The payload
+       reader presents no AR of the job later than two cycles after the R
+       handshake of the failed beat at the port, and the register slice of
+       ``m_axi_sys`` delays each AR by at least one more cycle. Completion
+       with PAYLOAD_ERR and BLOCKS_WRITTEN equal to the blocks before the
+       stop.
    * - Write error on coded bits
      - The remaining coded-bit writes of the job are still issued. Completion
        after the last response, with OUTPUT_ERR, BLOCKS_WRITTEN counting every
@@ -1716,10 +1719,12 @@ Downlink errors
      - The job ends at a block boundary. The abort is taken when the payload
        reader starts a block, so the blocks already handed to rate matching
        and at most the one block being read are written, and no later block.
-       With n blocks handed to rate matching when DL_ABORT is written, n or
-       n + 1 blocks (at most C) are written. The completion carries ABORTED
-       (unless a rejection, DESC_ERR or PAYLOAD_ERR takes precedence) with
-       ABORT_SEEN set and BLOCKS_WRITTEN as written.
+       At the ports, the blocks written are at least those whose coded-bit
+       writes have begun when DL_ABORT is written, and at most one more than
+       those whose payload reads have all been issued by then (and at most
+       C). The completion carries ABORTED (unless a rejection, DESC_ERR or
+       PAYLOAD_ERR takes precedence) with ABORT_SEEN set and BLOCKS_WRITTEN
+       as written.
 
        A job that the payload reader has not started when DL_ABORT is written
        issues no payload read, hands no block to rate matching and writes no
@@ -2399,10 +2404,12 @@ UCI errors
      - A segment is decoded only if every beat that carries its LLRs returned
        OKAY. The job ends before the first segment with a failed beat (a beat
        can carry the end of segment 0 and the start of segment 1, and then
-       both segments count it). Outstanding LLR beats are drained and no
-       further LLR read of the job is issued. The segments before it are
-       decoded and written. Completion with UCI_LLR_ERR, LLR_ERR set, W as
-       written, UCI_IRQ_STATUS.LLR_ERR set.
+       both segments count it). Outstanding LLR beats are drained. The LLR
+       reader presents no AR of the job later than two cycles after the R
+       handshake of the failed beat at the port, and the register slice of
+       ``m_axi_sys`` delays each AR by at least one more cycle. The segments
+       before it are decoded and written. Completion with UCI_LLR_ERR,
+       LLR_ERR set, W as written, UCI_IRQ_STATUS.LLR_ERR set.
    * - MAG_SUM below UCI_DTX_THRESH E_r, or every LLR of a segment zero
      - The segment is not decoded and its payload bits are written as zeros.
        Completion with UCI_DTX (unless a higher status applies), DTX_r set.
