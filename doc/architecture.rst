@@ -199,3 +199,7 @@ Memories
      - 2
      - 68 words of 384 bits
      - wz_ram_1r1w
+
+The RAM wrappers register their read data. Read data comes one cycle after an
+enabled read and holds until the next read. A read of the address that is
+written in the same cycle returns the old word.
