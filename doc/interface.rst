@@ -1792,9 +1792,10 @@ requesters are unordered with respect to each other.
 Downlink throughput
 ~~~~~~~~~~~~~~~~~~~
 
-Rate matching produces 16 coded bits per cycle for Zc of 16 and above. Encoding
-takes one circulant per cycle and overlaps the rate matching of the previous
-block through two codeword buffers.
+Rate matching produces 16 coded bits per cycle for Zc of 16 and above, except
+at Zc 36 with Qm 1, which runs slower. Encoding takes one circulant per cycle
+and overlaps the rate matching of the previous block through two codeword
+buffers.
 
 UCI decoder
 -----------

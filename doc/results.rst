@@ -201,13 +201,26 @@ Throughput
   Each header holds one of the 32 read slots for a round trip, and with
   15-column priors the four prefill contexts allow about 73 % (by hand, not
   measured).
-* Rate recovery falls below 16 LLRs per cycle when two rows meet at distance
-  0 or 1 (12.0 at Zc 36, 10.1 at Zc 15, Qm 2). Distances 17 to 64 are
-  covered by an assertion and by reasoning, not by stimulus.
+* Rate recovery runs at up to 16 LLRs per cycle. A row writes one bank word,
+  never across a column, every second cycle, so lifting sizes that are not
+  multiples of 32 run slower, most of all with Qm 1, where one row takes the
+  whole stream. The ``full_rate`` run of the rate-recovery bench (``make
+  test-unit``, seed 1) gives 9.1 and 9.2 LLRs per cycle at Zc 36 and 7.9 and
+  8.0 at Zc 15 with Qm 1, and 1.5 at Zc 2 and 1.8 at Zc 3 with Qm 1 and
+  repetition. With repetition and Qm 2, two interleaver rows that walk the
+  same circular-buffer positions 0 or 1 elements apart share one two-cycle
+  slot, which gives 12.0 at Zc 36 and 10.1 at Zc 15. Every Zc 384 case runs
+  at 15.7 or more, so the requirement's slot is not affected. The cases of
+  seed 1 put the closest rows 0, 1, 2, 22, 24, 32, 40, 64 and 65 elements
+  apart, and the other distances up to 64 are covered by an assertion and by
+  the reasoning in the unit note, not by stimulus.
 * Downlink rate matching runs at most Zc bits per cycle under Zc 16 (7.7 at
-  Zc 8, under 2 at Zc 2). Block boundaries and job setup (about 30 cycles,
-  four sequential divisions) cost cycles, so short jobs run below the steady
-  rate.
+  Zc 8, under 2 at Zc 2, from the ``measure`` run of the rate-matcher bench
+  in ``make test-unit``). At Zc 36 with Qm 1, where each column is read as
+  32 bits and then 4 into the job's single row, it also runs below 16 bits
+  per cycle. No bench case covers Zc 36, so no figure is given.
+  Block boundaries and job setup (about 30 cycles, four sequential
+  divisions) cost cycles, so short jobs run below the steady rate.
 * The downlink payload reader takes a job only after the previous job's reads
   have drained, which costs about one memory latency per job.
 * ``wz_seg`` takes 361 cycles per job, one job at a time, by round robin

@@ -179,7 +179,9 @@ includes the job setup.
      - 1.75 to 1.94
      - 1.03 to 1.63
 
-In steady state the rate is 16 bits per cycle for Zc of 16 and above. The
+In steady state the rate is 16 bits per cycle for Zc of 16 and above, except
+at Zc 36 with Qm 1, where the one row reads each column as 32 bits and then 4
+and falls below 16 bits per cycle. No case of the bench covers Zc 36. The
 shortfall of short jobs is the first fill of the rows (about 12 cycles, one
 read per row plus the read latency) and the job setup. Below Zc 16 a read
 returns at most one column, so the rate is at most Zc bits per cycle. At Zc 16

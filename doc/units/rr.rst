@@ -251,11 +251,16 @@ per case in ``full_rate.log`` of the build folder.
      - 6
      - 1.52 to 13.33
      - 37 to 77
+   * - Zc 15 and 36, Qm 1, E 641 to 2,572
+     - 4
+     - 7.94 to 9.23
+     - 12 to 15
 
 A row pops at most one run every second cycle, and a run never crosses a
-column, so a row moves at most min(32, Zc) LLRs per two cycles. With Qm 1 and
-small Zc this is the limit (Zc / 2 LLRs per cycle, 16 at most). Short blocks
-run faster than these limits because the queues absorb them.
+column, so a column of Zc LLRs takes ceil(Zc / 32) pops and a row moves at most
+Zc / (2 ceil(Zc / 32)) LLRs per cycle. That is 16 when Zc is a multiple of 32,
+9 at Zc 36 and 7.5 at Zc 15. With Qm 1 this is the limit. Short blocks run
+faster than these limits because the queues absorb them.
 
 With repetition the rate is that of the same block without repetition, except
 where two rows are within a few positions of each other and Zc is small. A

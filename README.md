@@ -53,8 +53,9 @@ ASAP7 reference flow), two AXI4 masters and APB4 registers.
   the PUSCH and the codeword was descrambled upstream), stream policing (early
   TLAST, overrun, foreign tags, lost streams, inactivity timeout), saturation
   counts and a DTX metric per code block.
-- Rate recovery at 16 LLRs per cycle with saturating accumulation of
-  repetitions, bit-exact with the reference model for every Qm.
+- Rate recovery at up to 16 LLRs per cycle (slower at lifting sizes that are
+  not multiples of 32) with saturating accumulation of repetitions, bit-exact
+  with the reference model for every Qm.
 - HARQ soft combining or flush, with CRC-32 checks on the header and every
   line and write-back of the touched lines only. A HARQ access waits on older
   jobs with the same HARQ base.
@@ -69,7 +70,8 @@ ASAP7 reference flow), two AXI4 masters and APB4 registers.
 - A downlink encoder (APB page 1) with its own rings and four job slots: TB
   and CB CRCs, segmentation with filler, parity at one circulant per cycle
   from the decoder's base-graph tables, rate matching and bit interleaving at
-  16 coded bits per cycle, and a specified outcome for every error and abort.
+  16 coded bits per cycle for Zc of 16 and above (except Zc 36 with Qm 1), and
+  a specified outcome for every error and abort.
 - Polar UCI decoding (`wz_uci`, APB page 3) with its own rings and four job
   slots: TS 38.212 code parameters (N by section 5.3.1), one or two segments,
   CRC6 or CRC11, parity-check bits, code construction, a DTX test per segment,
@@ -145,8 +147,8 @@ The detail of each issue is in Results and known issues, Known issues.
 - A `foreign_tag` job of the fault campaign misses its completion bound, which leaves out a foreign beat held during validation.
 - A `lost_stream` job misses the uplink completion bound, which leaves out UCI traffic on the system port.
 - The read-channel load that the four HARQ prefill contexts allow in case `stream_zc64_24` is estimated by hand, not measured.
-- Rate recovery falls below 16 LLRs per cycle when two rows meet at distance 0 or 1.
-- Downlink rate matching runs below 16 bits per cycle under Zc 16 and for short jobs.
+- Rate recovery runs below 16 LLRs per cycle at lifting sizes that are not multiples of 32, because a row writes one bank word, never across a column, every second cycle (9.2 at Zc 36 with Qm 1, `make test-unit`). The requirement's slot at Zc 384 is not affected.
+- Downlink rate matching runs below 16 bits per cycle under Zc 16, at Zc 36 with Qm 1, and for short jobs.
 - The downlink payload reader waits for the previous job's reads to drain.
 - Aborted downlink and UCI jobs write n or n + 1 blocks or segments, as specified.
 - A downlink job aborted in the cycle its reader starts it can still read one burst, and no test aims at that cycle.
