@@ -743,14 +743,22 @@ Within the current accepted job:
   reach it.
 * The inactivity timeout: while the current job (accepted or rejected) still
   expects beats and TIMEOUT is nonzero, a counter advances in every cycle in
-  which the current job consumes no beat although the block could take one
-  (the input buffer is empty and the block's own output has room, or the head
-  beat is dropped by rule 3 or 4 or discarded after an earlier job's G LLRs). It restarts when the current job consumes a
-  beat and when a job becomes current. When it reaches TIMEOUT the job is
-  zero-filled, flagged TIMEOUT and TRUNCATED, and closed. Cycles in which the
-  block holds a beat back never advance it, so the block's own back-pressure
-  cannot fire it. Because the counter sees the stream through the input
+  which the input buffer is empty and the block's own output has room. It
+  restarts when the current job consumes a beat and when a job becomes
+  current. When it reaches TIMEOUT the job is zero-filled, flagged TIMEOUT and
+  TRUNCATED, and closed. Because the counter sees the stream through the input
   buffer, a beat presented at the port reaches it one cycle later.
+* The tail guard: a cycle in which the head beat is dropped by rule 3 or 4, or
+  discarded after an earlier job's G LLRs or after a cancel (deadline mode),
+  neither advances nor restarts the inactivity counter. A finite tail of a
+  closed job therefore never costs the next job its beats. Such cycles advance
+  a second counter instead, which restarts as the inactivity counter does.
+  When it reaches 1,048,576 (2^20, the beats of the largest G) the job is
+  closed as by the inactivity timeout before it takes another beat, so a
+  source that never stops sending beats of closed jobs cannot hold a job open.
+  The tail guard is off when TIMEOUT is 0.
+* Cycles in which the block holds a beat back advance neither counter, so the
+  block's own back-pressure cannot fire them.
 
 A beat that rules 1 and 2 do not match waits with TREADY low while a job in
 the job table has been fetched but not yet validated, and is judged once that
@@ -791,8 +799,8 @@ The rules above apply with these changes.
   as DUP_TAG and DESC_ERR jobs do.
 * Once a cancel has been issued for a job, beats with its tag are discarded
   up to and including its TLAST, ahead of the rules above. They are neither
-  counted nor set STRAY, and they advance the inactivity timeout as the
-  discard after an earlier job's G LLRs does.
+  counted nor set STRAY, and like the discard after an earlier job's G LLRs
+  they advance the tail guard and not the inactivity timeout.
 
 The inactivity timeout stays the guard against a source that breaks the rules
 of the LLR request port. In in-order mode policing is unchanged.
@@ -1127,9 +1135,9 @@ rings. The completion of job *j* has its address accepted within T_job cycles
 of the later of two events: job *j* closing at the stream, and the address
 handshake of the completion of job *j* - 1. A job closes at the stream with the
 beat that gives it its last LLR, with its early TLAST, with the beat that closes
-it by policing rule 2, or when the inactivity timeout fires. The bound holds
-when both memories return read data and write responses within 100 cycles and
-accept a beat in at least four cycles of five on average.
+it by policing rule 2, or when the inactivity timeout or the tail guard fires.
+The bound holds when both memories return read data and write responses within
+100 cycles and accept a beat in at least four cycles of five on average.
 
 .. code-block:: text
 
@@ -1183,6 +1191,12 @@ For a rejected or DESC_ERR job T_job is 1,000 cycles. The terms are:
 
 The sum over blocks charges every block to one engine and ignores the overlap
 of write-back with decoding, so the bound is loose for jobs of several blocks.
+
+A tail of dropped or discarded beats delays the job behind it at the stream
+but leaves T_job as it is, because T_job runs from the job closing at the
+stream. A job behind an endless tail closes at the stream at the latest
+1,048,576 dropped or discarded beats plus TIMEOUT idle cycles after it becomes
+current, not counting cycles in which the block holds a beat back.
 
 A job in the job table that its deadline aborts is also bounded from the change
 of TIME that made it late. Its engine is free within 64 cycles of that change

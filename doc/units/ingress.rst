@@ -16,7 +16,8 @@ The unit has eight modules and a package.
   the chunk FIFO, the packer and the statistics.
 * ``wz_ingress_police`` runs the job sequence and the job state machine,
   polices every head beat, and keeps the tag history, the overrun discard,
-  the inactivity timeout, the stream flags and the stream progress reports.
+  the inactivity timeout, the tail guard, the stream flags and the stream
+  progress reports.
   It issues one chunk of 16 job-aligned LLRs per cycle.
 * ``wz_ingress_snap`` is the registered view of the job table as seen from
   job *seq*.
@@ -198,10 +199,10 @@ Policing state machine
      - Wait
    * - ``JOB_STREAM``
      - Accepted, still expects LLRs
-     - Rules 1 to 4, timeout
+     - Rules 1 to 4, timeout, tail guard
    * - ``JOB_REJECT``
-     - Rejected, until TLAST, another job's tag or the timeout
-     - Rules 1 to 4, timeout, no output
+     - Rejected, until TLAST, another job's tag, the timeout or the tail guard
+     - Rules 1 to 4, timeout, tail guard, no output
    * - ``JOB_FILL``
      - Closing with zero fill, one chunk per cycle
      - History tags dropped, others wait
@@ -255,11 +256,17 @@ current, so a run of lost streams closes one job after another until the
 beat's own job takes it. Beats with no match wait while any job in the table
 is fetched but not validated, and are dropped with ``stray_o`` otherwise.
 
-The timeout counter runs in ``JOB_STREAM`` and ``JOB_REJECT`` in every cycle
-with TREADY high and no beat consumed by the current job, and in every cycle
-whose head beat belongs to the overrun discard. With TVALID low,
-TREADY in ``JOB_STREAM`` is the chunk FIFO credit, so back-pressure alone
-cannot advance it. It clears at job load and at every consumed beat.
+The inactivity counter runs in ``JOB_STREAM`` and ``JOB_REJECT`` in every
+cycle with no head beat and TREADY high. TREADY in ``JOB_STREAM`` is then the
+chunk FIFO credit, so back-pressure alone cannot advance it. A head beat
+dropped by rule 3 or 4 or taken by the overrun or cancel discard advances the
+tail guard instead. Its limit is the parameter ``TAIL_LIMIT``, which defaults
+to ``TAIL_GUARD_BEATS`` of ``wz_ingress_pkg`` (2^20, the beats of the largest
+G). Both counters clear at job load and at every consumed beat, both are off
+with TIMEOUT 0, and a beat held back advances neither. The tail guard closes
+the job in the cycle after its count reaches the limit. The decision then
+rests on the registered count alone, so its 21-bit compare sits beside the tag
+compares rather than behind them.
 
 An abort of the current accepted job sends one abort chunk. The packer treats
 it as zeros up to the end of the block in progress (a block is in progress
@@ -302,8 +309,8 @@ records whether its stream had begun.
 sequence and begun bit of a cancelled stream. In any state a head beat whose
 tag matches an entry is taken by the oldest such entry, after the overrun
 discard, which keeps priority. Such a beat is neither stray nor dropped, but
-while a job is current it counts towards that job's inactivity timeout, as an
-overrun beat does. An entry ends with its TLAST. Streams arrive in request
+while a job is current it counts towards that job's tail guard, as an overrun
+beat does. An entry ends with its TLAST. Streams arrive in request
 order, so when the current requested job takes a beat, every entry is
 dropped. A third cancel while two entries are open pushes out the oldest,
 whose late beats then fall to the tag history. Only a source that breaks the
@@ -331,7 +338,7 @@ follows, and the testbench model follows the same choices.
 * OVERRUN is flagged at the first beat with the job's tag after its G LLRs,
   not when the G-th LLR arrives without TLAST.
 * A rejected job is closed by a beat of a later job (rule 2), by TLAST, by
-  the timeout or by an abort. A foreign beat is dropped by rule 4 and does not
+  the timeout, by the tail guard or by an abort. A foreign beat is dropped by rule 4 and does not
   close it.
 * An abort of an accepted job that has not received G LLRs reports TRUNCATED,
   even when no zero fill was needed. The zero-filled block in progress gets
@@ -363,7 +370,9 @@ case file, with random source gaps and random ``beat_ready_i``
 back-pressure, and checks every output beat, every block info, every flag
 pulse, every stream progress report and the stray count. The deadline-mode
 cases set MODE.DEADLINE in the slot state and raise the requested and
-cancelled bits as wz_jobq would. ``gen_cases.py`` writes the cases and their
+cancelled bits as wz_jobq would. The bench sets ``TAIL_LIMIT`` to 256, so that
+a case reaches the tail guard in a few hundred beats, and every case file
+states the limit it was written for. ``gen_cases.py`` writes the cases and their
 expected results from a model written against the specification, with the
 scrambling sequence taken from py3gpp's ``nrPRBS``. ``run.sh``
 builds into ``build/ingress`` and runs every case.
@@ -394,6 +403,26 @@ builds into ``build/ingress`` and runs every case.
      - Two lost streams closed by a later job's beats
    * - timeout
      - Gaps shorter than TIMEOUT, then a timeout of an accepted and a rejected job
+   * - late_tail
+     - A job timed out and zero-filled, then the rest of its stream back to
+       back, more beats than TIMEOUT, dropped by rule 3 while the next job is
+       current. The next two jobs take their own beats.
+   * - overrun_tail
+     - 150 overrun beats back to back with TIMEOUT 60, then two clean jobs
+   * - abort_tail
+     - The rest of an aborted job's stream, more beats than TIMEOUT, then a
+       clean job
+   * - late_tail_validate
+     - As abort_tail, with the late beats waiting at the head until the next
+       job is validated
+   * - tail_guard
+     - Stray beats one short of the tail guard, then a beat of the current
+       job, then stray beats up to the guard, which closes the job with
+       TIMEOUT before its next beat. A rejected job meets the same run, which
+       only the assertions check, since it has no output.
+   * - tail_guard_overrun
+     - An overrun discard longer than the tail guard closes the next job
+       before its beats arrive, and the job after it takes its own
    * - backpressure
      - TIMEOUT 8 with the sink held for 300 cycles, no timeout
    * - abort
@@ -452,6 +481,9 @@ builds into ``build/ingress`` and runs every case.
    * - dl_guard
      - A requested stream timed out, and a cancelled stream without TLAST
        ended by the next stream, its late beat falling to the history
+   * - dl_cancel_long
+     - A cancel discard longer than TIMEOUT back to back, after which the next
+       job takes its own beats
    * - dl_foreign
      - Beats with the tag of a job without a request and of a rejected job
        are stray
@@ -459,4 +491,4 @@ builds into ``build/ingress`` and runs every case.
      - Three random job sets, about one job in three with DESCR_OFF
 
 The seed is set with ``SEED``. The bench stops with a failure after 200,000
-cycles. At seed 1 ``run.sh`` reports 38 passed, 0 failed.
+cycles. At seed 1 ``run.sh`` reports 45 passed, 0 failed.

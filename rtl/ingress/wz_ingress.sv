@@ -5,7 +5,8 @@ module wz_ingress
 #(
     parameter wz_cfg_t CFG = WZ_CFG_DEFAULT,
     parameter type llr_req_t = wz_pkg::llr_req_t,
-    parameter type llr_rsp_t = wz_pkg::llr_rsp_t
+    parameter type llr_rsp_t = wz_pkg::llr_rsp_t,
+    parameter int unsigned TAIL_LIMIT = TAIL_GUARD_BEATS
 ) (
     input  logic                        clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -54,8 +55,9 @@ module wz_ingress
   logic           descr_off;
 
   wz_ingress_police #(
-      .CFG      (CFG),
-      .llr_req_t(llr_req_t)
+      .CFG       (CFG),
+      .llr_req_t (llr_req_t),
+      .TAIL_LIMIT(TAIL_LIMIT)
   ) u_police (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),

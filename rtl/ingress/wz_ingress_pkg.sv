@@ -15,4 +15,7 @@ package wz_ingress_pkg;
     logic [BEAT_W-1:0] data;
   } wz_chunk_t;
 
+  // Beats of the largest G, the limit of the tail guard
+  localparam int unsigned TAIL_GUARD_BEATS = (2 ** G_W) / BEAT_LLRS;
+
 endpackage

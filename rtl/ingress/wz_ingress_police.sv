@@ -4,7 +4,8 @@ module wz_ingress_police
   import wz_ingress_pkg::*;
 #(
     parameter wz_cfg_t CFG = WZ_CFG_DEFAULT,
-    parameter type llr_req_t = wz_pkg::llr_req_t
+    parameter type llr_req_t = wz_pkg::llr_req_t,
+    parameter int unsigned TAIL_LIMIT = TAIL_GUARD_BEATS
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -42,6 +43,7 @@ module wz_ingress_police
 
   localparam int unsigned HISTORY = 8;
   localparam int unsigned CANCEL_DEPTH = 2;
+  localparam int unsigned TAIL_W = $clog2(TAIL_LIMIT + 1);
 
   typedef logic [RING_IDX_W-1:0] seq_t;
   typedef logic [TAG_W-1:0] tag_t;
@@ -50,6 +52,9 @@ module wz_ingress_police
   // The job sequence maps to slots as seq mod 8.
   if (CFG.job_slots != NUM_SLOTS) begin : g_slot_check
     $error("wz_ingress: job_slots must equal NUM_SLOTS");
+  end
+  if (TAIL_LIMIT < 2) begin : g_tail_check
+    $error("wz_ingress: TAIL_LIMIT must be 2 or more");
   end
 
   typedef enum logic [2:0] {
@@ -140,6 +145,7 @@ module wz_ingress_police
   logic   [TIMEOUT_W-1:0] idle_cnt_q;
   logic   [TIMEOUT_W-1:0] idle_limit_q;
   logic                   idle_en_q;
+  logic   [   TAIL_W-1:0] tail_cnt_q;  // beats dropped or discarded while the job is current
   tag_t   [  HISTORY-1:0] hist_tag_q;
   logic   [  HISTORY-1:0] hist_valid_q;
 
@@ -193,12 +199,14 @@ module wz_ingress_police
   logic          consume;  // beat taken by the current job
   logic          drop;
   logic          stray;
-  logic          idle_count;
+  logic          idle_step;  // buffer empty and room at the output
+  logic          tail_step;  // head beat dropped or left to a discard
   logic          disc_wait;  // head beat left to the discard, counted as dropped
   logic          disc_open;
   logic          disc_take;
   logic          to_cancel;
   logic          idle_fire;
+  logic          tail_full;
   logic          issue;
   chunk_kind_e   issue_kind;
   logic          flag_valid;
@@ -214,7 +222,8 @@ module wz_ingress_police
     stray      = 1'b0;
     close      = 1'b0;
     skip       = 1'b0;
-    idle_count = 1'b0;
+    idle_step  = 1'b0;
+    tail_step  = 1'b0;
     disc_wait  = 1'b0;
     disc_open  = 1'b0;
     disc_take  = 1'b0;
@@ -277,6 +286,11 @@ module wz_ingress_police
           flag.truncated = 1'b1;
           state_d        = JOB_ABORT;
           to_cancel      = requested_q;
+        end else if (tail_full) begin
+          flag_valid     = 1'b1;
+          flag.truncated = 1'b1;
+          flag.timeout   = 1'b1;
+          state_d        = JOB_FILL;
         end else if (!tvalid) begin
           tready = issue_ok_i;
         end else if (disc_hit) begin
@@ -309,8 +323,9 @@ module wz_ingress_police
           drop   = 1'b1;
           stray  = 1'b1;
         end
-        idle_count = (tready && !consume) || disc_wait;
-        if (idle_count && idle_fire && state_d == JOB_STREAM) begin
+        idle_step = !tvalid && tready;
+        tail_step = drop || disc_wait;
+        if (idle_step && idle_fire && state_d == JOB_STREAM) begin
           flag_valid     = 1'b1;
           flag.truncated = 1'b1;
           flag.timeout   = 1'b1;
@@ -319,7 +334,7 @@ module wz_ingress_police
       end
 
       JOB_REJECT: begin
-        if (abort_q || !present_q) begin
+        if (abort_q || !present_q || tail_full) begin
           close = 1'b1;
         end else if (!tvalid) begin
           tready = 1'b1;
@@ -339,8 +354,9 @@ module wz_ingress_police
           drop   = 1'b1;
           stray  = 1'b1;
         end
-        idle_count = (tready && !consume) || disc_wait;
-        if (idle_count && idle_fire) begin
+        idle_step = !tvalid && tready;
+        tail_step = drop || disc_wait;
+        if (idle_step && idle_fire) begin
           close = 1'b1;
         end
       end
@@ -394,7 +410,10 @@ module wz_ingress_police
     end
   end
 
+  // The tail guard closes the job in the cycle after its count is reached, from registers
+  // alone, so its compare sits beside the tag compares rather than behind them.
   assign idle_fire = idle_en_q && (idle_cnt_q >= idle_limit_q);
+  assign tail_full = idle_en_q && (tail_cnt_q == TAIL_W'(TAIL_LIMIT));
 
   // CANCELLED STREAMS
   // A beat taken by a later stream means that every cancelled stream before it has ended.
@@ -438,6 +457,7 @@ module wz_ingress_police
       idle_cnt_q       <= '0;
       idle_limit_q     <= '0;
       idle_en_q        <= 1'b0;
+      tail_cnt_q       <= '0;
       hist_tag_q       <= '0;
       hist_valid_q     <= '0;
       disc_q           <= 1'b0;
@@ -501,11 +521,19 @@ module wz_ingress_police
         disc_flagged_q <= 1'b1;
       end
 
-      // INACTIVITY TIMEOUT
+      // INACTIVITY TIMEOUT AND TAIL GUARD
+      // A dropped or discarded beat advances only the tail guard, so a finite tail of a closed
+      // job cannot time out the next one, and an endless one still closes it.
       if (load || consume) begin
         idle_cnt_q <= '0;
-      end else if (idle_count && idle_en_q && !idle_fire) begin
-        idle_cnt_q <= idle_cnt_q + 1'b1;
+        tail_cnt_q <= '0;
+      end else begin
+        if (idle_step && idle_en_q && !idle_fire) begin
+          idle_cnt_q <= idle_cnt_q + 1'b1;
+        end
+        if (tail_step && idle_en_q && !tail_full) begin
+          tail_cnt_q <= tail_cnt_q + 1'b1;
+        end
       end
     end
   end
@@ -589,6 +617,27 @@ module wz_ingress_police
   // is never that of a job whose late beats are expected.
   assert property (@(posedge clk_i) disable iff (!rst_ni) load && !cur_takes_beats |-> !cur_accepted)
   else $error("wz_ingress: accepted job that takes no beats");
+
+  // Inactivity timeout and tail guard
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(idle_step && tail_step))
+  else $error("wz_ingress: cycle counted as idle and as tail");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tail_step |-> handshake && !consume)
+  else $error("wz_ingress: tail guard counted a beat that was held back or consumed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load || consume |=> idle_cnt_q == '0 && tail_cnt_q == '0)
+  else $error("wz_ingress: counters not restarted by a job load or a consumed beat");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !load && !consume && !tail_step |=> $stable(
+      tail_cnt_q
+  ))
+  else $error("wz_ingress: tail guard moved without a dropped or discarded beat");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tail_step && !load && !consume |=> $stable(
+      idle_cnt_q
+  ))
+  else $error("wz_ingress: dropped or discarded beat advanced the inactivity timeout");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tail_cnt_q <= TAIL_W'(TAIL_LIMIT))
+  else $error("wz_ingress: tail guard past its limit");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tail_full && (state_q == JOB_STREAM || state_q == JOB_REJECT) |-> state_d != state_q)
+  else $error("wz_ingress: job held open past the tail guard");
 
   // Deadline mode
   assert property (@(posedge clk_i) disable iff (!rst_ni) !deadline |-> !to_cancel && !cancel_hit)

@@ -21,6 +21,8 @@ from py3gpp import nrPRBS
 BEAT_LLRS = 16
 HISTORY = 8
 NUM_SLOTS = 8
+# The bench sets the tail guard far below the TAIL_GUARD_BEATS of wz_top.
+TAIL_LIMIT = 256
 
 ST_OK = 0x00
 ST_DESC_ERR = 0x01
@@ -59,6 +61,7 @@ class Job:
         self.overrun = False
         self.requested = requested
         self.begun = False
+        self.tail = 0  # beats dropped or discarded while current, since its last own beat
 
     @property
     def lengths(self):
@@ -151,12 +154,6 @@ class Scenario:
             raise ScenarioError("timeout pause without a timeout")
         self.cmds.append(("T", self.timeout + 30))
 
-    def expire(self):
-        # The beats sent before this point time the current job out, so no pause is written.
-        if self.timeout == 0:
-            raise ScenarioError("timeout without a timeout")
-        self.cmds.append(("O",))
-
 
 class Model:
     """Policing, descrambling and block statistics of one scenario."""
@@ -220,6 +217,18 @@ class Model:
             idx += 1
         return False
 
+    def count_tail(self):
+        # A dropped or discarded beat advances the tail guard of the current job and never its
+        # inactivity timeout. The guard is off with the timeout.
+        if self.sc.timeout == 0:
+            return
+        job = self.current()
+        if job is None or job.state not in ("stream", "reject"):
+            return
+        job.tail += 1
+        if job.tail == TAIL_LIMIT:
+            self.time_out()
+
     def unvalidated(self):
         return any(j.installed and not j.validated and j.state != "closed" for j in self.by_idx.values())
 
@@ -253,6 +262,7 @@ class Model:
                     self.discard = None
                     if job.requested and self.sc.deadline:
                         self.report(job, False, True)
+                self.count_tail()
                 return
             self.discard = None
         for job in self.cancelled:
@@ -261,6 +271,7 @@ class Model:
                 job.begun = True
                 if tlast:
                     self.cancelled.remove(job)
+                self.count_tail()
                 return
         while True:
             job = self.current()
@@ -270,6 +281,7 @@ class Model:
                     return
                 raise ScenarioError("beat waits with no job to take it")
             if tag == job.tag:
+                job.tail = 0
                 if job.state == "reject":
                     if tlast:
                         self.close(job)
@@ -284,9 +296,9 @@ class Model:
                 continue
             if self.unvalidated():
                 raise ScenarioError("beat would wait for a validation that comes later")
-            if tag in self.hist:
-                return
-            self.stray += 1
+            if tag not in self.hist:
+                self.stray += 1
+            self.count_tail()
             return
 
     def consume(self, job, tlast, lanes):
@@ -375,7 +387,7 @@ class Model:
                 self.validate(cmd[1])
             elif kind in ("A", "K"):
                 self.abort(cmd[1])
-            elif kind in ("T", "O"):
+            elif kind == "T":
                 self.time_out()
         for job in self.sc.jobs:
             if job.installed and job.accepted and job.state != "closed" \
@@ -392,6 +404,7 @@ def write_case(sc, model, out_dir):
     with open(out_dir / f"{sc.name}.stim", "w") as f:
         f.write(f"C {sc.timeout} {sc.dtx} {sc.max_gap} {sc.stall_pct} "
                 f"{sc.rng.randint(1, 1 << 30)}\n")
+        f.write(f"L {TAIL_LIMIT}\n")
         if sc.deadline:
             f.write("M 1\n")
         for cmd in sc.cmds:
@@ -560,6 +573,109 @@ def case_timeout(seed):
     sc.time_out()
     sc.beat(r.tag)
     sc.stream(d)
+    return sc
+
+
+# LONG TAILS
+# Tails come back to back, so the job current behind them sees no idle cycle. One longer than
+# TIMEOUT and shorter than the tail guard must leave that job its own beats.
+def case_late_tail(seed):
+    # Job a times out and is zero-filled, then the rest of its stream arrives while job b is
+    # current and is dropped by rule 3.
+    sc = Scenario("late_tail", seed, timeout=60, max_gap=0)
+    a = sc.job(e0=600, c=3)
+    b = sc.job(e0=396, c=2, install=False)
+    c = sc.job(e0=396, c=2, install=False)
+    sc.stream(a, beats=8, tlast=False)
+    sc.time_out()
+    sc.pause(400)
+    sc.install(b)
+    sc.install(c)
+    sc.stream(a, start=8)
+    sc.stream(b)
+    sc.stream(c)
+    return sc
+
+
+def case_overrun_tail(seed):
+    sc = Scenario("overrun_tail", seed, timeout=60, max_gap=0)
+    a = sc.job(e0=40, c=2)
+    b = sc.job(e0=396, c=2)
+    c = sc.job(e0=396, c=2)
+    sc.stream(a, tlast=False)
+    for n in range(150):
+        sc.beat(a.tag, tlast=n == 149)
+    sc.stream(b)
+    sc.stream(c)
+    return sc
+
+
+def case_abort_tail(seed):
+    sc = Scenario("abort_tail", seed, timeout=60, max_gap=0)
+    a = sc.job(e0=600, c=3)
+    b = sc.job(e0=396, c=2)
+    sc.stream(a, beats=40, tlast=False)
+    # Let the beats leave the input buffer, since the abort would close the job ahead of them.
+    sc.pause(4)
+    sc.abort(a)
+    sc.stream(a, start=40)
+    sc.stream(b)
+    return sc
+
+
+def case_late_tail_validate(seed):
+    # The late beats of the aborted job wait at the head until job b is validated, and are then
+    # dropped one a cycle.
+    sc = Scenario("late_tail_validate", seed, timeout=60, max_gap=0)
+    a = sc.job(e0=600, c=3)
+    b = sc.job(e0=396, c=2, ready=False)
+    sc.stream(a, beats=40, tlast=False)
+    sc.pause(4)
+    sc.abort(a)
+    sc.validate(b, 40)
+    sc.stream(a, start=40)
+    sc.stream(b)
+    return sc
+
+
+def case_tail_guard(seed):
+    # Stray beats drive the tail guard of accepted job a to one short of the limit, its own beat
+    # restarts it, and the next run reaches the limit, so a's beat after it falls to rule 3. The
+    # rejected job r then meets the same run. Its close has no output, so only the assertions
+    # of the policing check it.
+    sc = Scenario("tail_guard", seed, timeout=60, max_gap=0)
+    a = sc.job(e0=100, c=2)
+    r = sc.job(e0=40, c=2, status=ST_BAD_TBS)
+    b = sc.job(e0=60, c=2)
+    stray = 0x7777
+    sc.stream(a, beats=2, tlast=False)
+    for _ in range(TAIL_LIMIT - 1):
+        sc.beat(stray)
+    sc.stream(a, beats=1, start=2, tlast=False)
+    for _ in range(TAIL_LIMIT):
+        sc.beat(stray)
+    sc.stream(a, beats=1, start=3, tlast=False)
+    sc.stream(r, beats=1, tlast=False)
+    for _ in range(TAIL_LIMIT):
+        sc.beat(stray)
+    sc.beat(r.tag, tlast=True)
+    sc.stream(b)
+    return sc
+
+
+def case_tail_guard_overrun(seed):
+    # An overrun discard that outlasts the tail guard closes job b before its beats arrive. They
+    # fall to rule 3, and job c takes its own.
+    sc = Scenario("tail_guard_overrun", seed, timeout=60, max_gap=0)
+    a = sc.job(e0=40, c=2)
+    b = sc.job(e0=60, c=2)
+    c = sc.job(e0=50, c=2)
+    sc.stream(a, tlast=False)
+    extra = TAIL_LIMIT + 40
+    for n in range(extra):
+        sc.beat(a.tag, tlast=n == extra - 1)
+    sc.stream(b)
+    sc.stream(c)
     return sc
 
 
@@ -930,8 +1046,7 @@ def case_dl_guard(seed):
 
 def case_dl_cancel_long(seed):
     # The discard of a cancelled stream takes more beats than TIMEOUT back to back while the
-    # next job is current. Discarded beats advance its inactivity timeout, so it times out
-    # before its own beats arrive and they fall to the history.
+    # next job is current. Discarded beats hold its inactivity timeout, so it takes its own beats.
     timeout = 60
     sc = Scenario("dl_cancel_long", seed, timeout=timeout, max_gap=0, stall_pct=0, deadline=True)
     a = sc.job(e0=64, c=2)
@@ -943,7 +1058,6 @@ def case_dl_cancel_long(seed):
     for _ in range(timeout + 30):
         sc.beat(a.tag)
     sc.beat(a.tag, tlast=True)
-    sc.expire()
     sc.stream(b)
     return sc
 
@@ -969,8 +1083,9 @@ def case_dl_foreign(seed):
 
 CASES = [case_back_to_back, case_g_not_multiple, case_saturation, case_descr_off, case_early_tlast,
          case_overrun,
-         case_foreign_tag, case_late_beats, case_lost_streams, case_timeout, case_rejected_silent,
-         case_rejected_then_silent,
+         case_foreign_tag, case_late_beats, case_lost_streams, case_timeout, case_late_tail,
+         case_overrun_tail, case_abort_tail, case_late_tail_validate, case_tail_guard,
+         case_tail_guard_overrun, case_rejected_silent, case_rejected_then_silent,
          case_backpressure, case_abort, case_overrun_abort_refill, case_overrun_abort_own,
          case_overrun_stop, case_rejected_departed, case_silent_departed, case_dtx,
          case_rejected, case_wait_validation, case_reuse_unvalidated, case_recycle, case_throughput,

@@ -5,6 +5,9 @@ module tb_ingress;
   localparam int unsigned WATCHDOG = 200000;
   localparam int unsigned DRAIN = 400;
   localparam int unsigned ABORT_HOLD = 20;
+  // The tail guard is set far below the TAIL_GUARD_BEATS of wz_top, so that a case reaches it
+  // in a few hundred beats.
+  localparam int unsigned TAIL_LIMIT = 256;
 
   logic                           clk;
   logic                           rst_n;
@@ -27,7 +30,9 @@ module tb_ingress;
   wz_ing_stream_t                 progress;
   logic                           progress_valid;
 
-  wz_ingress u_dut (
+  wz_ingress #(
+      .TAIL_LIMIT(TAIL_LIMIT)
+  ) u_dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .llr_req_i         (llr_req),
@@ -482,6 +487,11 @@ module tb_ingress;
         "M": begin
           void'($fscanf(fd, "%d", a));
           deadline_mode = a[0];
+        end
+        "L": begin
+          void'($fscanf(fd, "%d", a));
+          if (a != TAIL_LIMIT)
+            $fatal(1, "case expects a tail guard of %0d, bench has %0d", a, TAIL_LIMIT);
         end
         "V": begin
           void'($fscanf(fd, "%d %d", a, b));
