@@ -113,7 +113,8 @@ being written and does not pass yet.
      - Timeout of 1,024 cycles with 32 iterations. Back-pressure holds TREADY
        low for longer than the timeout and a healthy stream times out.
      - critical
-     - The timeout counts only cycles with TREADY high and no beat consumed.
+     - The timeout counts only cycles with TREADY high and an empty input
+       buffer.
      - Ingress unit test (timeout under back-pressure)
    * - DR-11
      - Two-block job where both blocks go to engine 0 while engine 1 idles.
@@ -573,8 +574,9 @@ being written and does not pass yet.
        once, and the next job is current. The discard keeps the departed
        job's tag, slot and ring index and takes its later beats in every
        state, ahead of the current job, and the first sends OVERRUN for the
-       departed job. A discarded beat advances the next job's timeout as a
-       rule-3 drop does. The interface specification now states both. The
+       departed job. A discarded beat advances the next job's tail guard, as
+       a rule-3 drop does, and not its timeout (R5-1). The interface
+       specification states both. The
        discard state is gone, and with it mutant M31.
      - Top test ``overrun_stream_stop``, ingress unit case ``overrun_stop``
    * - R4-8

@@ -772,7 +772,7 @@ job is validated, rule 3 included: the job may reuse the tag of a recently
 closed job and then claims the beat by rule 1 or 2.
 
 A rejected job consumes beats with its tag until one with TLAST, or until a
-beat with another tag or the timeout closes it. A job rejected with DUP_TAG or
+beat with another tag, the timeout or the tail guard closes it. A job rejected with DUP_TAG or
 DESC_ERR takes no beats and is closed at the stream as soon as it is current. An aborted job is closed as
 for an early TLAST. The block in progress is completed with zeros, and every
 remaining block is passed on as an empty block marked ABORTED. Later beats
@@ -808,8 +808,8 @@ The rules above apply with these changes.
   counted nor set STRAY, and like the discard after an earlier job's G LLRs
   they advance the tail guard and not the inactivity timeout.
 
-The inactivity timeout stays the guard against a source that breaks the rules
-of the LLR request port. In in-order mode policing is unchanged.
+The inactivity timeout and the tail guard stay the guards against a source
+that breaks the rules of the LLR request port. In in-order mode policing is unchanged.
 
 Descrambling and LLR conditioning
 ---------------------------------
