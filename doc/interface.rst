@@ -86,7 +86,10 @@ AXI usage
 Both masters issue INCR bursts of full-width beats (AxSIZE equal to the bus
 width), AxLOCK, AxCACHE, AxPROT and AxQOS zero. No burst crosses a 4 KB
 boundary. Write data is never issued ahead of its address by more than the
-burst in flight. The system master gives each of its requesters its own ID
+burst in flight. The W beats of a burst can be issued before its AW is
+accepted, but only once the AW of every earlier burst has been accepted
+(AWVALID and AWREADY both high). The system master gives each of its
+requesters its own ID
 (see Downlink system port): ID 0 for uplink descriptor reads and ID 1 for
 uplink writes, IDs 2 to 4 for the downlink and IDs 5 to 7 for UCI (see UCI
 system port). The HARQ master uses ID 0 for reads

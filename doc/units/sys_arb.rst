@@ -46,12 +46,19 @@ Channels
   the requester at the head of that FIFO, and the head is popped with WLAST, so
   W reaches the master in AW order. A requester that offers W before its AW is
   granted simply waits.
+* The grant-order FIFO is written when an AW is granted, before the master
+  has accepted it, so W is also held at the port. The arbiter counts AW
+  handshakes minus WLAST handshakes at the port in a signed register and holds
+  WVALID low while the count is negative. The W of a burst can therefore pass
+  its own AW, but once its WLAST has gone out ahead of that AW, the next burst
+  waits until the AW is taken. With AWREADY high a write pays no extra cycle.
 * R and B are routed by their ID. A response with an ID of no requester is
   dropped, so the port cannot hang, and an assertion flags it.
 
 Every master channel passes a two-entry ``wz_fifo``. AR, AW and W leave the
 arbiter from flops, and RREADY and BREADY are driven from the fill level of
-the R and B slices. No ``m_rsp_i`` bit therefore reaches ``m_req_o`` through
+the R and B slices. WVALID is the slice output gated by the sign bit of the
+registered count. No ``m_rsp_i`` bit therefore reaches ``m_req_o`` through
 logic alone. The slices forward one beat per cycle, so R and W run at full
 rate, and each adds one cycle of latency.
 
@@ -64,6 +71,10 @@ assertions check that:
 
 * every W beat at the master comes from the requester at the head of the
   shadow,
+* WVALID at the master is high only while the W bursts finished there are at
+  most the AW handshakes there, so a W beat never precedes the AW of an
+  earlier burst. Both are counted in 64 bits apart from the RTL, and the
+  signed count of the hold must equal their difference.
 * no requester has more than two transfers in any slice, and the counts of a
   channel add up to the fill level of its slice, so nothing is lost or
   duplicated,
@@ -87,15 +98,21 @@ Each property is a clocked ``assert property`` of one expression under
 
 * W at the master in the grant order of the shadow, and the shadow never
   fuller than the arbiter can hold,
+* WVALID at the master only while every earlier AW has been taken there,
+  from a count of AW handshakes minus WLAST handshakes that stays between -1
+  and the fill of the shadow,
 * for each requester, at most two transfers held per channel, none held while
-  the slice is empty, on AR, AW, W, R and B,
+  the slice is empty (or, for W, while W is held for an AW), on AR, AW, W, R
+  and B,
 * R and B at requester k carry ID k,
 * stability of AR, AW and W at the master and of R and B at the requesters.
 
 Both proofs use ``abc pdr`` and are unbounded. The three-requester proof
-passes in about 25 seconds and the eight-requester proof in about 80 seconds.
+passes in about 15 seconds and the eight-requester proof in about 22 seconds.
 Mutants that take W from the AW winner instead of the head of the order, or
-that drop one B response, fail it within five steps.
+that drop one B response, fail it within five steps. The arbiter without the
+W hold at the port fails the three-requester proof at step 8, on W ahead of an
+earlier AW.
 
 Verification
 ------------
@@ -116,8 +133,12 @@ In the arbiter bench eight requesters, the three UCI ones among them, issue
 reads and writes of 1 to 16 beats
 with unique addresses, and every beat carries its address and index. The
 slave returns reads and write responses after random delays, in order per ID
-and interleaved at random across IDs. The bench checks at the master that
-every W beat belongs to the oldest open AW, and at each requester that its
+and interleaved at random across IDs. A write response is due once both the
+AW and the last W beat of its burst have arrived. The bench checks at the
+master that the W bursts match the AWs in order, where W beats that arrive
+before their AW are kept and checked when it comes. A monitor fails the run
+when WVALID is high for burst n before the AWs of bursts 0 to n-1 have all
+been taken. At each requester the bench checks that its
 read beats arrive once, in order and with its own ID, that its write responses
 arrive in order after its data, and that the totals match. It also checks the
 round-robin bound: a request held on AR or AW sees at most one grant of each
@@ -142,6 +163,15 @@ other requester (seven) before its own.
    * - ``full_rate``
      - 400 bursts each way per requester, no back-pressure
      - passed, 1.000 W and 1.000 R beats per cycle at the master
+   * - ``slow_aw``
+     - AWREADY in 15 % of cycles, every other ready high, 10 % gaps, bursts
+       of 1 to 9 beats, responses after 0 to 10 cycles
+     - passed, 1,027 of 2,400 W bursts began ahead of their AW
+
+The ``slow_aw`` run fails unless some W burst began ahead of its AW, so the
+lead that keeps the write throughput is exercised. The arbiter without the hold
+at the port fails this run at cycle 21 with W of burst 4 offered while only
+three AWs were taken.
 
 Segmentation arbiter
 --------------------

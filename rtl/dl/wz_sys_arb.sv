@@ -31,6 +31,8 @@ module wz_sys_arb
 
   localparam int unsigned SLICE_CNT_W = $clog2(SLICE_DEPTH + 1);
   localparam int unsigned ORDER_CNT_W = $clog2(W_ORDER_DEPTH + 1);
+  // Signed, from -1 to the writes the order FIFO and the W slice can hold
+  localparam int unsigned AW_AHEAD_W = $clog2(W_ORDER_DEPTH + SLICE_DEPTH + 1) + 1;
 
   typedef logic [IDX_W-1:0] idx_t;
 
@@ -155,14 +157,19 @@ module wz_sys_arb
   // WRITE DATA
   // W is taken only from the requester at the head of the grant order, so the
   // beats reach the master in AW order.
-  idx_t     w_owner;
-  logic     w_owner_valid;
-  w_slice_t w_in;
-  logic     w_in_valid;
-  logic     w_in_ready;
-  logic     w_fire;
-  w_slice_t w_out;
-  logic     w_out_valid;
+  idx_t                         w_owner;
+  logic                         w_owner_valid;
+  w_slice_t                     w_in;
+  logic                         w_in_valid;
+  logic                         w_in_ready;
+  logic                         w_fire;
+  w_slice_t                     w_out;
+  logic                         w_out_valid;
+  logic signed [AW_AHEAD_W-1:0] aw_ahead_q;  // AWs taken at the port minus W bursts finished there
+  logic                         w_hold;
+  logic                         m_aw_fire;
+  logic                         m_w_fire;
+  logic                         m_w_last_fire;
 
   wz_fifo #(
       .data_t(idx_t),
@@ -195,9 +202,25 @@ module wz_sys_arb
       .in_ready_o (w_in_ready),
       .out_data_o (w_out),
       .out_valid_o(w_out_valid),
-      .out_ready_i(m_rsp_i.w_ready),
+      .out_ready_i(m_rsp_i.w_ready && !w_hold),
       .count_o    (w_count)
   );
+
+  // W PORT HOLD
+  // The W of a burst may pass its own AW at the port, but never an earlier
+  // AW. Once a WLAST has gone out ahead of its AW, W waits for that AW.
+  assign w_hold        = aw_ahead_q < 0;
+  assign m_aw_fire     = m_req_o.aw_valid && m_rsp_i.aw_ready;
+  assign m_w_fire      = m_req_o.w_valid && m_rsp_i.w_ready;
+  assign m_w_last_fire = m_w_fire && m_req_o.w.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_ahead_q <= '0;
+    end else if (m_aw_fire != m_w_last_fire) begin
+      aw_ahead_q <= m_aw_fire ? aw_ahead_q + AW_AHEAD_W'(1) : aw_ahead_q - AW_AHEAD_W'(1);
+    end
+  end
 
   // READ DATA AND WRITE RESPONSES
   r_t   r_out;
@@ -282,7 +305,7 @@ module wz_sys_arb
     m_req_o.aw       = aw_out;
     m_req_o.aw_valid = aw_out_valid;
     m_req_o.w        = w_out.w;
-    m_req_o.w_valid  = w_out_valid;
+    m_req_o.w_valid  = w_out_valid && !w_hold;
     m_req_o.r_ready  = r_in_ready && up_q;
     m_req_o.b_ready  = b_in_ready && up_q;
   end
@@ -300,9 +323,18 @@ module wz_sys_arb
   logic [REQUESTERS-1:0][HELD_W-1:0] w_held_q;
   logic [REQUESTERS-1:0][HELD_W-1:0] r_held_q;
   logic [REQUESTERS-1:0][HELD_W-1:0] b_held_q;
-  logic m_w_fire;
+  longint unsigned aw_taken_q;  // AW handshakes at the port
+  longint unsigned w_bursts_q;  // W bursts finished at the port
 
-  assign m_w_fire = m_req_o.w_valid && m_rsp_i.w_ready;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_taken_q <= '0;
+      w_bursts_q <= '0;
+    end else begin
+      if (m_req_o.aw_valid && m_rsp_i.aw_ready) aw_taken_q <= aw_taken_q + 1;
+      if (m_req_o.w_valid && m_rsp_i.w_ready && m_req_o.w.last) w_bursts_q <= w_bursts_q + 1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -346,6 +378,13 @@ module wz_sys_arb
   assert property (@(posedge clk_i) disable iff (!rst_ni) m_req_o.w_valid |->
                    shadow_count_q != '0 && w_out.owner == order_shadow_q[0])
   else $error("wz_sys_arb: W beat out of AW order");
+  // A W beat belongs to burst w_bursts_q, so every earlier AW must be taken.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_req_o.w_valid |->
+                   w_bursts_q <= aw_taken_q)
+  else $error("wz_sys_arb: W issued before the AW of an earlier burst was taken");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   longint'(aw_ahead_q) == longint'(aw_taken_q - w_bursts_q))
+  else $error("wz_sys_arb: W hold count out of step with the port handshakes");
 
   for (genvar k = 0; k < REQUESTERS; k++) begin : g_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni) req_i[k].ar_valid |->

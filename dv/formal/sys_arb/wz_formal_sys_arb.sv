@@ -1,11 +1,12 @@
 // Harness around wz_sys_arb with a chosen requester count and narrow channels.
 module wz_formal_sys_arb #(
     parameter  int unsigned N        = 3,
-    parameter  int unsigned ORDER    = 2,                  // W_ORDER_DEPTH of the arbiter
-    localparam int unsigned ID_W     = $clog2(N + 1),      // one ID or more names no requester
+    parameter  int unsigned ORDER    = 2,                   // W_ORDER_DEPTH of the arbiter
+    localparam int unsigned ID_W     = $clog2(N + 1),       // one ID or more names no requester
     localparam int unsigned HELD_W   = 3,
     localparam int unsigned SHADOW   = ORDER + 2,
-    localparam int unsigned SHADOW_W = $clog2(SHADOW + 1)
+    localparam int unsigned SHADOW_W = $clog2(SHADOW + 1),
+    localparam int unsigned AHEAD_W  = SHADOW_W + 1
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -260,6 +261,26 @@ module wz_formal_sys_arb #(
     end
   end
 
+  // W AGAINST AW AT THE MASTER
+  // AWs taken at the master minus W bursts finished there. It is -1 while a
+  // whole W burst has passed its AW, and the next W must then wait.
+  logic signed [AHEAD_W-1:0] aw_ahead_q;
+  logic                      m_aw_fire;
+  logic                      m_w_last;
+
+  assign m_aw_fire = m_req.aw_valid && m_rsp.aw_ready;
+  assign m_w_last  = m_w_fire && m_req.w.last;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_ahead_q <= '0;
+    end else if (m_aw_fire && !m_w_last) begin
+      aw_ahead_q <= aw_ahead_q + AHEAD_W'(1);
+    end else if (m_w_last && !m_aw_fire) begin
+      aw_ahead_q <= aw_ahead_q - AHEAD_W'(1);
+    end
+  end
+
   // STABILITY
   logic ar_stall_q;
   logic aw_stall_q;
@@ -301,15 +322,21 @@ module wz_formal_sys_arb #(
   end
 
   // PROPERTIES
-  // W in AW order, the shadow never overflows
+  // W in AW order, W never ahead of an earlier AW, the shadow never overflows
   logic w_in_order;
+  logic w_after_aw;
   logic shadow_fits;
+  logic signed [AHEAD_W-1:0] shadow_level;
 
-  assign w_in_order  = !m_req.w_valid || (shadow_count_q != '0 && m_req.w.data == shadow_q[0]);
+  assign w_in_order = !m_req.w_valid || (shadow_count_q != '0 && m_req.w.data == shadow_q[0]);
+  assign shadow_level = {1'b0, shadow_count_q};
+  assign w_after_aw = (!m_req.w_valid || aw_ahead_q >= 0) && aw_ahead_q >= -1 &&
+                      aw_ahead_q <= shadow_level;
   assign shadow_fits = !(aw_grant && !m_w_pop && shadow_count_q == SHADOW_W'(SHADOW));
 
 `ifdef FORMAL
   assert property (@(posedge clk_i) disable iff (!rst_n) w_in_order);
+  assert property (@(posedge clk_i) disable iff (!rst_n) w_after_aw);
   assert property (@(posedge clk_i) disable iff (!rst_n) shadow_fits);
   assert property (@(posedge clk_i) disable iff (!rst_n)
                    !(ar_stall_q || aw_stall_q || w_stall_q) ||
@@ -320,6 +347,8 @@ module wz_formal_sys_arb #(
   assert property (@(posedge clk_i) disable iff (!rst_n) m_req.w_valid |->
                    shadow_count_q != '0 && m_req.w.data == shadow_q[0])
   else $error("wz_formal_sys_arb: W beat out of AW order");
+  assert property (@(posedge clk_i) disable iff (!rst_n) w_after_aw)
+  else $error("wz_formal_sys_arb: W issued before the AW of an earlier burst was taken");
   assert property (@(posedge clk_i) disable iff (!rst_n) aw_grant && !m_w_pop |->
                    shadow_count_q != SHADOW_W'(SHADOW))
   else $error("wz_formal_sys_arb: more granted writes than the arbiter can hold");
@@ -341,7 +370,8 @@ module wz_formal_sys_arb #(
 `endif
 
   for (genvar k = 0; k < N; k++) begin : g_props
-    // Held transfers stay within the two-entry slices, and an empty slice holds none.
+    // Held transfers stay within the two-entry slices, and an empty slice
+    // holds none. W can also be held while it waits for an earlier AW.
     logic requests_held;
     logic responses_held;
     logic routed;
@@ -350,7 +380,7 @@ module wz_formal_sys_arb #(
     assign requests_held = ar_held_q[k] <= HELD_W'(2) && aw_held_q[k] <= HELD_W'(2) &&
                            w_held_q[k] <= HELD_W'(2) && (m_req.ar_valid || ar_held_q[k] == '0) &&
                            (m_req.aw_valid || aw_held_q[k] == '0) &&
-                           (m_req.w_valid || w_held_q[k] == '0);
+                           (m_req.w_valid || aw_ahead_q < 0 || w_held_q[k] == '0);
     assign responses_held = r_held_q[k] <= HELD_W'(2) && b_held_q[k] <= HELD_W'(2) &&
                             (r_out || r_held_q[k] == '0) && (b_out || b_held_q[k] == '0);
     assign routed = (!rsp[k].r_valid || rsp[k].r.id == id_t'(k)) &&

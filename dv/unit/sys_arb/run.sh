@@ -97,6 +97,7 @@ simulate random
 simulate slow_slave +ready=20 +gap=10 +resp_delay=200
 simulate busy_requesters +ready=95 +gap=60 +max_len=3
 simulate full_rate +full_rate +bursts=400
+simulate slow_aw +ready=100 +aw_ready=15 +gap=10 +max_len=8 +resp_delay=10 +need_lead
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -21,6 +21,8 @@ module tb_sys_arb;
   int                   bursts;
   bit                   full_rate;
   int                   ready_pct;
+  int                   aw_ready_pct;
+  bit                   need_lead;
   int                   gap_pct;
   int                   max_len;
   int                   resp_delay;
@@ -206,11 +208,21 @@ module tb_sys_arb;
     int unsigned due;
   } txn_t;
 
+  // A W beat that reached the master before its AW, checked when the AW comes
+  typedef struct {
+    int unsigned burst;
+    int unsigned beat;
+    sys_w_t w;
+  } early_w_t;
+
   txn_t rd_q[N][$];
   txn_t b_q[N][$];
-  txn_t aw_q[$];
+  txn_t aw_log[$];  // every AW taken at the master, in order
+  early_w_t early_w[$];
   int unsigned r_cur_beat[N];
+  int unsigned m_w_burst = 0;  // W bursts finished at the master
   int unsigned m_w_beat = 0;
+  int unsigned lead_bursts = 0;  // W bursts that began ahead of their AW
   int unsigned slave_w_beats = 0;
   int unsigned slave_r_beats = 0;
   int unsigned b_count[N];
@@ -220,6 +232,19 @@ module tb_sys_arb;
   function automatic int id_of(addr_t addr);
     return int'(addr[35:32]);
   endfunction
+
+  task automatic check_w(int unsigned burst, int unsigned beat, sys_w_t w);
+    if (w.data != beat_data(aw_log[burst].addr, int'(beat)))
+      fail($sformatf(
+           "W beat at the master out of AW order (AW %h beat %0d)", aw_log[burst].addr, beat));
+    if (w.last != (beat == aw_log[burst].len)) fail("WLAST at the master out of place");
+  endtask
+
+  task automatic respond(int unsigned burst);
+    int k;
+    k = id_of(aw_log[burst].addr);
+    b_q[k].push_back('{aw_log[burst].addr, 0, cycle + $urandom_range(resp_delay)});
+  endtask
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -231,30 +256,42 @@ module tb_sys_arb;
           rd_q[k].push_back('{m_req.ar.addr, int'(m_req.ar.len), cycle + $urandom_range(resp_delay)
                             });
       end
+      // W LEAD MONITOR
+      // W of a burst may lead its own AW, but only once the AWs of all
+      // earlier bursts have been taken.
+      if (m_req.w_valid && m_w_burst > aw_log.size()) begin
+        fail(
+            $sformatf(
+            "W of burst %0d offered at the master with only %0d AWs taken", m_w_burst, aw_log.size()
+            ));
+      end
       if (m_req.aw_valid && m_rsp.aw_ready) begin
         int k;
+        int unsigned burst;
         k = int'(m_req.aw.id);
         if (k >= N || id_of(m_req.aw.addr) != k) fail("AW with a wrong ID at the master");
-        aw_q.push_back('{m_req.aw.addr, int'(m_req.aw.len), 0});
+        burst = aw_log.size();
+        aw_log.push_back('{m_req.aw.addr, int'(m_req.aw.len), 0});
+        while (early_w.size() != 0 && early_w[0].burst == burst) begin
+          check_w(burst, early_w[0].beat, early_w[0].w);
+          if (early_w[0].w.last) respond(burst);
+          void'(early_w.pop_front());
+        end
       end
       if (m_req.w_valid && m_rsp.w_ready) begin
         slave_w_beats++;
-        if (aw_q.size() == 0) begin
-          fail("W beat at the master before its AW");
+        if (m_w_burst < aw_log.size()) begin
+          check_w(m_w_burst, m_w_beat, m_req.w);
+          if (m_req.w.last) respond(m_w_burst);
         end else begin
-          if (m_req.w.data != beat_data(aw_q[0].addr, int'(m_w_beat)))
-            fail($sformatf(
-                 "W beat at the master out of AW order (AW %h beat %0d)", aw_q[0].addr, m_w_beat));
-          if (m_req.w.last != (m_w_beat == aw_q[0].len)) fail("WLAST at the master out of place");
-          if (m_w_beat == aw_q[0].len) begin
-            int k;
-            k = id_of(aw_q[0].addr);
-            b_q[k].push_back('{aw_q[0].addr, 0, cycle + $urandom_range(resp_delay)});
-            void'(aw_q.pop_front());
-            m_w_beat = 0;
-          end else begin
-            m_w_beat++;
-          end
+          if (m_w_beat == 0) lead_bursts++;
+          early_w.push_back('{m_w_burst, m_w_beat, m_req.w});
+        end
+        if (m_req.w.last) begin
+          m_w_burst++;
+          m_w_beat = 0;
+        end else begin
+          m_w_beat++;
         end
       end
       if (m_rsp.r_valid && m_req.r_ready) begin
@@ -282,7 +319,7 @@ module tb_sys_arb;
       m_rsp = '0;
     end else begin
       m_rsp.ar_ready = full_rate || ($urandom_range(99) < ready_pct);
-      m_rsp.aw_ready = full_rate || ($urandom_range(99) < ready_pct);
+      m_rsp.aw_ready = full_rate || ($urandom_range(99) < aw_ready_pct);
       m_rsp.w_ready  = full_rate || ($urandom_range(99) < ready_pct);
       // A response once offered is held until taken.
       if (r_hold < 0) begin
@@ -347,6 +384,8 @@ module tb_sys_arb;
     if (!$value$plusargs("bursts=%d", bursts)) bursts = 300;
     full_rate = $test$plusargs("full_rate");
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
+    if (!$value$plusargs("aw_ready=%d", aw_ready_pct)) aw_ready_pct = ready_pct;
+    need_lead = $test$plusargs("need_lead");
     if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 30;
     if (!$value$plusargs("max_len=%d", max_len)) max_len = 15;
     if (!$value$plusargs("resp_delay=%d", resp_delay)) resp_delay = 30;
@@ -376,6 +415,10 @@ module tb_sys_arb;
 
     if (slave_w_beats != wr_beats_total)
       fail($sformatf("%0d W beats at the master, %0d sent", slave_w_beats, wr_beats_total));
+    if (early_w.size() != 0 || aw_log.size() != bursts * N)
+      fail($sformatf(
+           "%0d AWs at the master and %0d W beats still without one", aw_log.size(), early_w.size()
+           ));
     if (slave_r_beats != rd_beats_total)
       fail($sformatf("%0d R beats from the master, %0d expected", slave_r_beats, rd_beats_total));
     for (int k = 0; k < N; k++) begin
@@ -398,6 +441,8 @@ module tb_sys_arb;
              aw_wait_max[SYS_ID_UCQ] > aw_wait_max[SYS_ID_POL_OUT] ?
                  aw_wait_max[SYS_ID_UCQ] : aw_wait_max[SYS_ID_POL_OUT],
              SYS_ID_UCQ, SYS_ID_POL_SRC, SYS_ID_POL_OUT);
+    $display("transfers: %0d W bursts began ahead of their AW", lead_bursts);
+    if (need_lead && lead_bursts == 0) fail("no W burst began ahead of its AW");
     if (N != 32'(SYS_ID_POL_OUT) + 1 || SYS_ID_UCQ != SYS_ID_RM + 1'b1 ||
         SYS_ID_POL_SRC != SYS_ID_UCQ + 1'b1)
       fail("the UCI requester IDs do not follow the others");
