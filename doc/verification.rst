@@ -1630,8 +1630,9 @@ second time for Verilator.
      - PASS, 7 s
    * - ``wz_sys_arb``
      - three requesters, grant-order depth 2, 2-bit IDs and payloads
-     - W leaves in the grant order of AW, and no more writes are granted than
-       the arbiter can hold. Per requester and channel (AR, AW, W, R and B) at
+     - W leaves in the grant order of AW, no W beat leaves the master before
+       the AW of every earlier burst was taken there, and no more writes are
+       granted than the arbiter can hold. Per requester and channel (AR, AW, W, R and B) at
        most two transfers are held, and none while the channel is idle. R and
        B reach only the requester of their ID. AR, AW and W at the master and
        R and B at each requester hold still while stalled.
