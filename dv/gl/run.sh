@@ -1,7 +1,10 @@
 #!/usr/bin/env bash
 # Runs the cell-model, reset and top-level checks on the synthesized netlist of the whole design.
+# Usage: dv/gl/run.sh [--ports]   (--ports runs only the port checks against the RTL top)
 set -u
 cd "$(dirname "$0")/../.."
+ports_only=0
+[[ "${1:-}" == --ports ]] && ports_only=1
 build=${GL_BUILD:-build/gl}
 # small_zc is an uplink test and dl_zc2 a downlink one, both at lifting sizes
 # that the 32-lane netlist accepts. uci_n32 decodes polar codes of N = 32,
@@ -20,6 +23,17 @@ fail() {
   failed=$((failed + 1))
 }
 
+port_check() {
+  local what=$1
+  shift
+  if python3 dv/gl/ports.py "$@"; then
+    passed=$((passed + 1))
+  else
+    fail "$what"
+    return 1
+  fi
+}
+
 tally() {
   local log=$1 what=$2 line
   line=$(grep -E "^[0-9]+ passed, [0-9]+ failed$" "$log" | tail -n 1)
@@ -32,18 +46,50 @@ tally() {
   fi
 }
 
+# PORT LAYOUT
+slang rtl/common/wz_pkg.sv dv/gl/wz_gl_ports.sv --top wz_gl_ports 2>&1 |
+  sed -n 's/.*\$info encountered: \(WZ_GL_[A-Z_]*\) \([0-9]*\)$/`define \1 \2/p' >"$build/wz_gl_ports.svh"
+if [[ $(grep -c define "$build/wz_gl_ports.svh") -ne $(grep -cE '^ *`WZ_GL_(WIDTH|BIT)\(' dv/gl/wz_gl_ports.sv) ]]; then
+  fail "port layout, see $build/wz_gl_ports.svh"
+fi
+
+# PORT CHECKS
+# Icarus leaves an unconnected input floating without a word, so every port
+# of the top must appear by name in the reset bench and in the stand-in, first
+# against the RTL top and after synthesis against the netlist. Icarus cannot
+# read the RTL, so the bench is also compiled against an empty module with
+# the RTL top's ports.
+ports=$build/ports
+mkdir -p "$ports"
+if ! slang -q -f rtl/wz.f --top wz_top --ast-json "$ports/wz_top.json" --ast-json-scope wz_top \
+  >"$ports/slang.log" 2>&1; then
+  fail "RTL top ports, see $ports/slang.log"
+else
+  port_check "stand-in ports against the RTL top" --slang-json "$ports/wz_top.json" --module wz_top \
+    --bench dv/gl/wz_top.sv --instance-of wz_top_gl
+  if port_check "reset bench ports against the RTL top" --slang-json "$ports/wz_top.json" --module wz_top \
+    --bench dv/gl/tb_gl_reset.sv --instance-of wz_top_gl --stub "$ports/wz_top_gl_stub.v" \
+    --widths "$build/wz_gl_ports.svh" --macros dv/gl/wz_gl_ports.sv; then
+    if iverilog -g2012 -I "$build" -s tb_gl_reset -o "$ports/tb" "$ports/wz_top_gl_stub.v" \
+      dv/gl/tb_gl_reset.sv >"$ports/build.log" 2>&1 && ! grep -q 'of module wz_top_gl expects' "$ports/build.log"; then
+      echo "reset bench compiled against the RTL top's ports"
+      passed=$((passed + 1))
+    else
+      fail "reset bench against the RTL top's ports, see $ports/build.log"
+    fi
+  fi
+fi
+if ((ports_only)); then
+  echo "$passed passed, $failed failed"
+  [ "$failed" -eq 0 ]
+  exit $?
+fi
+
 # NETLIST
 inputs=(rtl syn/wz_elab_top.sv syn/macros.f dv/gl/synth.sh)
 if [[ ! -f $netlist || $(cat "$build/netlist/lanes" 2>/dev/null) != "${GL_LANES:-32}" ||
   -n "$(find "${inputs[@]}" -newer "$netlist" -type f -print -quit)" ]]; then
   dv/gl/synth.sh || { fail "synthesis, see $build/netlist/yosys.log"; echo "$passed passed, $failed failed"; exit 1; }
-fi
-
-# PORT LAYOUT
-slang rtl/common/wz_pkg.sv dv/gl/wz_gl_ports.sv --top wz_gl_ports 2>&1 |
-  sed -n 's/.*\$info encountered: \(WZ_GL_[A-Z_]*\) \([0-9]*\)$/`define \1 \2/p' >"$build/wz_gl_ports.svh"
-if [[ $(grep -c define "$build/wz_gl_ports.svh") -ne 20 ]]; then
-  fail "port layout, see $build/wz_gl_ports.svh"
 fi
 
 # CELL MODELS
@@ -78,16 +124,24 @@ rm -f "$functional"
 python3 dv/gl/expand.py --netlist "$netlist" --out "$functional" "${liberty[@]}" >"$models/expand.log" 2>&1 ||
   rm -f "$functional"
 
+port_check "stand-in ports against the netlist" --netlist "$netlist" --module wz_top_gl \
+  --bench dv/gl/wz_top.sv --instance-of wz_top_gl
+
 # RESET CHECK
 mkdir -p "$build/reset"
-if iverilog -g2012 -gno-specify -I "$build" -s tb_gl_reset -o "$build/reset/tb" \
-  "$cells"/asap7sc7p5t_*_RVT_TT_*.v "$cells/empty.v" dv/macros/fake*.sv "$netlist" \
-  dv/gl/tb_gl_reset.sv >"$build/reset/build.log" 2>&1; then
-  timeout 1800 vvp -n "$build/reset/tb" >"$build/reset/run.log" 2>&1
-  grep -E "^FAIL|: (known|unknown)$" "$build/reset/run.log"
-  tally "$build/reset/run.log" "reset check"
+if port_check "reset bench ports against the netlist" --netlist "$netlist" --module wz_top_gl \
+  --bench dv/gl/tb_gl_reset.sv --instance-of wz_top_gl; then
+  if iverilog -g2012 -gno-specify -I "$build" -s tb_gl_reset -o "$build/reset/tb" \
+    "$cells"/asap7sc7p5t_*_RVT_TT_*.v "$cells/empty.v" dv/macros/fake*.sv "$netlist" \
+    dv/gl/tb_gl_reset.sv >"$build/reset/build.log" 2>&1 && ! grep -q 'of module wz_top_gl expects' "$build/reset/build.log"; then
+    timeout 1800 vvp -n "$build/reset/tb" >"$build/reset/run.log" 2>&1
+    grep -E "^FAIL|: (known|unknown)$" "$build/reset/run.log"
+    tally "$build/reset/run.log" "reset check"
+  else
+    fail "reset check build, see $build/reset/build.log"
+  fi
 else
-  fail "reset check build, see $build/reset/build.log"
+  fail "reset check not run"
 fi
 
 # TOP-LEVEL TESTS

@@ -22,6 +22,8 @@ module wz_gl_ports;
   // WIDTHS
   `WZ_GL_WIDTH(LLR_REQ, llr_req_t)
   `WZ_GL_WIDTH(LLR_RSP, llr_rsp_t)
+  `WZ_GL_WIDTH(LLR_CMD_REQ, llr_cmd_req_t)
+  `WZ_GL_WIDTH(LLR_CMD_RSP, llr_cmd_rsp_t)
   `WZ_GL_WIDTH(SYS_REQ, axi_sys_req_t)
   `WZ_GL_WIDTH(SYS_RSP, axi_sys_rsp_t)
   `WZ_GL_WIDTH(HARQ_REQ, axi_harq_req_t)
@@ -31,6 +33,7 @@ module wz_gl_ports;
 
   // CONTROL BITS
   `WZ_GL_BIT(LLR_TREADY, llr_rsp_t, tready)
+  `WZ_GL_BIT(LLR_CMD_TVALID, llr_cmd_req_t, tvalid)
   `WZ_GL_BIT(SYS_AW_VALID, axi_sys_req_t, aw_valid)
   `WZ_GL_BIT(SYS_W_VALID, axi_sys_req_t, w_valid)
   `WZ_GL_BIT(SYS_B_READY, axi_sys_req_t, b_ready)

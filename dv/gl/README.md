@@ -9,8 +9,35 @@ is rebuilt only when the RTL or the synthesis script is newer.
 | Check | Simulator | Cell models | Passes when |
 |---|---|---|---|
 | Cell models | Icarus | PDK models and the Liberty models side by side | every cell matches the PDK's model on random stimulus |
+| Ports | Python, slang | none | the reset bench and the stand-in connect every port of the top by name |
 | Reset release from X | Icarus | PDK models | every control output is known after reset |
 | Top-level tests (`GL_TESTS`, default `small_zc dl_zc2 uci_n32`, seed `SEED`) | Verilator | Liberty models, written out per cell | the testbench reports `PASS` against the model's vectors |
+
+## Reset check
+
+The reset bench holds `rst_n` low for 8 cycles with every input idle and
+known, while every flop and macro word starts at X, and then checks these 14
+outputs in each of the 64 cycles after release:
+
+| Port | Checked bits |
+|---|---|
+| `s_llr_rsp_o` | `tready` |
+| `m_llr_req_o` | `tvalid` |
+| `m_axi_sys_req_o`, `m_axi_harq_req_o` | `aw_valid`, `w_valid`, `b_ready`, `ar_valid`, `r_ready` |
+| `s_apb_rsp_o` | `pready` |
+| `irq_o` | the whole port |
+
+Icarus leaves an input that an instance does not connect floating without a
+warning, so `ports.py` compares the ports of the top with the named
+connections of the reset bench and of the stand-in `wz_top.sv`, and fails on
+a port missing on either side, on `.*` and on connections by position. It
+reads the ports of the RTL top from slang's AST dump before synthesis and
+those of the netlist module after it, and the reset check runs only when the
+netlist's ports match. Icarus cannot read the RTL, so the bench is also compiled against
+an empty module with the RTL top's ports and the widths of
+`wz_gl_ports.sv`, and a port width warning fails that build.
+`dv/gl/run.sh --ports` runs only these steps, in a few seconds and without
+synthesis.
 
 ## Cell models
 
