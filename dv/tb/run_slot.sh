@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
-# Slot-time measurement at RV0 to RV3, on the low-rate QPSK slot and with the UCI slot beside the
-# uplink RV2 and downlink slots against the requirement's bound, and the UCI latency cases against
-# theirs. SLOT_CASES selects cases by name.
+# Slot-time measurement at RV0 to RV3 in both HARQ modes, on the low-rate QPSK slot and with the
+# UCI slot beside the uplink RV2 and downlink slots against the requirement's bound, and the UCI
+# latency cases against theirs. SLOT_CASES selects cases by name.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
@@ -9,8 +9,11 @@ bound=172800
 jobs=${SLOT_JOBS:-1}
 out=build/slot
 binary=build/top/obj/Vwz_tb
-# The downlink slot runs alone (dl) and beside the uplink RV2 case (dl_rv2).
-all_cases=(rv0 rv1 rv2 rv3 low_rate dl dl_rv2 uci_ack uci_ack12 uci_max uci_slot)
+# rvN combines RV N with the RV0 image of the same slot, and rvN_flush is a
+# first transmission at RV N. The downlink slot runs alone (dl) and beside
+# the uplink RV2 case (dl_rv2).
+all_cases=(rv0 rv1 rv2 rv3 rv0_flush rv1_flush rv2_flush rv3_flush low_rate dl dl_rv2
+  uci_ack uci_ack12 uci_max uci_slot)
 read -r -a cases <<< "${SLOT_CASES:-${all_cases[*]}}"
 slot_args=(--downlink)
 declare -A case_bound=([uci_ack]=4000 [uci_ack12]=4000 [uci_max]=24000)
@@ -21,13 +24,19 @@ for name in "${cases[@]}"; do
 done
 printf '%s\n' "${uplink_cases[@]}" | grep -qx 'low_rate' || slot_args+=(--no-low-rate)
 rvs=()
+flush_rvs=()
 for name in "${uplink_cases[@]}"; do
-  [[ "$name" == rv* ]] && rvs+=("${name#rv}")
+  if [[ "$name" =~ ^rv([0-3])$ ]]; then
+    rvs+=("${BASH_REMATCH[1]}")
+  elif [[ "$name" =~ ^rv([0-3])_flush$ ]]; then
+    flush_rvs+=("${BASH_REMATCH[1]}")
+  fi
 done
 mkdir -p "$out"
 dv/tb/run_top.sh --build || exit 1
 if ((${#uplink_cases[@]})); then
-  (cd dv/model && python3 -m wz_model.slot --seed 1 --out "$root/$out" --rv "${rvs[@]}" "${slot_args[@]}") > "$out/gen.log" 2>&1 || {
+  (cd dv/model && python3 -m wz_model.slot --seed 1 --out "$root/$out" --rv "${rvs[@]}" --flush-rv "${flush_rvs[@]}" \
+    "${slot_args[@]}") > "$out/gen.log" 2>&1 || {
     echo "slot vector generation failed"; tail -5 "$out/gen.log"; echo "0 passed, 1 failed"; exit 1; }
 fi
 if ((${#uci_cases[@]})); then
@@ -48,6 +57,7 @@ wait
 # RESULTS
 worst=0
 failed=0
+declare -A rv_cycles=()
 : > "$out/result.txt"
 for name in "${cases[@]}"; do
   dir=$out/$name
@@ -86,6 +96,22 @@ for name in "${cases[@]}"; do
   fi
   echo "${name}: ${cycles} cycles${detail}, bound ${limit}, ${verdict}" | tee -a "$out/result.txt"
   ((limit == bound && cycles > worst)) && worst=$cycles
+  [[ "$name" =~ ^rv[0-3](_flush)?$ ]] && rv_cycles[$name]=$cycles
+done
+
+# Each RV's figure is the worse of its two HARQ modes.
+for rv in 0 1 2 3; do
+  combine=${rv_cycles[rv$rv]:-}
+  flush=${rv_cycles[rv${rv}_flush]:-}
+  if [[ -n "$combine" && -n "$flush" ]]; then
+    mode=combine
+    worse=$combine
+    if ((flush > combine)); then
+      mode=flush
+      worse=$flush
+    fi
+    echo "RV${rv}: ${worse} cycles in ${mode} mode (combine ${combine}, flush ${flush})" | tee -a "$out/result.txt"
+  fi
 done
 ((worst > 0)) && echo "worst slot case: ${worst} cycles, bound ${bound}" | tee -a "$out/result.txt"
 if ((failed == 0)); then

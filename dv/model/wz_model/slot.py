@@ -18,7 +18,7 @@ LOW_RATE_TBS = 31432
 LOW_RATE_G = 273 * 12 * 12 * 4 * 2
 
 
-def build(seed, rv, bits=None, preload=None):
+def build(seed, rv, bits=None, preload=None, flush=False):
     run = gen_top.TopRun(seed)
     run.latency = {"sys": (100, 100), "harq": (100, 100)}
     run.gap_pct = 0
@@ -30,7 +30,7 @@ def build(seed, rv, bits=None, preload=None):
         qm=8,
         layers=4,
         rv=rv,
-        combine=1,
+        combine=0 if flush else 1,
         g=SLOT_G,
         max_iter=8,
         et=seg.ET_OFF,
@@ -39,6 +39,10 @@ def build(seed, rv, bits=None, preload=None):
         tb_bits=bits,
         ebn0=4.0,
     )
+    if flush:
+        # a first transmission at any RV, with no prior in memory
+        run.notes.append(f"slot target case, RV{rv} flush")
+        return run, bits
     if preload is None:
         # the prior is what an RV0 flush of the same slot leaves in memory
         run.preload_prior(desc, bits, ebn0=4.0)
@@ -87,10 +91,11 @@ def build_downlink(seed, uplink=None):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Slot-target vectors, one directory per RV")
+    parser = argparse.ArgumentParser(description="Slot-target vectors, one directory per case")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
-    parser.add_argument("--rv", type=int, nargs="*", default=[0, 1, 2, 3])
+    parser.add_argument("--rv", type=int, nargs="*", default=[0, 1, 2, 3], help="combine cases")
+    parser.add_argument("--flush-rv", type=int, nargs="*", default=[], help="flush cases, without a prior")
     parser.add_argument("--no-low-rate", action="store_true", help="skip the low-rate QPSK case")
     parser.add_argument("--downlink", action="store_true", help="add the downlink slot, alone and beside RV2")
     args = parser.parse_args()
@@ -101,6 +106,13 @@ def main():
         results = run.write(os.path.join(args.out, f"rv{rv}"))
         res = results[0]
         print(f"rv{rv}: status {res.status:02x} flags {res.flags:03x} blocks {len(res.reports)} failed {res.failed_blocks}")
+    for rv in args.flush_rv:
+        run, bits = build(args.seed, rv, bits, flush=True)
+        res = run.write(os.path.join(args.out, f"rv{rv}_flush"))[0]
+        print(
+            f"rv{rv}_flush: status {res.status:02x} flags {res.flags:03x} blocks {len(res.reports)} "
+            f"failed {res.failed_blocks}"
+        )
     if args.downlink:
         res = build_downlink(args.seed).write(os.path.join(args.out, "dl"))[0]
         print(f"dl: status {res.status:02x} blocks {res.blocks_written}")
