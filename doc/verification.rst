@@ -786,9 +786,10 @@ All runs are at seed 1 unless noted, and every one is in
      - The in-order comparison case of ``make sched``
      - Passing
 
-The first failure of each known failure, on the design of commit fd5afde, is
-given in ``dv/tests/cases/known_failures.txt``. A run stopped by the watchdog
-names the script line it waited on.
+The first failing line of each known failure, on the design of commit
+87c60da, is given in ``dv/tests/cases/known_failures.txt`` (see Status). A
+run stopped by the watchdog names the script line it waited on in its next
+error line.
 
 ``make sched``
 ~~~~~~~~~~~~~~
@@ -1361,12 +1362,17 @@ Slot time
 ``make slot`` runs ``dv/tb/run_slot.sh``, which times the slot cases on the
 default build one after another (``SLOT_JOBS`` runs more at once) against
 172,800 cycles. Both memories answer after exactly 100 cycles and the stream
-has no gaps. The uplink cases ``rv0`` to ``rv3`` and ``low_rate`` are timed
-from the first beat offered to the last completion response. The downlink
-case ``dl`` is one job (TBS 1,179,864, G 1,257,984, BG1, Qm 8, four layers,
-RV0, C = 141) timed from the first downlink descriptor read to the last
-downlink completion response. ``dl_rv2`` runs the same job beside the uplink
-RV2 case and reports the longer of the two times. The script writes
+has no gaps. The uplink slot is one job (BG1, Zc 384, C = 141, 8 iterations,
+ET off) in both HARQ modes, because the requirement names neither. ``rv0`` to
+``rv3`` combine RV n with the RV0 image of the same slot, preloaded in HARQ
+memory, and ``rv0_flush`` to ``rv3_flush`` are first transmissions at RV n
+without a prior. The script prints each RV's figure as the worse of its two
+modes. The uplink cases and ``low_rate`` are timed from the first beat
+offered to the last completion response. The downlink case ``dl`` is one job
+(TBS 1,179,864, G 1,257,984, BG1, Qm 8, four layers, RV0, C = 141) timed from
+the first downlink descriptor read to the last downlink completion response.
+``dl_rv2`` runs the same job beside the uplink case ``rv2`` and reports the
+longer of the two times. The script writes
 ``build/slot/result.txt`` and fails when a case is over the bound or its run
 fails. ``SLOT_CASES`` selects cases by name.
 
@@ -1441,8 +1447,23 @@ Status
 number of runs, the result of the last full run and the cover points that its
 instrumented runs hit are given in the results table of the README (Measured
 results). Runs that are expected to fail are listed in
-``dv/tests/cases/known_failures.txt``, each with its reason. It holds the
-scheduling tests that do not pass yet.
+``dv/tests/cases/known_failures.txt``, each with the first failing line of
+its log and a reason. It holds the scheduling tests that do not pass yet.
+
+The first failing line of a run is the first line of its ``run.log`` that
+begins with ``ERROR`` or ``MISMATCH``, the prefixes of every error that the
+testbench and its checkers print, or a Verilator ``%Error`` line of a failed
+assertion. The verdict lines at the end (``FAIL``, ``%Fatal`` and the
+``$stop`` after it) do not count. A listed run passes the suite only when it
+fails on exactly its listed line. One that fails on another line, or whose
+log has no failing line at all (a crash, or a time-out that printed nothing),
+fails the suite, with the listed and the actual line or the log named. A
+listed run that passes is reported, so the list can be shortened. The
+comparison is exact, so a change that moves a listed failure, if only by a
+cycle, fails the suite until the list carries the new line.
+``dv/tb/known_failures.py`` reads the list for the suite and for the coverage
+step, which passes over a listed run without coverage data under the same
+comparison only.
 
 ``wz_dispatch`` indexes its buffer arrays at their own width, so the
 one-engine build uses the default warnings. Assertions in that build check
@@ -1889,9 +1910,11 @@ blocks). Branches are the if/else and ``?:`` points and the case arms.
 Continuous assignments carry no point in Verilator.
 
 The run fails when lines or branches are below 90 %, when a run wrote no
-coverage data (build failure, crash, timeout or an assertion stop), when a
-cover point of the plan is not hit, when an exclusion is malformed, or when
-the merged data hold a point inside an exclusion (see Exclusions). A test
+coverage data (build failure, crash, timeout or an assertion stop) unless it
+is a listed known failure that stopped on its listed first failing line
+(Status), when a cover point of the plan is not hit, when an exclusion is
+malformed, or when the merged data hold a point inside an exclusion (see
+Exclusions). A test
 that completes with a mismatch is listed as a note and is left to
 ``make test``.
 

@@ -62,23 +62,35 @@ fi
 
 # COMPLETED RUNS
 # A run counts when it wrote its coverage data. Test failures are shown
-# here but gated by the test targets, not by coverage.
-while read -r result; do
+# here but gated by the test targets, not by coverage. A listed known failure
+# stops at its first error and writes no data, so it is passed over when its
+# log shows the listed first failing line (dv/tb/known_failures.py).
+if ! known_runs=$(python3 dv/tb/known_failures.py runs); then
+  tally 1 "$known_runs"
+  known_runs=
+fi
+shopt -s nullglob
+results=("$out"/top/suite/*.result)
+shopt -u nullglob
+for result_file in "${results[@]}"; do
+  result=$(<"$result_file")
   entry=${result#* }
   name=$(echo "$entry" | awk '{print $1 "_" $2}')
   for plusarg in $(echo "$entry" | cut -d' ' -f3-); do
     name+=_$(echo "${plusarg#+}" | tr -c 'a-zA-Z0-9\n' '_')
   done
   [[ "$result" == fail* ]] && echo "note: top run $entry failed its checks"
-  # A listed known failure stops at its first error and writes no data.
-  if [[ "$result" == fail* ]] && grep -qxF "$entry" <(sed -e 's/ *|.*//' -e '/^#/d' dv/tests/cases/known_failures.txt); then
-    [[ -s "$out/top/$name/coverage.dat" ]] || echo "note: top run $entry is a listed known failure and wrote no coverage data"
-    continue
+  if [[ "$result" == fail* && -n "$known_runs" ]] && grep -qxF -- "$(tr -s ' ' <<< "$entry")" <<< "$known_runs"; then
+    if check=$(python3 dv/tb/known_failures.py check "$entry" "${result_file%.result}.log"); then
+      [[ -s "$out/top/$name/coverage.dat" ]] || echo "note: top run $entry is a listed known failure and wrote no coverage data"
+      continue
+    fi
+    echo "$check" | sed 's/^FAIL: /note: /'
   fi
   [[ -s "$out/top/$name/coverage.dat" ]]
   tally $? "top run $entry wrote no coverage data"
-done < <(cat "$out"/top/suite/*.result 2> /dev/null)
-if ! ls "$out"/top/suite/*.result > /dev/null 2>&1; then
+done
+if ((${#results[@]} == 0)); then
   tally 1 "top suite produced no runs"
 fi
 

@@ -86,30 +86,43 @@ for index in "${!runs[@]}"; do
 done | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {}
 
 # SUMMARY
-# Runs named in the known-failures list still run and are reported, but do not
-# fail the suite. One that passes is reported so the list can be shortened.
+# A run named in the known-failures list passes the suite only when its log
+# shows the listed first failing line (dv/tb/known_failures.py). One that
+# passes is reported so the list can be shortened.
 known=dv/tests/cases/known_failures.txt
 passed=0
 failed=0
 expected=0
+if ! known_runs=$(python3 dv/tb/known_failures.py --list "$known" runs); then
+  echo "$known_runs"
+  known_runs=
+  failed=1
+fi
 for index in "${!runs[@]}"; do
   entry=${runs[$index]}
   name=${index}_$(echo "$entry" | tr ' +=' '__-')
   result=$(cut -d' ' -f1 "$logs/${name}.result" 2>/dev/null)
   listed=0
-  if [[ -f "$known" ]] && grep -v '^#' "$known" | cut -d'|' -f1 | sed 's/ *$//' | grep -qxF -- "$entry"; then
+  if [[ -n "$known_runs" ]] && grep -qxF -- "$(tr -s ' ' <<< "$entry")" <<< "$known_runs"; then
     listed=1
   fi
   if [[ "$result" == pass ]]; then
     passed=$((passed + 1))
     ((listed)) && echo "known failure now passes: $entry"
   elif ((listed)); then
-    expected=$((expected + 1))
-    echo "known failure: $entry"
+    if python3 dv/tb/known_failures.py --list "$known" check "$entry" "$logs/${name}.log"; then
+      expected=$((expected + 1))
+    else
+      failed=$((failed + 1))
+    fi
   else
     failed=$((failed + 1))
   fi
 done
-echo "${expected} known failures (dv/tests/cases/known_failures.txt)"
+while read -r entry; do
+  [[ -n "$entry" ]] || continue
+  printf '%s\n' "${runs[@]}" | tr -s ' ' | grep -qxF -- "$entry" || echo "note: known failure $entry is not in this run list"
+done <<< "$known_runs"
+echo "${expected} known failures, each on its listed line (${known})"
 echo "${passed} passed, ${failed} failed"
 [[ $failed -eq 0 ]]
