@@ -28,7 +28,10 @@ Conditions
    * - Result
      - Conditions
    * - Uplink slot
-     - BG1 Zc 384, C = 141, 8 iterations, ET off, worst of RV0 to RV3
+     - BG1 Zc 384, C = 141, 8 iterations, ET off, worst of RV0 to RV3, each
+       RV in the worse of its two HARQ modes (combine with the RV0 image, or
+       flush as a first transmission without a prior). The run on 6c06f49
+       timed the combine cases only.
    * - Low-rate slot
      - BG1 Zc 384, QPSK, rate 0.1, C = 4, E about 3.2 times the buffer, flush
    * - Downlink slot
@@ -147,6 +150,11 @@ Layout and timing
   of ``wz_dispatch``).
 * The gate-level run is at 32 lanes, where only tests with lifting sizes up
   to 32 apply, and the cell models carry no timing.
+* The budgets of the assembled top (Sign-off, Budgets of the assembled top)
+  are stated, not timed by any run. They cover the paths that cross a cut
+  between two units and the reset release from the synchronizer to every
+  unit's ``rst_ni``, and no run assembles the unit layouts or extracts the
+  wires, the clock tree and the reset net between them.
 
 Verification
 ~~~~~~~~~~~~

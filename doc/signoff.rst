@@ -157,9 +157,16 @@ Layout conditions
 ``syn/run_pnr.sh`` runs the stock OpenROAD flow on ASAP7 at 2,604 ps with one
 configuration (``syn/config.mk``) and one SDC (``syn/constraints.sdc``) for
 every layout. Setup and hold are reported at the slow corner (WC) and the fast
-corner (BC). Every port has a maximum delay of 30 % of the period and a
-minimum delay of 5 %, except the ports of ``wz_rr_rows``, ``wz_rr_rmw`` and
-the remaining top of ``wz_rr`` listed under Port delays. Core utilization is
+corner (BC). Every port has a maximum delay of 30 % of the period, except the
+ports of ``wz_rr_rows``, ``wz_rr_rmw`` and the remaining top of ``wz_rr``
+listed under Port delays. Inputs have a minimum delay of 0 and outputs one of
+5 %, so hold at a cut between two units is repaired on the receiving side
+only. Every input is driven by a ``BUFx2_ASAP7_75t_R`` and every output
+drives 3.898 fF, the platform's synthesis load. A unit's reset input
+``rst_ni`` is untimed in synthesis and takes the input delays of the data
+inputs from the floorplan on (``syn/time_reset.tcl``). The layouts under
+Layout results ran with the earlier constraints, which had a 5 % minimum
+delay on the inputs too and set no driving cell or load. Core utilization is
 40 %, except 30 % for ``wz_ldpc_ctl`` and 20 % for ``wz_pol_chbuf``,
 ``wz_ldpc_dp``, ``wz_harq_rest`` and ``wz_pol_llr_st``, and lower where the
 port bits need a longer die edge (22 % for ``wz_sys_arb``). The hold repair
@@ -213,8 +220,8 @@ pick and word gather between them have a whole cycle in ``wz_rr``, but only
 period, which covers a register's clock-to-output or setup time, a gate of
 decode and a wire across ``wz_rr``. The start points (behind the start
 position multiplier of ``wz_rr``), the counts and the pops keep 30 %, and
-every minimum delay stays 5 %. ``syn/time_reset.tcl`` applies the table
-after the floorplan and ``syn/port_clock.tcl`` again after clock-tree
+the minimum delays are the default ones. ``syn/time_reset.tcl`` applies the
+table after the floorplan and ``syn/port_clock.tcl`` again after clock-tree
 synthesis, which records each budget in ``port_clock.txt``. The floorplan's
 own timing repair still sees the 30 % budgets. Layouts without a line in the
 table are constrained as before.
@@ -232,6 +239,70 @@ queue depth 32 its three parts add up to about 76,700 cells.
 Two earlier forms appear in the layout table. The first was an ideal latency
 on a virtual clock, which the flow drops when it propagates the clock. The
 second was a fixed 350 ps source latency on the virtual clock.
+
+Budgets of the assembled top
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each layout is timed against neighbours that its port delays stand for, so
+the assembled top must meet the budgets below on every path that crosses a
+cut between two units and on the reset release. T is the period (2,604 ps),
+and clock arrivals are those of the assembled clock tree.
+
+For setup, each layout of a cut assumes that 0.30 T of the path lies on the
+far side of the cut, and may itself take up to 0.70 T less the 50 ps setup
+uncertainty. The two sides together may therefore take 1.40 T less twice the
+uncertainty, where the whole path has one period less the uncertainty, and a
+path that crosses the cut closes only when the port slacks of the two
+layouts cover the difference. The path meets setup in the top when the
+driving layout's slack on its output and the receiving layout's slack on its
+input add up to at least 0.40 T less 50 ps (991.6 ps), plus the delay of the
+wire and any logic between the two pins, plus the clock offset, the time by which the clock at the driving unit's latest sink
+arrives after the clock at the receiving unit's earliest sink. A sufficient
+form is the receiving layout's own assumption: the data reach the receiving
+pin within 0.30 T (781.2 ps) of the clock edge at the receiving unit's
+earliest sink. The row-stream cuts of ``wz_rr`` have budgets that add up to
+one period (Port delays), so there the two slacks need only cover the wire,
+the logic and that clock offset, less 50 ps.
+
+For hold, the receiving layout has repaired its input paths against data
+that change at the clock edge of its earliest sink (minimum input delay 0),
+and the driving layout's 5 % minimum output delay asks nothing of the top.
+The top must therefore keep the skew from a driving flop's clock to the
+receiving unit's earliest sink below that flop's clock-to-output delay plus
+its output path delay and the wire, all at the fast corner.
+
+The reset release comes from the synchronizer register in ``wz_top``, whose
+one net reaches the ``rst_ni`` input of every unit. Each layout times
+``rst_ni`` from the floorplan on with a maximum input delay of 0.30 T and a
+minimum of 0, against its earliest sink. The release must therefore reach
+every unit's ``rst_ni`` within 0.30 T of the clock edge at that unit's
+earliest sink (slow corner), and not before that edge (fast corner). The
+unit's own layout covers the hold of its flops from there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path in the assembled top
+     - Setup, slow corner
+     - Hold, fast corner
+   * - Across a cut, default budgets
+     - Output slack plus input slack at least 991.6 ps plus wire, logic and
+       clock offset, or arrival at the receiving pin within 781.2 ps of the
+       receiving unit's earliest sink
+     - Skew from the driving flop to the receiving unit's earliest sink below
+       clock-to-output, output path and wire
+   * - Across a row-stream cut of ``wz_rr``
+     - Output slack plus input slack at least wire, logic and clock offset
+       less 50 ps
+     - As above
+   * - Reset release to each ``rst_ni``
+     - Within 781.2 ps of the clock edge at the unit's earliest sink
+     - Not before that edge
+
+No run times these budgets. The units are laid out apart and the top is not
+assembled, so the wires between units, the assembled clock tree and the
+reset net are not extracted anywhere (Results and known issues, Known
+issues).
 
 Hold
 ~~~~
@@ -307,8 +378,9 @@ repair macro input pins, for three reasons:
 * The platform's placeholder macro models have a flat 50 ps hold time on
   every input at both corners. Without it, 408 instead of 1,196 endpoints
   would fail before repair at the fast corner.
-* The input ports take their minimum delay (130.2 ps) from the earliest flop
-  sink, which is 150 to 163 ps ahead of the latest macro clock. These 588
+* The input ports of that build took a minimum delay of 5 % (130.2 ps) from
+  the earliest flop sink, which is 150 to 163 ps ahead of the latest macro
+  clock. These 588
   endpoints stand for real paths in the whole datapath, where the
   accumulator registers of ``wz_ldpc_cnu`` drive the record RAM directly.
 
@@ -1906,15 +1978,28 @@ configuration of the top. Only tests whose lifting sizes are at most 32 apply
 ``uci_n32``, which the lane count does not limit. The cell models are written
 from the Liberty functions and carry no timing.
 
-The last run is of 9042e4c, whose RTL is the tree's (790,918 cells at 32
+The reset check releases ``rst_n`` with every flop and macro word at X and
+every input idle and known, and checks 14 control outputs in each of the 64
+cycles after release: ``s_llr_rsp_o.tready``, ``m_llr_req_o.tvalid``, the
+five VALID and READY outputs of each AXI master, ``s_apb_rsp_o.pready`` and
+``irq_o``. Icarus floats an input that an instance leaves unconnected and
+does not warn, so before the check the port list of the netlist module is
+compared with the named connections of the reset bench and of the netlist's
+stand-in ``wz_top``, and any difference fails the run. ``dv/gl/run.sh
+--ports`` makes the same comparison against the RTL top, as elaborated by
+slang, and compiles the bench against those ports, without synthesis.
+
+The last run is of 9042e4c, whose RTL is release 1.0's (790,918 cells at 32
 lanes). 192 of 192 cell models matched the PDK's, the reset check passed 832
 of 832, and ``small_zc``, ``dl_zc2`` and ``uci_n32`` passed on the netlist,
 1,027 passed in all. Its first run, 40 minutes from synthesis beside three
 layouts, failed the three tests in their vector generation, because the
 model's Python packages were not installed on that machine. Run again with
 the virtual environment of ``.ci/run`` on ``PATH``, which reused the netlist,
-it passed in 20 minutes. The reset check covers 13 control outputs in each
-of 64 cycles. The run before, of 49398be, gave the same counts on the same
-790,918 cells in about 40 minutes from synthesis, with the netlist testbench
-built on two jobs, beside two layouts and the mutant run, and the run before
-that, on 9ff14ad before the job queue's change, on 791,249 cells.
+it passed in 20 minutes. Its reset check covered 13 control outputs, because
+that RTL had no ``m_llr_req`` port, so ``m_llr_req_o.tvalid`` has not yet
+been checked at gate level. The run before, of 49398be, gave the same counts
+on the same 790,918 cells in about 40 minutes from synthesis, with the
+netlist testbench built on two jobs, beside two layouts and the mutant run,
+and the run before that, on 9ff14ad before the job queue's change, on 791,249
+cells.
