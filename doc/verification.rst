@@ -1460,7 +1460,11 @@ log has no failing line at all (a crash, or a time-out that printed nothing),
 fails the suite, with the listed and the actual line or the log named. A
 listed run that passes is reported, so the list can be shortened. The
 comparison is exact, so a change that moves a listed failure, if only by a
-cycle, fails the suite until the list carries the new line.
+cycle, fails the suite until the list carries the new line. A ``#`` in a
+listed line stands for one decimal number. It is used only where the
+instrumented build of ``make ci`` prints another number than the plain build
+of ``make test-top``: ``sched_mode`` reaches its first failure at cycle 4,056
+in the instrumented build and at 4,030 in the plain one.
 ``dv/tb/known_failures.py`` reads the list for the suite and for the coverage
 step, which passes over a listed run without coverage data under the same
 comparison only.

@@ -32,6 +32,12 @@ def read_list(path):
     return entries
 
 
+def matches(listed, actual):
+    """Exact match, where each # of the listed line stands for one decimal number."""
+    pattern = r"\d+".join(re.escape(part) for part in listed.split("#"))
+    return re.fullmatch(pattern, actual) is not None
+
+
 def first_failing_line(path):
     with open(path, errors="replace") as log:
         for line in log:
@@ -61,7 +67,7 @@ def check(entries, run, suite_log):
     if actual is None:
         print(f"FAIL: known failure {run} printed no failing line (see {log})")
         return 1
-    if actual != listed:
+    if not matches(listed, actual):
         print(f"FAIL: known failure {run} fails on another line (see {log})")
         print(f"  listed: {listed}")
         print(f"  first:  {actual}")
