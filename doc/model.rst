@@ -26,7 +26,9 @@ What the model covers
   the three ET modes, the check-only pass, the CRC rule with its all-zero and
   NO_DATA cases, and blocks that are not decoded.
 * HARQ flush and combine, the integrity and write-error paths, and the header
-  and line layouts with their CRC-32.
+  and line layouts with their CRC-32. A combine block that is DTX or an empty
+  abort marker reads its header and the lines of a usable prior, takes
+  PRIOR_ABSENT or HARQ_INTEGRITY from them, and writes nothing.
 * Hard-bit packing, the TB check, reports, completion records and the job
   status and flags.
 * Job aborts at a stream position or after a number of the job's HARQ

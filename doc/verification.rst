@@ -1013,6 +1013,28 @@ wz_model.gen_uci``.
      - Three-block combine job against a valid prior whose block 1 is DTX. The
        block is not decoded and its image is kept, and a second retransmission
        combines with that image.
+   * - ``combine_dtx_unusable``
+     - Three three-block combine jobs whose every block is DTX, then a clean
+       job. The first has valid priors, the second a header CRC failure in
+       block 0 and a line CRC failure in block 1, and the third has no image
+       in block 0, a VALID 0 header in block 1 and another HARQ_ID in block
+       2. Each block reads its prior, reports HARQ_INTEGRITY or PRIOR_ABSENT
+       as a decoded block would and writes nothing.
+   * - ``combine_abort_marker``
+     - A clean job, then a three-block combine job against a valid prior that
+       is aborted once fetched and before its first beat, so every block is an
+       empty marker. The markers read their priors and write nothing. The
+       combine retransmission behind them and a clean job on another base must
+       equal a run without the aborted job.
+   * - ``combine_abort_marker_integrity``
+     - As ``combine_abort_marker`` with a header CRC failure in block 0 and a
+       line CRC failure in block 1. Markers 0 and 1 report HARQ_INTEGRITY and
+       keep their images, so the retransmission finds the same two failures.
+   * - ``combine_abort_marker_absent``
+     - As ``combine_abort_marker`` without the retransmission, and with no
+       image in block 0, a VALID 0 header in block 1 and another HARQ_ID in
+       block 2. Every marker reports PRIOR_ABSENT, and a HARQ write by any of
+       them falls outside the allowed ranges.
    * - ``rob_full``
      - Twelve-block job with the system write channel held for 30,000 cycles
        from its first address, so finished blocks take every reorder entry

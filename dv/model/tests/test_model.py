@@ -329,6 +329,62 @@ def test_top_combine_dtx_keeps_image():
     assert not results[1].reports[1]["flags"] & top.BF_PRIOR_ABSENT
 
 
+def _alone(run, jobs):
+    """Results of the given jobs in a run of their own on the same preloaded memory."""
+    alone = gen_top.TopRun(1)
+    alone.preload = run.preload
+    alone.descriptors = [run.descriptors[i] for i in jobs]
+    alone.streams = [run.streams[i] for i in jobs]
+    return alone.evaluate()[1]
+
+
+def test_top_combine_markers_read_prior():
+    marker = top.BF_ABORTED | top.BF_NOT_DECODED
+    expected = {
+        "combine_abort_marker": [marker] * 3,
+        "combine_abort_marker_integrity": [marker | top.BF_HARQ_INTEGRITY] * 2 + [marker],
+        "combine_abort_marker_absent": [marker | top.BF_PRIOR_ABSENT] * 3,
+    }
+    for name, flags in expected.items():
+        run = gen_top.build(name, 1)
+        _, results, _, _ = run.evaluate()
+        aborted = results[1]
+        assert aborted.status == seg.ST_ABORTED and [b["flags"] for b in aborted.reports] == flags
+        assert aborted.harq_writes == [] and not any(aborted.hard_bytes)
+        assert bool(aborted.flags & top.JF_HARQ_INTEGRITY) == (name == "combine_abort_marker_integrity")
+        assert bool(aborted.flags & top.JF_PRIOR_ABSENT) == (name == "combine_abort_marker_absent")
+
+        # Every job after the aborted one equals a run without it, so its markers left the images alone.
+        later = list(range(2, len(results)))
+        for res, clean in zip((results[i] for i in later), _alone(run, later)):
+            assert res.status == clean.status and res.flags == clean.flags
+            assert res.hard_bytes == clean.hard_bytes and res.reports == clean.reports
+        if name == "combine_abort_marker":
+            assert results[2].status == seg.ST_OK and not any(b["flags"] for b in results[2].reports)
+        if name == "combine_abort_marker_integrity":
+            assert [b["flags"] for b in results[2].reports] == [top.BF_HARQ_INTEGRITY] * 2 + [0]
+
+    # A read error on a marker's header is an integrity failure and is taken by the marker.
+    run = gen_top.build("combine_abort_marker", 1)
+    header = harq.image_base(run.descriptors[1].harq_base, 2)
+    run.faults.append(("slverr_harq", header))
+    _, results, _, _ = run.evaluate()
+    assert [b["flags"] & top.BF_HARQ_INTEGRITY for b in results[1].reports] == [0, 0, top.BF_HARQ_INTEGRITY]
+    assert not any(b["flags"] for b in results[2].reports)
+
+
+def test_top_combine_dtx_unusable_prior():
+    run = gen_top.build("combine_dtx_unusable", 1)
+    _, results, _, _ = run.evaluate()
+    dtx = top.BF_DTX | top.BF_NOT_DECODED
+    assert [b["flags"] for b in results[0].reports] == [dtx] * 3
+    assert [b["flags"] for b in results[1].reports] == [dtx | top.BF_HARQ_INTEGRITY] * 2 + [dtx]
+    assert [b["flags"] for b in results[2].reports] == [dtx | top.BF_PRIOR_ABSENT] * 3
+    assert results[1].flags & top.JF_HARQ_INTEGRITY and results[2].flags & top.JF_PRIOR_ABSENT
+    assert all(res.harq_writes == [] for res in results[:3])
+    assert results[3].status == seg.ST_OK
+
+
 def test_top_same_base_meets():
     offsets = set()
     for seed in range(1, 7):

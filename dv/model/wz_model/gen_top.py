@@ -770,6 +770,102 @@ def t_combine_dtx(run):
     run.notes.append("block 1 of job 0 is DTX and keeps the preloaded image, which job 1 combines with")
 
 
+def flip_header_bit(run, desc, r):
+    """Breaks the header CRC of block r's image and keeps its magic."""
+    addr = harq.image_base(desc.harq_base, r) + 4 + int(run.rng.integers(24))
+    run.preload.write(addr, bytes([run.preload.data[addr] ^ 1 << int(run.rng.integers(8))]), record=False)
+
+
+def flip_line_bit(run, desc, r):
+    """Breaks the CRC of one line in block r's bitmap, returns its column."""
+    _, sg, _ = seg.validate(desc, run.cfg.lanes)
+    image = harq.image_base(desc.harq_base, r)
+    bitmap = harq.unpack_header(run.preload.read(image, harq.HEADER_BYTES))["bitmap"]
+    columns = [j for j in range(66) if (bitmap >> j) & 1]
+    column = columns[int(run.rng.integers(len(columns)))]
+    addr = image + harq.line_offset(column) + int(run.rng.integers(sg.zc))
+    run.preload.write(addr, bytes([run.preload.data[addr] ^ 1 << int(run.rng.integers(8))]), record=False)
+    return column
+
+
+def absent_priors(run, desc):
+    """Block 0 without an image, block 1 with a VALID 0 header, block 2 with another HARQ_ID."""
+    _, sg, _ = seg.validate(desc, run.cfg.lanes)
+    images = [harq.image_base(desc.harq_base, r) for r in range(3)]
+    bitmap = harq.unpack_header(run.preload.read(images[2], harq.HEADER_BYTES))["bitmap"]
+    run.preload.write(images[0], bytes(harq.HEADER_BYTES), record=False)
+    invalid = harq.pack_header(desc.harq_id, desc.bg2, 0, sg.zc, sg.ncb, sg.kp, 1, 0)
+    run.preload.write(images[1], invalid, record=False)
+    stale = harq.pack_header(desc.harq_id ^ 0x100, desc.bg2, 1, sg.zc, sg.ncb, sg.kp, 2, bitmap)
+    run.preload.write(images[2], stale, record=False)
+
+
+def combine_marker_jobs(run, retransmit=True):
+    """A clean job, then a three-block combine job on a preloaded prior that is aborted once
+    fetched and before its first beat, then its retransmission on the same base and a clean
+    job on another base."""
+    run.add_job(4000, rate=0.6)
+    bits = run.rng.integers(0, 2, 20496).astype(np.uint8)
+    desc, _, _ = run.add_job(20496, rate=0.8, rv=2, combine=1, tb_bits=bits)
+    run.preload_prior(desc, bits)
+    run.abort_at_beat(1, 0)
+    if retransmit:
+        run.reprocess(desc, bits, rv=3, combine=1)
+    run.add_job(2000, bg2=1, rate=0.5, process=3)
+    return desc
+
+
+def t_combine_abort_marker(run):
+    combine_marker_jobs(run)
+    run.notes.append(
+        "combine job 1 is aborted before its first beat over a valid prior, so its markers read the "
+        "prior, write nothing and job 2 combines with the untouched image"
+    )
+
+
+def t_combine_abort_marker_integrity(run):
+    desc = combine_marker_jobs(run)
+    flip_header_bit(run, desc, 0)
+    column = flip_line_bit(run, desc, 1)
+    run.notes.append(
+        f"combine job 1 is aborted before its first beat, the header CRC of block 0 and line {column} "
+        "of block 1 are broken, so markers 0 and 1 report HARQ_INTEGRITY and write nothing, and job 2 "
+        "finds the same failures"
+    )
+
+
+def t_combine_abort_marker_absent(run):
+    desc = combine_marker_jobs(run, retransmit=False)
+    absent_priors(run, desc)
+    run.notes.append(
+        "combine job 1 is aborted before its first beat, block 0 has no image, block 1 a VALID 0 header "
+        "and block 2 another HARQ_ID, so every marker reports PRIOR_ABSENT and writes nothing"
+    )
+
+
+def t_combine_dtx_unusable(run):
+    run.cfg.dtx_thresh = 12
+    bits = run.rng.integers(0, 2, 20496).astype(np.uint8)
+    desc, _, _ = run.add_job(20496, rate=0.8, rv=2, combine=1, tb_bits=bits, process=0)
+    run.streams[-1] = run.beats(desc.tag, run.rng.integers(-2, 3, desc.g))
+    run.preload_prior(desc, bits)
+    first, _, _ = run.add_job(20496, rate=0.8, rv=2, combine=1, tb_bits=bits, process=1)
+    run.streams[-1] = run.beats(first.tag, run.rng.integers(-2, 3, first.g))
+    run.preload_prior(first, bits)
+    flip_header_bit(run, first, 0)
+    column = flip_line_bit(run, first, 1)
+    absent, _, _ = run.add_job(20496, rate=0.8, rv=2, combine=1, tb_bits=bits, process=2)
+    run.streams[-1] = run.beats(absent.tag, run.rng.integers(-2, 3, absent.g))
+    run.preload_prior(absent, bits)
+    absent_priors(run, absent)
+    run.add_job(2000, bg2=1, rate=0.5, amplitude=24.0, process=3)
+    run.notes.append(
+        f"every block of combine jobs 0 to 2 is DTX. Job 0 has valid priors, job 1 a broken header CRC "
+        f"in block 0 and line {column} of block 1, job 2 no image, a VALID 0 header and another HARQ_ID, "
+        "and no block writes its image"
+    )
+
+
 def t_rob_full(run):
     run.latency = {"sys": (10, 40), "harq": (20, 60)}
     run.add_job(100008, qm=8, rate=0.85, max_iter=3, et=seg.ET_OFF, ebn0=5.0)
@@ -1107,6 +1203,10 @@ TESTS = {
     "harq_wr_err_dtx_header": t_harq_wr_err_dtx_header,
     "harq_meta_reserved": t_harq_meta_reserved,
     "combine_dtx": t_combine_dtx,
+    "combine_dtx_unusable": t_combine_dtx_unusable,
+    "combine_abort_marker": t_combine_abort_marker,
+    "combine_abort_marker_integrity": t_combine_abort_marker_integrity,
+    "combine_abort_marker_absent": t_combine_abort_marker_absent,
     "rob_full": t_rob_full,
     "abort_mid_writeback": t_abort_mid_writeback,
     "abort_rejected": t_abort_rejected,

@@ -264,10 +264,14 @@ def decode_job(desc, sg, stream, cfg, mem, faults, result, aborted=False):
         start += e
 
         # Blocks the abort reached before any of their LLRs are empty markers.
-        # A header-only write-back that fails flags the block as any other HARQ write does.
+        # A combine marker reads its prior for the flags and writes nothing. A failed
+        # header-only write of a flush marker flags it as any other HARQ write does.
         if aborted and not received.any():
             marker = BF_ABORTED | BF_NOT_DECODED
-            if not desc.combine and write_header(desc, sg, r, 0, 0, mem, faults, result):
+            if desc.combine:
+                usable, integrity, _, _ = read_prior(desc, sg, r, mem, faults)
+                marker |= prior_flags(usable, integrity)
+            elif write_header(desc, sg, r, 0, 0, mem, faults, result):
                 marker |= BF_HARQ_WR_ERR
             blocks_hard.append(np.zeros(sg.kp - sg.l_cb, dtype=np.uint8))
             result.reports.append(report(0, 0, 0, marker, r, 0, 0, e, False))
@@ -290,11 +294,9 @@ def decode_job(desc, sg, stream, cfg, mem, faults, result, aborted=False):
         integrity = False
         if desc.combine:
             usable, integrity, prior, prior_bitmap = read_prior(desc, sg, r, mem, faults)
-            if not usable and not integrity:
-                flags |= BF_PRIOR_ABSENT
-            if integrity:
-                flags |= BF_HARQ_INTEGRITY
+            flags |= prior_flags(usable, integrity)
 
+        # A combine DTX block keeps its image, usable or not
         if dtx:
             if not desc.combine and write_header(desc, sg, r, 0, 0, mem, faults, result):
                 flags |= BF_HARQ_WR_ERR
@@ -419,6 +421,12 @@ def read_prior(desc, sg, r, mem, faults):
     if integrity:
         return True, True, empty, 0
     return True, False, prior[: sg.ncb], head["bitmap"]
+
+
+def prior_flags(usable, integrity):
+    if integrity:
+        return BF_HARQ_INTEGRITY
+    return 0 if usable else BF_PRIOR_ABSENT
 
 
 def write_harq(addr, payload, mem, faults, result):
