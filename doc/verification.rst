@@ -1027,9 +1027,11 @@ wz_model.gen_uci``.
        combine retransmission behind them and a clean job on another base must
        equal a run without the aborted job.
    * - ``combine_abort_marker_integrity``
-     - As ``combine_abort_marker`` with a header CRC failure in block 0 and a
-       line CRC failure in block 1. Markers 0 and 1 report HARQ_INTEGRITY and
-       keep their images, so the retransmission finds the same two failures.
+     - As ``combine_abort_marker`` with a header CRC failure in block 0, a
+       line CRC failure in block 1 and SLVERR on the read of the last line of
+       block 2. Every marker reports HARQ_INTEGRITY and keeps its image, so
+       the retransmission finds the failures of blocks 0 and 1 and combines
+       block 2, whose read error the marker has taken.
    * - ``combine_abort_marker_absent``
      - As ``combine_abort_marker`` without the retransmission, and with no
        image in block 0, a VALID 0 header in block 1 and another HARQ_ID in

@@ -342,7 +342,7 @@ def test_top_combine_markers_read_prior():
     marker = top.BF_ABORTED | top.BF_NOT_DECODED
     expected = {
         "combine_abort_marker": [marker] * 3,
-        "combine_abort_marker_integrity": [marker | top.BF_HARQ_INTEGRITY] * 2 + [marker],
+        "combine_abort_marker_integrity": [marker | top.BF_HARQ_INTEGRITY] * 3,
         "combine_abort_marker_absent": [marker | top.BF_PRIOR_ABSENT] * 3,
     }
     for name, flags in expected.items():
@@ -363,6 +363,7 @@ def test_top_combine_markers_read_prior():
             assert results[2].status == seg.ST_OK and not any(b["flags"] for b in results[2].reports)
         if name == "combine_abort_marker_integrity":
             assert [b["flags"] for b in results[2].reports] == [top.BF_HARQ_INTEGRITY] * 2 + [0]
+            assert len(run.faults) == 1 and run.faults[0][0] == "slverr_harq"
 
     # A read error on a marker's header is an integrity failure and is taken by the marker.
     run = gen_top.build("combine_abort_marker", 1)

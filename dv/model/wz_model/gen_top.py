@@ -827,10 +827,16 @@ def t_combine_abort_marker_integrity(run):
     desc = combine_marker_jobs(run)
     flip_header_bit(run, desc, 0)
     column = flip_line_bit(run, desc, 1)
+
+    # The read error is taken by marker 2 only if the marker reads its lines.
+    image = harq.image_base(desc.harq_base, 2)
+    bitmap = harq.unpack_header(run.preload.read(image, harq.HEADER_BYTES))["bitmap"]
+    failed = bitmap.bit_length() - 1
+    run.faults.append(("slverr_harq", image + harq.line_offset(failed) + 40))
     run.notes.append(
         f"combine job 1 is aborted before its first beat, the header CRC of block 0 and line {column} "
-        "of block 1 are broken, so markers 0 and 1 report HARQ_INTEGRITY and write nothing, and job 2 "
-        "finds the same failures"
+        f"of block 1 are broken and the read of line {failed} of block 2 fails, so every marker reports "
+        "HARQ_INTEGRITY and writes nothing. Job 2 finds the first two failures and combines block 2"
     )
 
 
