@@ -1019,7 +1019,8 @@ header with VALID 0 only. Otherwise write-back is as in flush mode over the
 touched lines, and the final header's bitmap is the prior bitmap OR the
 touched columns. A combine block flagged DTX, or one that arrives as an
 empty abort marker (its job aborted before any of its LLRs), writes nothing
-and keeps its image. It still reads its header and the lines of a usable
+and keeps its image, also when its prior is absent or fails its integrity
+check, ahead of the two write-back rules above. It still reads its header and the lines of a usable
 prior, and reports PRIOR_ABSENT or HARQ_INTEGRITY as any combine block does.
 A combine block that has LLRs is written back even when the abort reaches it
 later and its report ends ABORTED.
