@@ -12,7 +12,12 @@ What the model covers
 * Descriptor decoding, segmentation and every validation status in order.
 * Stream policing rules 1 to 4, early TLAST, overrun and zero fill. The
   inactivity timeout is modelled only where the outcome cannot depend on cycle
-  timing (a stream that has ended for good). Rule 2 looks at every later job
+  timing: a stream that has ended for good, and a stall that the test marks
+  on a beat and makes longer than TIMEOUT for the jobs it names. Beats dropped
+  by rules 3 and 4 or discarded after an earlier job's G LLRs neither advance
+  nor restart it. They advance the tail guard, one cycle per beat, which
+  closes the current job as the timeout does after 2^20 such cycles with no
+  beat taken by it. Rule 2 looks at every later job
   up to seven past the first accepted job at or after the current one. That
   job cannot leave the table before its stream closes, while a rejected job
   can, so a run of rejected jobs lets the table reach further than seven

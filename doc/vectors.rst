@@ -136,6 +136,10 @@ in file order while the job set runs, and the stream hold they work with:
      - The hold also lasts until job J has been fetched
    * - ``delay N``
      - The hold lasts N cycles beyond that
+   * - ``ring N``
+     - The first doorbell covers jobs 0 to N - 1. The rest are rung when
+       the delay has passed, and the hold lasts until the last job has been
+       fetched
    * - ``abort TAG beats N STATUS``
      - Written once N beats have been taken and, when TAG belongs to a job of
        the run, that job's descriptor has been fetched

@@ -867,6 +867,24 @@ wz_model.gen_uci``.
        ``lost_streams``, ``timeout``
      - Stream policing: early TLAST, overrun, foreign and late tags, jobs
        without beats, inactivity timeout
+   * - ``tail_stall``
+     - TIMEOUT 200, no stream gaps. Job 0 (BG2, G 6,800) takes 8 beats and
+       the stream is held for 600 cycles, so it completes with TIMEOUT and
+       TRUNCATED. Jobs 1 and 2 (BG2 Zc 8, TBS 32, CRC16, G 792, QM 8, three
+       layers, RV1, MAX_ITER 3, ET CRC in job 1 only) are rung after the
+       stall (``ring`` in ``aborts.txt``), and once they are fetched the rest
+       of job 0's stream follows, then theirs. The 417 rule-3 drops must not
+       advance job 1's inactivity counter, so jobs 1 and 2 decode as in a
+       clean run
+   * - ``tail_overrun``
+     - TIMEOUT 200, no stream gaps. Job 0 takes its G LLRs without TLAST and
+       600 more beats with its tag, TLAST on the last, then job 1's stream
+       follows. Job 0 reports OVERRUN, and the discarded beats must not time
+       out job 1
+   * - ``tail_abort``
+     - TIMEOUT 200, no stream gaps. ABORT of job 0 after its 40th beat, with
+       ABORT_STATUS 1. The source sends the other 385 beats of job 0 and then
+       job 1's stream, and the rule-3 drops must not time out job 1
    * - ``dtx``
      - DTX detection with a threshold
    * - ``slverr_harq``, ``slverr_out``, ``desc_err``
@@ -1041,6 +1059,10 @@ wz_model.gen_uci``.
    * - any test with ``+cmpl_fault=N``
      - SLVERR on the first write of completion N: HALTED, FATAL and
        FATAL_INDEX, RESTART, and the same completion written again
+
+The ``tail_*`` tests send their streams without gaps,
+because idle cycles inside a run of dropped beats add up on the inactivity
+counter.
 
 The downlink tests run at seed 1, and the suite adds seed 2 of ``dl_basic``,
 ``dl_payload_err_held``, ``dl_abort``, ``dl_abort_queued``,

@@ -670,6 +670,7 @@ module wz_tb #(
 
     stream_enable = 1'b1;
     doorbell = incremental ? 1 : job_count;
+    if (first_doorbell > 0 && first_doorbell < job_count) doorbell = first_doorbell;
     reg_write(REG_DESC_TAIL, doorbell);
 
     // Completion polling
@@ -810,15 +811,17 @@ module wz_tb #(
   int unsigned    stream_hold = NO_HOLD;
   int             release_job = -1;  // the hold also waits for this job's fetch
   int unsigned    release_delay = 0;  // and then this many cycles
+  int unsigned    first_doorbell = 0;  // jobs rung at the start, the rest before the release
 
   task automatic read_aborts(string path);
     int fd;
     string line;
     abort_request_t request;
     abort_requests.delete();
-    stream_hold   = NO_HOLD;
-    release_job   = -1;
-    release_delay = 0;
+    stream_hold    = NO_HOLD;
+    release_job    = -1;
+    release_delay  = 0;
+    first_doorbell = 0;
     if (!file_exists(path)) return;
     fd = $fopen(path, "r");
     while ($fgets(
@@ -828,6 +831,7 @@ module wz_tb #(
       if ($sscanf(line, "hold %d", stream_hold) == 1) continue;
       if ($sscanf(line, "fetched %d", release_job) == 1) continue;
       if ($sscanf(line, "delay %d", release_delay) == 1) continue;
+      if ($sscanf(line, "ring %d", first_doorbell) == 1) continue;
       if ($sscanf(
               line, "abort %h %s %d %h", request.tag, request.trigger, request.count, request.status
           ) == 4 && (request.trigger == "beats" || request.trigger == "harq_reads" ||
@@ -898,6 +902,13 @@ module wz_tb #(
     while (stream_hold != NO_HOLD && u_stream.accepted < stream_hold && !aborting) @(posedge clk);
     if (release_job >= 0) wait_fetched(release_job);
     wait_cycles(release_delay);
+    // The jobs behind the first doorbell are rung only now, so they were not current while
+    // the stream was held, and the stream resumes once they have been fetched.
+    if (first_doorbell > 0 && first_doorbell < job_count) begin
+      $display("doorbell to %0d at cycle %0d", job_count, cycle);
+      reg_write(REG_DESC_TAIL, job_count);
+      wait_fetched(int'(job_count) - 1);
+    end
     if (aborting) return;
     $display("stream released at cycle %0d after %0d beats", cycle, u_stream.accepted);
     u_stream.hold_at = NO_HOLD;

@@ -7,7 +7,18 @@ import numpy as np
 
 sys.path.insert(0, os.path.abspath(os.path.join(os.path.dirname(__file__), "..")))
 
-from wz_model import gen_engine, gen_rr, gen_top, harq, ldpc, rm, scramble, seg, top, uci_mux  # noqa: E402
+from wz_model import (  # noqa: E402
+    gen_engine,
+    gen_rr,
+    gen_top,
+    harq,
+    ldpc,
+    rm,
+    scramble,
+    seg,
+    top,
+    uci_mux,
+)
 
 
 def _good(**changes):
@@ -232,6 +243,74 @@ def test_policing_lost_streams_and_timeout():
         raise AssertionError("a job that never closes must not pass silently")
     states, _ = top.police(jobs, _beats(run, 1, 2), timeout=100)
     assert states[1].timed_out and states[2].timed_out and not states[0].timed_out
+
+
+def test_policing_stall_timeout():
+    run = gen_top.TopRun(1)
+    jobs = [(1, "accepted", 64), (2, "accepted", 32)]
+    beats = _beats(run, 1, 4)
+    beats[2].timeouts_before = 1
+    states, dropped = top.police(jobs, beats + _beats(run, 2, 2), timeout=200)
+    assert states[0].timed_out and states[0].truncated and states[0].count == 32
+    assert states[1].count == 32 and not states[1].timed_out
+    assert dropped == {"recent": 2, "stray": 0}
+    try:
+        top.police(jobs, beats, timeout=0)
+    except ValueError:
+        pass
+    else:
+        raise AssertionError("a stall cannot close a job with TIMEOUT 0")
+
+
+def test_policing_drops_leave_the_timeout():
+    run = gen_top.TopRun(1)
+    jobs = [(1, "accepted", 64), (2, "accepted", 32)]
+    # 1,000 late beats and 1,000 stray ones while job 1 is current, at TIMEOUT 100
+    beats = _beats(run, 1, 1) + _beats(run, 1, 1000) + _beats(run, 9, 1000) + _beats(run, 2, 2)
+    states, dropped = top.police(jobs, beats, timeout=100)
+    assert states[1].count == 32 and not states[1].timed_out
+    assert dropped == {"recent": 1000, "stray": 1000}
+    # discards after job 0's G LLRs
+    beats = _beats(run, 1, 4, tlast=False) + _beats(run, 1, 1000) + _beats(run, 2, 2)
+    states, _ = top.police(jobs, beats, timeout=100)
+    assert states[0].overrun and states[1].count == 32 and not states[1].timed_out
+
+
+def test_policing_tail_guard():
+    assert top.TAIL_GUARD == 1 << 20
+    run = gen_top.TopRun(1)
+    jobs = [(1, "accepted", 64), (2, "accepted", 32), (3, "accepted", 32)]
+    saved = top.TAIL_GUARD
+    top.TAIL_GUARD = 16
+    try:
+        # 16 drop cycles close job 1, and its own beats are then late
+        beats = _beats(run, 1, 1) + _beats(run, 1, 16) + _beats(run, 2, 2) + _beats(run, 3, 2)
+        states, dropped = top.police(jobs, beats, timeout=100)
+        assert states[1].timed_out and states[1].count == 0 and states[2].count == 32
+        assert dropped == {"recent": 18, "stray": 0}
+        # off with TIMEOUT 0
+        states, _ = top.police(jobs, beats, timeout=0)
+        assert states[1].count == 32 and not states[1].timed_out
+        # a beat of the current job restarts it
+        beats = _beats(run, 1, 1) + _beats(run, 9, 15) + _beats(run, 2, 1, tlast=False) + _beats(run, 9, 15)
+        states, _ = top.police(jobs, beats + _beats(run, 2, 1) + _beats(run, 3, 2), timeout=100)
+        assert states[1].count == 32 and not states[1].timed_out
+        # overrun discards count as well
+        beats = _beats(run, 1, 4, tlast=False) + _beats(run, 1, 16, tlast=False) + _beats(run, 1, 1)
+        states, dropped = top.police(jobs, beats + _beats(run, 3, 2), timeout=100)
+        assert states[0].overrun and states[1].timed_out and states[2].count == 32
+        assert dropped == {"recent": 0, "stray": 0}
+    finally:
+        top.TAIL_GUARD = saved
+
+
+def test_tail_tests_close_only_the_first_job():
+    for name in ("tail_stall", "tail_overrun", "tail_abort"):
+        _, results, dropped, beats = gen_top.build(name, 1).evaluate()
+        assert all(res.status == seg.ST_OK and res.flags == top.JF_TB_CRC_OK for res in results[1:]), name
+        assert dropped["stray"] == 0
+        if name != "tail_overrun":
+            assert dropped["recent"] > gen_top.TAIL_TIMEOUT
 
 
 def test_policing_window_past_rejected_jobs():

@@ -28,6 +28,11 @@ FLAG_SPAN = 6
 # A job validated after an earlier one has left the table gets its last descriptor beat this
 # many cycles after the completion response of the earlier job.
 DEPART_GAP = 20
+# The tail tests run at TIMEOUT 200 with 425-beat jobs, so more than 200 drop or discard
+# cycles pass while the next job is current. The stall of tail_stall outlasts the timeout.
+TAIL_TIMEOUT = 200
+TAIL_STALL = 600
+TAIL_LLRS = 6800
 
 
 class TopRun:
@@ -46,6 +51,7 @@ class TopRun:
         self.hold = None  # stream position held until every abort is written and the release below
         self.release_job = None  # the hold also lasts until this job has been fetched
         self.release_delay = 0  # cycles the hold lasts beyond that
+        self.first_ring = None  # jobs in the first doorbell, the rest rung at the end of the hold
         self.engine_balance = False
         self.sys_write_hold = 0  # cycles the system write channel is held from its first address
         self.labels = None  # (kind, variant) per job in jobs.txt
@@ -347,6 +353,8 @@ class TopRun:
                 emit("aborts.txt", f"fetched {self.release_job}")
             if self.release_delay:
                 emit("aborts.txt", f"delay {self.release_delay}")
+            if self.first_ring is not None:
+                emit("aborts.txt", f"ring {self.first_ring}")
             for tag, when, arg in self.aborts:
                 emit("aborts.txt", f"abort {tag:04x} {when} {arg} {1 if tag in known else 2}")
 
@@ -652,6 +660,69 @@ def t_random(run):
         desc, bits, _ = run.add_job(**params)
         if run.rng.random() < 0.3:
             run.reprocess(desc, bits, rv=2, combine=1, ebn0=float(run.rng.uniform(1.0, 5.0)))
+
+
+def tail_run(run):
+    """First job of a tail test. Its stream is sent without gaps, like every tail behind it."""
+    run.cfg.timeout = TAIL_TIMEOUT
+    run.gap_pct = 0
+    run.latency = {"sys": (10, 20), "harq": (20, 60)}
+    return run.add_job(1000, bg2=1, qm=2, g=TAIL_LLRS, max_iter=4, ebn0=3.0)[0]
+
+
+def tail_job(run, et):
+    """Small job behind a tail, which must decode as in a clean run."""
+    return run.add_job(32, crc_type=seg.CRC_16, bg2=1, qm=8, layers=3, rv=1, g=792, max_iter=3, et=et, ebn0=6.0)[0]
+
+
+def check_tail_jobs(run, jobs):
+    results = run.evaluate()[1]
+    for index in jobs:
+        res = results[index]
+        assert res.status == seg.ST_OK and res.flags == top.JF_TB_CRC_OK, f"job {index} {res.flags:03x}"
+    return results
+
+
+def t_tail_stall(run):
+    tail_run(run)
+    tail_job(run, seg.ET_CRC)
+    tail_job(run, seg.ET_OFF)
+    run.hold = 8
+    run.release_delay = TAIL_STALL
+    run.first_ring = 1
+    run.streams[0][run.hold].timeouts_before = 1
+    results = check_tail_jobs(run, (1, 2))
+    assert results[0].flags & (top.JF_TIMEOUT | top.JF_TRUNCATED) == top.JF_TIMEOUT | top.JF_TRUNCATED
+    run.notes.append(
+        f"job 0 takes 8 beats and the stream stalls for {TAIL_STALL} cycles, so job 0 times out. Jobs 1 and 2 "
+        "are rung after the stall and fetched before the rest of job 0's stream and their own follow without "
+        "gaps: the rule-3 drops must not time out job 1"
+    )
+
+
+def t_tail_overrun(run):
+    first = tail_run(run)
+    stream = run.streams[0]
+    stream[-1].tlast = 0
+    stream.extend(run.beats(first.tag, run.rng.integers(-128, 128, 600 * top.BEAT_LLRS)))
+    tail_job(run, seg.ET_CRC)
+    results = check_tail_jobs(run, (1,))
+    assert results[0].flags & top.JF_OVERRUN
+    run.notes.append(
+        "job 0 gets its G LLRs without TLAST and 600 more beats, TLAST on the last, without gaps: the "
+        "discarded beats must not time out job 1"
+    )
+
+
+def t_tail_abort(run):
+    tail_run(run)
+    tail_job(run, seg.ET_CRC)
+    run.abort_at_beat(0, 40)
+    check_tail_jobs(run, (1,))
+    run.notes.append(
+        "job 0 is aborted after its 40th beat, and the rest of its stream follows without gaps: the rule-3 "
+        "drops must not time out job 1"
+    )
 
 
 def t_abort_before_stream(run):
@@ -1095,6 +1166,9 @@ TESTS = {
     "desc_err_late_tags": t_desc_err_late_tags,
     "tag_reuse_unvalidated": t_tag_reuse_unvalidated,
     "random": t_random,
+    "tail_stall": t_tail_stall,
+    "tail_overrun": t_tail_overrun,
+    "tail_abort": t_tail_abort,
     "abort_before_stream": t_abort_before_stream,
     "abort_mid_block": t_abort_mid_block,
     "abort_mid_prefill": t_abort_mid_prefill,

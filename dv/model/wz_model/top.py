@@ -32,6 +32,7 @@ BEAT_LLRS = 16
 MASK_NO_ITERATIONS = 0xC0  # ITERATIONS sits in bits [5:0] of report byte 0 and completion byte 6
 JOB_SLOTS = 8
 RECENT_TAGS = 8
+TAIL_GUARD = 1 << 20  # drop and discard cycles that close the current job
 
 # Completion-time bound, interface specification section "Completion time"
 ROW_OVERHEAD = 7
@@ -51,6 +52,9 @@ class Beat:
     # The beat reaches the block after its job's completion record was formed,
     # so an overrun it shows is reported on no job.
     after_completion: bool = False
+    # Jobs that the inactivity timeout closes one after another while the source stalls
+    # before this beat. The test makes the stall longer than TIMEOUT for each of them.
+    timeouts_before: int = 0
 
 
 @dataclasses.dataclass
@@ -142,6 +146,10 @@ def police(jobs, beats, timeout, cuts=None):
     jobs holds (tag, kind, g) with kind 'accepted', 'rejected' or 'silent' (DUP_TAG
     and descriptor errors, which take no beats). cuts maps a job index to the number
     of its own beats after which an abort closes it.
+
+    The inactivity timeout closes a job at a stall marked on a beat and once the stream has
+    ended. Dropped and discarded beats neither advance nor restart it. They advance the tail
+    guard instead, one beat per cycle, which closes the current job at TAIL_GUARD.
     """
     cuts = cuts or {}
     states = []
@@ -153,6 +161,7 @@ def police(jobs, beats, timeout, cuts=None):
     discard = None  # job that got its G LLRs without TLAST
     dropped = {"recent": 0, "stray": 0}
     taken = [0] * len(jobs)  # beats consumed per job
+    guard = {"job": None, "cycles": 0}  # tail guard of the current job
 
     # A job that takes no beats (DUP_TAG, DESC_ERR) takes its place among the recent jobs but
     # enters no tag, and no later beat is claimed by it.
@@ -182,11 +191,30 @@ def police(jobs, beats, timeout, cuts=None):
                 break
             current += 1
 
+    def time_out():
+        nonlocal current
+        if not timeout:
+            raise ValueError(f"job {current} never closes at the stream and TIMEOUT is 0")
+        states[current].timed_out = jobs[current][1] == "accepted"
+        close(current, True)
+        current += 1
+        advance()
+
+    def drop_cycle():
+        if current >= len(jobs) or not timeout:
+            return
+        if guard["job"] != current:
+            guard["job"], guard["cycles"] = current, 0
+        guard["cycles"] += 1
+        if guard["cycles"] >= TAIL_GUARD:
+            time_out()
+
     def consume(index, beat):
         nonlocal current, discard
         tag, kind, g = jobs[index]
         st = states[index]
         taken[index] += 1
+        guard["job"], guard["cycles"] = index, 0
         if kind == "accepted":
             take = min(BEAT_LLRS, g - st.count)
             lanes = np.frombuffer(beat.data, dtype=np.int8)[:take].astype(np.int32)
@@ -206,12 +234,16 @@ def police(jobs, beats, timeout, cuts=None):
 
     for beat in beats:
         advance()
+        for _ in range(beat.timeouts_before):
+            if current < len(jobs):
+                time_out()
         if discard is not None:
             if beat.tuser == jobs[discard][0]:
                 if not beat.after_completion:
                     states[discard].overrun = True
                 if beat.tlast:
                     discard = None
+                drop_cycle()
                 continue
             discard = None
 
@@ -233,19 +265,16 @@ def police(jobs, beats, timeout, cuts=None):
             continue
         if beat.tuser in recent:
             dropped["recent"] += 1
+            drop_cycle()
             continue
         if current >= len(jobs):
             raise ValueError("beat offered with no job current, the stream would stall")
         dropped["stray"] += 1
+        drop_cycle()
 
     advance()
     while current < len(jobs):
-        if not timeout:
-            raise ValueError(f"job {current} never closes at the stream and TIMEOUT is 0")
-        states[current].timed_out = jobs[current][1] == "accepted"
-        close(current, True)
-        current += 1
-        advance()
+        time_out()
     return states, dropped
 
 
