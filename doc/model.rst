@@ -30,6 +30,10 @@ What the model covers
 * The fixed-point layered offset min-sum decoder with active rows, convergence,
   the three ET modes, the check-only pass, the CRC rule with its all-zero and
   NO_DATA cases, and blocks that are not decoded.
+  Filler decisions count as 0 in the CRC checks and the hard bits, although
+  a filler posterior can fall below zero. ``filler_search`` also decodes with
+  the filler signs, only to find the blocks of the ``filler_*`` tests, whose
+  outcome differs between the two.
 * HARQ flush and combine, the integrity and write-error paths, and the header
   and line layouts with their CRC-32.
 * Hard-bit packing, the TB check, reports, completion records and the job

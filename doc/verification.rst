@@ -885,6 +885,18 @@ wz_model.gen_uci``.
      - TIMEOUT 200, no stream gaps. ABORT of job 0 after its 40th beat, with
        ABORT_STATUS 1. The source sends the other 385 beats of job 0 and then
        job 1's stream, and the rule-3 drops must not time out job 1
+   * - ``filler_crc_pass``
+     - One BG2 CRC16 block, TBS 160 (K' 176, Zc 30, 124 filler bits), QM 2,
+       G 1,780, MAX_ITER 17, ET CRC, OFFSET 1, DESCR_OFF 1, LLRs of a noisy
+       QPSK channel. The model decodes it in 10 iterations with filler
+       decisions 0. A filler posterior is below zero (down to -213) from
+       then on, so with the filler signs every CRC check up to MAX_ITER
+       fails
+   * - ``filler_iterations``
+     - One BG2 CRC16 block, TBS 48 (K' 64, Zc 11, K 110), QM 2, G 1,048,
+       MAX_ITER 23, ET CRC, OFFSET 1, DESCR_OFF 1. A filler posterior falls
+       to -137, and the block passes after 9 iterations with filler
+       decisions 0 and after 10 with the filler signs
    * - ``dtx``
      - DTX detection with a threshold
    * - ``slverr_harq``, ``slverr_out``, ``desc_err``
@@ -1060,7 +1072,14 @@ wz_model.gen_uci``.
      - SLVERR on the first write of completion N: HALTED, FATAL and
        FATAL_INDEX, RESTART, and the same completion written again
 
-The ``tail_*`` tests send their streams without gaps,
+The blocks of the two ``filler_*`` tests come from ``python3 -m
+wz_model.filler_search``, which decodes candidate blocks with the filler
+decisions at 0 and with their posterior signs. Blocks whose outcome differs
+sit near the Eb/N0 at which a block starts to decode, so for each seed the
+search finds that point on a 0.25 dB grid and scans the step below it. A CRC
+pass on wrong bits does not count. The generator keeps the seed,
+Eb/N0 and LLR amplitude of each block and checks the difference again when
+it writes the vectors. The ``tail_*`` tests send their streams without gaps,
 because idle cycles inside a run of dropped beats add up on the inactivity
 counter.
 

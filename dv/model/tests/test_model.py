@@ -8,6 +8,7 @@ import numpy as np
 sys.path.insert(0, os.path.abspath(os.path.join(os.path.dirname(__file__), "..")))
 
 from wz_model import (  # noqa: E402
+    filler_search,
     gen_engine,
     gen_rr,
     gen_top,
@@ -311,6 +312,14 @@ def test_tail_tests_close_only_the_first_job():
         assert dropped["stray"] == 0
         if name != "tail_overrun":
             assert dropped["recent"] > gen_top.TAIL_TIMEOUT
+
+
+def test_filler_blocks_tell_the_decisions_apart():
+    for case in ("a", "b"):
+        tb_bits, specified, sign = filler_search.outcomes(case, *filler_search.BLOCKS[case])
+        assert filler_search.fits(case, tb_bits, specified, sign)
+        assert specified.filler_min < 0
+        assert not specified.hard[len(tb_bits) + 16 :].any()
 
 
 def test_policing_window_past_rejected_jobs():

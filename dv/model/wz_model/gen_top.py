@@ -6,7 +6,7 @@ import sys
 
 import numpy as np
 
-from . import harq, seg, top, tx, uci_mux
+from . import filler_search, harq, seg, top, tx, uci_mux
 
 OUT_BASE = 0x2000_0000
 OUT_STRIDE = 0x4_0000
@@ -725,6 +725,48 @@ def t_tail_abort(run):
     )
 
 
+def filler_job(run, case):
+    """The block of filler_search.BLOCKS[case] as one job, with the outcomes that the filler
+    decisions take as 0 and as their posterior signs."""
+    geometry = filler_search.CASES[case]
+    seed, ebn0, amplitude = filler_search.BLOCKS[case]
+    desc, _, _ = run.add_job(
+        geometry["tbs"],
+        crc_type=seg.CRC_16,
+        bg2=1,
+        qm=2,
+        g=geometry["g"],
+        max_iter=geometry["max_iter"],
+        et=seg.ET_CRC,
+        offset=1,
+        override={"descr_off": 1},
+    )
+    tb_bits, llrs = filler_search.channel(filler_search.descriptor(**geometry), seed, ebn0, amplitude)
+    run.streams[-1] = run.beats(desc.tag, llrs)
+    _, specified, sign = filler_search.outcomes(case, seed, ebn0, amplitude)
+    assert filler_search.fits(case, tb_bits, specified, sign)
+    res = run.evaluate()[1][-1]
+    assert res.status == seg.ST_OK and res.max_iterations == specified.iterations
+    assert res.hard_bytes[: len(tb_bits) // 8] == np.packbits(tb_bits).tobytes()
+    return specified, sign
+
+
+def t_filler_crc_pass(run):
+    specified, sign = filler_job(run, "a")
+    run.notes.append(
+        f"with filler decisions 0 the block passes its CRC after {specified.iterations} iterations, with the "
+        f"filler posterior signs (lowest {specified.filler_min}) every check up to {sign.iterations} fails"
+    )
+
+
+def t_filler_iterations(run):
+    specified, sign = filler_job(run, "b")
+    run.notes.append(
+        f"a filler posterior falls to {specified.filler_min}, and the block passes after "
+        f"{specified.iterations} iterations with filler decisions 0 and after {sign.iterations} with their signs"
+    )
+
+
 def t_abort_before_stream(run):
     run.add_job(4000, rate=0.6)
     run.add_job(20496, rate=0.8, qm=2)
@@ -1166,6 +1208,8 @@ TESTS = {
     "desc_err_late_tags": t_desc_err_late_tags,
     "tag_reuse_unvalidated": t_tag_reuse_unvalidated,
     "random": t_random,
+    "filler_crc_pass": t_filler_crc_pass,
+    "filler_iterations": t_filler_iterations,
     "tail_stall": t_tail_stall,
     "tail_overrun": t_tail_overrun,
     "tail_abort": t_tail_abort,

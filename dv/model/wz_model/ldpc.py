@@ -67,6 +67,7 @@ class DecodeResult:
     crc_ok: int
     no_data: int
     hard: np.ndarray  # K systematic hard bits, natural order
+    filler_min: int = POST_MAX  # lowest filler posterior at the end of any iteration
 
 
 def active_rows(bg2, has_data):
@@ -94,8 +95,13 @@ def crc_passes(hard, crc_sel):
     return crc.remainder(hard, crc.CRC_SEL_NAMES[crc_sel]) == 0
 
 
-def decode(soft, has_data, bg2, zc, kp, k, ncb, max_iter, et_mode, offset, crc_sel):
-    """Layered offset min-sum decode of one block, bit-exact."""
+def decode(soft, has_data, bg2, zc, kp, k, ncb, max_iter, et_mode, offset, crc_sel, filler_zero=True, observe=None):
+    """Layered offset min-sum decode of one block, bit-exact.
+
+    filler_zero False takes the filler decisions from their posterior signs in the CRC checks
+    and the hard bits, against the specification, for searching stimulus that tells the two
+    apart. observe, when given, is called with the posteriors at the end of every iteration.
+    """
     rows = tables.lifted_rows(bg2, zc)
     active = active_rows(bg2, has_data)
     post, no_data = load_posterior(soft, bg2, zc, kp, k, ncb)
@@ -103,6 +109,7 @@ def decode(soft, has_data, bg2, zc, kp, k, ncb, max_iter, et_mode, offset, crc_s
 
     iterations = 0
     converged = False
+    filler_min = POST_MAX
     for _ in range(max_iter):
         iterations += 1
         parity_ok = True
@@ -137,15 +144,21 @@ def decode(soft, has_data, bg2, zc, kp, k, ncb, max_iter, et_mode, offset, crc_s
                 changed = True
 
         converged = parity_ok and not changed
+        if observe is not None:
+            observe(post.copy())
+        if k > kp:
+            filler_min = min(filler_min, int(post[kp:k].min()))
         hard = (post[:k] < 0).astype(np.uint8)
-        hard[kp:k] = 0
+        if filler_zero:
+            hard[kp:k] = 0
         if et_mode == 1 and converged:
             break
         if et_mode == 2 and crc_passes(hard, crc_sel) and (hard.any() or converged) and not no_data:
             break
 
     hard = (post[:k] < 0).astype(np.uint8)
-    hard[kp:k] = 0
+    if filler_zero:
+        hard[kp:k] = 0
     if converged:
         syn_ok = True
     else:
@@ -154,4 +167,4 @@ def decode(soft, has_data, bg2, zc, kp, k, ncb, max_iter, et_mode, offset, crc_s
     crc_ok = crc_passes(hard, crc_sel) and (hard.any() or converged)
     if no_data:
         syn_ok = crc_ok = False
-    return DecodeResult(iterations, int(syn_ok), int(crc_ok), int(no_data), hard)
+    return DecodeResult(iterations, int(syn_ok), int(crc_ok), int(no_data), hard, filler_min)
