@@ -96,6 +96,12 @@ directory holds one test run of one or more jobs.
      - Optional, ``harq_before_cmpl JOB OTHER``. The first HARQ read inside
        JOB's images must be issued before the write address of OTHER's
        completion record.
+   * - ``sys_aw_ready_pct``
+     - Optional. AWREADY percentage of the system memory in place of the
+       ready percentage
+   * - ``sys_w_before_aw``
+     - Optional. 1 lets the system memory take W beats while no write
+       address is open and apply them to the next addresses in order
 
 ``DIR/mem_init.txt``, lines ``addr bytes``: the memory model is preloaded with
 ``bytes`` (hex, first byte leftmost) starting at ``addr``. Descriptors and HARQ

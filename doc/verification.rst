@@ -111,7 +111,11 @@ Each AXI memory accepts up to 16 bursts per direction (48 on the HARQ port)
 and answers them in order. Every burst draws a latency from
 ``[lat_min, lat_max]`` of its port. AWREADY, WREADY, ARREADY and RVALID are
 each high with probability ``axi_ready_pct`` (80 by default). WREADY is held
-low until the burst's address has been accepted. A burst that holds a
+low until the burst's address has been accepted. With ``sys_aw_ready_pct`` in
+``config.txt`` AWREADY of the system memory is drawn with its own
+probability, and with ``sys_w_before_aw`` the system memory also raises WREADY
+while no write address is open. It then keeps the beats and gives them to the
+next addresses in W order. A burst that holds a
 ``faults.txt`` address is answered with SLVERR on its first access only. An
 errored read returns random data, and an errored write still stores its data,
 as the model assumes for HARQ lines. With ``sys_write_hold N`` in
@@ -170,6 +174,10 @@ Checks
      - ``wz_sva_top`` (ID sets) and ``wz_axi_mem`` (ID per range)
    * - WLAST on the last beat and only there
      - ``wz_axi_mem``
+   * - On both ports, no W beat while the completed W bursts (WLAST
+       handshakes) outnumber the AW handshakes, an AW in the same cycle
+       counted, so W leads its address by the burst in flight at most
+     - ``wz_tb``
    * - Partial strobes only on the last beat of a system write, full strobes
        on HARQ writes
      - ``wz_sva_top``
@@ -1226,6 +1234,13 @@ decoder, and of the design review rows named.
      - Five UCI jobs beside two uplink and two downlink jobs on the shared
        system port
      - UCI system port
+   * - ``uci_sys_aw_slow``
+     - Three uplink, three downlink and four UCI jobs at once. The system
+       memory raises AWREADY in 15 % of cycles, takes W beats before their
+       address, keeps every other ready high and answers in 2 to 10 cycles.
+       Every output must match the models and no W beat may lead its address
+       by more than the burst in flight
+     - AXI usage
    * - ``uci_errors``
      - SLVERR on an LLR beat of segment 1, on the beat shared by the two
        segments and on the first beat of a job (UCI_LLR_ERR with W of A/2, 0

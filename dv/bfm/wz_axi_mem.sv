@@ -18,6 +18,7 @@ module wz_axi_mem
 
   localparam int unsigned BYTES = DATA_W / 8;
   localparam int unsigned SIZE = $clog2(BYTES);
+  localparam int unsigned MAX_EARLY_BEATS = 1024;
 
   typedef struct {
     logic [ID_W-1:0] id;
@@ -45,6 +46,13 @@ module wz_axi_mem
     logic [ID_W-1:0] write_id;
   } id_range_t;
 
+  // W beat taken before the address of its burst
+  typedef struct {
+    logic [DATA_W-1:0]   data;
+    logic [DATA_W/8-1:0] strb;
+    logic                last;
+  } w_beat_t;
+
   // R beats inside [base, limit) stop after the given count until released
   typedef struct {
     addr_t       base;
@@ -70,7 +78,9 @@ module wz_axi_mem
   int unsigned lat_min = 1;
   int unsigned lat_max = 1;
   int unsigned ready_pct = 100;
+  int aw_ready_pct = -1;  // AWREADY percentage, ready_pct when negative
   int unsigned w_ready_pct = 100;  // extra WREADY draw, taken only below 100
+  bit w_before_aw = 0;  // WREADY also while no write address is open
   bit hold_writes = 0;  // AWREADY and WREADY low and no new write response
   int errors = 0;
 
@@ -97,6 +107,7 @@ module wz_axi_mem
 
   burst_t reads[$];
   burst_t writes[$];  // address accepted, data still arriving
+  w_beat_t early_beats[$];  // data of bursts whose address has not arrived
   burst_t responses[$];
   longint cycle;
 
@@ -120,6 +131,7 @@ module wz_axi_mem
     id_map.delete();
     read_holds.delete();
     allowed.delete();
+    early_beats.delete();
     check_allowed    = 0;
     errors_injected  = 0;
     read_gate_armed  = 0;
@@ -189,7 +201,8 @@ module wz_axi_mem
   endfunction
 
   function automatic bit idle();
-    return reads.size() == 0 && writes.size() == 0 && responses.size() == 0;
+    return reads.size() == 0 && writes.size() == 0 && responses.size() == 0 &&
+        early_beats.size() == 0;
   endfunction
 
   // BURST HELPERS
@@ -306,12 +319,39 @@ module wz_axi_mem
     return data;
   endfunction
 
+  // Stores one W beat into the oldest open write burst. A burst answered with an error still
+  // stores its data, as the model expects for HARQ lines.
+  function automatic void store_beat(w_beat_t beat);
+    burst_t burst;
+    addr_t  beat_addr = writes[0].addr + addr_t'(writes[0].beat * BYTES);
+    for (int i = 0; i < BYTES; i++) begin
+      if (beat.strb[i]) begin
+        writes[0].bytes++;
+        mem[beat_addr+addr_t'(i)] = beat.data[8*i+:8];
+        written[beat_addr+addr_t'(i)] = 1'b1;
+        if (writes[0].resp == RESP_OKAY) written_okay[beat_addr+addr_t'(i)] = 1'b1;
+      end
+    end
+    if (beat.last != (writes[0].beat == writes[0].len)) begin
+      $display("ERROR %s: WLAST %0d on beat %0d of a %0d-beat burst at 0x%012h", NAME, beat.last,
+               writes[0].beat, writes[0].len + 1, writes[0].addr);
+      errors++;
+    end
+    writes[0].beat++;
+    if (writes[0].beat > writes[0].len) begin
+      burst             = writes.pop_front();
+      burst.ready_cycle = cycle + longint'(latency());
+      responses.push_back(burst);
+    end
+  endfunction
+
   // CHANNEL PROCESS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_o <= '0;
       reads.delete();
       writes.delete();
+      early_beats.delete();
       responses.delete();
       cycle = 0;
     end else begin
@@ -389,31 +429,18 @@ module wz_axi_mem
         writes.push_back(burst);
         if (writes.size() + responses.size() > max_writes_open)
           max_writes_open = writes.size() + responses.size();
+        // Beats taken ahead of this address belong to it, in W order.
+        while (early_beats.size() > 0 && writes.size() > 0) store_beat(early_beats.pop_front());
       end
 
-      // Write data. A burst answered with an error still stores its data, as the model
-      // expects for HARQ lines.
+      // Write data
       if (req_i.w_valid && rsp_o.w_ready) begin
-        beat_addr = writes[0].addr + addr_t'(writes[0].beat * BYTES);
-        for (int i = 0; i < BYTES; i++) begin
-          if (req_i.w.strb[i]) begin
-            writes[0].bytes++;
-            mem[beat_addr+addr_t'(i)] = req_i.w.data[8*i+:8];
-            written[beat_addr+addr_t'(i)] = 1'b1;
-            if (writes[0].resp == RESP_OKAY) written_okay[beat_addr+addr_t'(i)] = 1'b1;
-          end
-        end
-        if (req_i.w.last != (writes[0].beat == writes[0].len)) begin
-          $display("ERROR %s: WLAST %0d on beat %0d of a %0d-beat burst at 0x%012h", NAME,
-                   req_i.w.last, writes[0].beat, writes[0].len + 1, writes[0].addr);
-          errors++;
-        end
-        writes[0].beat++;
-        if (writes[0].beat > writes[0].len) begin
-          burst             = writes.pop_front();
-          burst.ready_cycle = cycle + longint'(latency());
-          responses.push_back(burst);
-        end
+        w_beat_t beat;
+        beat.data = req_i.w.data;
+        beat.strb = req_i.w.strb;
+        beat.last = req_i.w.last;
+        if (writes.size() > 0) store_beat(beat);
+        else early_beats.push_back(beat);
       end
 
       // Write response
@@ -446,8 +473,11 @@ module wz_axi_mem
       rsp_o.aw_ready <= !hold_writes && writes.size() + responses.size() < MAX_OUTSTANDING &&
           $urandom_range(
           99
+      ) < (aw_ready_pct < 0 ? ready_pct : aw_ready_pct);
+      rsp_o.w_ready <= !hold_writes && (writes.size() > 0 || (w_before_aw &&
+          early_beats.size() < MAX_EARLY_BEATS)) && $urandom_range(
+          99
       ) < ready_pct;
-      rsp_o.w_ready <= !hold_writes && writes.size() > 0 && $urandom_range(99) < ready_pct;
       // Drawn only when set, so that other runs keep their random sequence.
       if (w_ready_pct < 100) begin
         if ($urandom_range(99) >= w_ready_pct) rsp_o.w_ready <= 1'b0;

@@ -117,6 +117,8 @@ module wz_tb #(
   bit            check_balance;  // config key engine_balance
   int unsigned   sys_write_hold;  // config key, cycles
   int unsigned   sys_w_ready_pct = 100;  // config key, WREADY of the system memory
+  int            sys_aw_ready_pct = -1;  // config key, AWREADY of the system memory
+  bit            sys_w_before_aw;  // config key, system WREADY before the write address
   bit            ready_pct_given;  // +axi_ready_pct overrides the config key
   meet_list_t    meets;  // config key meet, in ring order
   flag_list_t    flag_meets;  // config key flag_meet
@@ -314,6 +316,57 @@ module wz_tb #(
     else if (irq) irq_seen_since_start <= 1;
   end
 
+  // WRITE DATA LEAD
+  // The W beats of a burst may lead their AW only while every earlier burst's AW has been
+  // accepted (interface specification, AXI usage). An AW taken in the same cycle counts as
+  // accepted. W beats taken ahead of their own AW are counted for the cover line.
+  localparam int unsigned LEAD_REPORTS = 5;
+
+  longint      sys_aw_taken;
+  longint      sys_w_bursts;
+  longint      sys_w_early;
+  int unsigned sys_lead_errors;
+  longint      harq_aw_taken;
+  longint      harq_w_bursts;
+  longint      harq_w_early;
+  int unsigned harq_lead_errors;
+
+  task automatic check_w_lead(string port, bit aw_fire, bit w_fire, bit w_last,
+                              ref longint aw_taken, ref longint w_bursts, ref longint w_early,
+                              ref int unsigned reports);
+    if (aw_fire) aw_taken++;
+    if (!w_fire) return;
+    if (w_bursts > aw_taken) begin
+      if (reports < LEAD_REPORTS)
+        fail($sformatf(
+             "%s W beat of burst %0d at cycle %0d with only %0d write addresses accepted",
+             port,
+             w_bursts,
+             cycle,
+             aw_taken
+             ));
+      else errors++;
+      reports++;
+    end
+    if (w_bursts == aw_taken) w_early++;
+    if (w_last) w_bursts++;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sys_aw_taken  = 0;
+      sys_w_bursts  = 0;
+      harq_aw_taken = 0;
+      harq_w_bursts = 0;
+    end else begin
+      check_w_lead("sys", sys_req.aw_valid && sys_rsp.aw_ready, sys_req.w_valid && sys_rsp.w_ready,
+                   sys_req.w.last, sys_aw_taken, sys_w_bursts, sys_w_early, sys_lead_errors);
+      check_w_lead("harq", harq_req.aw_valid && harq_rsp.aw_ready,
+                   harq_req.w_valid && harq_rsp.w_ready, harq_req.w.last, harq_aw_taken,
+                   harq_w_bursts, harq_w_early, harq_lead_errors);
+    end
+  end
+
   // SLOT TIME
   // From the first cycle a beat is offered to the last completion write response. System
   // writes share one ID, so responses return in address order.
@@ -442,6 +495,7 @@ module wz_tb #(
              u_sys_mem.r_backpressure);
     $display("cover: harq reads open %0d, writes open %0d, SLVERR %0d", u_harq_mem.max_reads_open,
              u_harq_mem.max_writes_open, u_harq_mem.errors_injected);
+    $display("cover: W beats ahead of their address sys %0d, harq %0d", sys_w_early, harq_w_early);
     if (sched_run && failed)
       $display("ERROR command script %s", sched_command_now < 0 ? "done, completions missing" :
                $sformatf("at line %0d: %s", sched_command_now + 1, sched_commands[sched_command_now]));
@@ -514,6 +568,8 @@ module wz_tb #(
         "engine_balance": check_balance = value.atoi() != 0;
         "sys_write_hold": sys_write_hold = value.atoi();
         "sys_w_ready_pct": sys_w_ready_pct = value.atoi();
+        "sys_aw_ready_pct": sys_aw_ready_pct = value.atoi();
+        "sys_w_before_aw": sys_w_before_aw = value.atoi() != 0;
         "axi_ready_pct": if (!ready_pct_given) axi_ready_pct = value.atoi();
         "meet": begin
           meet_t meet;
@@ -554,7 +610,9 @@ module wz_tb #(
     u_sys_mem.clear();
     u_harq_mem.clear();
     u_sys_mem.configure(sys_lat_min, sys_lat_max, axi_ready_pct);
-    u_sys_mem.w_ready_pct = sys_w_ready_pct;
+    u_sys_mem.w_ready_pct  = sys_w_ready_pct;
+    u_sys_mem.aw_ready_pct = sys_aw_ready_pct;
+    u_sys_mem.w_before_aw  = sys_w_before_aw;
     u_harq_mem.configure(harq_lat_min, harq_lat_max, axi_ready_pct);
     if (u_sys_mem.preload(
             {vector_dir, "/mem_init.txt"}

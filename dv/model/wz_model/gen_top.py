@@ -54,6 +54,8 @@ class TopRun:
         self.first_ring = None  # jobs in the first doorbell, the rest rung at the end of the hold
         self.engine_balance = False
         self.sys_write_hold = 0  # cycles the system write channel is held from its first address
+        self.sys_aw_ready_pct = None  # AWREADY percentage of the system memory
+        self.sys_w_before_aw = False  # system memory takes W beats before their address
         self.labels = None  # (kind, variant) per job in jobs.txt
         self.meets = []  # (first, second, offset): completion response of first against descriptor of second
         self.flag_meets = []  # (job, beat, offset): write responses of job against its held extra beat
@@ -253,6 +255,7 @@ class TopRun:
         """The run keeps to the conditions of the completion-time bound."""
         slowest = max(self.latency["sys"][1], self.latency["harq"][1])
         held = self.aborts or self.sys_write_hold or self.meets or self.flag_meets or self.hold is not None
+        held = held or self.sys_aw_ready_pct is not None
         # The bound is for uplink jobs; a downlink-only run has none to check.
         return slowest <= top.BOUND_LATENCY and not held and bool(self.descriptors)
 
@@ -300,6 +303,10 @@ class TopRun:
             emit("config.txt", "engine_balance 1")
         if self.sys_write_hold:
             emit("config.txt", f"sys_write_hold {self.sys_write_hold}")
+        if self.sys_aw_ready_pct is not None:
+            emit("config.txt", f"sys_aw_ready_pct {self.sys_aw_ready_pct}")
+        if self.sys_w_before_aw:
+            emit("config.txt", "sys_w_before_aw 1")
         for first, second, offset in self.meets:
             emit("config.txt", f"meet {first} {second} {offset}")
         for job, beat, offset in self.flag_meets:

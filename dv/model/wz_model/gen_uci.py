@@ -566,6 +566,30 @@ def t_uci_mixed(run):
     run.notes.append("UCI jobs beside uplink and downlink jobs on the shared system port")
 
 
+def t_uci_sys_aw_slow(run):
+    # AWREADY is rare while W, AR, R and B are always ready, and the system memory takes W
+    # beats before their address, so write data of every requester queues ahead of its AW.
+    run.top.latency = {"sys": (2, 10), "harq": (20, 100)}
+    run.top.sys_aw_ready_pct = 15
+    run.top.sys_w_before_aw = True
+    run.axi_ready_pct = 100
+    run.top.add_job(1000, bg2=1, rate=0.4, qm=2)
+    run.top.add_job(8192, rate=0.75, ebn0=4.5)
+    run.top.add_job(3000, bg2=1, rate=0.5, qm=4)
+    downlink = run.with_downlink()
+    downlink.add_job(2000, bg2=1, qm=2)
+    downlink.add_job(3000, bg2=1, qm=4, rv=2)
+    downlink.add_job(8192, qm=6)
+    run.add_job(20, 1024)
+    run.add_job(400, 4096)
+    run.add_job(1706, 16384)
+    run.add_job(64, 2048)
+    run.notes.append(
+        "uplink, downlink and UCI jobs write on the system port with AWREADY in 15 % of cycles and the "
+        "memory taking W beats before their address"
+    )
+
+
 def t_uci_validation(run):
     run.ring_log2 = 5
     run.add_job(12, 40)  # A at its lower bound
@@ -679,6 +703,7 @@ TESTS = {
     "uci_all_zero": t_uci_all_zero,
     "uci_dtx_thresh": t_uci_dtx_thresh,
     "uci_mixed": t_uci_mixed,
+    "uci_sys_aw_slow": t_uci_sys_aw_slow,
     "uci_errors": t_uci_errors,
     "uci_abort": t_uci_abort,
     "uci_target_harq_ack": t_uci_target_harq_ack,
