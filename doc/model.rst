@@ -12,7 +12,12 @@ What the model covers
 * Descriptor decoding, segmentation and every validation status in order.
 * Stream policing rules 1 to 4, early TLAST, overrun and zero fill. The
   inactivity timeout is modelled only where the outcome cannot depend on cycle
-  timing (a stream that has ended for good). Rule 2 looks at every later job
+  timing: a stream that has ended for good, and a stall that the test marks
+  on a beat and makes longer than TIMEOUT for the jobs it names. Beats dropped
+  by rules 3 and 4 or discarded after an earlier job's G LLRs neither advance
+  nor restart it. They advance the tail guard, one cycle per beat, which
+  closes the current job as the timeout does after 2^20 such cycles with no
+  beat taken by it. Rule 2 looks at every later job
   up to seven past the first accepted job at or after the current one. That
   job cannot leave the table before its stream closes, while a rejected job
   can, so a run of rejected jobs lets the table reach further than seven
@@ -25,6 +30,10 @@ What the model covers
 * The fixed-point layered offset min-sum decoder with active rows, convergence,
   the three ET modes, the check-only pass, the CRC rule with its all-zero and
   NO_DATA cases, and blocks that are not decoded.
+  Filler decisions count as 0 in the CRC checks and the hard bits, although
+  a filler posterior can fall below zero. ``filler_search`` also decodes with
+  the filler signs, only to find the blocks of the ``filler_*`` tests, whose
+  outcome differs between the two.
 * HARQ flush and combine, the integrity and write-error paths, and the header
   and line layouts with their CRC-32. A combine block that is DTX or an empty
   abort marker reads its header and the lines of a usable prior, takes

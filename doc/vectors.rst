@@ -96,6 +96,12 @@ directory holds one test run of one or more jobs.
      - Optional, ``harq_before_cmpl JOB OTHER``. The first HARQ read inside
        JOB's images must be issued before the write address of OTHER's
        completion record.
+   * - ``sys_aw_ready_pct``
+     - Optional. AWREADY percentage of the system memory in place of the
+       ready percentage
+   * - ``sys_w_before_aw``
+     - Optional. 1 lets the system memory take W beats while no write
+       address is open and apply them to the next addresses in order
 
 ``DIR/mem_init.txt``, lines ``addr bytes``: the memory model is preloaded with
 ``bytes`` (hex, first byte leftmost) starting at ``addr``. Descriptors and HARQ
@@ -136,6 +142,10 @@ in file order while the job set runs, and the stream hold they work with:
      - The hold also lasts until job J has been fetched
    * - ``delay N``
      - The hold lasts N cycles beyond that
+   * - ``ring N``
+     - The first doorbell covers jobs 0 to N - 1. The rest are rung when
+       the delay has passed, and the hold lasts until the last job has been
+       fetched
    * - ``abort TAG beats N STATUS``
      - Written once N beats have been taken and, when TAG belongs to a job of
        the run, that job's descriptor has been fetched

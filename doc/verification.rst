@@ -111,7 +111,11 @@ Each AXI memory accepts up to 16 bursts per direction (48 on the HARQ port)
 and answers them in order. Every burst draws a latency from
 ``[lat_min, lat_max]`` of its port. AWREADY, WREADY, ARREADY and RVALID are
 each high with probability ``axi_ready_pct`` (80 by default). WREADY is held
-low until the burst's address has been accepted. A burst that holds a
+low until the burst's address has been accepted. With ``sys_aw_ready_pct`` in
+``config.txt`` AWREADY of the system memory is drawn with its own
+probability, and with ``sys_w_before_aw`` the system memory also raises WREADY
+while no write address is open. It then keeps the beats and gives them to the
+next addresses in W order. A burst that holds a
 ``faults.txt`` address is answered with SLVERR on its first access only. An
 errored read returns random data, and an errored write still stores its data,
 as the model assumes for HARQ lines. With ``sys_write_hold N`` in
@@ -170,6 +174,10 @@ Checks
      - ``wz_sva_top`` (ID sets) and ``wz_axi_mem`` (ID per range)
    * - WLAST on the last beat and only there
      - ``wz_axi_mem``
+   * - On both ports, no W beat while the completed W bursts (WLAST
+       handshakes) outnumber the AW handshakes, an AW in the same cycle
+       counted, so W leads its address by the burst in flight at most
+     - ``wz_tb``
    * - Partial strobes only on the last beat of a system write, full strobes
        on HARQ writes
      - ``wz_sva_top``
@@ -868,6 +876,36 @@ wz_model.gen_uci``.
        ``lost_streams``, ``timeout``
      - Stream policing: early TLAST, overrun, foreign and late tags, jobs
        without beats, inactivity timeout
+   * - ``tail_stall``
+     - TIMEOUT 200, no stream gaps. Job 0 (BG2, G 6,800) takes 8 beats and
+       the stream is held for 600 cycles, so it completes with TIMEOUT and
+       TRUNCATED. Jobs 1 and 2 (BG2 Zc 8, TBS 32, CRC16, G 792, QM 8, three
+       layers, RV1, MAX_ITER 3, ET CRC in job 1 only) are rung after the
+       stall (``ring`` in ``aborts.txt``), and once they are fetched the rest
+       of job 0's stream follows, then theirs. The 417 rule-3 drops must not
+       advance job 1's inactivity counter, so jobs 1 and 2 decode as in a
+       clean run
+   * - ``tail_overrun``
+     - TIMEOUT 200, no stream gaps. Job 0 takes its G LLRs without TLAST and
+       600 more beats with its tag, TLAST on the last, then job 1's stream
+       follows. Job 0 reports OVERRUN, and the discarded beats must not time
+       out job 1
+   * - ``tail_abort``
+     - TIMEOUT 200, no stream gaps. ABORT of job 0 after its 40th beat, with
+       ABORT_STATUS 1. The source sends the other 385 beats of job 0 and then
+       job 1's stream, and the rule-3 drops must not time out job 1
+   * - ``filler_crc_pass``
+     - One BG2 CRC16 block, TBS 160 (K' 176, Zc 30, 124 filler bits), QM 2,
+       G 1,780, MAX_ITER 17, ET CRC, OFFSET 1, DESCR_OFF 1, LLRs of a noisy
+       QPSK channel. The model decodes it in 10 iterations with filler
+       decisions 0. A filler posterior is below zero (down to -213) from
+       then on, so with the filler signs every CRC check up to MAX_ITER
+       fails
+   * - ``filler_iterations``
+     - One BG2 CRC16 block, TBS 48 (K' 64, Zc 11, K 110), QM 2, G 1,048,
+       MAX_ITER 23, ET CRC, OFFSET 1, DESCR_OFF 1. A filler posterior falls
+       to -137, and the block passes after 9 iterations with filler
+       decisions 0 and after 10 with the filler signs
    * - ``dtx``
      - DTX detection with a threshold
    * - ``slverr_harq``, ``slverr_out``, ``desc_err``
@@ -1067,6 +1105,17 @@ wz_model.gen_uci``.
      - SLVERR on the first write of completion N: HALTED, FATAL and
        FATAL_INDEX, RESTART, and the same completion written again
 
+The blocks of the two ``filler_*`` tests come from ``python3 -m
+wz_model.filler_search``, which decodes candidate blocks with the filler
+decisions at 0 and with their posterior signs. Blocks whose outcome differs
+sit near the Eb/N0 at which a block starts to decode, so for each seed the
+search finds that point on a 0.25 dB grid and scans the step below it. A CRC
+pass on wrong bits does not count. The generator keeps the seed,
+Eb/N0 and LLR amplitude of each block and checks the difference again when
+it writes the vectors. The ``tail_*`` tests send their streams without gaps,
+because idle cycles inside a run of dropped beats add up on the inactivity
+counter.
+
 The downlink tests run at seed 1, and the suite adds seed 2 of ``dl_basic``,
 ``dl_payload_err_held``, ``dl_abort``, ``dl_abort_queued``,
 ``dl_abort_payload_err`` and ``dl_reset`` and seeds 2 and 3 of ``dl_mixed``.
@@ -1210,6 +1259,13 @@ decoder, and of the design review rows named.
      - Five UCI jobs beside two uplink and two downlink jobs on the shared
        system port
      - UCI system port
+   * - ``uci_sys_aw_slow``
+     - Three uplink, three downlink and four UCI jobs at once. The system
+       memory raises AWREADY in 15 % of cycles, takes W beats before their
+       address, keeps every other ready high and answers in 2 to 10 cycles.
+       Every output must match the models and no W beat may lead its address
+       by more than the burst in flight
+     - AXI usage
    * - ``uci_errors``
      - SLVERR on an LLR beat of segment 1, on the beat shared by the two
        segments and on the first beat of a job (UCI_LLR_ERR with W of A/2, 0

@@ -6,7 +6,7 @@ import sys
 
 import numpy as np
 
-from . import harq, seg, top, tx, uci_mux
+from . import filler_search, harq, seg, top, tx, uci_mux
 
 OUT_BASE = 0x2000_0000
 OUT_STRIDE = 0x4_0000
@@ -28,6 +28,11 @@ FLAG_SPAN = 6
 # A job validated after an earlier one has left the table gets its last descriptor beat this
 # many cycles after the completion response of the earlier job.
 DEPART_GAP = 20
+# The tail tests run at TIMEOUT 200 with 425-beat jobs, so more than 200 drop or discard
+# cycles pass while the next job is current. The stall of tail_stall outlasts the timeout.
+TAIL_TIMEOUT = 200
+TAIL_STALL = 600
+TAIL_LLRS = 6800
 
 
 class TopRun:
@@ -46,8 +51,11 @@ class TopRun:
         self.hold = None  # stream position held until every abort is written and the release below
         self.release_job = None  # the hold also lasts until this job has been fetched
         self.release_delay = 0  # cycles the hold lasts beyond that
+        self.first_ring = None  # jobs in the first doorbell, the rest rung at the end of the hold
         self.engine_balance = False
         self.sys_write_hold = 0  # cycles the system write channel is held from its first address
+        self.sys_aw_ready_pct = None  # AWREADY percentage of the system memory
+        self.sys_w_before_aw = False  # system memory takes W beats before their address
         self.labels = None  # (kind, variant) per job in jobs.txt
         self.meets = []  # (first, second, offset): completion response of first against descriptor of second
         self.flag_meets = []  # (job, beat, offset): write responses of job against its held extra beat
@@ -247,6 +255,7 @@ class TopRun:
         """The run keeps to the conditions of the completion-time bound."""
         slowest = max(self.latency["sys"][1], self.latency["harq"][1])
         held = self.aborts or self.sys_write_hold or self.meets or self.flag_meets or self.hold is not None
+        held = held or self.sys_aw_ready_pct is not None
         # The bound is for uplink jobs; a downlink-only run has none to check.
         return slowest <= top.BOUND_LATENCY and not held and bool(self.descriptors)
 
@@ -294,6 +303,10 @@ class TopRun:
             emit("config.txt", "engine_balance 1")
         if self.sys_write_hold:
             emit("config.txt", f"sys_write_hold {self.sys_write_hold}")
+        if self.sys_aw_ready_pct is not None:
+            emit("config.txt", f"sys_aw_ready_pct {self.sys_aw_ready_pct}")
+        if self.sys_w_before_aw:
+            emit("config.txt", "sys_w_before_aw 1")
         for first, second, offset in self.meets:
             emit("config.txt", f"meet {first} {second} {offset}")
         for job, beat, offset in self.flag_meets:
@@ -347,6 +360,8 @@ class TopRun:
                 emit("aborts.txt", f"fetched {self.release_job}")
             if self.release_delay:
                 emit("aborts.txt", f"delay {self.release_delay}")
+            if self.first_ring is not None:
+                emit("aborts.txt", f"ring {self.first_ring}")
             for tag, when, arg in self.aborts:
                 emit("aborts.txt", f"abort {tag:04x} {when} {arg} {1 if tag in known else 2}")
 
@@ -652,6 +667,111 @@ def t_random(run):
         desc, bits, _ = run.add_job(**params)
         if run.rng.random() < 0.3:
             run.reprocess(desc, bits, rv=2, combine=1, ebn0=float(run.rng.uniform(1.0, 5.0)))
+
+
+def tail_run(run):
+    """First job of a tail test. Its stream is sent without gaps, like every tail behind it."""
+    run.cfg.timeout = TAIL_TIMEOUT
+    run.gap_pct = 0
+    run.latency = {"sys": (10, 20), "harq": (20, 60)}
+    return run.add_job(1000, bg2=1, qm=2, g=TAIL_LLRS, max_iter=4, ebn0=3.0)[0]
+
+
+def tail_job(run, et):
+    """Small job behind a tail, which must decode as in a clean run."""
+    return run.add_job(32, crc_type=seg.CRC_16, bg2=1, qm=8, layers=3, rv=1, g=792, max_iter=3, et=et, ebn0=6.0)[0]
+
+
+def check_tail_jobs(run, jobs):
+    results = run.evaluate()[1]
+    for index in jobs:
+        res = results[index]
+        assert res.status == seg.ST_OK and res.flags == top.JF_TB_CRC_OK, f"job {index} {res.flags:03x}"
+    return results
+
+
+def t_tail_stall(run):
+    tail_run(run)
+    tail_job(run, seg.ET_CRC)
+    tail_job(run, seg.ET_OFF)
+    run.hold = 8
+    run.release_delay = TAIL_STALL
+    run.first_ring = 1
+    run.streams[0][run.hold].timeouts_before = 1
+    results = check_tail_jobs(run, (1, 2))
+    assert results[0].flags & (top.JF_TIMEOUT | top.JF_TRUNCATED) == top.JF_TIMEOUT | top.JF_TRUNCATED
+    run.notes.append(
+        f"job 0 takes 8 beats and the stream stalls for {TAIL_STALL} cycles, so job 0 times out. Jobs 1 and 2 "
+        "are rung after the stall and fetched before the rest of job 0's stream and their own follow without "
+        "gaps: the rule-3 drops must not time out job 1"
+    )
+
+
+def t_tail_overrun(run):
+    first = tail_run(run)
+    stream = run.streams[0]
+    stream[-1].tlast = 0
+    stream.extend(run.beats(first.tag, run.rng.integers(-128, 128, 600 * top.BEAT_LLRS)))
+    tail_job(run, seg.ET_CRC)
+    results = check_tail_jobs(run, (1,))
+    assert results[0].flags & top.JF_OVERRUN
+    run.notes.append(
+        "job 0 gets its G LLRs without TLAST and 600 more beats, TLAST on the last, without gaps: the "
+        "discarded beats must not time out job 1"
+    )
+
+
+def t_tail_abort(run):
+    tail_run(run)
+    tail_job(run, seg.ET_CRC)
+    run.abort_at_beat(0, 40)
+    check_tail_jobs(run, (1,))
+    run.notes.append(
+        "job 0 is aborted after its 40th beat, and the rest of its stream follows without gaps: the rule-3 "
+        "drops must not time out job 1"
+    )
+
+
+def filler_job(run, case):
+    """The block of filler_search.BLOCKS[case] as one job, with the outcomes that the filler
+    decisions take as 0 and as their posterior signs."""
+    geometry = filler_search.CASES[case]
+    seed, ebn0, amplitude = filler_search.BLOCKS[case]
+    desc, _, _ = run.add_job(
+        geometry["tbs"],
+        crc_type=seg.CRC_16,
+        bg2=1,
+        qm=2,
+        g=geometry["g"],
+        max_iter=geometry["max_iter"],
+        et=seg.ET_CRC,
+        offset=1,
+        override={"descr_off": 1},
+    )
+    tb_bits, llrs = filler_search.channel(filler_search.descriptor(**geometry), seed, ebn0, amplitude)
+    run.streams[-1] = run.beats(desc.tag, llrs)
+    _, specified, sign = filler_search.outcomes(case, seed, ebn0, amplitude)
+    assert filler_search.fits(case, tb_bits, specified, sign)
+    res = run.evaluate()[1][-1]
+    assert res.status == seg.ST_OK and res.max_iterations == specified.iterations
+    assert res.hard_bytes[: len(tb_bits) // 8] == np.packbits(tb_bits).tobytes()
+    return specified, sign
+
+
+def t_filler_crc_pass(run):
+    specified, sign = filler_job(run, "a")
+    run.notes.append(
+        f"with filler decisions 0 the block passes its CRC after {specified.iterations} iterations, with the "
+        f"filler posterior signs (lowest {specified.filler_min}) every check up to {sign.iterations} fails"
+    )
+
+
+def t_filler_iterations(run):
+    specified, sign = filler_job(run, "b")
+    run.notes.append(
+        f"a filler posterior falls to {specified.filler_min}, and the block passes after "
+        f"{specified.iterations} iterations with filler decisions 0 and after {sign.iterations} with their signs"
+    )
 
 
 def t_abort_before_stream(run):
@@ -1197,6 +1317,11 @@ TESTS = {
     "desc_err_late_tags": t_desc_err_late_tags,
     "tag_reuse_unvalidated": t_tag_reuse_unvalidated,
     "random": t_random,
+    "filler_crc_pass": t_filler_crc_pass,
+    "filler_iterations": t_filler_iterations,
+    "tail_stall": t_tail_stall,
+    "tail_overrun": t_tail_overrun,
+    "tail_abort": t_tail_abort,
     "abort_before_stream": t_abort_before_stream,
     "abort_mid_block": t_abort_mid_block,
     "abort_mid_prefill": t_abort_mid_prefill,
