@@ -895,11 +895,13 @@ active row's parity over the final hard decisions is zero for every lane.
 CRC check. CB_CRC is CRC24B when C > 1, and the transport block's CRC type
 (CRC24A or CRC16) when C = 1. The check computes the CRC polynomial remainder
 of the K systematic hard bits of the block, bit 0 first, with zero initial
-value, and passes when it is zero. Since filler bits are 0 at the end, this is
-the check of the K' bits. A passing check whose K bits are all 0 counts as a
-pass only if that iteration also converged. A block whose soft values were all
-zero at load (NO_DATA) never passes, CRC_OK and SYN_OK are reported as 0 and
-decoding still runs normally. For CRC type none CRC_OK is 0.
+value, and passes when it is zero. Filler positions count as 0, so this is the
+check of the K' bits. This holds for the checks of ET CRC and for CRC_OK, and
+the hard bits a block hands to the output also carry 0 at filler positions,
+whatever the sign of their posterior. A passing check whose K bits are all 0
+counts as a pass only if that iteration also converged. A block whose soft
+values were all zero at load (NO_DATA) never passes, CRC_OK and SYN_OK are
+reported as 0 and decoding still runs normally. For CRC type none CRC_OK is 0.
 
 A block passes when CRC_OK is 1, or for CRC type none when SYN_OK is 1 and the
 block is not NO_DATA.

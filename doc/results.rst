@@ -151,13 +151,6 @@ Layout and timing
 Verification
 ~~~~~~~~~~~~
 
-* The engine bench at 16 lanes fails one case, listed as a known failure
-  (``dv/unit/engine/known_failures.txt``). In case 45 of seed 4 (BG2, Zc 11,
-  K' 64, K 110, syndrome early termination) filler posteriors fall below zero
-  through the saturation of the posterior, and the engine reads out their
-  sign as hard bits where the specification and the model give 0. The same
-  holds at 384 lanes. The RTL is unchanged here, because a change would make
-  the layout rows of the engine stale.
 * ``wz_jobq`` accepts 2, 4 or 8 job slots, because the shared descriptor
   fetch takes the slot from the low bits of the ring index. Its bench runs at
   8 and 4 slots only, because its older cases need four jobs in flight.

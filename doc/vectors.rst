@@ -32,6 +32,17 @@ positions at or above Ncb are 0. Invalid bank words are already 0.
 the hard bits of systematic columns 0 to 21 in natural lane order, lane 0 in bit
 0. Lanes at or above Zc and columns at or above K/Zc are 0.
 
+With ``--et-cases`` the cases end with the filler blocks, built from
+``dv/tests/cases/engine_filler_blocks.txt``. Each line there is the recipe of
+one block, decimal fields:
+
+``seed bg2 tbs qm e offset amplitude ebn0_db max_iter``
+
+The block is an RV0 transmission of a CRC16 transport block of TBS bits with
+E = ``e``, LLRs of the given amplitude and Eb/N0, ET CRC and the given OFFSET
+and MAX_ITER. Its bits and noise are drawn from ``seed``. Text after ``#`` is
+a comment.
+
 Rate-recovery vectors
 ---------------------
 

@@ -1490,11 +1490,12 @@ decoder datapath is laid out (Sign-off, Sub-units). Its vectors come from the
 reference model through ``dv/unit/engine/gen_lanes.py``: three blocks of every
 lifting size up to 16 that a block with a CRC16 can have (BG1 Zc 2 to 16, BG2
 Zc 4 to 16 without 5, 9 and 13), one more block of each base graph at Zc 16,
-the five early-termination CRC stops and five overlapping block pairs, 82
-blocks in all. Five of the six not-decoded blocks run at Zc 16. The abort at
-the CRC check interlock is left out, because at 16 lanes a check ends inside
-the next iteration. The run is made with random ``hd_ready`` and again with
-long stalls, 93 checks each.
+the five early-termination CRC stops, the four filler blocks (Decoder
+engine, Verification) and five overlapping block pairs, 86 blocks in all.
+Five of the six not-decoded blocks run at Zc 16. The abort at the CRC check
+interlock is left out, because at 16 lanes a check ends inside the next
+iteration. The run is made with random ``hd_ready`` and again with long
+stalls, 196 checks each on seed 1.
 
 The rm bench checks that only the last burst of a job stops short of both 16
 beats and the 4 KB boundary. This check kills mutant M35 (see Mutants).

@@ -99,9 +99,9 @@ A block goes through these steps.
 #. Check pass. When the last iteration did not converge, a parity-only pass
    over the active rows decides SYN_OK.
 #. Readout. Columns 0 to K/Zc - 1 are read at one column per cycle, rotated
-   back to natural order and sent to ``hd_o`` and to the CRC. The result
-   follows once the CRC remainder has settled and the last word has been
-   taken on ``hd_o``.
+   back to natural order and sent to ``hd_o`` and to the CRC, with the
+   filler lanes cleared (see Filler lanes). The result follows once the CRC
+   remainder has settled and the last word has been taken on ``hd_o``.
 
 The final readout releases the block as it starts. The result fields other
 than CRC_OK are latched, and the engine returns to idle while the readout
@@ -119,13 +119,38 @@ set up and load behind the readout:
   result has been taken, so the sink and the result register serve one block
   at a time.
 * The readout sink latches its parameters when the readout starts: the
-  reorder entry, the CRC select and enable and the packer's word size. The
+  reorder entry, the CRC select and enable, K' and the packer's word size. The
   next block's load changes the datapath's Zc while the FIFO can still hold
   words of the last readout (22 words at three cycles each above Zc 256), so
   the packer must not follow the datapath.
 
 If the job is aborted while the final readout drains, the block reports
 ``decoded`` 0.
+
+Filler lanes
+~~~~~~~~~~~~
+
+Filler lanes load +511 and then take part in the rows like any other lane.
+The saturation of P_new at 511 loses part of each positive message, so a
+filler posterior can drift below zero over many iterations. Its sign stays in
+the posterior, the snapshot and the row parity, because the posterior
+arithmetic and the syndrome are specified over it.
+
+The filler lanes are cleared where a word enters the readout FIFO, which
+feeds both ``hd_o`` and the CRC. That covers the output readout, the ET CRC
+checks and the all-zero test of a passing check. The sink latches K' when a
+pass starts, and a running bound (K' minus Zc for every word pushed so far)
+gives the first filler lane of the next word. The bound is clamped to the
+lane range and registered, so only a lane compare and an AND sit in front of
+the FIFO. The bound relies on both passes pushing their words in column
+order, and ``wz_ldpc_term`` asserts that no word is pushed outside a pass.
+``wz_engine`` asserts that no lane of the FIFO head at codeword position K'
+or above reaches ``hd_o`` or the packer as 1, with the lanes computed from
+the word's column rather than from the running bound.
+
+After a CRC stop the restore writes the filler lanes from the snapshot like
+the others, so the check pass sees their signs and the output readout clears
+them again.
 
 Every hard-bit word of a block leaves on ``hd_o`` before the block's result,
 because the output unit closes the reorder entry on the result. A FIFO word is
@@ -514,14 +539,26 @@ for the snapshot), or never passes, and a NO_DATA block with 3 to 12
 iterations, which must run them all without a check. The second is drawn from BG1 blocks with four active rows and Zc of
 300 or more, so that its check verdict can come after the last iteration's
 rows have all been read. The bench prints how many blocks an overlapped check
-stopped and how many of those verdicts came after the last row. Four more
-cases check a DTX block, a block of an aborted job, an abort during decoding
-and an abort raised while a row start waits at the snapshot interlock (ET CRC
-on the RV0 columns at Zc 384, where a check can outlast an iteration). The
-last case fails if the interlock never held, and the watchdog fails any case
-that hangs. The overlap cases (``--overlap-cases``) offer a second block while
-the first one decodes. Besides both results, they check that the second block
-loads before the first result and that it is taken in the cycle the first
+stopped and how many of those verdicts came after the last row.
+
+The filler blocks come next. They are BG2 blocks at Zc 4 to 8, sent at a
+code rate of about 0.1 through heavy noise, which pass their CRC in an
+iteration where a filler posterior is below zero and would fail it with that
+sign. Three stop at an early check (iterations 7, 19 and 20 of 25) and one
+passes at its last iteration. ``--et-cases`` and ``gen_lanes.py`` rebuild
+them from their recipes in ``dv/tests/cases/engine_filler_blocks.txt`` and
+stop with an error when a recipe no longer has that property.
+``python3 -m wz_model.gen_engine --seed S --find-filler SECONDS`` searches for
+more. Such blocks are rare. The two ten-minute searches that found these
+gave five, none above Zc 8.
+
+Four more cases check a DTX block, a block of an aborted job, an abort during
+decoding and an abort raised while a row start waits at the snapshot interlock
+(ET CRC on the RV0 columns at Zc 384, where a check can outlast an iteration).
+The last case fails if the interlock never held, and the watchdog fails any
+case that hangs. The overlap cases (``--overlap-cases``) offer a second block
+while the first one decodes. Besides both results, they check that the second
+block loads before the first result and that it is taken in the cycle the first
 block's final readout begins, so the context read adds no time between blocks
 that queue at the engine.
 
@@ -561,8 +598,9 @@ size, with the same checks.
    * - Run
      - Result
    * - ``dv/unit/engine/run.sh``, seed 1
-     - 826 passed, 0 failed (174 and 174 at full size, 192 and 192 at 16
-       lanes, the rest lint and the known-failure run)
+     - 852 passed, 0 failed (178 and 178 at full size, 196 and 196 at 16
+       lanes, 97 in the 16-lane run on seed 4, the rest lint and the
+       zero-start run)
    * - Engine free after an abort, every phase and the sweep
      - 7 cycles at worst, last read, write-back or restore at most 2 cycles
        after the abort bit

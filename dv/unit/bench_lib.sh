@@ -80,17 +80,17 @@ tally_log() {
 
 # Runs a vector generator that writes the folder $1, or copies that folder from
 # WZ_VECTOR_CACHE (the Makefile sets it) when a run with the same key wrote it.
-# The key is a hash of the model and bench generator sources, the Python,
-# NumPy and py3gpp versions and the words of $2, which name the generator and
-# its arguments. A mutant copy of the RTL so reuses the vectors of the
-# unchanged model.
+# The key is a hash of the model and bench generator sources, the engine's
+# filler block recipes, the Python, NumPy and py3gpp versions and the words of
+# $2, which name the generator and its arguments. A mutant copy of the RTL so
+# reuses the vectors of the unchanged model.
 # Usage: cached_vectors DIR KEY COMMAND...
 cached_vectors() {
   local dir=$1 words=$2 key cache staging
   shift 2
   rm -rf "$dir"
   if [[ -n "${WZ_VECTOR_CACHE:-}" ]]; then
-    key=$( (cat dv/model/wz_model/*.py dv/unit/*/*.py; echo "$words"
+    key=$( (cat dv/model/wz_model/*.py dv/unit/*/*.py dv/tests/cases/engine_filler_blocks.txt; echo "$words"
       python3 -c 'import sys, importlib.metadata as m; print(sys.version, m.version("numpy"), m.version("py3gpp"))'
     ) | sha256sum | cut -c1-16)
     cache=$WZ_VECTOR_CACHE/${words%% *}_$key

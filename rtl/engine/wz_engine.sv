@@ -105,6 +105,8 @@ module wz_engine
   logic                    ro_crc;
   crc_sel_e                crc_sel;
   logic     [    ZC_W-1:0] ro_count;
+  logic     [    KP_W-1:0] ro_kp;
+  logic     [      ZC_W:0] ro_fill_lo;
   logic     [   ROB_W-1:0] rob;
   logic                    ro_pop;
   logic                    ro_done_q;
@@ -173,6 +175,8 @@ module wz_engine
       .ro_crc_o       (ro_crc),
       .crc_sel_o      (crc_sel),
       .ro_count_o     (ro_count),
+      .ro_kp_o        (ro_kp),
+      .ro_fill_lo_o   (ro_fill_lo),
       .rob_o          (rob),
       .ro_pop_i       (ro_pop),
       .ro_push_i      (fifo_push),
@@ -273,13 +277,22 @@ module wz_engine
   logic     [$clog2(RO_DEPTH+1)-1:0] ro_fill;
 
   ro_word_t                          fifo_in;
+  logic     [             LANES-1:0] data_lanes;
 
   // The output readout comes from the posterior and a CRC check from the
-  // snapshot, never both at once.
+  // snapshot, never both at once. Filler posteriors can fall below zero
+  // through the saturation of P, so their lanes are cleared here, ahead of
+  // both hd_o and the CRC.
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      data_lanes[lane] = (lane < 32'(ro_fill_lo));
+    end
+  end
+
   assign fifo_push = ro_valid || snap_ro_valid;
   assign fifo_in = snap_ro_valid ?
-      '{col: snap_ro_col, last: snap_ro_last, bits: snap_ro_bits} :
-      '{col: ro_col, last: ro_last, bits: ro_bits};
+      '{col: snap_ro_col, last: snap_ro_last, bits: snap_ro_bits & data_lanes} :
+      '{col: ro_col, last: ro_last, bits: ro_bits & data_lanes};
 
   wz_fifo_ram #(
       .data_t(ro_word_t),
@@ -455,6 +468,25 @@ module wz_engine
   else $error("wz_engine: readout FIFO count out of range");
   assert property (@(posedge clk_i) disable iff (!rst_ni) dp_flush |-> !snap_wr_valid)
   else $error("wz_engine: write-back of a killed block reached the posterior");
+
+  // Filler lanes of the FIFO head from its column, not from the running bound
+  function automatic logic [LANES-1:0] filler_lanes(logic [4:0] col, logic [ZC_W-1:0] lifting,
+                                                    logic [KP_W-1:0] filler_start);
+    logic [LANES-1:0] lanes;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      lanes[lane] = (lane < 32'(lifting)) && (32'(col) * 32'(lifting) + lane >= 32'(filler_start));
+    end
+    return lanes;
+  endfunction
+
+  logic [LANES-1:0] head_filler_ones;
+
+  assign head_filler_ones = ro_head.bits & filler_lanes(ro_head.col, ro_count, ro_kp);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hd_valid_o |-> head_filler_ones == '0)
+  else $error("wz_engine: filler position read out as 1");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pack_valid |-> head_filler_ones == '0)
+  else $error("wz_engine: filler position sent to the CRC as 1");
 `endif
 
 endmodule

@@ -2,13 +2,15 @@
 module wz_ldpc_term
   import wz_pkg::*;
 #(
-    parameter int unsigned RO_DEPTH = 8
+    parameter  int unsigned RO_DEPTH = 8,
+    localparam int unsigned BOUND_W  = ZC_W + 1
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic           [NUM_SLOTS-1:0] slot_abort_i,
     // block
     input  logic           [          4:0] sys_cols_i,
+    input  logic           [     KP_W-1:0] kp_i,
     input  logic                           crc_en_i,
     input  crc_sel_e                       crc_sel_i,
     input  logic           [    ROB_W-1:0] rob_i,
@@ -43,6 +45,8 @@ module wz_ldpc_term
     input  logic           [     ZC_W-1:0] ro_count_i,
     output crc_sel_e                       crc_sel_o,
     output logic           [     ZC_W-1:0] ro_count_o,
+    output logic           [     KP_W-1:0] ro_kp_o,
+    output logic           [  BOUND_W-1:0] ro_fill_lo_o,     // first filler lane of the next word
     output logic           [    ROB_W-1:0] rob_o,
     input  logic                           ro_pop_i,
     input  logic                           ro_push_i,
@@ -64,6 +68,19 @@ module wz_ldpc_term
 );
 
   localparam int unsigned OUT_W = $clog2(RO_DEPTH + 1);
+  localparam int unsigned FILL_W = KP_W + 1;  // K' minus the lanes of the columns pushed so far
+
+  function automatic logic [BOUND_W-1:0] clamp_lanes(logic signed [FILL_W-1:0] diff);
+    logic [BOUND_W-1:0] bound;
+    if (diff < 0) begin
+      bound = '0;
+    end else if (diff > FILL_W'(MAX_LANES)) begin
+      bound = BOUND_W'(MAX_LANES);
+    end else begin
+      bound = diff[BOUND_W-1:0];
+    end
+    return bound;
+  endfunction
 
   // READOUT SEQUENCE
   // A readout runs beside the main sequence, so the final one can overlap the
@@ -81,6 +98,7 @@ module wz_ldpc_term
   crc_sel_e             sink_crc_sel_q;
   logic     [ ZC_W-1:0] sink_count_q;  // bits per readout word
   logic     [ROB_W-1:0] sink_rob_q;
+  logic     [ KP_W-1:0] sink_kp_q;
   logic                 ro_idle;
 
   assign ro_issue_o   = ro_active_q && (ro_outstanding_q < OUT_W'(RO_DEPTH));
@@ -95,6 +113,7 @@ module wz_ldpc_term
   assign crc_sel_o    = sink_crc_sel_q;
   assign ro_count_o   = sink_count_q;
   assign rob_o        = sink_rob_q;
+  assign ro_kp_o      = sink_kp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -108,6 +127,7 @@ module wz_ldpc_term
       sink_crc_sel_q <= CRC_SEL_24A;
       sink_count_q   <= '0;
       sink_rob_q     <= '0;
+      sink_kp_q      <= '0;
     end else begin
       ro_inflight_q <= ro_inflight_q + OUT_W'(ro_issue_o) - OUT_W'(ro_push_i);
       if (ro_begin_i || chk_begin_o) begin
@@ -119,6 +139,7 @@ module wz_ldpc_term
         sink_check_q   <= chk_begin_o;
         sink_crc_sel_q <= crc_sel_i;
         sink_count_q   <= ro_count_i;
+        sink_kp_q      <= kp_i;
         sink_rob_q     <= rob_i;
       end else if (ro_issue_o) begin
         ro_col_q <= ro_col_q + 1'b1;
@@ -126,6 +147,25 @@ module wz_ldpc_term
           ro_active_q <= 1'b0;
         end
       end
+    end
+  end
+
+  // FILLER BOUND
+  // Words reach the readout FIFO in column order, so the filler start drops by
+  // Zc with every push. The clamped bound is registered, which leaves only a
+  // lane compare in front of the FIFO.
+  logic signed [ FILL_W-1:0] fill_diff_q;
+  logic signed [ FILL_W-1:0] fill_next;
+  logic        [BOUND_W-1:0] fill_lo_q;
+
+  assign fill_next = (chk_begin_o || ro_begin_i) ? FILL_W'(kp_i) :
+      fill_diff_q - FILL_W'(sink_count_q);
+  assign ro_fill_lo_o = fill_lo_q;
+
+  always_ff @(posedge clk_i) begin
+    if (chk_begin_o || ro_begin_i || ro_push_i) begin
+      fill_diff_q <= fill_next;
+      fill_lo_q   <= clamp_lanes(fill_next);
     end
   end
 
@@ -291,6 +331,9 @@ module wz_ldpc_term
   else $error("wz_ldpc_term: readout started while the sink is busy");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ro_begin_i && chk_begin_o))
   else $error("wz_ldpc_term: output readout and CRC check start together");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ro_push_i |->
+                   !ro_begin_i && !chk_begin_o && !ro_idle)
+  else $error("wz_ldpc_term: readout word pushed outside a pass, the filler bound would slip");
   assert property (@(posedge clk_i) disable iff (!rst_ni) ro_done_i |->
                    res_wait_q || chk_busy_q || chk_orphan_q)
   else $error("wz_ldpc_term: readout done without a waiting pass");

@@ -1,5 +1,7 @@
 import argparse
 import functools
+import pathlib
+import time
 
 import numpy as np
 
@@ -186,6 +188,101 @@ def overlap_case(rng, bg2, zc):
 FIELDS = ("bg2", "zc", "ils", "kp", "k", "f", "c", "cb_crc_sel", "max_iter", "et_mode", "offset")
 
 
+# ET CRC blocks that pass their CRC with a negative filler posterior, one recipe
+# a line. The search that found them is --find-filler.
+FILLER_BLOCKS = pathlib.Path(__file__).resolve().parents[2] / "tests" / "cases" / "engine_filler_blocks.txt"
+FILLER_FIELDS = ("seed", "bg2", "tbs", "qm", "e", "offset", "amplitude", "ebn0_db", "max_iter")
+
+
+def filler_block(recipe):
+    """ET CRC block of an RV0 transmission of a CRC16 transport block, with
+    the bits and the noise drawn from the recipe's seed."""
+    rng = np.random.default_rng(recipe["seed"])
+    bg2, tbs, qm, e = recipe["bg2"], recipe["tbs"], recipe["qm"], recipe["e"]
+    zc = seg.code_block_geometry(tbs, seg.CRC_16, bg2)[6]
+    desc = seg.Descriptor(crc_type=seg.CRC_16, bg2=bg2, tbs=tbs, zc=zc, qm=qm, layers=1, g=e)
+    status, sg, _ = seg.validate(desc)
+    assert status == seg.ST_OK and sg.c == 1
+    block = tx.code_blocks(rng.integers(0, 2, tbs).astype(np.uint8), seg.CRC_16, sg)[0]
+    soft = np.zeros(sg.n, dtype=np.int32)
+    soft, has_data = fill_block(rng, bg2, sg, block, qm, 0, e, sg.n, soft, recipe["amplitude"], recipe["ebn0_db"])
+    cfg = {
+        "bg2": bg2,
+        "zc": sg.zc,
+        "ils": sg.ils,
+        "kp": sg.kp,
+        "k": sg.k,
+        "f": sg.f,
+        "c": sg.c,
+        "cb_crc_sel": sg.cb_crc_sel,
+        "max_iter": recipe["max_iter"],
+        "et_mode": seg.ET_CRC,
+        "offset": recipe["offset"],
+    }
+    result = ldpc.decode(
+        soft, has_data, bg2, sg.zc, sg.kp, sg.k, sg.n, recipe["max_iter"], seg.ET_CRC, recipe["offset"], sg.cb_crc_sel
+    )
+    return cfg, soft, has_data, result
+
+
+def filler_decides(cfg, result):
+    """The block passes its CRC with the filler bits as 0 and fails it with
+    the signs of the filler posteriors."""
+    if not result.crc_ok or not result.filler_signs.any():
+        return False
+    hard = result.hard.copy()
+    hard[cfg["kp"] : cfg["k"]] = result.filler_signs
+    return not ldpc.crc_passes(hard, cfg["cb_crc_sel"])
+
+
+def filler_cases(max_zc=tables.MAX_LANES):
+    """Blocks of FILLER_BLOCKS up to a lifting size. A recipe that no longer
+    gives a negative filler posterior at the passing check is an error."""
+    cases = []
+    for line in FILLER_BLOCKS.read_text(encoding="ascii").splitlines():
+        values = line.split("#")[0].split()
+        if not values:
+            continue
+        recipe = {name: (float if name in ("amplitude", "ebn0_db") else int)(value)
+                  for name, value in zip(FILLER_FIELDS, values, strict=True)}
+        cfg, soft, has_data, result = filler_block(recipe)
+        if not filler_decides(cfg, result):
+            raise ValueError(f"{FILLER_BLOCKS.name}: no negative filler posterior decides the CRC of {line}")
+        if cfg["zc"] <= max_zc:
+            cases.append((cfg, soft, has_data, result))
+    return cases
+
+
+def find_filler(seed, seconds, max_zc=16):
+    """Print recipes of noisy BG2 blocks at low rates, where negative filler
+    posteriors are least rare."""
+    rng = np.random.default_rng(seed)
+    sizes = [zc for zc in sorted(tbs_by_zc(1, "16")[1]) if zc <= max_zc]
+    end = time.monotonic() + seconds
+    while time.monotonic() < end:
+        zc = sizes[int(rng.integers(len(sizes)))]
+        tbs = int(rng.choice(tbs_by_zc(1, "16")[1][zc]))
+        kp = seg.code_block_geometry(tbs, seg.CRC_16, 1)[4]
+        if kp == 10 * zc:
+            continue
+        e = int(kp / rng.uniform(0.08, 0.2)) // 2 * 2
+        recipe = {
+            "seed": int(rng.integers(1 << 31)),
+            "bg2": 1,
+            "tbs": tbs,
+            "qm": 2,
+            "e": e,
+            "offset": int(rng.integers(16)),
+            "amplitude": round(float(rng.uniform(30, 80)), 1),
+            "ebn0_db": round(float(rng.uniform(-1.0, 2.0)), 2),
+            "max_iter": 25,
+        }
+        cfg, _, _, result = filler_block(recipe)
+        if filler_decides(cfg, result) and result.iterations < recipe["max_iter"]:
+            print(" ".join(str(recipe[name]) for name in FILLER_FIELDS), f"# Zc {zc}, {result.iterations} iterations",
+                  flush=True)
+
+
 ET_STOPS = ("last", "before_last", "converged", "never", "no_data")
 
 
@@ -252,19 +349,33 @@ def write_vectors(seed, count, out, et_cases=False):
             summary["passed"] += res.crc_ok if cfg["cb_crc_sel"] != 3 else res.syn_ok
             summary["no_data"] += res.no_data
             summary["zc"].add(zc)
+        for index, (cfg, soft, has_data, res) in enumerate(filler_cases() if et_cases else [], total):
+            write_case((cases, sb_file, exp_file), index, cfg, soft, has_data, res)
+            summary["passed"] += res.crc_ok
+            summary["zc"].add(cfg["zc"])
     return summary
 
 
 def main():
     parser = argparse.ArgumentParser(description="Engine vectors")
     parser.add_argument("--seed", type=int, required=True)
-    parser.add_argument("--count", type=int, required=True)
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--et-cases", action="store_true", help="add ET CRC blocks that stop late or never")
+    parser.add_argument("--count", type=int)
+    parser.add_argument("--out")
+    parser.add_argument(
+        "--et-cases", action="store_true", help="add ET CRC blocks that stop late or never, and the filler blocks"
+    )
     parser.add_argument(
         "--overlap-cases", action="store_true", help="add block pairs that overlap a readout and the next load"
     )
+    parser.add_argument(
+        "--find-filler", type=float, metavar="SECONDS", help="only search for filler block recipes for that long"
+    )
     args = parser.parse_args()
+    if args.find_filler is not None:
+        find_filler(args.seed, args.find_filler)
+        return
+    if args.count is None or args.out is None:
+        parser.error("--count and --out are required")
     summary = write_vectors(args.seed, args.count, args.out, args.et_cases)
     if args.overlap_cases:
         write_overlap(args.seed, args.out)

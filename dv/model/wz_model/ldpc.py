@@ -67,6 +67,7 @@ class DecodeResult:
     crc_ok: int
     no_data: int
     hard: np.ndarray  # K systematic hard bits, natural order
+    filler_signs: np.ndarray = None  # hard decisions of positions K' to K - 1, which the CRC and output take as 0
 
 
 def active_rows(bg2, has_data):
@@ -145,6 +146,7 @@ def decode(soft, has_data, bg2, zc, kp, k, ncb, max_iter, et_mode, offset, crc_s
             break
 
     hard = (post[:k] < 0).astype(np.uint8)
+    filler_signs = hard[kp:k].copy()
     hard[kp:k] = 0
     if converged:
         syn_ok = True
@@ -154,4 +156,4 @@ def decode(soft, has_data, bg2, zc, kp, k, ncb, max_iter, et_mode, offset, crc_s
     crc_ok = crc_passes(hard, crc_sel) and (hard.any() or converged)
     if no_data:
         syn_ok = crc_ok = False
-    return DecodeResult(iterations, int(syn_ok), int(crc_ok), int(no_data), hard)
+    return DecodeResult(iterations, int(syn_ok), int(crc_ok), int(no_data), hard, filler_signs)

@@ -100,6 +100,13 @@ def write_blocks(rng, lanes, repeat, out):
             gen_engine.write_case(files, index, cfg, soft, has_data, res)
             summary["passed"] += res.crc_ok
             index += 1
+
+        # ET CRC blocks decided by a negative filler posterior
+        for cfg, soft, has_data, res in gen_engine.filler_cases(lanes):
+            gen_engine.write_case(files, index, cfg, soft, has_data, res)
+            summary["passed"] += res.crc_ok
+            summary["zc"].add(cfg["zc"])
+            index += 1
         summary["blocks"] = index
     return summary
 

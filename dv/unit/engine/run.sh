@@ -51,14 +51,15 @@ fi
 # VECTORS
 # The model's decoding of the blocks takes most of this bench's time. With
 # WZ_VECTOR_CACHE set (the Makefile sets it for every target), the vectors are
-# kept there under a hash of the model's sources and the generator's
-# arguments, so a mutant of the RTL reuses the vectors of the unchanged model.
+# kept there under a hash of the model's sources, the filler block recipes
+# and the generator's arguments, so a mutant of the RTL reuses the vectors of
+# the unchanged model.
 gen_args=(--seed "$seed" --count "$count" --et-cases --overlap-cases)
 rm -rf "$vectors"
 cache_dir=
 if [[ -n "${WZ_VECTOR_CACHE:-}" ]]; then
   # The base-graph tables come from the installed py3gpp, so its version is in the key.
-  key=$( (cat dv/model/wz_model/*.py; echo "${gen_args[*]}"
+  key=$( (cat dv/model/wz_model/*.py dv/tests/cases/engine_filler_blocks.txt; echo "${gen_args[*]}"
     python3 -c 'import importlib.metadata as m; print(m.version("py3gpp"))') | sha256sum | cut -c1-16)
   cache_dir=$WZ_VECTOR_CACHE/engine_$key
 fi

@@ -135,7 +135,6 @@ The detail of each issue is in Results and known issues, Known issues.
 - `wz_rr_rows` routes only with a port-budget exception, and `wz_rr` is not laid out whole.
 - `wz_ldpc_dp` is laid out at 16 lanes with its own clock-tree option, and its hold slack is under the repair margin.
 - `wz_pol_llr_st` routes only when hold repair may take its whole buffer share, and the polar LLR unit is laid out apart from its banks.
-- The engine fails one known bench case, at 16 and at 384 lanes, where filler posteriors saturate below zero and are read out as ones.
 - `wz_jobq` accepts 2, 4 or 8 job slots, and its bench runs at 8 and 4 only.
 - The rate matcher's write FIFO is in flops past the 4,096-bit array limit, so the layout check is raised for `wz_rm`.
 - The engine keeps its finished check-node records in flops, also past 4,096 bits.
