@@ -68,6 +68,7 @@ class DecodeResult:
     no_data: int
     hard: np.ndarray  # K systematic hard bits, natural order
     filler_min: int = POST_MAX  # lowest filler posterior at the end of any iteration
+    filler_signs: np.ndarray = None  # hard decisions of positions K' to K - 1, which the CRC and output take as 0
 
 
 def active_rows(bg2, has_data):
@@ -157,6 +158,7 @@ def decode(soft, has_data, bg2, zc, kp, k, ncb, max_iter, et_mode, offset, crc_s
             break
 
     hard = (post[:k] < 0).astype(np.uint8)
+    filler_signs = hard[kp:k].copy()
     if filler_zero:
         hard[kp:k] = 0
     if converged:
@@ -167,4 +169,4 @@ def decode(soft, has_data, bg2, zc, kp, k, ncb, max_iter, et_mode, offset, crc_s
     crc_ok = crc_passes(hard, crc_sel) and (hard.any() or converged)
     if no_data:
         syn_ok = crc_ok = False
-    return DecodeResult(iterations, int(syn_ok), int(crc_ok), int(no_data), hard, filler_min)
+    return DecodeResult(iterations, int(syn_ok), int(crc_ok), int(no_data), hard, filler_min, filler_signs)
