@@ -18,7 +18,8 @@ specification. R4-17 to R4-19 come from the downlink abort weaknesses listed
 before release and from the encoder bench cases written for them. Rows DR-19 to DR-22 come
 from the review of the polar UCI decode plan, whose units sit in wz_top
 inside wz_uci, and DR-23 to DR-27 from the review of the deadline-scheduling
-plan. Each row gives the failing case, its severity, the
+plan. R5-1 to R5-3 were found in the release RTL after its layout. Each
+row gives the failing case, its severity, the
 fix now in the design, and the test or run that covers it. "Not yet written"
 means the covering test does not exist yet, and "planned" means that it is
 being written and does not pass yet.
@@ -773,3 +774,44 @@ being written and does not pass yet.
        runs into the watchdog at both), encoder bench case
        ``bg1_c8_err_late``, which reaches the stalled state at some seeds
        only
+   * - R5-1
+     - In-order mode, TIMEOUT 200. Job A stalls after 8 beats and is closed
+       by the timeout, then the source sends the rest of A's stream back to
+       back and at once jobs B and C. A's late beats, dropped by rule 3 one a
+       cycle, advanced B's timeout, so B closed with TIMEOUT, TRUNCATED and
+       NO_DATA and decoded zeros (status 0x22, flags 0x085). An overrun tail
+       of 600 beats and the rest of a stream after an ABORT did the same.
+     - critical
+     - Dropped and discarded beats, cancelled streams included, neither
+       advance nor restart the inactivity counter. They advance a tail guard
+       that closes the current job as the timeout does after 2^20 of them,
+       so a source that never stops sending beats of closed jobs still
+       cannot hold a job open.
+     - Top tests ``tail_stall``, ``tail_overrun`` and ``tail_abort``,
+       ingress unit cases ``late_tail``, ``overrun_tail``, ``abort_tail``,
+       ``late_tail_validate``, ``tail_guard`` and ``tail_guard_overrun``
+   * - R5-2
+     - BG2, CRC16, TBS 160 (Zc 30, 124 filler bits), ET CRC, MAX_ITER 17,
+       noisy QPSK. A filler posterior drifts below zero through the
+       saturation of P, and its sign reached the CRC, so every check failed
+       and the decoded block ended DECODE_FAIL after 17 iterations, where the
+       check with filler as 0 passes after 10.
+     - major
+     - Filler positions are forced to 0 where hard decisions enter the ET
+       CRC, the final CRC check and the readout. The posterior arithmetic
+       and the syndrome are unchanged.
+     - Top tests ``filler_crc_pass`` and ``filler_iterations``, engine bench
+       case 45 of the 16-lane run on seed 4
+   * - R5-3
+     - Uplink, downlink and UCI jobs write at once and the memory raises
+       AWREADY in about 15 % of cycles. While the AW of a 9-beat coded-bit
+       burst waited in the arbiter's output slice, its 9 W beats and 2 of the
+       next granted burst were accepted, so W ran ahead of an earlier AW.
+     - major
+     - The arbiter counts AW and WLAST handshakes at the port and holds W
+       while a whole W burst has gone out ahead of its AW. The W of the burst
+       in flight may still lead its own AW. The HARQ master and the other
+       writers already issue a burst's W only after the previous AW was
+       taken.
+     - Top test ``uci_sys_aw_slow`` with the write-data monitor on both AXI
+       ports in every top test, sys_arb unit run ``slow_aw``, sys_arb proof
