@@ -67,8 +67,7 @@ Conditions
    * - Top-level suite
      - Instrumented runs
    * - Unit benches and model
-     - 20 bench scripts. One HARQ rate case and one case of the 16-lane
-       engine run are listed as known failures. The job queue bench runs at
+     - 20 bench scripts. One HARQ rate case is listed as a known failure. The job queue bench runs at
        eight and four slots and the engine bench at 384 and 16 lanes, every
        bench from random flop values. The model runs its py3gpp
        cross-checks.
