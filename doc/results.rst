@@ -67,10 +67,10 @@ Conditions
    * - Top-level suite
      - Instrumented runs
    * - Unit benches and model
-     - 20 bench scripts. One HARQ rate case is listed as a known failure. The job queue bench runs at
-       eight and four slots and the engine bench at 384 and 16 lanes, every
-       bench from random flop values. The model runs its py3gpp
-       cross-checks.
+     - 20 bench scripts. One HARQ rate case is listed as a known failure. The
+       job queue bench runs at eight and four slots and the engine bench at
+       384 and 16 lanes, every bench from random flop values. The model runs
+       its py3gpp cross-checks.
    * - Lint and elaboration
      - No unwaived warning, no latch, loop, undriven or multiply driven net
    * - Coverage
