@@ -37,9 +37,15 @@ Conditions
    * - Downlink slot
      - BG1 MCS 27, TBS 1,179,864, C = 141, G = 1,257,984, RV0, from the first
        descriptor read to the last completion
+   * - Downlink slot beside the uplink RV2 slot
+     - The downlink and uplink RV2 slots together, each timed as when alone,
+       in the worse of the two HARQ modes of the uplink slot. The run on
+       6c06f49 had the uplink slot in combine mode only.
    * - UCI slot
      - 24 jobs for eight UEs (HARQ-ACK, CSI parts 1 and 2) beside the uplink
-       RV2 slot and the downlink slot
+       RV2 slot and the downlink slot, in the worse of the two HARQ modes of
+       the uplink slot. The run on 6c06f49 had the uplink slot in combine mode
+       only.
    * - UCI job alone
      - From the first descriptor read to the completion response. HARQ-ACK
        with A = 20 and E_UCI 1,024, the largest job with A = 1,706 and E_UCI

@@ -253,9 +253,9 @@ Downlink tests
 
 Run with ``dv/tb/run_top.sh NAME SEED``. The downlink runs are listed in
 ``dv/tests/cases/top_suite.txt`` with the uplink ones, and ``dv/tb/run_slot.sh``
-runs the downlink slot alone (``dl``) and beside the uplink RV2 case
-(``dl_rv2``), each timed from the first downlink descriptor read against the
-same 172,800 cycles.
+runs the downlink slot alone (``dl``) and beside the uplink RV2 case in each
+HARQ mode (``dl_rv2``, ``dl_rv2_flush``), each timed from the first downlink
+descriptor read against the same 172,800 cycles.
 
 ``dv/unit/dl_bfm/run.sh`` checks the testbench's own parts on model vectors:
 the single-beat fault, the read hold and the ID ranges of the memory model, the

@@ -1451,13 +1451,15 @@ modes. The uplink cases and ``low_rate`` are timed from the first beat
 offered to the last completion response. The downlink case ``dl`` is one job
 (TBS 1,179,864, G 1,257,984, BG1, Qm 8, four layers, RV0, C = 141) timed from
 the first downlink descriptor read to the last downlink completion response.
-``dl_rv2`` runs the same job beside the uplink case ``rv2`` and reports the
-longer of the two times. The script writes
-``build/slot/result.txt`` and fails when a case is over the bound or its run
-fails. ``SLOT_CASES`` selects cases by name.
+``dl_rv2`` runs the same job beside the uplink case ``rv2``, and
+``dl_rv2_flush`` beside the uplink case ``rv2_flush``. Both slots of these
+cases must be within the bound, and the case's figure is the longer of the two
+times. The script writes ``build/slot/result.txt`` and fails when a case is
+over the bound or its run fails. ``SLOT_CASES`` selects cases by name.
 
-``uci_slot`` runs the uplink RV2 case, the downlink case and a UCI slot of 24
-jobs together, all rung at the start of the run. Eight UEs each have a
+``uci_slot`` runs the uplink case ``rv2``, the downlink case and a UCI slot of
+24 jobs together, all rung at the start of the run, and ``uci_slot_flush``
+runs the same with the uplink case ``rv2_flush``. Eight UEs each have a
 HARQ-ACK job (A = 20, E_UCI = 1,024), a CSI part 1 job (A = 64, E_UCI = 2,048)
 and a CSI part 2 job (A = 400, E_UCI = 4,096, two segments). The HARQ-ACK and
 CSI part 1 jobs of every UE are descriptors 0 to 15 and are rung at once. The
@@ -1465,7 +1467,9 @@ CSI part 2 job of UE u is descriptor 16 + u, rung 500 cycles after the write
 response of the UE's CSI part 1 completion (``uci_submit``). The UCI time runs
 from the first UCI descriptor read to the last UCI completion response. The
 case's figure is the longest of the uplink, downlink and UCI times, and each
-must be within 172,800 cycles.
+must be within 172,800 cycles. As for each RV, the script prints the figure of
+the downlink and of the UCI slot beside RV2 as the worse of the two HARQ
+modes.
 
 UCI latency
 -----------

@@ -17,6 +17,9 @@ DL_SLOT_G = 1257984
 LOW_RATE_TBS = 31432
 LOW_RATE_G = 273 * 12 * 12 * 4 * 2
 
+# Downlink cases: alone, beside the uplink RV2 combine case and beside RV2 flush
+DOWNLINK_CASES = ("dl", "dl_rv2", "dl_rv2_flush")
+
 
 def build(seed, rv, bits=None, preload=None, flush=False):
     run = gen_top.TopRun(seed)
@@ -97,7 +100,7 @@ def main():
     parser.add_argument("--rv", type=int, nargs="*", default=[0, 1, 2, 3], help="combine cases")
     parser.add_argument("--flush-rv", type=int, nargs="*", default=[], help="flush cases, without a prior")
     parser.add_argument("--no-low-rate", action="store_true", help="skip the low-rate QPSK case")
-    parser.add_argument("--downlink", action="store_true", help="add the downlink slot, alone and beside RV2")
+    parser.add_argument("--downlink", nargs="*", choices=DOWNLINK_CASES, default=[], help="downlink cases")
     args = parser.parse_args()
     bits = preload = None
     for rv in args.rv:
@@ -113,12 +116,14 @@ def main():
             f"rv{rv}_flush: status {res.status:02x} flags {res.flags:03x} blocks {len(res.reports)} "
             f"failed {res.failed_blocks}"
         )
-    if args.downlink:
-        res = build_downlink(args.seed).write(os.path.join(args.out, "dl"))[0]
-        print(f"dl: status {res.status:02x} blocks {res.blocks_written}")
-        beside, _ = build(args.seed, 2, bits, preload)
-        res = build_downlink(args.seed, beside).write(os.path.join(args.out, "dl_rv2"))[0]
-        print(f"dl_rv2: downlink status {res.status:02x} blocks {res.blocks_written}")
+    for name in args.downlink:
+        beside = None
+        if name == "dl_rv2":
+            beside, _ = build(args.seed, 2, bits, preload)
+        elif name == "dl_rv2_flush":
+            beside, _ = build(args.seed, 2, bits, flush=True)
+        res = build_downlink(args.seed, beside).write(os.path.join(args.out, name))[0]
+        print(f"{name}: downlink status {res.status:02x} blocks {res.blocks_written}")
     if not args.no_low_rate:
         res = build_low_rate(args.seed).write(os.path.join(args.out, "low_rate"))[0]
         print(f"low_rate: status {res.status:02x} flags {res.flags:03x} blocks {len(res.reports)} failed {res.failed_blocks}")

@@ -30,12 +30,16 @@ def build_latency(seed, a, e_uci):
     return run
 
 
-def build_slot(seed):
-    """The UCI slot beside the uplink RV2 slot and the downlink slot. The HARQ-ACK and CSI
-    part 1 jobs of every UE are rung at once. CSI part 2 of UE u is descriptor 16 + u,
-    rung CSI_PART2_DELAY cycles after the completion of the UE's CSI part 1."""
-    first, bits = slot.build(seed, 0)
-    uplink, _ = slot.build(seed, 2, bits, first.preload.data)
+def build_slot(seed, flush=False):
+    """The UCI slot beside the uplink RV2 slot, combined or flushed, and the downlink slot.
+    The HARQ-ACK and CSI part 1 jobs of every UE are rung at once. CSI part 2 of UE u is
+    descriptor 16 + u, rung CSI_PART2_DELAY cycles after the completion of the UE's CSI
+    part 1."""
+    if flush:
+        uplink, _ = slot.build(seed, 2, flush=True)
+    else:
+        first, bits = slot.build(seed, 0)
+        uplink, _ = slot.build(seed, 2, bits, first.preload.data)
     run = gen_uci.UciRun(seed, ring_log2=SLOT_RING_LOG2)
     run.top = uplink
     run.downlink = slot.build_downlink(seed, uplink)
@@ -45,7 +49,8 @@ def build_slot(seed):
     for ue in range(SLOT_UES):
         run.add_job(*CSI_PART2, label=f"UE {ue} CSI part 2")
     run.submits = [(2 * SLOT_UES + ue, 2 * ue + 1, CSI_PART2_DELAY) for ue in range(SLOT_UES)]
-    run.notes.append("UCI slot of 24 jobs beside the uplink RV2 slot and the downlink slot")
+    mode = "flush" if flush else "combine"
+    run.notes.append(f"UCI slot of 24 jobs beside the uplink RV2 {mode} slot and the downlink slot")
     return run
 
 
@@ -62,16 +67,19 @@ def main():
     parser = argparse.ArgumentParser(description="UCI latency and slot vectors, one directory per case")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
-    parser.add_argument("--cases", nargs="*", default=[name for name, _, _ in LATENCY_CASES] + ["uci_slot"])
+    parser.add_argument(
+        "--cases", nargs="*", default=[name for name, _, _ in LATENCY_CASES] + ["uci_slot", "uci_slot_flush"]
+    )
     args = parser.parse_args()
     for name, a, e_uci in LATENCY_CASES:
         if name in args.cases:
             res = write(build_latency(args.seed, a, e_uci), os.path.join(args.out, name))[0]
             print(f"{name}: A {a} E_UCI {e_uci} status {res.status:02x} C {res.c_field}")
-    if "uci_slot" in args.cases:
-        results = write(build_slot(args.seed), os.path.join(args.out, "uci_slot"))
-        statuses = sorted({f"{res.status:02x}" for res in results})
-        print(f"uci_slot: {len(results)} UCI jobs, statuses {' '.join(statuses)}")
+    for name, flush in (("uci_slot", False), ("uci_slot_flush", True)):
+        if name in args.cases:
+            results = write(build_slot(args.seed, flush), os.path.join(args.out, name))
+            statuses = sorted({f"{res.status:02x}" for res in results})
+            print(f"{name}: {len(results)} UCI jobs, statuses {' '.join(statuses)}")
 
 
 if __name__ == "__main__":
