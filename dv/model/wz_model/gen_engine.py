@@ -70,6 +70,23 @@ def fill_block(rng, bg2, sg, block, qm, rv, e, ncb, soft, amplitude, ebn0_db):
     return rm.recover(llrs, soft, qm, k0, ncb, fs, fe, sg.zc)
 
 
+
+def block_cfg(bg2, sg, max_iter, et_mode, offset):
+    """Bench settings of one block from its segmentation."""
+    return {
+        "bg2": bg2,
+        "zc": sg.zc,
+        "ils": sg.ils,
+        "kp": sg.kp,
+        "k": sg.k,
+        "f": sg.f,
+        "c": sg.c,
+        "cb_crc_sel": sg.cb_crc_sel,
+        "max_iter": max_iter,
+        "et_mode": et_mode,
+        "offset": offset,
+    }
+
 def make_case(rng, index, want=None):
     bg2, crc_type, tbs, sg = draw_block(rng, index, want)
     tb_bits = np.zeros(tbs, dtype=np.uint8) if rng.random() < 0.1 else rng.integers(0, 2, tbs).astype(np.uint8)
@@ -108,19 +125,9 @@ def make_case(rng, index, want=None):
     if rng.random() < 0.08:
         soft[:] = 0
 
-    cfg = {
-        "bg2": bg2,
-        "zc": sg.zc,
-        "ils": sg.ils,
-        "kp": sg.kp,
-        "k": sg.k,
-        "f": sg.f,
-        "c": sg.c,
-        "cb_crc_sel": sg.cb_crc_sel,
-        "max_iter": int(rng.integers(4, 13)) if rng.random() < 0.85 else int(rng.integers(1, 4)),
-        "et_mode": int(rng.integers(3)) if crc_type != seg.CRC_NONE else int(rng.integers(2)),
-        "offset": offset,
-    }
+    max_iter = int(rng.integers(4, 13)) if rng.random() < 0.85 else int(rng.integers(1, 4))
+    et_mode = int(rng.integers(3)) if crc_type != seg.CRC_NONE else int(rng.integers(2))
+    cfg = block_cfg(bg2, sg, max_iter, et_mode, offset)
     result = ldpc.decode(
         soft,
         has_data,
@@ -206,19 +213,7 @@ def filler_block(recipe):
     block = tx.code_blocks(rng.integers(0, 2, tbs).astype(np.uint8), seg.CRC_16, sg)[0]
     soft = np.zeros(sg.n, dtype=np.int32)
     soft, has_data = fill_block(rng, bg2, sg, block, qm, 0, e, sg.n, soft, recipe["amplitude"], recipe["ebn0_db"])
-    cfg = {
-        "bg2": bg2,
-        "zc": sg.zc,
-        "ils": sg.ils,
-        "kp": sg.kp,
-        "k": sg.k,
-        "f": sg.f,
-        "c": sg.c,
-        "cb_crc_sel": sg.cb_crc_sel,
-        "max_iter": recipe["max_iter"],
-        "et_mode": seg.ET_CRC,
-        "offset": recipe["offset"],
-    }
+    cfg = block_cfg(bg2, sg, recipe["max_iter"], seg.ET_CRC, recipe["offset"])
     result = ldpc.decode(
         soft, has_data, bg2, sg.zc, sg.kp, sg.k, sg.n, recipe["max_iter"], seg.ET_CRC, recipe["offset"], sg.cb_crc_sel
     )
