@@ -120,6 +120,12 @@ Known issues
 Layout and timing
 ~~~~~~~~~~~~~~~~~
 
+* The layouts of release 1.0 ran with a 5 % minimum delay on every input and
+  no driving cell or load, and the RTL of ``wz_ingress``, the engine,
+  ``wz_sys_arb``, the job queue and the output unit has changed since. The
+  layout round of the tree on the new constraints is not complete (Sign-off,
+  Layout status), so no release is named on it, and ``make synth`` of
+  ``wz_top`` was not run on its RTL.
 * ``wz_rr_rows`` routes only with a timing exception. Laid out on its own at
   queue depth 32 under the default 30 % port budgets, it failed setup by
   -390.7 ps at global routing, on paths from its inputs through the row pick
@@ -164,6 +170,15 @@ Layout and timing
 Verification
 ~~~~~~~~~~~~
 
+* The tail guard of the stream closes a job after 2^20 dropped or discarded
+  beats. No run reaches that count. The ingress bench sets the limit to 256
+  through a parameter, and a guard that closes a rejected job has no output
+  there, so only the assertions check it.
+* The top-level memory model accepts write data ahead of its address only in
+  ``uci_sys_aw_slow`` (``sys_w_before_aw``), so the write-data monitor of the
+  testbench can fire only in that run, and never on the HARQ port. The HARQ
+  master was checked for the same order in its own bench with AWREADY at
+  15 %, in a run that is not part of the suite.
 * ``wz_jobq`` accepts 2, 4 or 8 job slots, because the shared descriptor
   fetch takes the slot from the low bits of the ring index. Its bench runs at
   8 and 4 slots only, because its older cases need four jobs in flight.
@@ -203,6 +218,10 @@ Verification
 Throughput
 ~~~~~~~~~~
 
+* The worst slot case is the uplink at RV2 in flush mode beside the downlink
+  and UCI slots, 170,453 of 172,800 cycles (``make slot``), a margin of
+  1.4 %. Its blocks are not decodable at RV2 alone, which does not change the
+  time with early termination off.
 * HARQ case ``stream_zc64_24`` keeps the R channel busy 87.3 % of cycles.
   Each header holds one of the 32 read slots for a round trip, and with
   15-column priors the four prefill contexts allow about 73 % (by hand, not

@@ -5,9 +5,10 @@ A release passes ``make synth``, ``make pnr`` and ``make gl``, which run
 outside CI. Every unit is synthesized and timed at full size, every unit is
 laid out with the stock OpenROAD flow on ASAP7, whole or by sub-unit, and the
 synthesized top is simulated at gate level at 32 lanes. Each figure below
-names the commit it was measured on. The tree is release 1.0, commit
-0dddcaa, whose layouts are all routed clean and recorded on its RTL (see
-Layout status).
+names the commit it was measured on. Release 1.0 is commit 0dddcaa, whose
+layouts are all routed clean and recorded on its RTL. The tree has changed
+since, in RTL and in the port constraints of the layouts, and its own layout
+round is not complete (see Layout status).
 
 Synthesis
 ---------
@@ -1968,6 +1969,164 @@ budgets, so every path cut out of ``wz_rr`` is timed on both sides.
 synth``, probably from a different mapping of its constant tables, which was
 not investigated.
 
+Layouts of the tree
+~~~~~~~~~~~~~~~~~~~
+
+The layouts of the tree run with the port constraints of Layout conditions
+(input minimum delay 0, a driving cell and a load), from a worktree that
+followed the tree while no RTL of a queued layout changed. Each commit below
+has the tree's sources for its layout, which ``make pnr-release`` checks. 14
+of the 36 layouts are routed clean and recorded. The other 22 were not run
+yet: ``wz_ingress``, ``wz_ldpc_ctl``, ``wz_ldpc_dp``, ``wz_rr_rows``,
+``wz_harq_pf``, ``wz_harq_wb``, ``wz_rm_wr``, ``wz_rm_rest``, ``wz_out_rest``,
+``wz_jobq``, ``wz_dispatch``, ``wz_dlq``, ``wz_ucq``, ``wz_pol_cons``,
+``wz_pol_src``, ``wz_pol_chbuf``, ``wz_pol_out``, ``wz_pol_llr``,
+``wz_pol_llr_ch``, ``wz_pol_llr_st``, ``wz_pol_psum`` and
+``wz_pol_dec_rest``. None of the runs failed, so none is a miss. The zero
+input minimum delay costs hold buffers at the inputs (``wz_sys_arb`` 799
+against none before, ``wz_rr_rmw`` 1,415 against 24), and the worst
+fast-corner hold slack, +10.9 ps in ``wz_enc_src``, is under the 20 ps repair
+margin but positive.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout
+     - Commit
+     - Cells
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Hold buffers
+   * - ``wz_crc``
+     - 5f58ca7
+     - 2,613
+     - +1,139.7 ps
+     - +62.7 ps
+     - +1,486.3 ps
+     - +23.7 ps
+     - 0
+     - 8
+   * - ``wz_out_cmpl``
+     - 5f58ca7
+     - 4,859
+     - +287.1 ps
+     - +54.3 ps
+     - +670.9 ps
+     - +17.6 ps
+     - 0
+     - 384
+   * - ``wz_engine_rest``
+     - 5f58ca7
+     - 12,543
+     - +798.9 ps
+     - +51.8 ps
+     - +885.1 ps
+     - +19.2 ps
+     - 0
+     - 489
+   * - ``wz_rr_rmw``
+     - 5f58ca7
+     - 9,772
+     - +21.1 ps
+     - +51.6 ps
+     - +123.0 ps
+     - +20.6 ps
+     - 0
+     - 1,415
+   * - ``wz_rr_rest``
+     - 87c60da
+     - 37,594
+     - +16.3 ps
+     - +63.4 ps
+     - +130.4 ps
+     - +19.8 ps
+     - 0
+     - 704
+   * - ``wz_harq_rest``
+     - 5f58ca7
+     - 9,775
+     - +396.3 ps
+     - +61.9 ps
+     - +664.2 ps
+     - +19.3 ps
+     - 0
+     - 518
+   * - ``wz_seg``
+     - 5f58ca7
+     - 11,745
+     - +930.0 ps
+     - +58.9 ps
+     - +1,395.0 ps
+     - +20.1 ps
+     - 0
+     - 241
+   * - ``wz_enc_src``
+     - 5f58ca7
+     - 38,609
+     - +486.2 ps
+     - +66.3 ps
+     - +944.0 ps
+     - +10.9 ps
+     - 0
+     - 1,310
+   * - ``wz_enc``
+     - 87c60da
+     - 42,270
+     - +761.9 ps
+     - +46.8 ps
+     - +1,256.6 ps
+     - +16.6 ps
+     - 0
+     - 1,427
+   * - ``wz_sys_arb``
+     - eed9d7e
+     - 13,466
+     - +182.5 ps
+     - +64.9 ps
+     - +634.8 ps
+     - +21.8 ps
+     - 0
+     - 799
+   * - ``wz_pol_ctl``
+     - 5f58ca7
+     - 6,156
+     - +710.4 ps
+     - +53.2 ps
+     - +867.6 ps
+     - +16.6 ps
+     - 0
+     - 18
+   * - ``wz_pol_path``
+     - 5f58ca7
+     - 6,865
+     - +241.7 ps
+     - +57.4 ps
+     - +653.7 ps
+     - +20.2 ps
+     - 0
+     - 20
+   * - ``wz_pol_sel``
+     - 5f58ca7
+     - 10,404
+     - +1,221.9 ps
+     - +47.1 ps
+     - +1,475.8 ps
+     - +15.0 ps
+     - 0
+     - 448
+   * - ``wz_pol_trace``
+     - 5f58ca7
+     - 10,926
+     - +393.4 ps
+     - +79.6 ps
+     - +918.0 ps
+     - +21.1 ps
+     - 0
+     - 645
+
 Gate-level run
 --------------
 
@@ -1989,17 +2148,11 @@ stand-in ``wz_top``, and any difference fails the run. ``dv/gl/run.sh
 --ports`` makes the same comparison against the RTL top, as elaborated by
 slang, and compiles the bench against those ports, without synthesis.
 
-The last run is of 9042e4c, whose RTL is release 1.0's (790,918 cells at 32
-lanes). 192 of 192 cell models matched the PDK's, the reset check passed 832
-of 832, and ``small_zc``, ``dl_zc2`` and ``uci_n32`` passed on the netlist,
-1,027 passed in all. Its first run, 40 minutes from synthesis beside three
-layouts, failed the three tests in their vector generation, because the
-model's Python packages were not installed on that machine. Run again with
-the virtual environment of ``.ci/run`` on ``PATH``, which reused the netlist,
-it passed in 20 minutes. Its reset check covered 13 control outputs, because
-that RTL had no ``m_llr_req`` port, so ``m_llr_req_o.tvalid`` has not yet
-been checked at gate level. The run before, of 49398be, gave the same counts
-on the same 790,918 cells in about 40 minutes from synthesis, with the
-netlist testbench built on two jobs, beside two layouts and the mutant run,
-and the run before that, on 9ff14ad before the job queue's change, on 791,249
-cells.
+The last run is of 5f80ad4, whose RTL is the tree's. 192 of 192 cell models
+matched the PDK's, the port lists matched, the reset check passed 896 of 896
+with ``m_llr_req_o.tvalid`` among its outputs, and ``small_zc``, ``dl_zc2``
+and ``uci_n32`` passed on the netlist, 1,096 passed in all, in about an hour from
+synthesis beside three layouts and a synthesis run. The run before, of
+9042e4c, whose RTL is release 1.0's (790,918 cells at 32 lanes), passed with
+the same tests and a reset check of 13 control outputs, because that RTL had
+no ``m_llr_req`` port.

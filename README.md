@@ -99,40 +99,50 @@ layout flow are described in Running the flows.
 
 ## Measured results
 
-Release 1.0 is commit 0dddcaa. The conditions of every row are in Results and
-known issues, Conditions.
+Release 1.0 is commit 0dddcaa. The tree has changed since in the deadline
+scheduling, the stream tail rule of `wz_ingress`, the filler decisions of the
+engine, the W order of `wz_sys_arb` and the layout port constraints, and its
+own layout round is not complete (Sign-off, Layout status). The conditions of
+every row are in Results and known issues, Conditions.
 
 | Result | Target | Measured | Commit | Command |
 |---|---|---|---|---|
-| Uplink slot, worst of RV0 to RV3 | 172,800 cycles | 154,989 at RV2 (RV0 83,544, RV1 149,950, RV3 105,429) | 6c06f49 | `make slot` |
-| Low-rate slot | 172,800 cycles | 23,701 | 6c06f49 | `make slot` |
-| Downlink slot | 172,800 cycles | 79,883 | 6c06f49 | `make slot` |
-| Downlink slot beside the uplink RV2 slot | both within 172,800 cycles | uplink 155,353, downlink 79,881 | 6c06f49 | `make slot` |
-| UCI slot beside both slots | all three within 172,800 cycles | UCI 86,781, uplink 155,359, downlink 79,881 | 6c06f49 | `make slot` |
-| UCI job alone, HARQ-ACK and largest | 4,000 and 24,000 cycles | 1,731 (1,307 for A = 12 with E_UCI 256) and 15,766 | 6c06f49 | `make uci-latency` |
-| Fault handling, 2,000 jobs | 99 % with the model's status within the completion bound | 1,998 of 2,000 (99.90 %), two misses | e430129 | `make faults` |
+| Uplink slot, worst of RV0 to RV3 in either HARQ mode | 172,800 cycles | 170,091 at RV2 in flush mode (RV0 83,544 combine, RV1 164,129 flush, RV3 114,497 flush; RV2 in combine mode 154,989) | 4307fba | `make slot` |
+| Low-rate slot | 172,800 cycles | 23,701 | 4307fba | `make slot` |
+| Downlink slot | 172,800 cycles | 79,883 | 4307fba | `make slot` |
+| Downlink slot beside the uplink RV2 slot | both within 172,800 cycles | uplink 170,449, downlink 79,884 (flush); uplink 155,353, downlink 79,888 (combine) | 4307fba | `make slot` |
+| UCI slot beside both slots | all three within 172,800 cycles | uplink 170,453, downlink 79,881, UCI 86,780 (flush); uplink 155,359, downlink 79,881, UCI 86,781 (combine) | 4307fba | `make slot` |
+| UCI job alone, HARQ-ACK and largest | 4,000 and 24,000 cycles | 1,731 (1,307 for A = 12 with E_UCI 256) and 15,766 | 4307fba | `make uci-latency` |
+| Fault handling, 2,000 jobs | 99 % with the model's status within the completion bound | 1,998 of 2,000 (99.90 %), two misses | 5f80ad4 | `make faults` |
 | Fixed-point loss at 10 % BLER | at most 0.3 dB | 0.08 dB (BG1 rate 1/3), 0.02 dB (BG2 rate 1/5), 0.08 dB (RV0 plus RV2) | not rerun on this tree | `make fxp` |
 | UCI fixed-point loss at 10 % BLER (A = 12, 64, 400) | at most 0.3 dB | 0.03, 0.09 and 0.08 dB, 2,000 blocks per point after a 200-block pilot, 2 h 40 min on three processes | 369df3e | `make fxp-uci` |
 | UCI DTX false successes, 2,000 blocks per case | near the CRC's rate | CRC6 35 and 37 (A = 12, 16), CRC11 8 and 12 (A = 20, 400) | 9cfe328 | `make fxp-uci FXP_UCI_FLAGS="--configs= --resume"` |
-| Top-level suite | all pass | 152 runs pass, 12 scheduling runs listed known failures | 7065eb7 | `make test-top` |
-| Unit benches and reference model | all pass | 435,674 checks with the listed known failures, model 164 of 164 | 7065eb7 | `make test-unit`, `make test-model` |
-| Lint and elaboration | clean | pass | 04d3b64 | `make lint`, `make elab` |
-| Line and branch coverage, cover points | 90 %, every cover point hit | lines 98.9 % (3,282 of 3,318), branches 98.0 % (2,422 of 2,471), 130 of 137 cover points, 7 scheduling points listed known unhit; on 7065eb7 the step failed on known-failure runs without data, fixed in 66777fb and rerun on the same data | 7065eb7, 66777fb | `make ci` |
-| Formal proofs | all proved | 21 passed, the four scheduling proofs bounded at depths 16 to 26 | 7065eb7 | `make formal` |
-| Mutants (80 rows) | survivors killed or proved equivalent, at most two waived | 75 killed, 3 waived (M20, M85, M89, one over the target), 2 proved equivalent (M51, M55) | 7065eb7 | `make mutants` |
-| CI time on two cores | inside two hours | about 57 min on 7065eb7 (unit benches 1,679 s, top-level suite 664 s, mutants 1,183 s, formal 1,073 s), which failed only its coverage step; 34 min 29 s on 04d3b64 | 7065eb7 | `.ci/run` |
+| Top-level suite | all pass | 178 runs pass, 12 scheduling runs listed known failures, each stopping on its listed first failing line | 5f58ca7 | `make test-top` |
+| Unit benches and reference model | all pass | 435,702 checks with the listed known failure, model 159 of 159 | 5f58ca7 | `make test-unit`, `make test-model` |
+| Lint and elaboration | clean | pass | 5f58ca7 | `make lint`, `make elab` |
+| Line and branch coverage, cover points | 90 %, every cover point hit | lines 98.9 % (3,311 of 3,347), branches 98.1 % (2,441 of 2,489), 130 of 137 cover points, 7 scheduling points listed known unhit | 5f58ca7 | `make ci` |
+| Formal proofs | all proved | 21 passed, the four scheduling proofs bounded at depths 16 to 26 | 5f58ca7 | `make formal` |
+| Mutants (80 rows) | survivors killed or proved equivalent, at most two waived | 75 killed, 3 waived (M20, M85, M89, one over the target), 2 proved equivalent (M51, M55) | 5f58ca7 | `make mutants` |
+| CI time | inside two hours on two cores | 44 min 39 s on 5f58ca7 on eight cores beside three layouts (unit benches 1,090 s, top-level suite 458 s, mutants 1,082 s, formal 629 s), not measured on two cores on this tree; about 57 min on two cores on 7065eb7 | 5f58ca7 | `.ci/run` |
 | Synthesis, slow corner, 2,604 ps | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | `wz_top` +434.3 ps, `wz_engine` +569.6 ps, worst other unit +468.6 ps (`wz_sys_arb`), `wz_jobq` +680.1 ps, no input-to-output path | 9042e4c (`wz_top`, `wz_engine`), 61cfbbf (`wz_jobq`), 9ff14ad and 483f98e (other units) | `make synth` |
 | Synthesis of the deadline-scheduling RTL | as above | `wz_top` +512.5 ps (883,545 cells), `wz_engine` +575.0 ps, `wz_jobq` +326.0 ps (eight slots, four cells, 161,003 cells), no input-to-output path | 0d56537 | `SYNTH_UNITS="wz_engine wz_jobq wz_top" make synth` |
-| Layout per unit, ASAP7 | every unit routed, no DRC, no negative slack | all 36 layouts routed clean, worst setup +26.6 ps (`wz_rr_rest`), worst hold +11.5 ps (`wz_ldpc_dp`), no DRC | layouts of 9042e4c, checked on 0dddcaa | `make pnr`, `make pnr-release` |
-| Engine stop on an abort, every phase | 40 cycles | 7 cycles at 384 and 16 lanes (before 49 to 324) | 0d56537 | `make test-unit` (engine bench) |
+| Synthesis of the units changed by the tail, filler and W-order fixes | as above | `wz_engine` +591.4 ps (606,545 cells), `wz_ingress` +735.2 ps (30,594 cells), `wz_sys_arb` +420.3 ps (9,338 cells); `wz_top` not run on this RTL | 4307fba | `SYNTH_UNITS="wz_engine wz_ingress wz_sys_arb" make synth` |
+| Layout per unit, ASAP7, release 1.0 | every unit routed, no DRC, no negative slack | all 36 layouts routed clean, worst setup +26.6 ps (`wz_rr_rest`), worst hold +11.5 ps (`wz_ldpc_dp`), no DRC | layouts of 9042e4c, checked on 0dddcaa | `make pnr`, `make pnr-release` |
+| Layout per unit, ASAP7, this tree on the new port constraints | every unit routed, no DRC, no negative slack | 14 of 36 layouts routed clean, worst setup +16.3 ps (`wz_rr_rest`), worst hold +10.9 ps (`wz_enc_src`), no DRC, 22 not run yet | 87c60da, eed9d7e and 5f58ca7, sources of 85f609c | `make pnr`, `make pnr-release` |
+| Engine stop on an abort, every phase | 40 cycles | 7 cycles at 384 and 16 lanes | 5f58ca7 | `make test-unit` (engine bench) |
 | Deadline scheduling, seed 1 | every request the earliest eligible key, no misses in the mixed case, no misses after the overloaded slot, engine free within 64 cycles | order 2 violations in 104 checked requests, mixed 0 of 50 misses (in-order mode 0 of 50), overload 1 miss of the jobs due after the overloaded slot, preemption 12 cycles for the block in an engine, up to 81 cycles for blocks started after their job was late | fd5afde, before later scheduler fixes | `make sched` |
-| Gate level at 32 lanes | outputs known after reset, top-level tests pass | reset check 832 of 832, `small_zc`, `dl_zc2` and `uci_n32` pass, cell models 192 of 192 (790,918 cells) | 9042e4c | `make gl` |
+| Gate level at 32 lanes | outputs known after reset, top-level tests pass | port lists of the reset bench and the stand-in top checked against the RTL top and the netlist, reset check 896 of 896 (14 control outputs, `m_llr_req_o.tvalid` included), `small_zc`, `dl_zc2` and `uci_n32` pass, cell models 192 of 192 | 5f80ad4 | `make gl` |
 
 ## Known issues
 
 The detail of each issue is in Results and known issues, Known issues.
 
 - Deadline scheduling across four cells is in the RTL and wired to `m_llr_req`, but most top-level scheduling runs fail and are listed known failures. Requests do not follow the earliest key when heads are validated one after another (about 360 cycles each through the shared segmentation unit), blocks of a job that was already late when they started take up to 81 cycles to leave their engine, an ABORT write that meets the deadline reads ABORT_STATUS 2, and a reset test stalls. Their cover points are listed as known unhit, and the changed units are not laid out or run at gate level. In-order mode, the reset mode, behaves as before.
+- The layout round of this tree, on the new port constraints (input minimum delay 0, a driving cell and a load), is not complete: 14 of its 36 layouts are routed clean and recorded, and 22 were not run yet (Sign-off, Layouts of the tree). No release is named on it, and `make synth` of `wz_top` was not run on its RTL.
+- The budgets that the assembled top must meet at unit cuts and on the reset release are stated in Sign-off, not timed by any run.
+- The slot's worst case, the uplink at RV2 in flush mode beside the downlink and UCI slots, leaves 1.4 % of margin (170,453 of 172,800 cycles).
+- The tail guard of the stream is simulated at its real limit of 2^20 beats nowhere. The ingress bench runs it at 256, and a guard that closes a rejected job is checked only by assertions.
+- The top-level memory model accepts write data ahead of its address only in `uci_sys_aw_slow`, so the write-data monitor can fire only in that run, and never on the HARQ port.
 - The late scans of the job queue visit each staged job and slot once every 8 cycles, so a `TIME` written past a deadline and back within 8 cycles can go unseen.
 - `wz_rr_rows` routes only with a port-budget exception, and `wz_rr` is not laid out whole.
 - `wz_ldpc_dp` is laid out at 16 lanes with its own clock-tree option, and its hold slack is under the repair margin.
