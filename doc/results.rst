@@ -124,8 +124,7 @@ Layout and timing
   no driving cell or load, and the RTL of ``wz_ingress``, the engine,
   ``wz_sys_arb``, the job queue and the output unit has changed since. The
   layout round of the tree on the new constraints is not complete (Sign-off,
-  Layout status), so no release is named on it, and ``make synth`` of
-  ``wz_top`` was not run on its RTL.
+  Layout status), so no release is named on it.
 * ``wz_rr_rows`` routes only with a timing exception. Laid out on its own at
   queue depth 32 under the default 30 % port budgets, it failed setup by
   -390.7 ps at global routing, on paths from its inputs through the row pick

@@ -126,7 +126,7 @@ every row are in Results and known issues, Conditions.
 | CI time | inside two hours on two cores | 44 min 39 s on 5f58ca7 on eight cores beside three layouts (unit benches 1,090 s, top-level suite 458 s, mutants 1,082 s, formal 629 s), not measured on two cores on this tree; about 57 min on two cores on 7065eb7 | 5f58ca7 | `.ci/run` |
 | Synthesis, slow corner, 2,604 ps | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | `wz_top` +434.3 ps, `wz_engine` +569.6 ps, worst other unit +468.6 ps (`wz_sys_arb`), `wz_jobq` +680.1 ps, no input-to-output path | 9042e4c (`wz_top`, `wz_engine`), 61cfbbf (`wz_jobq`), 9ff14ad and 483f98e (other units) | `make synth` |
 | Synthesis of the deadline-scheduling RTL | as above | `wz_top` +512.5 ps (883,545 cells), `wz_engine` +575.0 ps, `wz_jobq` +326.0 ps (eight slots, four cells, 161,003 cells), no input-to-output path | 0d56537 | `SYNTH_UNITS="wz_engine wz_jobq wz_top" make synth` |
-| Synthesis of the units changed by the tail, filler and W-order fixes | as above | `wz_engine` +591.4 ps (606,545 cells), `wz_ingress` +735.2 ps (30,594 cells), `wz_sys_arb` +420.3 ps (9,338 cells); `wz_top` not run on this RTL | 4307fba | `SYNTH_UNITS="wz_engine wz_ingress wz_sys_arb" make synth` |
+| Synthesis of the units changed by the tail, filler and W-order fixes | as above | `wz_engine` +591.4 ps (606,545 cells), `wz_ingress` +735.2 ps (30,594 cells), `wz_sys_arb` +420.3 ps (9,338 cells), `wz_top` +486.0 ps (891,702 cells, engines boxed), no input-to-output path | 4307fba | `SYNTH_UNITS="wz_engine wz_ingress wz_sys_arb wz_top" make synth` |
 | Layout per unit, ASAP7, release 1.0 | every unit routed, no DRC, no negative slack | all 36 layouts routed clean, worst setup +26.6 ps (`wz_rr_rest`), worst hold +11.5 ps (`wz_ldpc_dp`), no DRC | layouts of 9042e4c, checked on 0dddcaa | `make pnr`, `make pnr-release` |
 | Layout per unit, ASAP7, this tree on the new port constraints | every unit routed, no DRC, no negative slack | 14 of 36 layouts routed clean, worst setup +16.3 ps (`wz_rr_rest`), worst hold +10.9 ps (`wz_enc_src`), no DRC, 22 not run yet | 87c60da, eed9d7e and 5f58ca7, sources of 85f609c | `make pnr`, `make pnr-release` |
 | Engine stop on an abort, every phase | 40 cycles | 7 cycles at 384 and 16 lanes | 5f58ca7 | `make test-unit` (engine bench) |
@@ -138,7 +138,7 @@ every row are in Results and known issues, Conditions.
 The detail of each issue is in Results and known issues, Known issues.
 
 - Deadline scheduling across four cells is in the RTL and wired to `m_llr_req`, but most top-level scheduling runs fail and are listed known failures. Requests do not follow the earliest key when heads are validated one after another (about 360 cycles each through the shared segmentation unit), blocks of a job that was already late when they started take up to 81 cycles to leave their engine, an ABORT write that meets the deadline reads ABORT_STATUS 2, and a reset test stalls. Their cover points are listed as known unhit, and the changed units are not laid out or run at gate level. In-order mode, the reset mode, behaves as before.
-- The layout round of this tree, on the new port constraints (input minimum delay 0, a driving cell and a load), is not complete: 14 of its 36 layouts are routed clean and recorded, and 22 were not run yet (Sign-off, Layouts of the tree). No release is named on it, and `make synth` of `wz_top` was not run on its RTL.
+- The layout round of this tree, on the new port constraints (input minimum delay 0, a driving cell and a load), is not complete: 14 of its 36 layouts are routed clean and recorded, and 22 were not run yet (Sign-off, Layouts of the tree). No release is named on it.
 - The budgets that the assembled top must meet at unit cuts and on the reset release are stated in Sign-off, not timed by any run.
 - The slot's worst case, the uplink at RV2 in flush mode beside the downlink and UCI slots, leaves 1.4 % of margin (170,453 of 172,800 cycles).
 - The tail guard of the stream is simulated at its real limit of 2^20 beats nowhere. The ingress bench runs it at 256, and a guard that closes a rejected job is checked only by assertions.
