@@ -1551,7 +1551,8 @@ of ``make test-top``: ``sched_mode`` reaches its first failure at cycle 4,056
 in the instrumented build and at 4,030 in the plain one.
 ``dv/tb/known_failures.py`` reads the list for the suite and for the coverage
 step, which passes over a listed run without coverage data under the same
-comparison only.
+comparison only, and ``dv/tb/known_failures.py first LOG`` prints the line
+to list for a run.
 
 ``wz_dispatch`` indexes its buffer arrays at their own width, so the
 one-engine build uses the default warnings. Assertions in that build check
