@@ -42,6 +42,10 @@ module wz_jobq_pnr_top
     input  logic                        cmpl_start_valid_i,
     input  wz_cmpl_done_t               cmpl_done_i,
     input  logic                        cmpl_done_valid_i,
+    output llr_cmd_req_t                m_llr_req_o,
+    input  llr_cmd_rsp_t                m_llr_rsp_i,
+    input  wz_ing_stream_t              ing_stream_i,
+    input  logic                        ing_stream_valid_i,
     output logic                        irq_o
 );
 
@@ -59,6 +63,52 @@ module wz_jobq_pnr_top
       cells: WZ_CFG_DEFAULT.cells
   };
 
-  wz_jobq #(.CFG(JobqCfg)) u_jobq (.*);
+  wz_jobq #(
+      .CFG(JobqCfg)
+  ) u_jobq (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .apb_req_i          (apb_req_i),
+      .apb_rsp_o          (apb_rsp_o),
+      .axi_req_o          (axi_req_o),
+      .axi_rsp_i          (axi_rsp_i),
+      .seg_req_o          (seg_req_o),
+      .seg_req_valid_o    (seg_req_valid_o),
+      .seg_req_ready_i    (seg_req_ready_i),
+      .seg_rsp_i          (seg_rsp_i),
+      .seg_rsp_valid_i    (seg_rsp_valid_i),
+      .seg_rsp_ready_o    (seg_rsp_ready_o),
+      .slots_o            (slots_o),
+      .tags_o             (tags_o),
+      .ing_ctx_slot_i     (ing_ctx_slot_i),
+      .ing_ctx_o          (ing_ctx_o),
+      .pack_ctx_slot_i    (pack_ctx_slot_i),
+      .pack_ctx_o         (pack_ctx_o),
+      .rr_ctx_slot_i      (rr_ctx_slot_i),
+      .rr_ctx_o           (rr_ctx_o),
+      .disp_ctx_slot_i    (disp_ctx_slot_i),
+      .disp_ctx_o         (disp_ctx_o),
+      .harq_ctx_slot_i    (harq_ctx_slot_i),
+      .harq_ctx_o         (harq_ctx_o),
+      .eng_ctx_slot_i     (eng_ctx_slot_i),
+      .eng_ctx_o          (eng_ctx_o),
+      .out_ctx_slot_i     (out_ctx_slot_i),
+      .out_ctx_o          (out_ctx_o),
+      .cmpl_ctx_slot_i    (cmpl_ctx_slot_i),
+      .cmpl_ctx_o         (cmpl_ctx_o),
+      .regs_o             (regs_o),
+      .ing_flags_i        (ing_flags_i),
+      .ing_flags_valid_i  (ing_flags_valid_i),
+      .events_i           (events_i),
+      .cmpl_start_slot_i  (cmpl_start_slot_i),
+      .cmpl_start_valid_i (cmpl_start_valid_i),
+      .cmpl_done_i        (cmpl_done_i),
+      .cmpl_done_valid_i  (cmpl_done_valid_i),
+      .m_llr_req_o        (m_llr_req_o),
+      .m_llr_rsp_i        (m_llr_rsp_i),
+      .ing_stream_i       (ing_stream_i),
+      .ing_stream_valid_i (ing_stream_valid_i),
+      .irq_o              (irq_o)
+  );
 
 endmodule
