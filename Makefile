@@ -31,6 +31,7 @@ lint:
 	verilator --lint-only -Wall --timing -f $(FILELIST) --top-module $(TOP) lint/waivers.vlt
 	slang -f $(FILELIST) --top $(TOP) -Werror
 	$(PYTHON) dv/cov/exclusions.py
+	$(PYTHON) scripts/pnr_report.py --elaborate
 
 # ELABORATION CHECK
 elab:

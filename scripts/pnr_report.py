@@ -282,6 +282,41 @@ def run_commit(work):
     return lines[0].split()[0], [line.strip() for line in lines[1:] if line.strip()]
 
 
+FLOW_SCRIPT = "syn/run_pnr.sh"
+OPTION_TABLE = re.compile(r"^declare -A (layout_\w+)=\((.*)\)$")
+OPTION_ENTRY = re.compile(r'\[(\w+)\]=("[^"]*"|[^\s"]+)\s*')
+
+
+def option_tables(text, where):
+    """The flow script without comments, blank lines and per-layout option tables, and those tables."""
+    rest, tables = [], {}
+    for line in text.splitlines():
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        table = OPTION_TABLE.match(line.strip())
+        if not table:
+            rest.append(line.rstrip())
+            continue
+        entries, body = {}, table.group(2).strip()
+        while body:
+            entry = OPTION_ENTRY.match(body)
+            if not entry:
+                raise ReportError(f"unparsed option table {table.group(1)} in {FLOW_SCRIPT} of {where}")
+            entries[entry.group(1)] = entry.group(2).strip('"')
+            body = body[entry.end():]
+        tables[table.group(1)] = entries
+    return rest, tables
+
+
+def same_flow_script(commit, against, layout):
+    """Whether the flow script of two commits runs a layout the same way."""
+    old_rest, old_tables = option_tables(git("show", f"{commit}:{FLOW_SCRIPT}"), commit)
+    new_rest, new_tables = option_tables(git("show", f"{against}:{FLOW_SCRIPT}"), against)
+    if old_rest != new_rest or sorted(old_tables) != sorted(new_tables):
+        return False
+    return all(old_tables[name].get(layout) == new_tables[name].get(layout) for name in old_tables)
+
+
 def stale_since(commit, local, layout, against="HEAD", tree=ROOT):
     """Why a layout run on a commit does not stand for another, with the sources listed from that one's tree."""
     if not git_ok("cat-file", "-e", f"{commit}^{{commit}}"):
@@ -289,6 +324,12 @@ def stale_since(commit, local, layout, against="HEAD", tree=ROOT):
     if local:
         return f"local changes in rtl or syn at the run: {', '.join(local)}"
     changed = git("diff", "--name-only", commit, against, "--", *layout_files(layout, tree)).split()
+    # The flow script holds tables of per-layout options. An entry added or
+    # changed for another layout leaves this one's flow as it was, so the
+    # script counts as changed only where its text outside those tables or
+    # this layout's entries differ.
+    if FLOW_SCRIPT in changed and same_flow_script(commit, against, layout):
+        changed.remove(FLOW_SCRIPT)
     if split_row(commit, layout) != split_row(against, layout):
         changed.append(f"row of {layout} in syn/pnr_split.txt")
     if budget_rows(commit, layout) != budget_rows(against, layout):
@@ -539,6 +580,32 @@ def release_check(build, corners, release, record_path, recording):
     return 1 if failed else 0
 
 
+def elaborate_tops():
+    """Elaborates the top of every layout of the default units with its parameters, as the flow reads it."""
+    try:
+        split = read_split(SPLIT_TABLE)
+        units = default_units(ROOT / "syn" / "run_pnr.sh")
+    except ReportError as error:
+        print(f"FAIL: {error}")
+        return 1
+    layouts = []
+    for unit in units:
+        for row in split.get(unit, [{"layout": unit}]):
+            if row["layout"] not in layouts:
+                layouts.append(row["layout"])
+    failed = 0
+    for layout in layouts:
+        try:
+            layout_files(layout)
+        except ReportError as error:
+            print(f"{layout} | FAIL: {error}")
+            failed += 1
+        else:
+            print(f"{layout} | elaborates")
+    print(f"{len(layouts)} layout tops, {failed} failed")
+    return 1 if failed else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("units", nargs="*", help="units or sub-units to report, every layout under --build by default")
@@ -552,7 +619,11 @@ def main():
     parser.add_argument("--release", nargs="?", const="HEAD", metavar="COMMIT",
                         help="check every layout of the default units against a commit, HEAD by default, "
                              "from its build folder or else its newest record line")
+    parser.add_argument("--elaborate", action="store_true",
+                        help="elaborate the top of every layout with slang and fail on any error")
     args = parser.parse_args()
+    if args.elaborate:
+        return elaborate_tops()
     build = Path(args.build)
     corners = args.corners.split()
     if args.release:
