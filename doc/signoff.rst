@@ -543,7 +543,9 @@ and the store banks at list size 8 (1,024 by 31 bits, register-file macros) as
 ``wz_pol_llr_st``, and the unit without them as ``wz_pol_llr``.
 
 ``PNR_UNITS`` takes a unit, which runs all of its sub-units, or single
-sub-units. ``scripts/pnr_report.py`` prints the rows of the sub-units under
+sub-units. ``make lint`` elaborates the top of every layout with its
+parameters (``scripts/pnr_report.py --elaborate``), so a top that no longer
+matches the ports of its unit fails before any layout starts. ``scripts/pnr_report.py`` prints the rows of the sub-units under
 their unit, which counts as laid out only when every sub-unit is. A row is
 stale, and fails, when one of the following differs between the row's commit
 and the commit reported:
@@ -552,7 +554,12 @@ and the commit reported:
   and its parameters)
 * ``syn/config.mk`` or ``syn/constraints.sdc``
 * a flow hook, which is ``syn/run_pnr.sh`` or a Tcl file in ``syn`` that
-  ``syn/run_pnr.sh``, ``syn/config.mk`` or another hook names
+  ``syn/run_pnr.sh``, ``syn/config.mk`` or another hook names. The option
+  tables of ``syn/run_pnr.sh`` (utilization, hold margin, hold-buffer share and
+  clock-tree options per layout) are the exception: an entry for another
+  layout leaves this one fresh, so the script counts as changed only where its
+  text outside those tables, comments and blank lines aside, or this layout's
+  own entries differ
 * the layout's line of ``syn/pnr_split.txt`` or its lines of
   ``syn/port_budgets.txt``
 
