@@ -28,8 +28,13 @@ declare -A layout_max_utilization=([wz_ldpc_ctl]=30 [wz_pol_chbuf]=20 [wz_ldpc_d
 # after detailed routing, on reorder-buffer write address and data paths from
 # flops to the register-file macros: the routed clock net to the macros was
 # slower than its global-routing estimate, and that path lost 24.5 ps.
+# The polar LLR store banks take less: with input minimum delay 0 their
+# repair at 20 ps reached the buffer cap after clock-tree synthesis with
+# -2.5 ps left (on the clock-tree options below), and 16 ps is the largest of
+# the margins tried (10, 13 and 16 ps, each run to the end of clock-tree
+# synthesis) whose repair stays under the cap.
 # PNR_FLOW_ARGS, given after these, can set the margin for a run.
-declare -A layout_hold_margin=([wz_out_rest]=40)
+declare -A layout_hold_margin=([wz_out_rest]=40 [wz_pol_llr_st]=16)
 # Hold repair inserts at most a share of the layout's instances as buffers.
 # The polar LLR store banks are register-file macros with their write pins
 # on the input ports and almost no cells of their own, so at the default 20 %
@@ -44,7 +49,12 @@ declare -A layout_hold_buffer_percent=([wz_pol_llr_st]=100)
 # macros; the macro models have no insertion delay of their own, so no clock,
 # port delay or macro timing changes. On the datapath's placement it cut the
 # skew on those paths to 33 ps and the hold buffers from 3,167 to 783.
-declare -A layout_cts_args=([wz_ldpc_dp]="-sink_clustering_enable -repair_clock_nets -no_insertion_delay -distance_between_buffers 30")
+# The 23 macros of the polar LLR store banks are the only sinks of their
+# layout. With the flow's options one leaf buffer drives 12 to 14 macro clock
+# pins across the die, their clocks arrive 130 to 421 ps after the clock port,
+# and the input hold paths start at -206 ps. Without sink clustering and with
+# buffers every 10 um the worst input hold path starts at -133 ps.
+declare -A layout_cts_args=([wz_ldpc_dp]="-sink_clustering_enable -repair_clock_nets -no_insertion_delay -distance_between_buffers 30" [wz_pol_llr_st]="-repair_clock_nets -distance_between_buffers 10")
 # PNR_SYNTH_ONLY=1 stops each layout after synthesis and the size check.
 synth_only=${PNR_SYNTH_ONLY:-0}
 # PNR_RESUME=1 continues a stopped layout from the last stage result in its
