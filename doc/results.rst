@@ -138,13 +138,24 @@ Layout and timing
 * ``wz_ldpc_dp`` is laid out at 16 lanes, not at the 384 of the product, and
   with a clock-tree option of its own (one tree for flops and RAM macros,
   Sign-off, Hold buffers of the decoder datapath). Its fast-corner hold after
-  routing, +11.5 ps, is positive but under the 20 ps repair margin. The
-  engine's remaining top is laid out at 32 lanes.
-* ``wz_pol_llr_st``, the 23 store-bank macros of the polar LLR unit, routes
-  only with the hold repair allowed the whole buffer share the tool takes
-  (3,244 hold buffers). The whole polar LLR unit at list size 2 has 63,083
-  cells with its banks, past the layout budget, so its banks are laid out
-  apart from it.
+  routing, +11.5 ps at release 1.0 and +3.8 ps on the tree, is positive but
+  under the 20 ps repair margin. The engine's remaining top is laid out at 32
+  lanes.
+* ``wz_pol_llr_st``, the 23 store-bank macros of the polar LLR unit, is a
+  miss on the tree after two attempts (Sign-off, Layouts of the tree). At
+  release 1.0 it routed with the hold repair allowed the whole buffer share
+  the tool takes (3,244 hold buffers). With input minimum delay 0 the first
+  run stopped in clock-tree synthesis at the buffer cap with -87.8 ps hold
+  left, and the second, with clock-tree options and a 16 ps margin of its
+  own, routed with -5.9 ps fast-corner hold (8,065 hold buffers). The macros
+  are the only clock sinks of the layout and their clocks differ by up to
+  290 ps. The whole polar LLR unit at list size 2 has 63,083 cells with its
+  banks, past the layout budget, so its banks are laid out apart from it.
+* ``wz_jobq`` is a miss on the tree after two attempts, both stopped at the
+  layout flow's size check: at four job slots it has 133,550 cells, and its
+  deadline-scheduling staging (``wz_jobq_stage``, eight entries of a whole
+  descriptor and its segmentation result in flops) alone has 106,416, past
+  the 40,000-cell budget (Sign-off, Layouts of the tree).
 * The rate matcher's write FIFO (32 beats of 144 bits) is in flops, past the
   4,096 bits the layout flow takes for one array, so ``syn/run_pnr.sh``
   raises the check to 4,608 bits for ``wz_rm``, which would otherwise stop
