@@ -192,9 +192,11 @@ Verification
 * ``wz_jobq`` accepts 2, 4 or 8 job slots, because the shared descriptor
   fetch takes the slot from the low bits of the ring index. Its bench runs at
   8 and 4 slots only, because its older cases need four jobs in flight.
-* ``.ci/run`` on two cores took between 26 min 35 s and 50 min 45 s over the
-  runs in the README. The cause of that spread was not investigated, so the
-  half hour wanted is not assured on every two-core machine.
+* ``.ci/run`` on two cores took between 26 min 35 s and about 57 min (7065eb7)
+  over the earlier runs, and 67 min 53 s on 7c7140a, pinned to two cores while three
+  layouts on the other six cores swapped. The cause of that spread was not
+  investigated, so the half hour wanted is neither met nor assured on a
+  two-core machine. Every run was inside the two-hour limit.
 * The fault campaign's completion bound leaves out the wait of a foreign beat
   held at the input during validation, which is specified. A ``foreign_tag``
   job misses it (batch 43, seed 1043, job 4, 2,184 cycles against 1,789).
@@ -284,8 +286,10 @@ Features not yet available
   ``sched_abort_tie`` reads ABORT_STATUS 2. ``sched_reset`` stalls before the
   first completion of cell 0. The cover points that only these runs reach are
   listed as known unhit in the coverage check. The changed units were
-  synthesized (``wz_top``, ``wz_engine`` and ``wz_jobq``, all with positive slack) but not laid out, and the gate
-  level was not rerun. In-order mode, the reset value of MODE, behaves as
+  synthesized (``wz_top``, ``wz_engine`` and ``wz_jobq``, all with positive
+  slack). ``wz_jobq``, which holds the staging and the scheduler, is not
+  laid out on the tree (a miss, Sign-off, Layouts of the tree), and no
+  scheduling test runs at gate level. In-order mode, the reset value of MODE, behaves as
   before and passes every earlier test.
 * The late scans of the job queue visit each staged job and each slot once
   every 8 cycles, so a ``TIME`` written past a deadline and back again within

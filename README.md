@@ -117,13 +117,13 @@ every row are in Results and known issues, Conditions.
 | Fixed-point loss at 10 % BLER | at most 0.3 dB | 0.08 dB (BG1 rate 1/3), 0.02 dB (BG2 rate 1/5), 0.08 dB (RV0 plus RV2) | not rerun on this tree | `make fxp` |
 | UCI fixed-point loss at 10 % BLER (A = 12, 64, 400) | at most 0.3 dB | 0.03, 0.09 and 0.08 dB, 2,000 blocks per point after a 200-block pilot, 2 h 40 min on three processes | 369df3e | `make fxp-uci` |
 | UCI DTX false successes, 2,000 blocks per case | near the CRC's rate | CRC6 35 and 37 (A = 12, 16), CRC11 8 and 12 (A = 20, 400) | 9cfe328 | `make fxp-uci FXP_UCI_FLAGS="--configs= --resume"` |
-| Top-level suite | all pass | 178 runs pass, 12 scheduling runs listed known failures, each stopping on its listed first failing line | 5f58ca7 | `make test-top` |
-| Unit benches and reference model | all pass | 435,702 checks with the listed known failure, model 159 of 159 | 5f58ca7 | `make test-unit`, `make test-model` |
-| Lint and elaboration | clean | pass | 5f58ca7 | `make lint`, `make elab` |
-| Line and branch coverage, cover points | 90 %, every cover point hit | lines 98.9 % (3,311 of 3,347), branches 98.1 % (2,441 of 2,489), 130 of 137 cover points, 7 scheduling points listed known unhit | 5f58ca7 | `make ci` |
-| Formal proofs | all proved | 21 passed, the four scheduling proofs bounded at depths 16 to 26 | 5f58ca7 | `make formal` |
-| Mutants (80 rows) | survivors killed or proved equivalent, at most two waived | 75 killed, 3 waived (M20, M85, M89, one over the target), 2 proved equivalent (M51, M55) | 5f58ca7 | `make mutants` |
-| CI time | inside two hours on two cores | 44 min 39 s on 5f58ca7 on eight cores beside three layouts (unit benches 1,090 s, top-level suite 458 s, mutants 1,082 s, formal 629 s), not measured on two cores on this tree; about 57 min on two cores on 7065eb7 | 5f58ca7 | `.ci/run` |
+| Top-level suite | all pass | 178 runs pass, 12 scheduling runs listed known failures, each stopping on its listed first failing line | 7c7140a | `make test-top` |
+| Unit benches and reference model | all pass | 435,702 checks, no listed known failure, model 159 of 159 | 7c7140a | `make test-unit`, `make test-model` |
+| Lint and elaboration | clean | pass | 7c7140a | `make lint`, `make elab` |
+| Line and branch coverage, cover points | 90 %, every cover point hit | lines 98.9 % (3,311 of 3,347), branches 98.1 % (2,441 of 2,489), 130 of 137 cover points, 7 scheduling points listed known unhit | 7c7140a | `make ci` |
+| Formal proofs | all proved | 21 passed, the four scheduling proofs bounded at depths 16 to 26 | 7c7140a | `make formal` |
+| Mutants (80 rows) | survivors killed or proved equivalent, at most two waived | 75 killed, 3 waived (M20, M85, M89, one over the target), 2 proved equivalent (M51, M55) | 7c7140a | `make mutants` |
+| CI time | inside two hours on two cores | 67 min 53 s on 7c7140a pinned to two cores beside three layouts on the other six, with the layouts swapping (unit benches 1,909 s, top-level suite 787 s, mutants 1,326 s, formal 1,150 s); 44 min 39 s on 5f58ca7 on eight cores beside three layouts; about 57 min on two cores on 7065eb7 | 7c7140a, 5f58ca7 | `.ci/run` |
 | Synthesis, slow corner, 2,604 ps | no negative slack, no input-to-output path at `wz_top` or `wz_engine` | `wz_top` +434.3 ps, `wz_engine` +569.6 ps, worst other unit +468.6 ps (`wz_sys_arb`), `wz_jobq` +680.1 ps, no input-to-output path | 9042e4c (`wz_top`, `wz_engine`), 61cfbbf (`wz_jobq`), 9ff14ad and 483f98e (other units) | `make synth` |
 | Synthesis of the deadline-scheduling RTL | as above | `wz_top` +512.5 ps (883,545 cells), `wz_engine` +575.0 ps, `wz_jobq` +326.0 ps (eight slots, four cells, 161,003 cells), no input-to-output path | 0d56537 | `SYNTH_UNITS="wz_engine wz_jobq wz_top" make synth` |
 | Synthesis of the units changed by the tail, filler and W-order fixes | as above | `wz_engine` +591.4 ps (606,545 cells), `wz_ingress` +735.2 ps (30,594 cells), `wz_sys_arb` +420.3 ps (9,338 cells), `wz_top` +486.0 ps (891,702 cells, engines boxed), no input-to-output path | 4307fba | `SYNTH_UNITS="wz_engine wz_ingress wz_sys_arb wz_top" make synth` |
@@ -137,7 +137,7 @@ every row are in Results and known issues, Conditions.
 
 The detail of each issue is in Results and known issues, Known issues.
 
-- Deadline scheduling across four cells is in the RTL and wired to `m_llr_req`, but most top-level scheduling runs fail and are listed known failures. Requests do not follow the earliest key when heads are validated one after another (about 360 cycles each through the shared segmentation unit), blocks of a job that was already late when they started take up to 81 cycles to leave their engine, an ABORT write that meets the deadline reads ABORT_STATUS 2, and a reset test stalls. Their cover points are listed as known unhit, and the changed units are not laid out or run at gate level. In-order mode, the reset mode, behaves as before.
+- Deadline scheduling across four cells is in the RTL and wired to `m_llr_req`, but most top-level scheduling runs fail and are listed known failures. Requests do not follow the earliest key when heads are validated one after another (about 360 cycles each through the shared segmentation unit), blocks of a job that was already late when they started take up to 81 cycles to leave their engine, an ABORT write that meets the deadline reads ABORT_STATUS 2, and a reset test stalls. Their cover points are listed as known unhit, `wz_jobq`, which holds the staging and the scheduler, is not laid out (below), and no scheduling test runs at gate level. In-order mode, the reset mode, behaves as before.
 - The layout round of this tree, on the new port constraints (input minimum delay 0, a driving cell and a load), is not complete: 14 of its 36 layouts are routed clean and recorded, and 22 were not run yet (Sign-off, Layouts of the tree). No release is named on it.
 - The budgets that the assembled top must meet at unit cuts and on the reset release are stated in Sign-off, not timed by any run.
 - The slot's worst case, the uplink at RV2 in flush mode beside the downlink and UCI slots, leaves 1.4 % of margin (170,453 of 172,800 cycles).
@@ -152,7 +152,7 @@ The detail of each issue is in Results and known issues, Known issues.
 - The engine keeps its finished check-node records in flops, also past 4,096 bits.
 - Synthesis timing is before placement, with RAMs and engines boxed as timing arcs.
 - The gate-level run is at 32 lanes and without cell timing.
-- CI time on two cores varies widely between runs, so the half hour wanted is not assured.
+- CI time on two cores varies widely between runs (67 min 53 s on this tree beside three layouts), so the half hour wanted is not met or assured.
 - A `foreign_tag` job of the fault campaign misses its completion bound, which leaves out a foreign beat held during validation.
 - A `lost_stream` job misses the uplink completion bound, which leaves out UCI traffic on the system port.
 - The read-channel load that the four HARQ prefill contexts allow in case `stream_zc64_24` is estimated by hand, not measured.
