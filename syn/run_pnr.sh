@@ -32,7 +32,8 @@ declare -A layout_max_utilization=([wz_ldpc_ctl]=30 [wz_pol_chbuf]=20 [wz_ldpc_d
 # repair at 20 ps reached the buffer cap after clock-tree synthesis with
 # -2.5 ps left (on the clock-tree options below), and 16 ps is the largest of
 # the margins tried (10, 13 and 16 ps, each run to the end of clock-tree
-# synthesis) whose repair stays under the cap.
+# synthesis) whose repair stays under the cap. With it the layout routes but
+# misses fast-corner hold by -5.9 ps (Sign-off, Layouts of the tree).
 # PNR_FLOW_ARGS, given after these, can set the margin for a run.
 declare -A layout_hold_margin=([wz_out_rest]=40 [wz_pol_llr_st]=16)
 # Hold repair inserts at most a share of the layout's instances as buffers.
