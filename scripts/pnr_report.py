@@ -518,6 +518,15 @@ def release_faults(entry, release, tree):
     return faults
 
 
+def layout_owners(split, units):
+    """The layouts of the given units in order, each with the units it belongs to."""
+    owners = {}
+    for unit in units:
+        for row in split.get(unit, [{"layout": unit}]):
+            owners.setdefault(row["layout"], []).append(unit)
+    return owners
+
+
 def release_check(build, corners, release, record_path, recording):
     try:
         commit = git("rev-parse", "--verify", "--quiet", f"{release}^{{commit}}").strip()
@@ -545,10 +554,7 @@ def release_check(build, corners, release, record_path, recording):
             print(f"FAIL: {error}")
             return 1
         # A layout under two units, such as wz_crc, is checked once
-        owners = {}
-        for unit in units:
-            for row in split.get(unit, [{"layout": unit}]):
-                owners.setdefault(row["layout"], []).append(unit)
+        owners = layout_owners(split, units)
         for layout, unit in ((layout, ", ".join(units)) for layout, units in owners.items()):
             work = build / layout
             if work.is_dir():
@@ -588,11 +594,7 @@ def elaborate_tops():
     except ReportError as error:
         print(f"FAIL: {error}")
         return 1
-    layouts = []
-    for unit in units:
-        for row in split.get(unit, [{"layout": unit}]):
-            if row["layout"] not in layouts:
-                layouts.append(row["layout"])
+    layouts = layout_owners(split, units)
     failed = 0
     for layout in layouts:
         try:
