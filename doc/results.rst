@@ -122,9 +122,11 @@ Layout and timing
 
 * The layouts of release 1.0 ran with a 5 % minimum delay on every input and
   no driving cell or load, and the RTL of ``wz_ingress``, the engine,
-  ``wz_sys_arb``, the job queue and the output unit has changed since. The
-  layout round of the tree on the new constraints is not complete (Sign-off,
-  Layout status), so no release is named on it.
+  ``wz_sys_arb``, the job queue and the output unit has changed since. On
+  the tree's layout round with the new constraints (Sign-off, Layouts of the
+  tree) 34 of the 36 layouts are routed clean and ``wz_pol_llr_st`` and
+  ``wz_jobq`` are misses after two attempts each (below), so ``make
+  pnr-release`` fails and no release is named on the tree.
 * ``wz_rr_rows`` routes only with a timing exception. Laid out on its own at
   queue depth 32 under the default 30 % port budgets, it failed setup by
   -390.7 ps at global routing, on paths from its inputs through the row pick

@@ -7,8 +7,9 @@ laid out with the stock OpenROAD flow on ASAP7, whole or by sub-unit, and the
 synthesized top is simulated at gate level at 32 lanes. Each figure below
 names the commit it was measured on. Release 1.0 is commit 0dddcaa, whose
 layouts are all routed clean and recorded on its RTL. The tree has changed
-since, in RTL and in the port constraints of the layouts, and its own layout
-round is not complete (see Layout status).
+since, in RTL and in the port constraints of the layouts. Its own layout
+round has 34 of its 36 layouts routed clean and two misses, so no release is
+named on it (see Layouts of the tree).
 
 Synthesis
 ---------
@@ -1980,20 +1981,23 @@ Layouts of the tree
 ~~~~~~~~~~~~~~~~~~~
 
 The layouts of the tree run with the port constraints of Layout conditions
-(input minimum delay 0, a driving cell and a load), from a worktree that
-followed the tree while no RTL of a queued layout changed. Each commit below
-has the tree's sources for its layout, which ``make pnr-release`` checks. 14
-of the 36 layouts are routed clean and recorded. The other 22 were not run
-yet: ``wz_ingress``, ``wz_ldpc_ctl``, ``wz_ldpc_dp``, ``wz_rr_rows``,
-``wz_harq_pf``, ``wz_harq_wb``, ``wz_rm_wr``, ``wz_rm_rest``, ``wz_out_rest``,
-``wz_jobq``, ``wz_dispatch``, ``wz_dlq``, ``wz_ucq``, ``wz_pol_cons``,
-``wz_pol_src``, ``wz_pol_chbuf``, ``wz_pol_out``, ``wz_pol_llr``,
-``wz_pol_llr_ch``, ``wz_pol_llr_st``, ``wz_pol_psum`` and
-``wz_pol_dec_rest``. None of the runs failed, so none is a miss. The zero
-input minimum delay costs hold buffers at the inputs (``wz_sys_arb`` 799
-against none before, ``wz_rr_rmw`` 1,415 against 24), and the worst
-fast-corner hold slack, +10.9 ps in ``wz_enc_src``, is under the 20 ps repair
-margin but positive.
+(input minimum delay 0, a driving cell and a load), from worktrees of the
+commits in the table. Each of those commits has the tree's sources for its
+layout, which ``make pnr-release`` checks. 34 of the 36 layouts are
+routed clean and recorded below. Two are misses after two attempts each,
+``wz_pol_llr_st`` and ``wz_jobq`` (below). The zero input minimum
+delay costs hold buffers at the inputs (``wz_sys_arb`` 799 against none
+before, ``wz_rr_rmw`` 1,415 against 24), and the worst fast-corner hold slack
+of the clean layouts, +3.8 ps in ``wz_ldpc_dp``, is under the 20 ps repair margin but
+positive. The worst slow-corner setup slack is +16.3 ps (``wz_rr_rest``).
+
+The layouts ran two to eight side by side on one machine of eight cores and
+24 GB with a 16 GB swap file, the last five on six cores beside a CI run.
+Only the detailed routers were held back: a router whose estimated peak
+memory did not fit beside the running ones was stopped with SIGSTOP, mostly
+right at its start and three times during its run, and continued when room
+came free. A stopped process computes nothing differently when it
+continues.
 
 .. list-table::
    :header-rows: 1
@@ -2007,6 +2011,15 @@ margin but positive.
      - BC hold
      - DRC
      - Hold buffers
+   * - ``wz_ldpc_dp``
+     - 899b35a
+     - 39,027
+     - +685.4 ps
+     - +18.8 ps
+     - +961.9 ps
+     - +3.8 ps
+     - 0
+     - 2,935
    * - ``wz_crc``
      - 5f58ca7
      - 2,613
@@ -2016,24 +2029,6 @@ margin but positive.
      - +23.7 ps
      - 0
      - 8
-   * - ``wz_out_cmpl``
-     - 5f58ca7
-     - 4,859
-     - +287.1 ps
-     - +54.3 ps
-     - +670.9 ps
-     - +17.6 ps
-     - 0
-     - 384
-   * - ``wz_engine_rest``
-     - 5f58ca7
-     - 12,543
-     - +798.9 ps
-     - +51.8 ps
-     - +885.1 ps
-     - +19.2 ps
-     - 0
-     - 489
    * - ``wz_rr_rmw``
      - 5f58ca7
      - 9,772
@@ -2043,6 +2038,15 @@ margin but positive.
      - +20.6 ps
      - 0
      - 1,415
+   * - ``wz_engine_rest``
+     - 5f58ca7
+     - 12,543
+     - +798.9 ps
+     - +51.8 ps
+     - +885.1 ps
+     - +19.2 ps
+     - 0
+     - 489
    * - ``wz_rr_rest``
      - 87c60da
      - 37,594
@@ -2061,60 +2065,42 @@ margin but positive.
      - +19.3 ps
      - 0
      - 518
-   * - ``wz_seg``
-     - 5f58ca7
-     - 11,745
-     - +930.0 ps
-     - +58.9 ps
-     - +1,395.0 ps
-     - +20.1 ps
+   * - ``wz_pol_llr``
+     - a7a93b0
+     - 17,549
+     - +105.4 ps
+     - +71.1 ps
+     - +602.5 ps
+     - +24.6 ps
      - 0
-     - 241
-   * - ``wz_enc_src``
-     - 5f58ca7
-     - 38,609
-     - +486.2 ps
-     - +66.3 ps
-     - +944.0 ps
-     - +10.9 ps
+     - 106
+   * - ``wz_ingress``
+     - a7a93b0
+     - 34,901
+     - +503.9 ps
+     - +61.7 ps
+     - +1,190.3 ps
+     - +23.9 ps
      - 0
-     - 1,310
-   * - ``wz_enc``
-     - 87c60da
-     - 42,270
-     - +761.9 ps
-     - +46.8 ps
-     - +1,256.6 ps
-     - +16.6 ps
+     - 1,386
+   * - ``wz_pol_llr_ch``
+     - 159ea0d
+     - 22,994
+     - +713.3 ps
+     - +59.7 ps
+     - +1,250.1 ps
+     - +19.3 ps
      - 0
-     - 1,427
-   * - ``wz_sys_arb``
-     - eed9d7e
-     - 13,466
-     - +182.5 ps
-     - +64.9 ps
-     - +634.8 ps
-     - +21.8 ps
+     - 107
+   * - ``wz_pol_cons``
+     - a7a93b0
+     - 34,053
+     - +722.1 ps
+     - +48.3 ps
+     - +1,287.5 ps
+     - +16.4 ps
      - 0
-     - 799
-   * - ``wz_pol_ctl``
-     - 5f58ca7
-     - 6,156
-     - +710.4 ps
-     - +53.2 ps
-     - +867.6 ps
-     - +16.6 ps
-     - 0
-     - 18
-   * - ``wz_pol_path``
-     - 5f58ca7
-     - 6,865
-     - +241.7 ps
-     - +57.4 ps
-     - +653.7 ps
-     - +20.2 ps
-     - 0
-     - 20
+     - 47
    * - ``wz_pol_sel``
      - 5f58ca7
      - 10,404
@@ -2124,6 +2110,24 @@ margin but positive.
      - +15.0 ps
      - 0
      - 448
+   * - ``wz_ldpc_ctl``
+     - 899b35a
+     - 41,822
+     - +186.2 ps
+     - +60.5 ps
+     - +1,406.7 ps
+     - +21.0 ps
+     - 0
+     - 849
+   * - ``wz_pol_psum``
+     - a7a93b0
+     - 34,618
+     - +581.1 ps
+     - +54.0 ps
+     - +1,185.2 ps
+     - +21.4 ps
+     - 0
+     - 19
    * - ``wz_pol_trace``
      - 5f58ca7
      - 10,926
@@ -2133,6 +2137,228 @@ margin but positive.
      - +21.1 ps
      - 0
      - 645
+   * - ``wz_pol_path``
+     - 5f58ca7
+     - 6,865
+     - +241.7 ps
+     - +57.4 ps
+     - +653.7 ps
+     - +20.2 ps
+     - 0
+     - 20
+   * - ``wz_rr_rows``
+     - 899b35a
+     - 36,867
+     - +119.7 ps
+     - +60.0 ps
+     - +930.9 ps
+     - +16.9 ps
+     - 0
+     - 720
+   * - ``wz_harq_wb``
+     - 899b35a
+     - 39,803
+     - +903.7 ps
+     - +54.4 ps
+     - +1,350.5 ps
+     - +17.7 ps
+     - 0
+     - 2,108
+   * - ``wz_pol_dec_rest``
+     - a7a93b0
+     - 14,305
+     - +510.1 ps
+     - +52.8 ps
+     - +778.9 ps
+     - +17.0 ps
+     - 0
+     - 456
+   * - ``wz_out_rest``
+     - 899b35a
+     - 43,803
+     - +162.1 ps
+     - +88.6 ps
+     - +622.6 ps
+     - +16.9 ps
+     - 0
+     - 3,125
+   * - ``wz_pol_out``
+     - a7a93b0
+     - 15,171
+     - +937.7 ps
+     - +57.0 ps
+     - +1,356.5 ps
+     - +21.5 ps
+     - 0
+     - 282
+   * - ``wz_enc``
+     - 87c60da
+     - 42,270
+     - +761.9 ps
+     - +46.8 ps
+     - +1,256.6 ps
+     - +16.6 ps
+     - 0
+     - 1,427
+   * - ``wz_ucq``
+     - a7a93b0
+     - 17,396
+     - +758.4 ps
+     - +56.1 ps
+     - +1,298.7 ps
+     - +19.1 ps
+     - 0
+     - 629
+   * - ``wz_pol_ctl``
+     - 5f58ca7
+     - 6,156
+     - +710.4 ps
+     - +53.2 ps
+     - +867.6 ps
+     - +16.6 ps
+     - 0
+     - 18
+   * - ``wz_out_cmpl``
+     - 5f58ca7
+     - 4,859
+     - +287.1 ps
+     - +54.3 ps
+     - +670.9 ps
+     - +17.6 ps
+     - 0
+     - 384
+   * - ``wz_harq_pf``
+     - 159ea0d
+     - 20,874
+     - +738.2 ps
+     - +53.1 ps
+     - +941.3 ps
+     - +17.8 ps
+     - 0
+     - 922
+   * - ``wz_enc_src``
+     - 5f58ca7
+     - 38,609
+     - +486.2 ps
+     - +66.3 ps
+     - +944.0 ps
+     - +10.9 ps
+     - 0
+     - 1,310
+   * - ``wz_pol_chbuf``
+     - 159ea0d
+     - 17,109
+     - +122.9 ps
+     - +63.7 ps
+     - +980.4 ps
+     - +22.2 ps
+     - 0
+     - 913
+   * - ``wz_pol_src``
+     - a7a93b0
+     - 15,336
+     - +689.6 ps
+     - +72.1 ps
+     - +1,284.3 ps
+     - +20.2 ps
+     - 0
+     - 1,691
+   * - ``wz_dispatch``
+     - a7a93b0
+     - 38,181
+     - +405.9 ps
+     - +58.5 ps
+     - +744.0 ps
+     - +21.0 ps
+     - 0
+     - 3,814
+   * - ``wz_sys_arb``
+     - eed9d7e
+     - 13,466
+     - +182.5 ps
+     - +64.9 ps
+     - +634.8 ps
+     - +21.8 ps
+     - 0
+     - 799
+   * - ``wz_rm_rest``
+     - a7a93b0
+     - 34,766
+     - +41.9 ps
+     - +55.0 ps
+     - +1,001.8 ps
+     - +18.7 ps
+     - 0
+     - 2,303
+   * - ``wz_seg``
+     - 5f58ca7
+     - 11,745
+     - +930.0 ps
+     - +58.9 ps
+     - +1,395.0 ps
+     - +20.1 ps
+     - 0
+     - 241
+   * - ``wz_dlq``
+     - a7a93b0
+     - 33,823
+     - +407.4 ps
+     - +59.8 ps
+     - +1,141.0 ps
+     - +19.2 ps
+     - 0
+     - 1,946
+   * - ``wz_rm_wr``
+     - a7a93b0
+     - 29,338
+     - +436.1 ps
+     - +73.4 ps
+     - +794.1 ps
+     - +25.4 ps
+     - 0
+     - 264
+
+The two misses:
+
+* ``wz_pol_llr_st``, the 23 register-file macros of the polar LLR store
+  banks, which are the only clock sinks of their layout and have their write
+  pins on the input ports. The first run (899b35a), with the settings of
+  release 1.0, stopped in clock-tree synthesis: the hold repair reached its
+  buffer cap (7,978 buffers, RSZ-0060) with -87.8 ps left. The flow's clock
+  tree hangs 12 to 14 macro clock pins on one leaf buffer, their clocks
+  arrive 130 to 421 ps after the clock port, and with input minimum delay 0
+  the input hold paths into the macros start at -206 ps. Clock-tree trials
+  on the placement of that run (sink and macro clustering sizes and
+  diameters, buffer lists, buffer distances, each timed after the tree was
+  built) gave the least skew without sink clustering and with buffers every
+  10 um, where the worst input hold path starts at -133 ps. With that tree
+  the repair at the 20 ps margin still reached the cap, with -2.5 ps left,
+  and at 10, 13 and 16 ps it finished clock-tree synthesis. The second run
+  (a7a93b0), with that tree and a 16 ps margin (``syn/run_pnr.sh``), routed
+  with no DRC and +97.1 ps slow-corner hold, but -5.9 ps fast-corner hold:
+  the routed clock nets to the macros came out later than their estimate. A
+  trial at a 5 ps margin, run with the same table entries as local changes
+  and therefore not recorded, routed with -13.3 ps. What is left is a
+  different split of the hold at this cut: the driving side, the flops of
+  ``wz_pol_llr``, could take a minimum-delay budget on its outputs to the
+  banks, which ``syn/port_budgets.txt`` does not express yet, or the banks
+  could be laid out with the logic that drives them.
+* ``wz_jobq`` at four job slots. The first run (159ea0d) stopped at the size
+  check: the flow's synthesis has 133,550 cells, against 32,819 at release
+  1.0 and the budget of 40,000. Its deadline-scheduling staging
+  (``wz_jobq_stage``) holds eight entries, each a whole descriptor with its
+  segmentation result, in flops. The second attempt split the unit into its
+  staging, scheduler and table and the rest (rows of ``syn/pnr_split.txt`` in
+  a worktree of a7a93b0, synthesis only, not kept): the staging alone has
+  106,416 cells, the table 29,749, the scheduler 5,103 and the rest 26,939
+  with 17,359 port bits. The staging is past the budget by itself, so the
+  unit is not laid out at four cells without an RTL change (its entries in a
+  RAM) or a layout reduced below the four cells of the product.
+
+The first run of ``wz_jobq`` on 899b35a stopped in elaboration, because its
+layout top lacked the four ports that the deadline scheduling had added to
+``wz_jobq``. The top was mended on bf515b7, and ``make lint`` now elaborates
+every layout top.
 
 Gate-level run
 --------------

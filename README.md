@@ -102,7 +102,9 @@ layout flow are described in Running the flows.
 Release 1.0 is commit 0dddcaa. The tree has changed since in the deadline
 scheduling, the stream tail rule of `wz_ingress`, the filler decisions of the
 engine, the W order of `wz_sys_arb` and the layout port constraints, and its
-own layout round is not complete (Sign-off, Layout status). The conditions of
+own layout round has two misses, so no release is named on it (Sign-off,
+Layouts of the tree). The slot, fault and gate-level rows are of 4307fba and
+5f80ad4, whose RTL and synthesis flow are the tree's. The conditions of
 every row are in Results and known issues, Conditions.
 
 | Result | Target | Measured | Commit | Command |
@@ -128,7 +130,7 @@ every row are in Results and known issues, Conditions.
 | Synthesis of the deadline-scheduling RTL | as above | `wz_top` +512.5 ps (883,545 cells), `wz_engine` +575.0 ps, `wz_jobq` +326.0 ps (eight slots, four cells, 161,003 cells), no input-to-output path | 0d56537 | `SYNTH_UNITS="wz_engine wz_jobq wz_top" make synth` |
 | Synthesis of the units changed by the tail, filler and W-order fixes | as above | `wz_engine` +591.4 ps (606,545 cells), `wz_ingress` +735.2 ps (30,594 cells), `wz_sys_arb` +420.3 ps (9,338 cells), `wz_top` +486.0 ps (891,702 cells, engines boxed), no input-to-output path | 4307fba | `SYNTH_UNITS="wz_engine wz_ingress wz_sys_arb wz_top" make synth` |
 | Layout per unit, ASAP7, release 1.0 | every unit routed, no DRC, no negative slack | all 36 layouts routed clean, worst setup +26.6 ps (`wz_rr_rest`), worst hold +11.5 ps (`wz_ldpc_dp`), no DRC | layouts of 9042e4c, checked on 0dddcaa | `make pnr`, `make pnr-release` |
-| Layout per unit, ASAP7, this tree on the new port constraints | every unit routed, no DRC, no negative slack | 14 of 36 layouts routed clean, worst setup +16.3 ps (`wz_rr_rest`), worst hold +10.9 ps (`wz_enc_src`), no DRC, 22 not run yet | 87c60da, eed9d7e and 5f58ca7, sources of 85f609c | `make pnr`, `make pnr-release` |
+| Layout per unit, ASAP7, this tree on the new port constraints | every unit routed, no DRC, no negative slack | 34 of 36 layouts routed clean, worst setup +16.3 ps (`wz_rr_rest`), worst hold +3.8 ps (`wz_ldpc_dp`), no DRC; two misses: `wz_pol_llr_st` routed with -5.9 ps fast-corner hold, `wz_jobq` 133,550 cells, over the 40,000-cell budget | 87c60da, eed9d7e, 5f58ca7, 899b35a, 159ea0d and a7a93b0, checked on 1484dc3 | `make pnr`, `make pnr-release` |
 | Engine stop on an abort, every phase | 40 cycles | 7 cycles at 384 and 16 lanes | 5f58ca7 | `make test-unit` (engine bench) |
 | Deadline scheduling, seed 1 | every request the earliest eligible key, no misses in the mixed case, no misses after the overloaded slot, engine free within 64 cycles | order 2 violations in 104 checked requests, mixed 0 of 50 misses (in-order mode 0 of 50), overload 1 miss of the jobs due after the overloaded slot, preemption 12 cycles for the block in an engine, up to 81 cycles for blocks started after their job was late | fd5afde, before later scheduler fixes | `make sched` |
 | Gate level at 32 lanes | outputs known after reset, top-level tests pass | port lists of the reset bench and the stand-in top checked against the RTL top and the netlist, reset check 896 of 896 (14 control outputs, `m_llr_req_o.tvalid` included), `small_zc`, `dl_zc2` and `uci_n32` pass, cell models 192 of 192 | 5f80ad4 | `make gl` |
@@ -138,15 +140,16 @@ every row are in Results and known issues, Conditions.
 The detail of each issue is in Results and known issues, Known issues.
 
 - Deadline scheduling across four cells is in the RTL and wired to `m_llr_req`, but most top-level scheduling runs fail and are listed known failures. Requests do not follow the earliest key when heads are validated one after another (about 360 cycles each through the shared segmentation unit), blocks of a job that was already late when they started take up to 81 cycles to leave their engine, an ABORT write that meets the deadline reads ABORT_STATUS 2, and a reset test stalls. Their cover points are listed as known unhit, `wz_jobq`, which holds the staging and the scheduler, is not laid out (below), and no scheduling test runs at gate level. In-order mode, the reset mode, behaves as before.
-- The layout round of this tree, on the new port constraints (input minimum delay 0, a driving cell and a load), is not complete: 14 of its 36 layouts are routed clean and recorded, and 22 were not run yet (Sign-off, Layouts of the tree). No release is named on it.
+- The layout round of this tree, on the new port constraints (input minimum delay 0, a driving cell and a load), has two misses: 34 of its 36 layouts are routed clean and recorded, and `wz_pol_llr_st` and `wz_jobq` missed after two attempts each (below; Sign-off, Layouts of the tree). `make pnr-release` fails on them, so no release is named on this tree.
 - The budgets that the assembled top must meet at unit cuts and on the reset release are stated in Sign-off, not timed by any run.
 - The slot's worst case, the uplink at RV2 in flush mode beside the downlink and UCI slots, leaves 1.4 % of margin (170,453 of 172,800 cycles).
 - The tail guard of the stream is simulated at its real limit of 2^20 beats nowhere. The ingress bench runs it at 256, and a guard that closes a rejected job is checked only by assertions.
 - The top-level memory model accepts write data ahead of its address only in `uci_sys_aw_slow`, so the write-data monitor can fire only in that run, and never on the HARQ port.
 - The late scans of the job queue visit each staged job and slot once every 8 cycles, so a `TIME` written past a deadline and back within 8 cycles can go unseen.
 - `wz_rr_rows` routes only with a port-budget exception, and `wz_rr` is not laid out whole.
-- `wz_ldpc_dp` is laid out at 16 lanes with its own clock-tree option, and its hold slack is under the repair margin.
-- `wz_pol_llr_st` routes only when hold repair may take its whole buffer share, and the polar LLR unit is laid out apart from its banks.
+- `wz_ldpc_dp` is laid out at 16 lanes with its own clock-tree option, and its hold slack (+3.8 ps at the fast corner on this tree) is under the repair margin.
+- `wz_pol_llr_st`, the polar LLR store banks, misses fast-corner hold on this tree by -5.9 ps after two attempts, with the whole buffer share, its own clock-tree options and a 16 ps margin. Its 23 macros are its only clock sinks, with clock skew of up to 290 ps, and with input minimum delay 0 its input hold paths need more buffers than the repair may insert. The polar LLR unit is laid out apart from its banks.
+- `wz_jobq` is not laid out on this tree: at four job slots it has 133,550 cells in the flow's synthesis, past the 40,000-cell budget, and its deadline-scheduling staging alone, which holds eight whole descriptors in flops, has 106,416. Two attempts (whole, and split into staging, scheduler, table and the rest) stopped at the size check.
 - `wz_jobq` accepts 2, 4 or 8 job slots, and its bench runs at 8 and 4 only.
 - The rate matcher's write FIFO is in flops past the 4,096-bit array limit, so the layout check is raised for `wz_rm`.
 - The engine keeps its finished check-node records in flops, also past 4,096 bits.
